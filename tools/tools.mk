@@ -1,0 +1,19 @@
+# ==============================================================================
+# tools.mk : commands of the simulator, synthesis and equivalence tools
+# ==============================================================================
+
+SIM4          ?= poppy
+SYNTH         ?= gatesyn
+ROUTER        ?= laypnr
+EQUIV         ?= eqcheck
+
+# four-state run: $(1) file list, $(2) top, $(3) seed, $(4) plusargs
+SIM4_RUN       = $(SIM4) sim -f $(1) --top $(2) --seed $(3) $(4)
+# random two-state start of the design under test: $(5) scope of the DUT
+SIM4_RUN_RAND  = $(SIM4) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-scope $(5) $(4)
+
+# structural checks of the whole design: latches, loops, undriven and
+# multiply driven nets
+ELAB_RUN       = $(SYNTH) lint --top $(2) --rules chip --no-latches --blackbox rdn_clk_gate_cell -f $(1)
+
+TOOL_VERSIONS  = $(SIM4) --version; $(SYNTH) --version; $(ROUTER) -version; $(EQUIV) --version

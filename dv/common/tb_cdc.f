@@ -1,0 +1,4 @@
++incdir+rtl/include
+-f rtl/common/common.f
+dv/common/rdn_common_sva.sv
+dv/common/tb_cdc.sv

@@ -1,0 +1,13 @@
+rtl/common/macros/rdn_sram_model.v
+rtl/common/macros/rdn_regfile_model.v
+rtl/common/macros/fakeram7_256x256.v
+rtl/common/macros/fakeram7_64x256.v
+rtl/common/macros/fakeram7_2048x39.v
+rtl/common/macros/fakeram_256x128.v
+rtl/common/macros/fakeram_256x64.v
+rtl/common/macros/fakeram7_128x64.v
+rtl/common/macros/fakeram7_256x32.v
+rtl/common/macros/fakeram7_256x34.v
+rtl/common/macros/fakeregfile_128x64.v
+rtl/common/macros/fakeregfile_64x64.v
+rtl/common/macros/fakeregfile_32x46.v

@@ -65,7 +65,9 @@ A bundle raises the illegal-bundle exception when any of these hold:
   addressing mode writes its p register.
 
 A syllable whose major opcode, function or size code is not defined below
-raises the illegal-instruction exception. Fields marked reserved are ignored.
+raises the illegal-instruction exception, and counts towards no class in the
+rules above. Fields marked reserved are ignored. When two stores of one
+bundle write the same bytes, the store in the higher slot is applied last.
 
 Syllable formats
 ================
@@ -76,10 +78,11 @@ The other fields are given per format below.
 ==========  =======  =======  =======  =======  ===============================
 Format      25:21    20:16    15:11    10:0     Used by
 ==========  =======  =======  =======  =======  ===============================
-R           rd       ra       rb       func     ALU, MUL, DIV
+R           rd       ra       rb       func     ALU, MUL, DIV, JR (ra only)
 I           rd       ra       imm16 (15:0)      ADDI, ANDI, ORI, XORI, LUI,
                                                 SLTI, SLTIU
 SH          rd       ra       shamt    func     SHIFTI
+B           ra       rb       cond 15:13, imm13 Bcc
 ==========  =======  =======  =======  =======  ===============================
 
 The MAC format holds the accumulator in bits 25:23, ra in 20:16, rb in 15:11
@@ -212,8 +215,9 @@ Code   Name      Access
 010    H         16 bits, sign-extended on load
 011    HU        16 bits, zero-extended
 100    W         32 bits
-101    D         64 bits into the pair rd (even) and rd + 1; an odd rd is
-                 illegal; the word at the lower address goes to rd
+101    D         64 bits into the pair rd (even) and rd + 1; an odd rd or
+                 rs is illegal; the word at the lower address goes to or
+                 comes from the even register
 =====  ========  ============================================================
 
 The address mode selects the effective address (EA) and the update of p.
@@ -274,7 +278,7 @@ J           0x19    PC = PC + sext(imm26) x 4
 CALL        0x1A    r31 = next PC, then as J
 JR          0x1B/0  PC = ra with bits 1:0 cleared
 CALLR       0x1B/1  r31 = next PC, PC = ra with bits 1:0 cleared
-RETI        0x1B/2  PC = EPC, STATUS.IE = STATUS.PIE
+RETI        0x1B/2  PC = EPC with bits 1:0 cleared, STATUS.IE = STATUS.PIE
 ==========  ======  ==========================================================
 
 "Next PC" is the address after the bundle (PC + 4 x its syllable count).
@@ -302,9 +306,11 @@ applied to its next PC, called s:
 2. otherwise, if LC1 is not zero and s equals LE1, LC1 is decremented, and
    when it was above one the next PC becomes LS1.
 
-The back edge costs no cycle. Loop registers can be read and written as
-system registers; a write takes effect after its bundle commits, and fetch
-restarts at the next bundle.
+A LOOP bundle is a taken control transfer, so the rule is not applied to
+it. The back edge costs no cycle. Loop registers can be read and written as
+system registers; a write takes effect after its bundle commits, after the
+rule has been applied for that bundle, and fetch restarts at the next
+bundle.
 
 System instructions
 ===================
@@ -327,7 +333,10 @@ DI          0x7     STATUS.IE = 0
 ==========  ======  ==========================================================
 
 MFSR and MTSR act when their bundle commits, so MFSR sees every older bundle
-and its result lands at commit.
+and its result lands at commit. The counters count older bundles only; an
+MTSR to a counter leaves the written value, and its own bundle is not
+counted. STATUS keeps bits 1:0 and CAUSE bits 4:0; their other bits read as
+zero. An MTSR to ID is dropped but still appears in the commit trace.
 
 Divide and square root
 ======================

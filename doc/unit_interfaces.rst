@@ -40,7 +40,10 @@ Register bus
 ``rdn_ctrl`` arbitrates APB and core MMIO onto one register bus. Units decode
 their own window. The request is held until acknowledged; a unit acknowledges
 in a later cycle than the one where it first sees the request (never
-combinationally), within 32 cycles.
+combinationally), within 32 cycles. ``rb_req`` is still high in the cycle of
+``rb_ack`` and falls in the next, so a unit must acknowledge each request
+once. ``rdn_ctrl`` ends a request that has had no acknowledgement for 64
+cycles with an error.
 
 ================  =====  ======  ===========================================
 Signal            Width  Dir     Meaning
@@ -59,7 +62,8 @@ At the top, ``rdn_ctrl`` takes the units' replies as vectors indexed by
 window number (``rb_unit_ack[15:0]``, ``rb_unit_rdata[16*32-1:0]``,
 ``rb_unit_err[15:0]``). The window is ``rb_addr[15:12]`` when
 ``rb_addr[19:16]`` is zero; the DMEM data window (``0x40000`` to
-``0x7FFFF``) answers on index 3 with the DMEM control window. A unit whose
+``0x7FFFF``) answers on index 3 with the DMEM control window. The parameter
+``WIN_PRESENT`` of ``rdn_ctrl`` names the windows that exist. A unit whose
 logic behind the window is held in reset answers with ``rb_err``, except for
 the register that holds that reset. ``rdn_ctrl`` answers an absent window
 itself with an error.
@@ -272,7 +276,9 @@ Commit trace
 ============
 
 ``rdn_core`` exposes the commit of each bundle on ``trace_*`` outputs for the
-testbench. They are left unconnected at the top.
+testbench. They are left unconnected at the top. Entries of the GPR,
+accumulator and address-register groups come in no set order; stores come
+in slot order.
 
 ==================  =======  =================================================
 Signal              Width    Meaning
@@ -297,7 +303,8 @@ trace_st_size       2x3      ``RDN_LS_*``
 trace_sr_we         1        MTSR
 trace_sr_idx        5
 trace_sr_data       32
-trace_div_we        1        late divide write, not tied to a bundle
+trace_div_we        1        late divide write, not tied to a bundle;
+                             never also in ``trace_gpr_*``
 trace_div_idx       5
 trace_div_data      32
 ==================  =======  =================================================

@@ -1,0 +1,211 @@
+.. ===========================================================================
+.. div.rst : divide and square-root unit
+.. ===========================================================================
+
+=====================================
+Redondo-DSP Divide and Square Root
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+``rdn_divsqrt`` computes DIV, DIVU, REM, REMU and SQRT for the core. It runs
+the radix-2 digit recurrence with a redundant residual that is described for
+division in "ARCHITECT: Arbitrary-precision Hardware with Digit Elision for
+Efficient Iterative Compute", section II-B (Online Arithmetic), part 3
+(Division). Every operand bit is present at the start, so the online delay
+and the digit-vector storage of that paper have no counterpart here. The
+unit keeps the paper's normalized divisor range [1/2, 1) and its
+signed-digit selection function.
+
+The residual is held in carry-save form as a sum word and a carry word.
+Each step doubles it, picks a digit in {-1, 0, 1} and adds the matching
+multiple of the divisor (or the root term) with one row of full adders.
+The digit is +1 when the doubled residual is 1/4 or more, -1 when it is
+below -1/4, and 0 otherwise. It is taken from an estimate that adds the top
+seven bits (four integer and three fraction bits) of the two words. The
+estimate lies less than 1/4 below the true value, which the thresholds
+tolerate for every divisor in [1/2, 1) and for every partial root above
+1/4, so the residual stays inside its bound and no digit is ever wrong.
+
+The digits are assembled by on-the-fly conversion into a quotient register
+Q and its decrement QM, so the quotient needs no carry-propagate add. Two
+steps are cascaded in every cycle (``rdn_divsqrt_step``, instantiated
+twice), so 32 digits take sixteen cycles.
+
+Square root shares the residual adder. Its subtrahend is 2S + 2^-j for a +1
+digit and -(2S - 2^-j) for a -1 digit, where S is the partial root in Q and
+QM and j the digit position. Both terms are bit patterns appended below Q
+or QM, selected by a one-hot digit mask.
+
+Pipeline
+--------
+
+The cycles of one operation are listed below, counted from the cycle in
+which ``start`` is presented.
+
+=====  ===========  ========================================================
+Cycle  State        Work
+=====  ===========  ========================================================
+0      idle         sign removal, leading-zero count, normalizing shift,
+                    operands loaded
+1-16   ``STEP``     two radix-2 steps each, digits 1 to 32
+17     ``FIX``      residual added, negative residual corrected
+18     ``SIGN``     right shift by the normalization, sign applied
+19     idle         ``done`` asserted with ``result`` and ``done_dest``
+=====  ===========  ========================================================
+
+Every operation takes exactly 20 cycles from start to result, counting the
+start cycle, which is the limit of the instruction set. ``busy`` is low in
+the ``done`` cycle, so the next operation can start there and the unit
+delivers one result every 19 cycles.
+
+Normalization
+-------------
+
+For a divide, the magnitude of b is shifted left by its leading-zero count
+s, so the divisor lies in [1/2, 1). The magnitude of a is shifted left by
+the same s into 64 bits. The upper half starts the residual, and the lower
+half enters the residual one bit per step at its free low bit. After 32
+steps the quotient is Q, or QM when the residual is negative. The remainder
+is the residual (plus the divisor when negative) shifted right by s. The
+signs of the quotient and remainder are applied last.
+
+For a square root, a is shifted left by an even amount 2k, the largest not
+above its leading-zero count, so the radicand x lies in [1/4, 1). The
+recurrence starts from S = 1 with residual x - 1. The 32 digits give
+floor(sqrt(x) 2^32), which is shifted right by k.
+
+Registers
+---------
+
+The datapath registers are listed below. They are loaded by ``start`` and
+are not reset. The control state, ``done``, ``done_dest`` and ``result`` are
+reset.
+
+======================  =====  ===============================================
+Register                Width  Contents
+======================  =====  ===============================================
+``sum_reg``             36     residual sum word, 4 integer and 32 fraction
+                               bits
+``carry_reg``           36     residual carry word
+``quotient_reg``        33     Q, 1 integer and 32 fraction bits
+``quotient_minus_reg``  33     QM
+``dividend_low_reg``    32     dividend bits not yet in the residual
+``divisor_reg``         32     normalized divisor
+``magnitude_reg``       32     corrected quotient, remainder or root before
+                               scaling and sign
+``state_reg``           2      ``IDLE``, ``STEP``, ``FIX``, ``SIGN``
+``count_reg``           4      double step in ``STEP``
+======================  =====  ===============================================
+
+Ports
+=====
+
+The ports are listed below. The function codes are the ``RDN_DIV_*`` values
+of ``rtl/include/rdn_defs.vh``.
+
+=============  =====  ===  ====================================================
+Port           Width  Dir  Description
+=============  =====  ===  ====================================================
+clk            1      in   core clock
+rst_n          1      in   synchronous reset, active low
+start          1      in   one-cycle pulse, operands valid
+func           3      in   ``RDN_DIV_*`` function
+dest           5      in   destination register, returned on ``done_dest``
+a              32     in   dividend or radicand
+b              32     in   divisor, not used by SQRT
+kill           1      in   abandon the operation in flight
+busy           1      out  an operation is in flight
+done           1      out  one-cycle pulse, result valid
+done_dest      5      out  ``dest`` of the finished operation
+result         32     out  quotient, remainder or root
+=============  =====  ===  ====================================================
+
+Operands, ``func`` and ``dest`` are sampled only in the start cycle.
+``result`` and ``done_dest`` hold their values until the next ``done``.
+
+Protocol
+========
+
+``start`` is allowed only while ``busy`` is low, and ``busy`` rises in the
+cycle after it. A start while busy is a protocol error that the checker
+flags. The unit then drops the operation in flight and runs the new one.
+
+``kill`` takes effect at once. ``busy`` is low in the next cycle and no
+``done`` is given for the abandoned operation, even when ``kill`` comes in
+its last busy cycle. A ``start`` in the same cycle as ``kill`` is dropped as
+well. A ``kill`` while idle has no effect, and a ``kill`` in the ``done``
+cycle leaves that result standing. Reset acts like ``kill``, and a start in
+the first cycle after reset is taken.
+
+Results
+=======
+
+The results are those of the instruction set specification, section Divide
+and square root, including a zero divisor and 0x8000_0000 divided by -1.
+The unit needs no special path for the latter, because the magnitudes give
+a quotient of 2^31 and both operands are negative.
+
+Only the quotient of a zero divisor is forced to all ones. The remainder
+comes out of the recurrence unchanged, because a zero divisor leaves the
+residual a plain shift of the dividend. A square root of zero is forced to
+zero, because its radicand cannot be normalized. Function codes 5 to 7 are
+never issued and run as SQRT.
+
+Verification
+============
+
+The testbench ``tb_divsqrt`` compares every result and ``done_dest`` with a
+model written from the instruction set definitions in 64-bit arithmetic. It
+checks the latency of every operation against 20 cycles and fails above
+it. The stimulus covers every pair of 24 edge operands under every
+function, powers of two and their neighbours, 400 perfect squares with
+their neighbours, the unused function codes and 1,500 random operand pairs
+per function drawn from mixed magnitude classes. It kills an operation in
+each of its busy cycles and in its ``done`` cycle, and starts another in the
+next cycle. It also resets the unit at each point of an operation and
+starts in the first cycle after reset. A
+local generator seeded by ``+seed=N`` (default 1) makes the same stimulus
+in both simulators. The test passes in the two-state and four-state
+simulators and from a random initial state.
+
+The bound checker ``rdn_divsqrt_sva`` carries the assertions below.
+
+==============================  ==============================================
+Assertion                       Rule
+==============================  ==============================================
+``a_no_start_while_busy``       ``start`` only while ``busy`` is low
+``a_start_sets_busy``           ``busy`` follows an accepted ``start``
+``a_idle_stays_idle``           ``busy`` rises only after ``start``
+``a_busy_until_done``           ``busy`` falls only with ``done`` or ``kill``
+``a_kill_at_once``              no ``busy`` or ``done`` after ``kill``
+``a_done_one_cycle``            ``done`` is one cycle long
+``a_done_not_busy``             ``busy`` is low with ``done``
+``a_done_after_start``          ``done`` comes 19 cycles after ``start``,
+                                with that start's ``dest``
+``a_done_in_time``              every start that is not killed gives
+                                ``done`` 19 cycles later
+``a_outputs_known``             outputs are never unknown out of reset
+``a_divide_residual_bounded``   divide residual magnitude below the divisor
+``a_estimate_in_range``         residual estimates from -5.25 to 3.875,
+                                except for a zero divisor or radicand
+==============================  ==============================================
+
+A block synthesis run outside the make targets, at the ASAP7 slow corner
+with 30% of the period as input and output delay, met the 2.78 ns clock by
+its pre-layout estimate with about 2,450 cells and 292 flip-flops. The
+longest path runs from ``a`` through the start-cycle normalization to
+``dividend_low_reg``. Synthesis traded the spare time for area, and its
+estimate without loads put a build for speed about 1.1 ns inside the clock.
+The unit has not been placed and routed on its own.
+
+Limitations
+===========
+
+The latency is fixed, so small quotients and zero operands take the full
+20 cycles. The square-root residual is checked only through its estimate
+range and the end results, not against its exact bound. The integer bit of
+Q and QM is not used by a divide and is left unchecked.

@@ -1,0 +1,291 @@
+// =============================================================================
+// rdn_divsqrt.v : radix-2 SRT divide and square-root unit
+// =============================================================================
+
+`include "rdn_defs.vh"
+
+module rdn_divsqrt (
+    input         clk,
+    input         rst_n,
+    input         start,
+    input  [ 2:0] func,
+    input  [ 4:0] dest,
+    input  [31:0] a,
+    input  [31:0] b,
+    input         kill,
+    output        busy,
+    output        done,
+    output [ 4:0] done_dest,
+    output [31:0] result
+);
+
+  localparam DATA_W = 32;
+  localparam RESIDUAL_W = 36;
+  localparam QUOTIENT_W = 33;
+  localparam SHIFT_W = 5;
+  localparam COUNT_W = 4;
+  localparam DEST_W = 5;
+
+  localparam [COUNT_W-1:0] LAST_DOUBLE_STEP = 4'd15;
+
+  // Quotient registers carry one integer bit above 32 fraction bits. A divide
+  // reads only the fraction bits, so its decremented copy starts at zero
+  // rather than at -1.
+  localparam [QUOTIENT_W-1:0] ONE = 33'h1_0000_0000;
+  localparam [DATA_W-1:0] ALL_ONES = 32'hFFFF_FFFF;
+  localparam [DATA_W-1:0] FIRST_DIGIT_MASK = 32'h8000_0000;
+
+  // ===========================================================================
+  // States
+  // ===========================================================================
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
+  localparam [STATE_W-1:0] STATE_STEP = 2'd1;
+  localparam [STATE_W-1:0] STATE_FIX = 2'd2;
+  localparam [STATE_W-1:0] STATE_SIGN = 2'd3;
+
+  reg  [   STATE_W-1:0] state_reg;
+  reg  [   STATE_W-1:0] state_next;
+  reg  [   COUNT_W-1:0] count_reg;
+  reg  [   COUNT_W-1:0] count_next;
+  reg                   done_reg;
+  reg  [    DEST_W-1:0] done_dest_reg;
+  reg  [    DATA_W-1:0] result_reg;
+
+  // operation
+  reg                   sqrt_reg;
+  reg                   remainder_reg;
+  reg                   zero_reg;
+  reg                   negate_reg;
+  reg  [   SHIFT_W-1:0] shift_reg;
+  reg  [    DEST_W-1:0] dest_reg;
+
+  // recurrence
+  reg  [RESIDUAL_W-1:0] sum_reg;
+  reg  [RESIDUAL_W-1:0] carry_reg;
+  reg  [QUOTIENT_W-1:0] quotient_reg;
+  reg  [QUOTIENT_W-1:0] quotient_minus_reg;
+  reg  [    DATA_W-1:0] dividend_low_reg;
+  reg  [    DATA_W-1:0] divisor_reg;
+  reg  [    DATA_W-1:0] magnitude_reg;
+
+  wire                  accept = start && !kill;
+
+  // ===========================================================================
+  // Leading-zero count
+  // ===========================================================================
+  // Halving search, so the depth is five multiplexer levels. The top bit of
+  // the answer flags an all-zero value, for which the count reads 31.
+  function [SHIFT_W:0] leading_zeros;
+    input [DATA_W-1:0] value;
+    reg [15:0] half;
+    reg [ 7:0] quarter;
+    reg [ 3:0] eighth;
+    reg        zero_16;
+    reg        zero_8;
+    reg        zero_4;
+    reg        zero_2;
+    reg        top_bit;
+    begin
+      zero_16 = (value[31:16] == 16'd0);
+      half = zero_16 ? value[15:0] : value[31:16];
+      zero_8 = (half[15:8] == 8'd0);
+      quarter = zero_8 ? half[7:0] : half[15:8];
+      zero_4 = (quarter[7:4] == 4'd0);
+      eighth = zero_4 ? quarter[3:0] : quarter[7:4];
+      zero_2 = (eighth[3:2] == 2'd0);
+      top_bit = zero_2 ? eighth[1] : eighth[3];
+      leading_zeros = {
+        zero_16 && zero_8 && zero_4 && zero_2 && !top_bit && !eighth[0],
+        zero_16,
+        zero_8,
+        zero_4,
+        zero_2,
+        !top_bit
+      };
+    end
+  endfunction
+
+  // ===========================================================================
+  // Normalization (start cycle)
+  // ===========================================================================
+  // Codes 5 to 7 are never issued and run as SQRT.
+  wire start_signed = (func == `RDN_DIV_DIV) || (func == `RDN_DIV_REM);
+  wire start_remainder = (func == `RDN_DIV_REM) || (func == `RDN_DIV_REMU);
+  wire start_sqrt = !start_signed && !start_remainder && (func != `RDN_DIV_DIVU);
+
+  wire sign_a = start_signed && a[DATA_W-1];
+  wire sign_b = start_signed && b[DATA_W-1];
+  wire [DATA_W-1:0] abs_a = sign_a ? (~a + 1'b1) : a;
+  wire [DATA_W-1:0] abs_b = sign_b ? (~b + 1'b1) : b;
+
+  wire [DATA_W-1:0] count_input = start_sqrt ? abs_a : abs_b;
+  wire [SHIFT_W:0] count_result = leading_zeros(count_input);
+  wire count_zero = count_result[SHIFT_W];
+  wire [SHIFT_W-1:0] count_value = count_result[SHIFT_W-1:0];
+
+  // The radicand moves by an even amount, so its root moves by half.
+  wire [   SHIFT_W-1:0] norm_shift = count_zero ? {SHIFT_W{1'b0}} :
+                                      start_sqrt ? {count_value[SHIFT_W-1:1], 1'b0} : count_value;
+
+  wire [2*DATA_W-1:0] dividend_wide = {{DATA_W{1'b0}}, abs_a} << norm_shift;
+  wire [DATA_W-1:0] divisor_norm = abs_b << norm_shift;
+
+  // A square root starts from S = 1 with residual x - 1.
+  wire [RESIDUAL_W-1:0] start_residual = start_sqrt ? {4'hF, dividend_wide[DATA_W-1:0]} :
+                                                      {4'h0, dividend_wide[2*DATA_W-1:DATA_W]};
+
+  wire [   SHIFT_W-1:0] start_final_shift = start_sqrt      ? {1'b0, count_value[SHIFT_W-1:1]} :
+                                            start_remainder ? norm_shift : {SHIFT_W{1'b0}};
+
+  // The ISA gives all ones for any quotient by zero, unsigned or not.
+  wire start_negate = start_remainder ? sign_a : (!start_sqrt && !count_zero && (sign_a ^ sign_b));
+
+  // ===========================================================================
+  // Double step
+  // ===========================================================================
+  wire [DATA_W-1:0] first_mask = FIRST_DIGIT_MASK >> {count_reg, 1'b0};
+  wire [DATA_W-1:0] second_mask = first_mask >> 1;
+
+  wire [RESIDUAL_W-1:0] middle_sum;
+  wire [RESIDUAL_W-1:0] middle_carry;
+  wire [QUOTIENT_W-1:0] middle_quotient;
+  wire [QUOTIENT_W-1:0] middle_quotient_minus;
+  wire [RESIDUAL_W-1:0] step_sum;
+  wire [RESIDUAL_W-1:0] step_carry;
+  wire [QUOTIENT_W-1:0] step_quotient;
+  wire [QUOTIENT_W-1:0] step_quotient_minus;
+
+  rdn_divsqrt_step u_step_first (
+      .sqrt_mode         (sqrt_reg),
+      .sum_in            (sum_reg),
+      .carry_in          (carry_reg),
+      .dividend_bit      (dividend_low_reg[DATA_W-1]),
+      .divisor           (divisor_reg),
+      .digit_mask        (first_mask),
+      .quotient_in       (quotient_reg),
+      .quotient_minus_in (quotient_minus_reg),
+      .sum_out           (middle_sum),
+      .carry_out         (middle_carry),
+      .quotient_out      (middle_quotient),
+      .quotient_minus_out(middle_quotient_minus)
+  );
+
+  rdn_divsqrt_step u_step_second (
+      .sqrt_mode         (sqrt_reg),
+      .sum_in            (middle_sum),
+      .carry_in          (middle_carry),
+      .dividend_bit      (dividend_low_reg[DATA_W-2]),
+      .divisor           (divisor_reg),
+      .digit_mask        (second_mask),
+      .quotient_in       (middle_quotient),
+      .quotient_minus_in (middle_quotient_minus),
+      .sum_out           (step_sum),
+      .carry_out         (step_carry),
+      .quotient_out      (step_quotient),
+      .quotient_minus_out(step_quotient_minus)
+  );
+
+  // ===========================================================================
+  // Remainder and quotient correction
+  // ===========================================================================
+  wire [RESIDUAL_W-1:0] residual = sum_reg + carry_reg;
+  wire [DATA_W-1:0] residual_restored = sum_reg[DATA_W-1:0] + carry_reg[DATA_W-1:0] + divisor_reg;
+  wire residual_negative = residual[RESIDUAL_W-1];
+
+  wire [    DATA_W-1:0] quotient_final = residual_negative ? quotient_minus_reg[DATA_W-1:0] :
+                                                             quotient_reg[DATA_W-1:0];
+  wire [DATA_W-1:0] remainder_final = residual_negative ? residual_restored : residual[DATA_W-1:0];
+
+  // A zero divisor leaves the residual a plain shift of the dividend, so the
+  // remainder comes out as the dividend and only the quotient is forced.
+  reg [DATA_W-1:0] magnitude_next;
+
+  always @(*) begin
+    if (remainder_reg) magnitude_next = remainder_final;
+    else if (!zero_reg) magnitude_next = quotient_final;
+    else if (sqrt_reg) magnitude_next = {DATA_W{1'b0}};
+    else magnitude_next = ALL_ONES;
+  end
+
+  // ===========================================================================
+  // Scaling and sign
+  // ===========================================================================
+  wire [DATA_W-1:0] magnitude_scaled = magnitude_reg >> shift_reg;
+  wire [DATA_W-1:0] result_next = negate_reg ? (~magnitude_scaled + 1'b1) : magnitude_scaled;
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+  always @(*) begin
+    state_next = state_reg;
+    count_next = count_reg;
+    case (state_reg)
+      STATE_STEP: begin
+        count_next = count_reg + 1'b1;
+        if (count_reg == LAST_DOUBLE_STEP) state_next = STATE_FIX;
+      end
+      STATE_FIX:  state_next = STATE_SIGN;
+      STATE_SIGN: state_next = STATE_IDLE;
+      default:    state_next = STATE_IDLE;
+    endcase
+    if (accept) begin
+      state_next = STATE_STEP;
+      count_next = {COUNT_W{1'b0}};
+    end else if (kill) begin
+      state_next = STATE_IDLE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= STATE_IDLE;
+      count_reg     <= {COUNT_W{1'b0}};
+      done_reg      <= 1'b0;
+      done_dest_reg <= {DEST_W{1'b0}};
+      result_reg    <= {DATA_W{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      count_reg <= count_next;
+      done_reg  <= (state_reg == STATE_SIGN) && !kill;
+      if (state_reg == STATE_SIGN) begin
+        done_dest_reg <= dest_reg;
+        result_reg    <= result_next;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Datapath registers
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (start) begin
+      sqrt_reg           <= start_sqrt;
+      remainder_reg      <= start_remainder;
+      zero_reg           <= count_zero;
+      negate_reg         <= start_negate;
+      shift_reg          <= start_final_shift;
+      dest_reg           <= dest;
+      sum_reg            <= start_residual;
+      carry_reg          <= {RESIDUAL_W{1'b0}};
+      quotient_reg       <= start_sqrt ? ONE : {QUOTIENT_W{1'b0}};
+      quotient_minus_reg <= {QUOTIENT_W{1'b0}};
+      dividend_low_reg   <= start_sqrt ? {DATA_W{1'b0}} : dividend_wide[DATA_W-1:0];
+      divisor_reg        <= divisor_norm;
+    end else if (state_reg == STATE_STEP) begin
+      sum_reg            <= step_sum;
+      carry_reg          <= step_carry;
+      quotient_reg       <= step_quotient;
+      quotient_minus_reg <= step_quotient_minus;
+      dividend_low_reg   <= {dividend_low_reg[DATA_W-3:0], 2'b00};
+    end
+
+    if (state_reg == STATE_FIX) magnitude_reg <= magnitude_next;
+  end
+
+  assign busy      = (state_reg != STATE_IDLE);
+  assign done      = done_reg;
+  assign done_dest = done_dest_reg;
+  assign result    = result_reg;
+
+endmodule

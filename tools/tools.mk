@@ -14,6 +14,10 @@ SIM4_RUN_RAND  = $(SIM4) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$
 
 # structural checks of the whole design: latches, loops, undriven and
 # multiply driven nets
-ELAB_RUN       = $(SYNTH) lint --top $(2) --rules chip --no-latches --blackbox rdn_clk_gate_cell -f $(1)
+# $(1) file list, $(2) top, $(3) modules kept as black boxes (macros)
+ELAB_RUN       = $(SYNTH) lint --top $(2) --rules chip --no-latches $(foreach m,$(3),--blackbox $(m)) -f $(1)
 
 TOOL_VERSIONS  = $(SIM4) --version; $(SYNTH) --version; $(ROUTER) -version; $(EQUIV) --version
+
+# synthesis: $(1) top, $(2) file list, $(3) constraints, $(4) output folder
+SYNTH_RUN      = tools/synth.sh $(1) $(2) $(3) $(4) "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(DONT_USE)"

@@ -19,13 +19,15 @@ include tools/tools.mk
 TESTS        :=
 -include $(wildcard dv/*/tests.mk)
 KNOWN_FAIL   := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
+# self-tests of the assembler and the instruction-set simulator
+SELFTESTS    := asm-test iss-test
 
 VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 \
                 -CFLAGS -O1 +incdir+rtl/include
 VL_COV_FLAGS := --coverage-line --coverage-toggle --coverage-user
 
-.PHONY: all lint lint-unit test sim sim4 elab model mutants coverage clean
+.PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth
 
 all: lint test elab
 
@@ -36,21 +38,32 @@ all: lint test elab
 TBTOP         = $(notdir $(TB))
 TBF           = dv/$(TB).f
 
-sim:
+RUNDIR       ?= $(BUILD)/vl/$(TBTOP)
+VL_BIN        = $(CURDIR)/$(BUILD)/vl/$(TBTOP)/V$(TBTOP)
+
+sim: sim-build sim-run
+
+sim-build:
 	@test -n "$(TB)" || { echo "sim: TB is not set"; exit 2; }
 	@mkdir -p $(BUILD)/vl/$(TBTOP)
 	$(VERILATOR) $(VL_FLAGS) $(if $(COV),$(VL_COV_FLAGS)) -f $(TBF) --top-module $(TBTOP) \
 	  -Mdir $(BUILD)/vl/$(TBTOP) -o V$(TBTOP) > $(BUILD)/vl/$(TBTOP)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/vl/$(TBTOP)/build.log; exit 1; }
-	cd $(BUILD)/vl/$(TBTOP) && ./V$(TBTOP) +seed=$(SEED) \
+
+sim-run:
+	@test -x $(VL_BIN) || { echo "sim-run: $(VL_BIN) is not built"; exit 2; }
+	@mkdir -p $(RUNDIR)
+	cd $(RUNDIR) && $(VL_BIN) +seed=$(SEED) \
 	  $(if $(RANDINIT),+verilator+rand+reset+2 +verilator+seed+$(SEED)) $(PLUSARGS) \
 	  > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  test $$rc -eq 0 && grep -q '^TEST PASSED' run.log
 
+SIM4_DIR     ?= $(BUILD)/sim4/$(TBTOP)
+
 sim4:
 	@test -n "$(TB)" || { echo "sim4: TB is not set"; exit 2; }
-	@mkdir -p $(BUILD)/sim4/$(TBTOP)
-	cd $(BUILD)/sim4/$(TBTOP) && ln -sfn $(CURDIR)/rtl rtl && ln -sfn $(CURDIR)/dv dv && \
+	@mkdir -p $(SIM4_DIR)
+	cd $(SIM4_DIR) && ln -sfn $(CURDIR)/rtl rtl && ln -sfn $(CURDIR)/dv dv && \
 	  $(if $(RANDINIT),$(call SIM4_RUN_RAND,$(TBF),$(TBTOP),$(SEED),+seed=$(SEED) $(PLUSARGS),$(TBTOP).dut),$(call SIM4_RUN,$(TBF),$(TBTOP),$(SEED),+seed=$(SEED) $(PLUSARGS))) \
 	  > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  test $$rc -eq 0 && grep -q '^TEST PASSED' run.log
@@ -59,7 +72,8 @@ sim4:
 # every testbench, both simulators, random start in the four-state one
 # ------------------------------------------------------------------------------
 test:
-	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known "$(KNOWN_FAIL)" $(TESTS)
+	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known "$(KNOWN_FAIL)" \
+	  --selftest "$(SELFTESTS)" $(TESTS)
 
 # ------------------------------------------------------------------------------
 # lint
@@ -82,10 +96,32 @@ lint:
 # ------------------------------------------------------------------------------
 # structural elaboration of the whole design
 # ------------------------------------------------------------------------------
+# RAM macros and the clock-gate cell come from the kit, so their simulation
+# models stay black boxes here
+BLACKBOXES    = rdn_clk_gate_cell $(basename $(notdir $(wildcard rtl/common/macros/fake*.v)))
+
 elab:
 	@mkdir -p $(BUILD)/elab
-	$(call ELAB_RUN,rtl/top/top.f,rdn_dsp_top) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; \
+	$(call ELAB_RUN,rtl/top/top.f,rdn_dsp_top,$(BLACKBOXES)) > $(BUILD)/elab/elab.log 2>&1; rc=$$?; \
 	  cat $(BUILD)/elab/elab.log | tail -20; exit $$rc
+
+# ------------------------------------------------------------------------------
+# one-line RTL faults of the units whose own tests pass
+# ------------------------------------------------------------------------------
+MUTANT_UNITS ?= $(shell sed -e 's/\#.*//' dv/mutants/units.txt 2>/dev/null)
+
+mutants:
+	@test -n "$(MUTANT_UNITS)" || { echo "mutants: dv/mutants/units.txt names no unit"; exit 1; }
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --units $(MUTANT_UNITS)
+
+# ------------------------------------------------------------------------------
+# synthesis of the whole design at the slow corner (outside CI)
+# ------------------------------------------------------------------------------
+include syn/asap7.mk
+
+synth:
+	@test -n "$(SLOW_LIBS)" || { echo "synth: no slow-corner library found under $(ASAP7_LIB)"; exit 1; }
+	$(call SYNTH_RUN,rdn_dsp_top,rtl/top/top.f,syn/rdn_dsp_top.sdc,$(BUILD)/synth)
 
 # ------------------------------------------------------------------------------
 # protocol models (outside CI)

@@ -2,8 +2,10 @@
 # =============================================================================
 # run_tests.py : runs every testbench in both simulators
 # =============================================================================
-"""Run each listed testbench with Verilator, four-state, and four-state from a
-random start; print one line per run and a closing count."""
+"""Build each testbench once for Verilator, then run every test in Verilator,
+in the four-state simulator and in the four-state simulator from a random
+start. A test word is <unit>/tb_<name>, or <unit>/tb_<name>:<case> for a
+top-level program. Prints one line a run and a closing count."""
 
 import argparse
 import concurrent.futures
@@ -12,37 +14,61 @@ import subprocess
 import sys
 import time
 
-RUNS = (
-    ("verilator", ["sim"]),
-    ("four-state", ["sim4"]),
-    ("four-state random start", ["sim4", "RANDINIT=1"]),
-)
+RUNS = ("verilator", "four-state", "four-state random start")
 
 
-def run_one(test, label, make_args, build, timeout):
-    log_dir = os.path.join(build, "runs")
-    os.makedirs(log_dir, exist_ok=True)
-    tag = test.replace("/", "_") + "_" + label.replace(" ", "_")
-    log = os.path.join(log_dir, tag + ".log")
-    cmd = ["make", "--no-print-directory", *make_args, "TB=" + test,
-           "BUILD=" + os.path.join(build, tag)]
+def make(args, log, timeout):
     start = time.time()
     try:
         with open(log, "w") as handle:
-            result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
+            result = subprocess.run(["make", "--no-print-directory", *args],
+                                    stdout=handle, stderr=subprocess.STDOUT,
                                     timeout=timeout, check=False)
         status = "pass" if result.returncode == 0 else "FAIL"
     except subprocess.TimeoutExpired:
         status = "FAIL (time-out)"
-    return test, label, status, time.time() - start, log
+    return status, time.time() - start
+
+
+def run_one(test, label, build, shared, timeout, built):
+    tb, _, case = test.partition(":")
+    tag = (tb + ("_" + case if case else "")).replace("/", "_") + "_" + label.replace(" ", "_")
+    log = os.path.join(build, "logs", tag + ".log")
+    rundir = os.path.join(build, "runs", tag)
+    if label == "verilator":
+        if built.get(tb) != "pass":
+            return test, label, "FAIL (build)", 0.0, built.get(tb + ".log", "")
+        base = ["TB=" + tb, "BUILD=" + shared, "RUNDIR=" + rundir]
+        sim = "sim-run"
+    else:
+        base = ["TB=" + tb, "BUILD=" + rundir, "SIM4_DIR=" + rundir]
+        sim = "sim4"
+        if label.endswith("random start"):
+            base.append("RANDINIT=1")
+    if case:
+        args = ["sim-top", "CASE=" + case, "TOP_SIM=" + sim, *base]
+        if label == "verilator":
+            # programs are assembled into the shared build folder
+            args.append("TOP_PROG_DIR=" + os.path.join(rundir, "progs"))
+    else:
+        args = [sim, *base]
+    status, seconds = make(args, log, timeout)
+    return test, label, status, seconds, log
+
+
+def build_one(tb, build, shared, timeout):
+    log = os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")
+    status, _ = make(["sim-build", "TB=" + tb, "BUILD=" + shared], log, timeout)
+    return tb, status, log
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--known", default="")
+    parser.add_argument("--selftest", default="")
     parser.add_argument("--build", default="build/test")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
 
@@ -51,32 +77,49 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    build = os.path.normpath(args.build)
+    shared = os.path.join(build, "shared")
+    os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     known = set(args.known.split())
-    jobs = []
+    results = []
+
+    # model and assembler self-tests
+    for target in args.selftest.split():
+        log = os.path.join(build, "logs", target + ".log")
+        status, seconds = make([target, "BUILD=" + os.path.join(build, "self")], log,
+                               args.timeout)
+        results.append((target, "self-test", status, seconds, log))
+
+    # one Verilator build per testbench
+    benches = sorted({t.partition(":")[0] for t in args.tests})
+    built = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for test in args.tests:
-            for label, make_args in RUNS:
-                jobs.append(pool.submit(run_one, test, label, make_args,
-                                        args.build, args.timeout))
-        results = [job.result() for job in jobs]
+        for tb, status, log in pool.map(lambda t: build_one(t, build, shared, args.timeout),
+                                        benches):
+            built[tb] = status
+            built[tb + ".log"] = log
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = [pool.submit(run_one, test, label, build, shared, args.timeout, built)
+                for test in args.tests for label in RUNS]
+        results += [job.result() for job in jobs]
 
     passed = failed = known_failed = 0
-    for test, label, status, seconds, log in sorted(results):
+    for test, label, status, seconds, log in results:
         note = ""
-        if status != "pass":
-            if test in known:
-                known_failed += 1
-                note = "  (known issue)"
-            else:
-                failed += 1
-                note = "  log: " + log
-        else:
+        if status == "pass":
             passed += 1
-        print(f"{status:<16} {test:<34} {label:<24} {seconds:7.1f} s{note}")
+        elif test in known or test.partition(":")[0] in known:
+            known_failed += 1
+            note = "  (known issue)"
+        else:
+            failed += 1
+            note = "  log: " + os.path.relpath(log)
+        print(f"{status:<16} {test:<40} {label:<24} {seconds:7.1f} s{note}")
 
     if known_failed:
-        print(f"{known_failed} run(s) of known-issue tests failed; they are listed "
-              "in dv/known_failures.txt and do not fail the suite")
+        print(f"{known_failed} run(s) of tests listed in dv/known_failures.txt failed; "
+              "they are known issues and do not fail the suite")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -1,0 +1,1 @@
+TESTS += core/tb_core

@@ -1,0 +1,901 @@
+// =============================================================================
+// rdn_issue.v : issue, interlocks, execution stages and commit
+// =============================================================================
+`include "rdn_defs.vh"
+`include "rdn_core_defs.vh"
+
+module rdn_issue (
+    input  wire                                                              clk,
+    input  wire                                                              rst_n,
+    input  wire                                                              core_run,
+    input  wire                                                              core_irq,
+    input  wire [                                                       1:0] instance_id,
+    // fetch
+    input  wire                                                              fd_valid,
+    output wire                                                              fd_ready,
+    input  wire [                                                      31:0] fd_pc,
+    input  wire [                                                      31:0] fd_next_pc,
+    input  wire                                                              fd_pred_taken,
+    input  wire [                                        `RDN_LOOP_ST_W-1:0] fd_loop_state,
+    output wire                                                              ex_redirect_valid,
+    output wire [                                                      31:0] ex_redirect_pc,
+    output wire                                                              ex_redirect_seq,
+    output wire [                                        `RDN_LOOP_ST_W-1:0] ex_redirect_loop,
+    output wire                                                              wb_redirect_valid,
+    output wire [                                                      31:0] wb_redirect_pc,
+    output wire [                                        `RDN_LOOP_ST_W-1:0] arch_loop_state,
+    output wire                                                              btb_upd_valid,
+    output wire [                                                      31:0] btb_upd_pc,
+    output wire [                                                      31:0] btb_upd_target,
+    output wire                                                              btb_upd_taken,
+    // decode
+    input  wire [                                       `RDN_CORE_SLOTS-1:0] dec_slot_valid,
+    input  wire [                                    `RDN_CORE_SLOTS*32-1:0] dec_slot_syl,
+    input  wire [                                    `RDN_CORE_LS_SLOTS-1:0] dec_ls,
+    input  wire                                                              dec_ctrl,
+    input  wire [                                     `RDN_CORE_GPR_SRC-1:0] dec_src_en,
+    input  wire [                      `RDN_CORE_GPR_SRC*`RDN_GPR_IDX_W-1:0] dec_src_idx,
+    input  wire [                                      `RDN_CORE_ACC_WP-1:0] dec_acc_rd_en,
+    input  wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] dec_acc_rd_idx,
+    input  wire [                                      `RDN_CORE_GPR_WP-1:0] dec_gpr_we,
+    input  wire [                       `RDN_CORE_GPR_WP*`RDN_GPR_IDX_W-1:0] dec_gpr_idx,
+    input  wire [                           `RDN_CORE_GPR_WP*`RDN_CLS_W-1:0] dec_gpr_cls,
+    input  wire [                                      `RDN_CORE_ACC_WP-1:0] dec_acc_we,
+    input  wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] dec_acc_idx,
+    input  wire [                                      `RDN_CORE_ACC_WP-1:0] dec_mac,
+    input  wire [                                     `RDN_CORE_AREG_WP-1:0] dec_areg_we,
+    input  wire [                     `RDN_CORE_AREG_WP*`RDN_AREG_IDX_W-1:0] dec_areg_idx,
+    input  wire                                                              dec_div,
+    input  wire [                                        `RDN_GPR_IDX_W-1:0] dec_div_idx,
+    input  wire [                                          `RDN_CAUSE_W-1:0] dec_cause,
+    input  wire [                                                      31:0] dec_badaddr,
+    input  wire [                                                      31:0] dec_seq_pc,
+    // register file
+    output wire [                      `RDN_CORE_GPR_SRC*`RDN_GPR_IDX_W-1:0] rf_rd_gpr_idx,
+    input  wire [                          `RDN_CORE_GPR_SRC*`RDN_GPR_W-1:0] rf_rd_gpr_data,
+    input  wire [                                     `RDN_CORE_GPR_SRC-1:0] rf_rd_gpr_ready,
+    output wire [                 `RDN_CORE_BYP_STAGES*`RDN_CORE_GPR_WP-1:0] rf_byp_gpr_we,
+    output wire [  `RDN_CORE_BYP_STAGES*`RDN_CORE_GPR_WP*`RDN_GPR_IDX_W-1:0] rf_byp_gpr_idx,
+    output wire [      `RDN_CORE_BYP_STAGES*`RDN_CORE_GPR_WP*`RDN_CLS_W-1:0] rf_byp_gpr_cls,
+    output wire [      `RDN_CORE_BYP_STAGES*`RDN_CORE_GPR_WP*`RDN_GPR_W-1:0] rf_byp_gpr_data,
+    output wire [                                      `RDN_CORE_GPR_WP-1:0] rf_wr_gpr_we,
+    output wire [                       `RDN_CORE_GPR_WP*`RDN_GPR_IDX_W-1:0] rf_wr_gpr_idx,
+    output wire [                           `RDN_CORE_GPR_WP*`RDN_GPR_W-1:0] rf_wr_gpr_data,
+    output wire                                                              rf_div_we,
+    output wire [                                        `RDN_GPR_IDX_W-1:0] rf_div_idx,
+    output wire [                                            `RDN_GPR_W-1:0] rf_div_data,
+    output wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] rf_rd_acc_idx,
+    input  wire [                           `RDN_CORE_ACC_WP*`RDN_ACC_W-1:0] rf_rd_acc_data,
+    input  wire [                                      `RDN_CORE_ACC_WP-1:0] rf_rd_acc_ready,
+    output wire [                                    3*`RDN_CORE_ACC_WP-1:0] rf_fly_acc_we,
+    output wire [                     3*`RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] rf_fly_acc_idx,
+    output wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] rf_ex2_acc_idx,
+    output wire                                                              rf_ex3_acc_load,
+    output reg  [                                    2*`RDN_CORE_ACC_WP-1:0] rf_ex3_acc_fwd,
+    output wire [                                      `RDN_CORE_ACC_WP-1:0] rf_wb_acc_we,
+    output wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] rf_wb_acc_idx,
+    output wire [                           `RDN_CORE_ACC_WP*`RDN_ACC_W-1:0] rf_wb_acc_data,
+    output wire                                                              rf_wb_commit,
+    output wire [                                  `RDN_CORE_LS_SLOTS*3-1:0] rf_rd_areg_n,
+    input  wire [                               `RDN_CORE_LS_SLOTS*4*32-1:0] rf_rd_areg_data,
+    output wire [                `RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP-1:0] rf_byp_areg_we,
+    output wire [`RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP*`RDN_AREG_IDX_W-1:0] rf_byp_areg_idx,
+    output wire [             `RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP*32-1:0] rf_byp_areg_data,
+    // MAC/ALU slots 0 and 1
+    output wire                                                              mac_ex1_en,
+    output wire                                                              mac_ex2_en,
+    output wire [                                                      63:0] mac_ex1_syl,
+    output wire [                                                      63:0] mac_ex1_a,
+    output wire [                                                      63:0] mac_ex1_b,
+    output wire [                                                     143:0] mac_ex1_acc,
+    input  wire [                                                      63:0] mac_ex1_result,
+    input  wire [                                                      63:0] mac_ex2_result,
+    input  wire [                                                     143:0] mac_ex3_acc_result,
+    // LSU
+    output wire [                                                       1:0] lsu_ex1_valid,
+    output wire [                                                      63:0] lsu_ex1_syl,
+    output wire [                                                      63:0] lsu_ex1_p,
+    output wire [                                                      63:0] lsu_ex1_m,
+    output wire [                                                      63:0] lsu_ex1_b,
+    output wire [                                                      63:0] lsu_ex1_l,
+    output wire [                                                      63:0] lsu_ex1_gpr,
+    output wire [                                                     127:0] lsu_ex1_sdata,
+    output wire                                                              lsu_adv_ex2,
+    output wire                                                              lsu_adv_ex3,
+    output wire                                                              lsu_adv_wb,
+    output wire                                                              lsu_flush_all,
+    output wire                                                              lsu_wb_commit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // destinations come from decode; the bound assertions compare these
+    input  wire [                                                       1:0] lsu_ex1_aux_we,
+    input  wire [                                                       9:0] lsu_ex1_aux_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                                                      63:0] lsu_ex1_aux_data,
+    input  wire [                                                      63:0] lsu_ex1_gpr_data,
+    input  wire [                                                       9:0] lsu_ex1_exc,
+    input  wire [                                                      63:0] lsu_ex1_badaddr,
+    input  wire [                                                       1:0] lsu_ex1_mmio,
+    input  wire                                                              lsu_stall_ex2,
+    input  wire [                                                     127:0] lsu_ex3_ld_data,
+    input  wire [                                                       1:0] lsu_ex3_mc,
+    output wire                                                              lsu_wb_mmio_go,
+    input  wire                                                              lsu_wb_stall,
+    input  wire [                                                      31:0] lsu_wb_mmio_rdata,
+    input  wire                                                              lsu_wb_mmio_err,
+    input  wire                                                              lsu_sb_empty,
+    // divider
+    output wire                                                              div_start,
+    output wire [                                                      31:0] div_syl,
+    output wire [                                                      31:0] div_a,
+    output wire [                                                      31:0] div_b,
+    output wire                                                              div_kill,
+    input  wire                                                              div_done,
+    input  wire [                                                      31:0] div_result,
+    // commit trace
+    output wire                                                              trace_valid,
+    output wire [                                                      31:0] trace_pc,
+    output wire                                                              trace_exc,
+    output wire [                                                       4:0] trace_cause,
+    output wire [                                                       5:0] trace_gpr_we,
+    output wire [                                                      29:0] trace_gpr_idx,
+    output wire [                                                     191:0] trace_gpr_data,
+    output wire [                                                       1:0] trace_acc_we,
+    output wire [                                                       5:0] trace_acc_idx,
+    output wire [                                                     143:0] trace_acc_data,
+    output wire [                                                       1:0] trace_areg_we,
+    output wire [                                                       9:0] trace_areg_idx,
+    output wire [                                                      63:0] trace_areg_data,
+    output wire [                                                       1:0] trace_st_we,
+    output wire [                                                      63:0] trace_st_addr,
+    output wire [                                                     127:0] trace_st_data,
+    output wire [                                                       5:0] trace_st_size,
+    output wire                                                              trace_sr_we,
+    output wire [                                                       4:0] trace_sr_idx,
+    output wire [                                                      31:0] trace_sr_data,
+    output wire                                                              trace_div_we,
+    output wire [                                                       4:0] trace_div_idx,
+    output wire [                                                      31:0] trace_div_data
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam integer SLOTS = `RDN_CORE_SLOTS;
+  localparam integer GSRC = `RDN_CORE_GPR_SRC;
+  localparam integer GWP = `RDN_CORE_GPR_WP;
+  localparam integer GI = `RDN_GPR_IDX_W;
+  localparam integer GW = `RDN_GPR_W;
+  localparam integer CW = `RDN_CLS_W;
+  localparam integer AWP = `RDN_CORE_ACC_WP;
+  localparam integer AI = `RDN_ACC_IDX_W;
+  localparam integer AW = `RDN_ACC_W;
+  localparam integer RWP = `RDN_CORE_AREG_WP;
+  localparam integer RI = `RDN_AREG_IDX_W;
+  localparam integer LW = `RDN_LOOP_ST_W;
+  localparam integer XW = `RDN_CAUSE_W;
+  localparam integer GPR_N = 32;
+  localparam integer SLOT3 = 3;
+
+  genvar g;
+  integer i;
+
+  // ===========================================================================
+  // Pipeline control
+  // ===========================================================================
+  wire wb_hold;
+  wire wb_flush;
+  wire wb_commit;
+  wire wb_finish;
+  wire interlock;
+
+  // stall_ex2 arrives late from the DMEM grant and reaches only enables
+  wire ex2_hold = wb_hold || lsu_stall_ex2;
+  wire adv_wb = !wb_hold;
+  wire adv_ex = !ex2_hold;
+  wire is_adv = adv_ex && !interlock;
+
+  reg is_valid;
+  wire ex_kill_is = ex_redirect_valid || wb_flush;
+
+  // a bundle killed by an EX1 redirect in the same cycle never issues
+  wire is_issue = is_valid && is_adv && !ex_redirect_valid;
+
+  assign fd_ready = !is_valid || is_adv;
+  wire                fd_take = fd_valid && fd_ready && !ex_kill_is;
+
+  // ===========================================================================
+  // IS stage
+  // ===========================================================================
+  reg  [        31:0] is_pc;
+  reg  [        31:0] is_seq_pc;
+  reg  [SLOTS*32-1:0] is_syl;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // slots 2 and 3 are qualified by is_ls and is_ctrl instead
+  reg  [   SLOTS-1:0] is_slot_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [         1:0] is_ls;
+  reg                 is_ctrl;
+  reg  [    GSRC-1:0] is_src_en;
+  reg  [ GSRC*GI-1:0] is_src_idx;
+  reg  [     AWP-1:0] is_acc_rd_en;
+  reg  [  AWP*AI-1:0] is_acc_rd_idx;
+  reg  [     GWP-1:0] is_gpr_we;
+  reg  [  GWP*GI-1:0] is_gpr_idx;
+  reg  [  GWP*CW-1:0] is_gpr_cls;
+  reg  [     AWP-1:0] is_acc_we;
+  reg  [  AWP*AI-1:0] is_acc_idx;
+  reg  [     AWP-1:0] is_mac;
+  reg  [     RWP-1:0] is_areg_we;
+  reg  [  RWP*RI-1:0] is_areg_idx;
+  reg                 is_div;
+  reg  [      GI-1:0] is_div_idx;
+  reg  [      XW-1:0] is_cause;
+  reg  [        31:0] is_badaddr;
+  reg  [        31:0] is_next_pc;
+  reg                 is_pred_taken;
+  reg  [      LW-1:0] is_loop_state;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      is_valid <= 1'b0;
+    end else if (ex_kill_is) begin
+      is_valid <= 1'b0;
+    end else if (fd_ready) begin
+      is_valid <= fd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fd_take) begin
+      is_pc         <= fd_pc;
+      is_seq_pc     <= dec_seq_pc;
+      is_syl        <= dec_slot_syl;
+      is_slot_valid <= dec_slot_valid;
+      is_ls         <= dec_ls;
+      is_ctrl       <= dec_ctrl;
+      is_src_en     <= dec_src_en;
+      is_src_idx    <= dec_src_idx;
+      is_acc_rd_en  <= dec_acc_rd_en;
+      is_acc_rd_idx <= dec_acc_rd_idx;
+      is_gpr_we     <= dec_gpr_we;
+      is_gpr_idx    <= dec_gpr_idx;
+      is_gpr_cls    <= dec_gpr_cls;
+      is_acc_we     <= dec_acc_we;
+      is_acc_idx    <= dec_acc_idx;
+      is_mac        <= dec_mac;
+      is_areg_we    <= dec_areg_we;
+      is_areg_idx   <= dec_areg_idx;
+      is_div        <= dec_div;
+      is_div_idx    <= dec_div_idx;
+      is_cause      <= dec_cause;
+      is_badaddr    <= dec_badaddr;
+      is_next_pc    <= fd_next_pc;
+      is_pred_taken <= fd_pred_taken;
+      is_loop_state <= fd_loop_state;
+    end
+  end
+
+  assign rf_rd_gpr_idx = is_src_idx;
+  assign rf_rd_acc_idx = is_acc_rd_idx;
+  assign rf_rd_areg_n  = {is_syl[3*32+16+:3], is_syl[2*32+16+:3]};
+
+  // ===========================================================================
+  // Interlocks
+  // ===========================================================================
+  reg  [GPR_N-1:0] div_pend_reg;
+  reg              div_active_reg;
+  reg              div_committed_reg;
+  reg              div_res_valid_reg;
+  wire             div_done_now;
+  wire             div_write;
+  reg              src_wait;
+  reg              dst_wait;
+
+  always @* begin
+    src_wait = 1'b0;
+    dst_wait = 1'b0;
+    for (i = 0; i < GSRC; i = i + 1) begin
+      if (is_src_en[i] && (!rf_rd_gpr_ready[i] || (div_pend_reg[is_src_idx[i*GI+:GI]] && !div_write)))
+        src_wait = 1'b1;
+    end
+    for (i = 0; i < AWP; i = i + 1) begin
+      if (is_acc_rd_en[i] && !rf_rd_acc_ready[i]) src_wait = 1'b1;
+    end
+    for (i = 0; i < GWP; i = i + 1) begin
+      if (is_gpr_we[i] && div_pend_reg[is_gpr_idx[i*GI+:GI]] && !div_write) dst_wait = 1'b1;
+    end
+    if (is_div && div_active_reg) dst_wait = 1'b1;
+  end
+
+  assign interlock = is_valid && (src_wait || dst_wait);
+
+  // branch target formed at IS to keep EX1 short
+  wire [4:0] is_op3 = is_syl[SLOT3*32+26+:5];
+  wire [25:0] is_imm26 = is_syl[SLOT3*32+:26];
+  wire [31:0] is_br_off = (is_op3 == `RDN_OP_BR) ?
+                          {{17{is_imm26[12]}}, is_imm26[12:0], 2'b00} :
+                          {{4{is_imm26[25]}}, is_imm26, 2'b00};
+  wire [31:0] is_br_target = is_pc + is_br_off;
+  wire [31:0] is_loop_end = is_pc + {18'd0, is_imm26[11:0], 2'b00};
+
+  // ===========================================================================
+  // EX1 stage
+  // ===========================================================================
+  reg ex1_valid;
+  reg [31:0] ex1_pc;
+  reg [31:0] ex1_seq_pc;
+  reg [SLOTS*32-1:0] ex1_syl;
+  reg [1:0] ex1_ls;
+  reg ex1_ctrl;
+  reg [GSRC*GW-1:0] ex1_op;
+  reg [AWP*AW-1:0] ex1_acc_op;
+  reg [2*128-1:0] ex1_areg_op;
+  reg [GWP-1:0] ex1_gpr_we;
+  reg [GWP*GI-1:0] ex1_gpr_idx;
+  reg [GWP*CW-1:0] ex1_gpr_cls;
+  reg [AWP-1:0] ex1_acc_we;
+  reg [AWP*AI-1:0] ex1_acc_idx;
+  reg [AWP-1:0] ex1_mac;
+  reg [RWP-1:0] ex1_areg_we;
+  reg [RWP*RI-1:0] ex1_areg_idx;
+  reg ex1_div;
+  reg [XW-1:0] ex1_cause;
+  reg [31:0] ex1_badaddr;
+  reg [31:0] ex1_next_pc;
+  reg ex1_pred_taken;
+  reg [LW-1:0] ex1_loop_state;
+  reg [31:0] ex1_br_target;
+  reg [31:0] ex1_loop_end;
+  reg ex1_redir_done;
+  reg ex1_div_started;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex1_valid <= 1'b0;
+    end else if (wb_flush) begin
+      ex1_valid <= 1'b0;
+    end else if (adv_ex) begin
+      ex1_valid <= is_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv_ex && is_adv) begin
+      ex1_pc          <= is_pc;
+      ex1_seq_pc      <= is_seq_pc;
+      ex1_syl[127:64] <= is_syl[127:64];
+      ex1_syl[63:32]  <= is_slot_valid[1] ? is_syl[63:32] : 32'd0;
+      ex1_syl[31:0]   <= is_slot_valid[0] ? is_syl[31:0] : 32'd0;
+      ex1_ls          <= is_ls;
+      ex1_ctrl        <= is_ctrl;
+      ex1_op          <= rf_rd_gpr_data;
+      ex1_acc_op      <= rf_rd_acc_data;
+      ex1_areg_op     <= rf_rd_areg_data;
+      ex1_gpr_we      <= is_gpr_we;
+      ex1_gpr_idx     <= is_gpr_idx;
+      ex1_gpr_cls     <= is_gpr_cls;
+      ex1_acc_we      <= is_acc_we;
+      ex1_acc_idx     <= is_acc_idx;
+      ex1_mac         <= is_mac;
+      ex1_areg_we     <= is_areg_we;
+      ex1_areg_idx    <= is_areg_idx;
+      ex1_div         <= is_div;
+      ex1_cause       <= is_cause;
+      ex1_badaddr     <= is_badaddr;
+      ex1_next_pc     <= is_next_pc;
+      ex1_pred_taken  <= is_pred_taken;
+      ex1_loop_state  <= is_loop_state;
+      ex1_br_target   <= is_br_target;
+      ex1_loop_end    <= is_loop_end;
+    end
+  end
+
+  // redirect and divide start are issued once per bundle, even when EX1 holds
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex1_redir_done  <= 1'b0;
+      ex1_div_started <= 1'b0;
+    end else if (adv_ex || wb_flush) begin
+      ex1_redir_done  <= 1'b0;
+      ex1_div_started <= 1'b0;
+    end else begin
+      if (ex_redirect_valid || btb_upd_valid) ex1_redir_done <= 1'b1;
+      if (div_start) ex1_div_started <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // execution slot operands
+  // ---------------------------------------------------------------------------
+  wire ex1_clean = ex1_valid && (ex1_cause == `RDN_CAUSE_NONE);
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_mac_ops
+      assign mac_ex1_syl[g*32+:32] = ex1_syl[g*32+:32];
+      assign mac_ex1_a[g*32+:32]   = ex1_op[(2*g)*GW+:GW];
+      assign mac_ex1_b[g*32+:32]   = ex1_op[(2*g+1)*GW+:GW];
+      assign mac_ex1_acc[g*AW+:AW] = ex1_acc_op[g*AW+:AW];
+    end
+    for (g = 0; g < 2; g = g + 1) begin : g_lsu_ops
+      assign lsu_ex1_valid[g]        = ex1_clean && ex1_ls[g];
+      assign lsu_ex1_syl[g*32+:32]   = ex1_syl[(2+g)*32+:32];
+      assign lsu_ex1_p[g*32+:32]     = ex1_areg_op[(g*4+0)*32+:32];
+      assign lsu_ex1_m[g*32+:32]     = ex1_areg_op[(g*4+1)*32+:32];
+      assign lsu_ex1_b[g*32+:32]     = ex1_areg_op[(g*4+2)*32+:32];
+      assign lsu_ex1_l[g*32+:32]     = ex1_areg_op[(g*4+3)*32+:32];
+      assign lsu_ex1_gpr[g*32+:32]   = ex1_op[(4+2*g)*GW+:GW];
+      assign lsu_ex1_sdata[g*64+:64] = {ex1_op[(5+2*g)*GW+:GW], ex1_op[(4+2*g)*GW+:GW]};
+    end
+  endgenerate
+
+  assign mac_ex1_en  = adv_ex;
+  assign mac_ex2_en  = adv_ex;
+  assign lsu_adv_ex2 = adv_ex;
+  assign lsu_adv_ex3 = adv_ex;
+  assign lsu_adv_wb  = adv_wb;
+
+  // ---------------------------------------------------------------------------
+  // control transfer in slot 3
+  // ---------------------------------------------------------------------------
+  wire [31:0] ex1_syl3 = ex1_syl[SLOT3*32+:32];
+  wire [31:0] ctl_a = ex1_op[6*GW+:GW];
+  wire [31:0] ctl_b = ex1_op[7*GW+:GW];
+  wire        ex1_taken;
+  wire [31:0] ex1_target;
+
+  rdn_branch u_branch (
+      .ex1_valid        (ex1_valid),
+      .ex1_clean        (ex1_clean),
+      .ex1_ctrl         (ex1_ctrl),
+      .ex1_redir_done   (ex1_redir_done),
+      .ex1_syl3         (ex1_syl3),
+      .ex1_pc           (ex1_pc),
+      .ex1_seq_pc       (ex1_seq_pc),
+      .ex1_next_pc      (ex1_next_pc),
+      .ex1_pred_taken   (ex1_pred_taken),
+      .ex1_loop_state   (ex1_loop_state),
+      .ex1_br_target    (ex1_br_target),
+      .ex1_loop_end     (ex1_loop_end),
+      .ctl_a            (ctl_a),
+      .ctl_b            (ctl_b),
+      .ex1_taken        (ex1_taken),
+      .ex1_target       (ex1_target),
+      .ex_redirect_valid(ex_redirect_valid),
+      .ex_redirect_pc   (ex_redirect_pc),
+      .ex_redirect_seq  (ex_redirect_seq),
+      .ex_redirect_loop (ex_redirect_loop),
+      .btb_upd_valid    (btb_upd_valid),
+      .btb_upd_pc       (btb_upd_pc),
+      .btb_upd_target   (btb_upd_target),
+      .btb_upd_taken    (btb_upd_taken)
+  );
+
+  // ---------------------------------------------------------------------------
+  // EX1 results
+  // ---------------------------------------------------------------------------
+  wire [GWP*GW-1:0] ex1_gpr_data;
+  assign ex1_gpr_data[0*GW+:GW] = mac_ex1_result[31:0];
+  assign ex1_gpr_data[1*GW+:GW] = mac_ex1_result[63:32];
+  assign ex1_gpr_data[2*GW+:GW] = lsu_ex1_gpr_data[31:0];
+  assign ex1_gpr_data[3*GW+:GW] = {GW{1'b0}};
+  assign ex1_gpr_data[4*GW+:GW] = ex1_ls[1] ? lsu_ex1_gpr_data[63:32] : ex1_seq_pc;
+  assign ex1_gpr_data[5*GW+:GW] = {GW{1'b0}};
+
+  // misaligned outranks access fault, and the lower slot wins among equals
+  reg [XW-1:0] ex1_cause_out;
+  reg [  31:0] ex1_badaddr_out;
+  always @* begin
+    ex1_cause_out   = ex1_cause;
+    ex1_badaddr_out = ex1_badaddr;
+    if (ex1_cause == `RDN_CAUSE_NONE) begin
+      if (lsu_ex1_valid[0] && (lsu_ex1_exc[4:0] == `RDN_CAUSE_MISALIGN)) begin
+        ex1_cause_out   = `RDN_CAUSE_MISALIGN;
+        ex1_badaddr_out = lsu_ex1_badaddr[31:0];
+      end else if (lsu_ex1_valid[1] && (lsu_ex1_exc[9:5] == `RDN_CAUSE_MISALIGN)) begin
+        ex1_cause_out   = `RDN_CAUSE_MISALIGN;
+        ex1_badaddr_out = lsu_ex1_badaddr[63:32];
+      end else if (lsu_ex1_valid[0] && (lsu_ex1_exc[4:0] != `RDN_CAUSE_NONE)) begin
+        ex1_cause_out   = lsu_ex1_exc[4:0];
+        ex1_badaddr_out = lsu_ex1_badaddr[31:0];
+      end else if (lsu_ex1_valid[1] && (lsu_ex1_exc[9:5] != `RDN_CAUSE_NONE)) begin
+        ex1_cause_out   = lsu_ex1_exc[9:5];
+        ex1_badaddr_out = lsu_ex1_badaddr[63:32];
+      end
+    end
+  end
+
+  // an MMIO load lands only at commit
+  reg [GWP*CW-1:0] ex1_cls_out;
+  always @* begin
+    ex1_cls_out = ex1_gpr_cls;
+    for (i = 0; i < 2; i = i + 1) begin
+      if (lsu_ex1_mmio[i] && lsu_ex1_valid[i]) begin
+        ex1_cls_out[(2+2*i)*CW+:CW] = `RDN_CLS_LATE;
+        ex1_cls_out[(3+2*i)*CW+:CW] = `RDN_CLS_LATE;
+      end
+    end
+  end
+
+  // store trace fields
+  reg [  1:0] ex1_st_we;
+  reg [127:0] ex1_st_data;
+  reg [  5:0] ex1_st_size;
+  reg [ 63:0] st_raw;
+  reg [  2:0] st_sz;
+  always @* begin
+    for (i = 0; i < 2; i = i + 1) begin
+      st_sz = ex1_syl[(2+i)*32+13+:3];
+      st_raw = lsu_ex1_sdata[i*64+:64];
+      ex1_st_we[i] = lsu_ex1_valid[i] && (ex1_syl[(2+i)*32+26+:5] == `RDN_OP_ST);
+      ex1_st_size[i*3+:3] = st_sz;
+      case (st_sz)
+        `RDN_LS_B: ex1_st_data[i*64+:64] = {56'd0, st_raw[7:0]};
+        `RDN_LS_H: ex1_st_data[i*64+:64] = {48'd0, st_raw[15:0]};
+        `RDN_LS_W: ex1_st_data[i*64+:64] = {32'd0, st_raw[31:0]};
+        default:   ex1_st_data[i*64+:64] = st_raw;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // EX2, EX3 and WB stages
+  // ===========================================================================
+  reg ex2_valid;
+  reg ex3_valid;
+  reg wb_valid;
+  reg [31:0] ex2_pc, ex3_pc, wb_pc;
+  reg [31:0] ex2_seq_pc, ex3_seq_pc, wb_seq_pc;
+  reg [31:0] ex2_syl3, ex3_syl3, wb_syl3;
+  reg ex2_ctrl, ex3_ctrl, wb_ctrl;
+  reg [GWP-1:0] ex2_gpr_we, ex3_gpr_we, wb_gpr_we;
+  reg [GWP*GI-1:0] ex2_gpr_idx, ex3_gpr_idx, wb_gpr_idx;
+  reg [GWP*CW-1:0] ex2_gpr_cls, ex3_gpr_cls, wb_gpr_cls;
+  reg [GWP*GW-1:0] ex2_gpr_data, ex3_gpr_data, wb_gpr_data;
+  reg [AWP-1:0] ex2_acc_we, ex3_acc_we, wb_acc_we;
+  reg [AWP*AI-1:0] ex2_acc_idx, ex3_acc_idx, wb_acc_idx;
+  reg [AWP*AW-1:0] wb_acc_data;
+  reg [AWP-1:0] ex2_mac, ex3_mac, wb_mac;
+  reg [RWP-1:0] ex2_areg_we, ex3_areg_we, wb_areg_we;
+  reg [RWP*RI-1:0] ex2_areg_idx, ex3_areg_idx, wb_areg_idx;
+  reg [RWP*32-1:0] ex2_areg_data, ex3_areg_data, wb_areg_data;
+  reg [XW-1:0] ex2_cause, ex3_cause, wb_cause;
+  reg [31:0] ex2_badaddr, ex3_badaddr, wb_badaddr;
+  reg ex2_taken, ex3_taken, wb_taken;
+  reg [31:0] ex2_target, ex3_target, wb_target;
+  reg [31:0] ex2_ctrl_data, ex3_ctrl_data, wb_ctrl_data;
+  reg [1:0] ex2_mmio, ex3_mmio, wb_mmio;
+  reg [63:0] ex2_ea, ex3_ea, wb_ea;
+  reg [1:0] ex2_st_we, ex3_st_we, wb_st_we;
+  reg [127:0] ex2_st_data, ex3_st_data, wb_st_data;
+  reg [5:0] ex2_st_size, ex3_st_size, wb_st_size;
+  reg ex2_div, ex3_div, wb_div;
+
+  // EX2 and EX3 results
+  reg [GWP*GW-1:0] ex2_gpr_out;
+  reg [GWP*GW-1:0] ex3_gpr_out;
+  always @* begin
+    ex2_gpr_out = ex2_gpr_data;
+    for (i = 0; i < 2; i = i + 1) begin
+      if (ex2_gpr_cls[i*CW+:CW] == `RDN_CLS_EX2) ex2_gpr_out[i*GW+:GW] = mac_ex2_result[i*32+:32];
+    end
+    ex3_gpr_out = ex3_gpr_data;
+    for (i = 0; i < 2; i = i + 1) begin
+      if (ex3_gpr_cls[(2+2*i)*CW+:CW] == `RDN_CLS_EX3)
+        ex3_gpr_out[(2+2*i)*GW+:GW] = lsu_ex3_ld_data[i*64+:32];
+      if (ex3_gpr_cls[(3+2*i)*CW+:CW] == `RDN_CLS_EX3)
+        ex3_gpr_out[(3+2*i)*GW+:GW] = lsu_ex3_ld_data[i*64+32+:32];
+    end
+  end
+
+  reg [XW-1:0] ex3_cause_out;
+  reg [  31:0] ex3_badaddr_out;
+  always @* begin
+    ex3_cause_out   = ex3_cause;
+    ex3_badaddr_out = ex3_badaddr;
+    if (ex3_cause == `RDN_CAUSE_NONE) begin
+      if (lsu_ex3_mc[0]) begin
+        ex3_cause_out   = `RDN_CAUSE_DATA_MC;
+        ex3_badaddr_out = ex3_ea[31:0];
+      end else if (lsu_ex3_mc[1]) begin
+        ex3_cause_out   = `RDN_CAUSE_DATA_MC;
+        ex3_badaddr_out = ex3_ea[63:32];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex2_valid <= 1'b0;
+      ex3_valid <= 1'b0;
+      wb_valid  <= 1'b0;
+    end else if (wb_flush) begin
+      ex2_valid <= 1'b0;
+      ex3_valid <= 1'b0;
+      wb_valid  <= 1'b0;
+    end else begin
+      if (adv_ex) ex2_valid <= ex1_valid;
+      if (adv_ex) ex3_valid <= ex2_valid;
+      else if (adv_wb) ex3_valid <= 1'b0;
+      if (adv_wb) wb_valid <= ex3_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv_ex) begin
+      ex2_pc        <= ex1_pc;
+      ex2_seq_pc    <= ex1_seq_pc;
+      ex2_syl3      <= ex1_syl3;
+      ex2_ctrl      <= ex1_ctrl;
+      ex2_gpr_we    <= ex1_gpr_we;
+      ex2_gpr_idx   <= ex1_gpr_idx;
+      ex2_gpr_cls   <= ex1_cls_out;
+      ex2_gpr_data  <= ex1_gpr_data;
+      ex2_acc_we    <= ex1_acc_we;
+      ex2_acc_idx   <= ex1_acc_idx;
+      ex2_mac       <= ex1_mac;
+      ex2_areg_we   <= ex1_areg_we;
+      ex2_areg_idx  <= ex1_areg_idx;
+      ex2_areg_data <= lsu_ex1_aux_data;
+      ex2_cause     <= ex1_cause_out;
+      ex2_badaddr   <= ex1_badaddr_out;
+      ex2_taken     <= ex1_taken;
+      ex2_target    <= ex1_target;
+      ex2_ctrl_data <= ctl_a;
+      ex2_mmio      <= lsu_ex1_mmio & lsu_ex1_valid;
+      ex2_ea        <= lsu_ex1_badaddr;
+      ex2_st_we     <= ex1_st_we;
+      ex2_st_data   <= ex1_st_data;
+      ex2_st_size   <= ex1_st_size;
+      ex2_div       <= ex1_div;
+
+      ex3_pc        <= ex2_pc;
+      ex3_seq_pc    <= ex2_seq_pc;
+      ex3_syl3      <= ex2_syl3;
+      ex3_ctrl      <= ex2_ctrl;
+      ex3_gpr_we    <= ex2_gpr_we;
+      ex3_gpr_idx   <= ex2_gpr_idx;
+      ex3_gpr_cls   <= ex2_gpr_cls;
+      ex3_gpr_data  <= ex2_gpr_out;
+      ex3_acc_we    <= ex2_acc_we;
+      ex3_acc_idx   <= ex2_acc_idx;
+      ex3_mac       <= ex2_mac;
+      ex3_areg_we   <= ex2_areg_we;
+      ex3_areg_idx  <= ex2_areg_idx;
+      ex3_areg_data <= ex2_areg_data;
+      ex3_cause     <= ex2_cause;
+      ex3_badaddr   <= ex2_badaddr;
+      ex3_taken     <= ex2_taken;
+      ex3_target    <= ex2_target;
+      ex3_ctrl_data <= ex2_ctrl_data;
+      ex3_mmio      <= ex2_mmio;
+      ex3_ea        <= ex2_ea;
+      ex3_st_we     <= ex2_st_we;
+      ex3_st_data   <= ex2_st_data;
+      ex3_st_size   <= ex2_st_size;
+      ex3_div       <= ex2_div;
+    end
+  end
+
+  // The bundle in WB while a bundle sits in EX3 is the one that was in EX3
+  // when it entered, so its accumulator match is registered on entry.
+  integer fwd_slot;
+  integer fwd_port;
+  always @(posedge clk) begin
+    if (adv_ex) begin
+      for (fwd_slot = 0; fwd_slot < AWP; fwd_slot = fwd_slot + 1) begin
+        for (fwd_port = 0; fwd_port < AWP; fwd_port = fwd_port + 1) begin
+          rf_ex3_acc_fwd[fwd_slot*AWP+fwd_port] <= ex3_valid && ex3_acc_we[fwd_port] &&
+                                     (ex3_acc_idx[fwd_port*AI+:AI] == ex2_acc_idx[fwd_slot*AI+:AI]);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adv_wb) begin
+      wb_pc        <= ex3_pc;
+      wb_seq_pc    <= ex3_seq_pc;
+      wb_syl3      <= ex3_syl3;
+      wb_ctrl      <= ex3_ctrl;
+      wb_gpr_we    <= ex3_gpr_we;
+      wb_gpr_idx   <= ex3_gpr_idx;
+      wb_gpr_cls   <= ex3_gpr_cls;
+      wb_gpr_data  <= ex3_gpr_out;
+      wb_acc_we    <= ex3_acc_we;
+      wb_acc_idx   <= ex3_acc_idx;
+      wb_acc_data  <= mac_ex3_acc_result;
+      wb_mac       <= ex3_mac;
+      wb_areg_we   <= ex3_areg_we;
+      wb_areg_idx  <= ex3_areg_idx;
+      wb_areg_data <= ex3_areg_data;
+      wb_cause     <= ex3_cause_out;
+      wb_badaddr   <= ex3_badaddr_out;
+      wb_taken     <= ex3_taken;
+      wb_target    <= ex3_target;
+      wb_ctrl_data <= ex3_ctrl_data;
+      wb_mmio      <= ex3_mmio;
+      wb_ea        <= ex3_ea;
+      wb_st_we     <= ex3_st_we;
+      wb_st_data   <= ex3_st_data;
+      wb_st_size   <= ex3_st_size;
+      wb_div       <= ex3_div;
+    end
+  end
+
+  // ===========================================================================
+  // Bypass sources
+  // ===========================================================================
+  wire [GWP*GW-1:0] wb_late_gpr;
+  wire [      31:0] wb_late_data;
+
+  generate
+    for (g = 0; g < GWP; g = g + 1) begin : g_late
+      assign wb_late_gpr[g*GW+:GW] = (wb_gpr_cls[g*CW+:CW] == `RDN_CLS_LATE) ?
+                                     wb_late_data : wb_gpr_data[g*GW+:GW];
+    end
+  endgenerate
+
+  assign rf_byp_gpr_we = {
+    wb_valid ? wb_gpr_we : {GWP{1'b0}},
+    ex3_valid ? ex3_gpr_we : {GWP{1'b0}},
+    ex2_valid ? ex2_gpr_we : {GWP{1'b0}},
+    ex1_valid ? ex1_gpr_we : {GWP{1'b0}}
+  };
+  assign rf_byp_gpr_idx = {wb_gpr_idx, ex3_gpr_idx, ex2_gpr_idx, ex1_gpr_idx};
+  // A load is never ready in EX1, so the MMIO class change is left out of the
+  // EX1 bypass entry to keep the address decode off the interlock path.
+  assign rf_byp_gpr_cls = {wb_gpr_cls, ex3_gpr_cls, ex2_gpr_cls, ex1_gpr_cls};
+  assign rf_byp_gpr_data = {wb_gpr_data, ex3_gpr_out, ex2_gpr_out, ex1_gpr_data};
+
+  assign rf_fly_acc_we = {
+    ex3_valid ? ex3_acc_we : {AWP{1'b0}},
+    ex2_valid ? ex2_acc_we : {AWP{1'b0}},
+    ex1_valid ? ex1_acc_we : {AWP{1'b0}}
+  };
+  assign rf_fly_acc_idx = {ex3_acc_idx, ex2_acc_idx, ex1_acc_idx};
+  assign rf_ex2_acc_idx = ex2_acc_idx;
+  assign rf_ex3_acc_load = adv_ex;
+  assign rf_wb_acc_we = wb_valid ? wb_acc_we : {AWP{1'b0}};
+  assign rf_wb_acc_idx = wb_acc_idx;
+  assign rf_wb_acc_data = wb_acc_data;
+  assign rf_wb_commit = wb_commit;
+
+  assign rf_byp_areg_we = {
+    wb_valid ? wb_areg_we : {RWP{1'b0}},
+    ex3_valid ? ex3_areg_we : {RWP{1'b0}},
+    ex2_valid ? ex2_areg_we : {RWP{1'b0}},
+    ex1_valid ? ex1_areg_we : {RWP{1'b0}}
+  };
+  assign rf_byp_areg_idx = {wb_areg_idx, ex3_areg_idx, ex2_areg_idx, ex1_areg_idx};
+  assign rf_byp_areg_data = {wb_areg_data, ex3_areg_data, ex2_areg_data, lsu_ex1_aux_data};
+
+  assign rf_wr_gpr_we = wb_commit ? wb_gpr_we : {GWP{1'b0}};
+  assign rf_wr_gpr_idx = wb_gpr_idx;
+  assign rf_wr_gpr_data = wb_late_gpr;
+
+  // ===========================================================================
+  // Commit
+  // ===========================================================================
+  wire          wb_exc;
+  wire [XW-1:0] wb_exc_cause;
+
+  rdn_commit u_commit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_run       (core_run),
+      .core_irq       (core_irq),
+      .instance_id    (instance_id),
+      .sb_empty       (lsu_sb_empty),
+      .lsu_wb_stall   (lsu_wb_stall),
+      .lsu_mmio_rdata (lsu_wb_mmio_rdata),
+      .lsu_mmio_err   (lsu_wb_mmio_err),
+      .wb_mmio_go     (lsu_wb_mmio_go),
+      .wb_valid       (wb_valid),
+      .wb_pc          (wb_pc),
+      .wb_seq_pc      (wb_seq_pc),
+      .wb_syl3        (wb_syl3),
+      .wb_ctrl        (wb_ctrl),
+      .wb_cause       (wb_cause),
+      .wb_badaddr     (wb_badaddr),
+      .wb_taken       (wb_taken),
+      .wb_target      (wb_target),
+      .wb_ctrl_data   (wb_ctrl_data),
+      .wb_mmio        (wb_mmio),
+      .wb_ea          (wb_ea),
+      .wb_mac         (wb_mac),
+      .wb_hold        (wb_hold),
+      .wb_finish      (wb_finish),
+      .wb_commit      (wb_commit),
+      .wb_flush       (wb_flush),
+      .wb_redirect_pc (wb_redirect_pc),
+      .wb_late_data   (wb_late_data),
+      .arch_loop_state(arch_loop_state),
+      .wb_exc         (wb_exc),
+      .wb_exc_cause   (wb_exc_cause),
+      .trace_sr_we    (trace_sr_we),
+      .trace_sr_idx   (trace_sr_idx),
+      .trace_sr_data  (trace_sr_data)
+  );
+
+  assign wb_redirect_valid = wb_flush;
+  assign lsu_flush_all     = wb_flush;
+  assign lsu_wb_commit     = wb_commit;
+
+  // ===========================================================================
+  // Divider
+  // ===========================================================================
+  // A committed divide finishes on its own and writes through the divider
+  // port; one that is flushed before commit is killed. Its destination stays
+  // pending from issue to the write, which blocks readers and writers at IS.
+  reg [  31:0] div_res_reg;
+  reg [GI-1:0] div_idx_reg;
+
+  assign div_start = ex1_valid && ex1_div && !ex1_div_started && (ex1_cause == `RDN_CAUSE_NONE);
+  assign div_syl = ex1_syl3;
+  assign div_a = ctl_a;
+  assign div_b = ctl_b;
+  assign div_kill  = wb_flush && div_active_reg && !div_committed_reg &&
+                     !(wb_commit && wb_valid && wb_div);
+
+  // a result that arrives after commit is written in the same cycle
+  assign div_done_now = div_done && div_active_reg && !div_res_valid_reg;
+  assign div_write = div_committed_reg && (div_res_valid_reg || div_done_now);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      div_pend_reg      <= {GPR_N{1'b0}};
+      div_active_reg    <= 1'b0;
+      div_committed_reg <= 1'b0;
+      div_res_valid_reg <= 1'b0;
+      div_idx_reg       <= {GI{1'b0}};
+      div_res_reg       <= 32'd0;
+    end else if (div_kill || div_write) begin
+      div_pend_reg      <= {GPR_N{1'b0}};
+      div_active_reg    <= 1'b0;
+      div_committed_reg <= 1'b0;
+      div_res_valid_reg <= 1'b0;
+    end else begin
+      if (is_issue && is_div && (is_div_idx != 5'd0)) begin
+        div_pend_reg[is_div_idx] <= 1'b1;
+      end
+      if (is_issue && is_div) begin
+        div_active_reg <= 1'b1;
+        div_idx_reg    <= is_div_idx;
+      end
+      if (wb_commit && wb_div) div_committed_reg <= 1'b1;
+      if (div_done_now) begin
+        div_res_valid_reg <= 1'b1;
+        div_res_reg       <= div_result;
+      end
+    end
+  end
+
+  assign rf_div_we       = div_write;
+  assign rf_div_idx      = div_idx_reg;
+  assign rf_div_data     = div_res_valid_reg ? div_res_reg : div_result;
+
+  // ===========================================================================
+  // Trace
+  // ===========================================================================
+  assign trace_valid     = wb_finish;
+  assign trace_pc        = wb_pc;
+  assign trace_exc       = wb_exc;
+  assign trace_cause     = wb_exc ? wb_exc_cause : `RDN_CAUSE_NONE;
+  assign trace_gpr_we    = rf_wr_gpr_we;
+  assign trace_gpr_idx   = wb_gpr_idx;
+  assign trace_gpr_data  = wb_late_gpr;
+  assign trace_acc_we    = wb_commit ? wb_acc_we : 2'b00;
+  assign trace_acc_idx   = wb_acc_idx;
+  assign trace_acc_data  = wb_acc_data;
+  assign trace_areg_we   = wb_commit ? wb_areg_we : 2'b00;
+  assign trace_areg_idx  = wb_areg_idx;
+  assign trace_areg_data = wb_areg_data;
+  assign trace_st_we     = wb_commit ? wb_st_we : 2'b00;
+  assign trace_st_addr   = wb_ea;
+  assign trace_st_data   = wb_st_data;
+  assign trace_st_size   = wb_st_size;
+  assign trace_div_we    = div_write && (div_idx_reg != 5'd0);
+  assign trace_div_idx   = div_idx_reg;
+  assign trace_div_data  = rf_div_data;
+
+endmodule

@@ -1,0 +1,246 @@
+// =============================================================================
+// rdn_regfile.v : register files and bypass network
+// =============================================================================
+`include "rdn_defs.vh"
+`include "rdn_core_defs.vh"
+
+module rdn_regfile (
+    input  wire                                                              clk,
+    input  wire                                                              rst_n,
+    // GPR reads at IS
+    input  wire [                      `RDN_CORE_GPR_SRC*`RDN_GPR_IDX_W-1:0] rd_gpr_idx,
+    output reg  [                          `RDN_CORE_GPR_SRC*`RDN_GPR_W-1:0] rd_gpr_data,
+    output reg  [                                     `RDN_CORE_GPR_SRC-1:0] rd_gpr_ready,
+    // in-flight GPR results, stage 0 is EX1 and stage 3 is WB
+    input  wire [                 `RDN_CORE_BYP_STAGES*`RDN_CORE_GPR_WP-1:0] byp_gpr_we,
+    input  wire [  `RDN_CORE_BYP_STAGES*`RDN_CORE_GPR_WP*`RDN_GPR_IDX_W-1:0] byp_gpr_idx,
+    input  wire [      `RDN_CORE_BYP_STAGES*`RDN_CORE_GPR_WP*`RDN_CLS_W-1:0] byp_gpr_cls,
+    input  wire [      `RDN_CORE_BYP_STAGES*`RDN_CORE_GPR_WP*`RDN_GPR_W-1:0] byp_gpr_data,
+    // GPR writes at commit
+    input  wire [                                      `RDN_CORE_GPR_WP-1:0] wr_gpr_we,
+    input  wire [                       `RDN_CORE_GPR_WP*`RDN_GPR_IDX_W-1:0] wr_gpr_idx,
+    input  wire [                           `RDN_CORE_GPR_WP*`RDN_GPR_W-1:0] wr_gpr_data,
+    input  wire                                                              div_we,
+    input  wire [                                        `RDN_GPR_IDX_W-1:0] div_idx,
+    input  wire [                                            `RDN_GPR_W-1:0] div_data,
+    // accumulator reads at IS (AEXT, AMOV)
+    input  wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] rd_acc_idx,
+    output reg  [                           `RDN_CORE_ACC_WP*`RDN_ACC_W-1:0] rd_acc_data,
+    output reg  [                                      `RDN_CORE_ACC_WP-1:0] rd_acc_ready,
+    // accumulator writes still in EX1 to EX3
+    input  wire [                                    3*`RDN_CORE_ACC_WP-1:0] fly_acc_we,
+    input  wire [                     3*`RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] fly_acc_idx,
+    // accumulator reads for EX3 (MAC, ASET), taken as the bundle enters EX3
+    input  wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] ex2_acc_idx,
+    input  wire                                                              ex3_acc_load,
+    input  wire [                                    2*`RDN_CORE_ACC_WP-1:0] ex3_acc_fwd,
+    output reg  [                           `RDN_CORE_ACC_WP*`RDN_ACC_W-1:0] ex3_acc_data,
+    // accumulator results at WB, and their commit
+    input  wire [                                      `RDN_CORE_ACC_WP-1:0] wb_acc_we,
+    input  wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] wb_acc_idx,
+    input  wire [                           `RDN_CORE_ACC_WP*`RDN_ACC_W-1:0] wb_acc_data,
+    input  wire                                                              wb_commit,
+    // address registers of the LS slots, {p, m, b, l} of index n
+    input  wire [                                  `RDN_CORE_LS_SLOTS*3-1:0] rd_areg_n,
+    output reg  [                               `RDN_CORE_LS_SLOTS*4*32-1:0] rd_areg_data,
+    input  wire [                `RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP-1:0] byp_areg_we,
+    input  wire [`RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP*`RDN_AREG_IDX_W-1:0] byp_areg_idx,
+    input  wire [             `RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP*32-1:0] byp_areg_data
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam integer STAGES = `RDN_CORE_BYP_STAGES;
+  localparam integer GWP = `RDN_CORE_GPR_WP;
+  localparam integer GSRC = `RDN_CORE_GPR_SRC;
+  localparam integer GW = `RDN_GPR_W;
+  localparam integer GI = `RDN_GPR_IDX_W;
+  localparam integer AW = `RDN_ACC_W;
+  localparam integer AI = `RDN_ACC_IDX_W;
+  localparam integer AWP = `RDN_CORE_ACC_WP;
+  localparam integer RWP = `RDN_CORE_AREG_WP;
+  localparam integer RI = `RDN_AREG_IDX_W;
+  localparam integer GPR_N = 32;
+  localparam integer ACC_N = 8;
+  localparam integer AREG_N = 32;
+  localparam integer AREG_KINDS = 4;
+  localparam integer STAGE_WB = 3;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+  reg [GW-1:0] gpr_reg[0:GPR_N-1];
+  reg [AW-1:0] acc_reg[0:ACC_N-1];
+  reg [31:0] areg_reg[0:AREG_N-1];
+  integer r;
+  integer w;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (r = 0; r < GPR_N; r = r + 1) gpr_reg[r] <= {GW{1'b0}};
+    end else begin
+      if (div_we && (div_idx != 5'd0)) gpr_reg[div_idx] <= div_data;
+      for (w = 0; w < GWP; w = w + 1) begin
+        if (wr_gpr_we[w] && (wr_gpr_idx[w*GI+:GI] != 5'd0))
+          gpr_reg[wr_gpr_idx[w*GI+:GI]] <= wr_gpr_data[w*GW+:GW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (r = 0; r < ACC_N; r = r + 1) acc_reg[r] <= {AW{1'b0}};
+    end else if (wb_commit) begin
+      for (w = 0; w < AWP; w = w + 1) begin
+        if (wb_acc_we[w]) acc_reg[wb_acc_idx[w*AI+:AI]] <= wb_acc_data[w*AW+:AW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (r = 0; r < AREG_N; r = r + 1) areg_reg[r] <= 32'd0;
+    end else if (wb_commit) begin
+      for (w = 0; w < RWP; w = w + 1) begin
+        if (byp_areg_we[STAGE_WB*RWP+w])
+          areg_reg[byp_areg_idx[(STAGE_WB*RWP+w)*RI+:RI]] <= byp_areg_data[(STAGE_WB*RWP+w)*32+:32];
+      end
+    end
+  end
+
+
+  // ===========================================================================
+  // GPR bypass
+  // ===========================================================================
+  // The youngest stage with a matching write wins; a legal bundle has at most
+  // one write per register, so the ports of one stage are combined by OR.
+  reg     [STAGES*GWP-1:0] match;
+  reg     [    STAGES-1:0] stage_hit;
+  reg     [    STAGES-1:0] stage_sel;
+  reg     [        GW-1:0] stage_data  [0:STAGES-1];
+  reg     [    STAGES-1:0] stage_ready;
+  reg     [        GI-1:0] idx;
+  integer                  j;
+  integer                  s;
+  integer                  p;
+
+  always @* begin
+    for (j = 0; j < GSRC; j = j + 1) begin
+      idx = rd_gpr_idx[j*GI+:GI];
+      for (s = 0; s < STAGES; s = s + 1) begin
+        stage_data[s]  = {GW{1'b0}};
+        stage_ready[s] = 1'b0;
+        for (p = 0; p < GWP; p = p + 1) begin
+          match[s*GWP+p] = byp_gpr_we[s*GWP+p] && (byp_gpr_idx[(s*GWP+p)*GI+:GI] == idx);
+          if (match[s*GWP+p]) begin
+            stage_data[s] = stage_data[s] | byp_gpr_data[(s*GWP+p)*GW+:GW];
+            stage_ready[s] = stage_ready[s] |
+                (byp_gpr_cls[(s*GWP+p)*2+:2] <= ((s < 2) ? s[1:0] : `RDN_CLS_EX3));
+          end
+        end
+        stage_hit[s] = |match[s*GWP+:GWP];
+      end
+
+      stage_sel[0] = stage_hit[0];
+      stage_sel[1] = stage_hit[1] && !stage_hit[0];
+      stage_sel[2] = stage_hit[2] && !(|stage_hit[1:0]);
+      stage_sel[3] = stage_hit[3] && !(|stage_hit[2:0]);
+
+      // A pending divide blocks every younger writer of its destination, so its
+      // result never competes with an in-flight stage.
+      if (|stage_hit) rd_gpr_data[j*GW+:GW] = {GW{1'b0}};
+      else if (div_we && (div_idx == idx)) rd_gpr_data[j*GW+:GW] = div_data;
+      else rd_gpr_data[j*GW+:GW] = gpr_reg[idx];
+      rd_gpr_ready[j] = 1'b1;
+      for (s = 0; s < STAGES; s = s + 1) begin
+        if (stage_sel[s]) begin
+          rd_gpr_data[j*GW+:GW] = rd_gpr_data[j*GW+:GW] | stage_data[s];
+          rd_gpr_ready[j] = stage_ready[s];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Accumulator bypass
+  // ===========================================================================
+  // AEXT and AMOV read at IS and take results only from WB. MAC and ASET use
+  // the accumulator at EX3, where WB is the only older stage. The register
+  // value is read as the bundle enters EX3, with the write of the bundle
+  // that commits on that edge, and the WB match is decided by the issue
+  // logic on the same edge, so EX3 sees only a two-way select.
+  reg     [AWP*AW-1:0] ex3_base_reg;
+  reg     [AWP*AW-1:0] ex3_base_next;
+  integer              e;
+  integer              c;
+
+  always @* begin
+    for (e = 0; e < AWP; e = e + 1) begin
+      ex3_base_next[e*AW+:AW] = acc_reg[ex2_acc_idx[e*AI+:AI]];
+      for (c = 0; c < AWP; c = c + 1) begin
+        if (wb_commit && wb_acc_we[c] && (wb_acc_idx[c*AI+:AI] == ex2_acc_idx[e*AI+:AI]))
+          ex3_base_next[e*AW+:AW] = wb_acc_data[c*AW+:AW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex3_acc_load) ex3_base_reg <= ex3_base_next;
+  end
+
+  reg     [AI-1:0] aidx;
+  reg              fly_hit;
+  integer          a;
+  integer          q;
+
+  always @* begin
+    for (a = 0; a < AWP; a = a + 1) begin
+      aidx = rd_acc_idx[a*AI+:AI];
+      fly_hit = 1'b0;
+      for (q = 0; q < 3 * AWP; q = q + 1) begin
+        if (fly_acc_we[q] && (fly_acc_idx[q*AI+:AI] == aidx)) fly_hit = 1'b1;
+      end
+      rd_acc_ready[a] = !fly_hit;
+      rd_acc_data[a*AW+:AW] = acc_reg[aidx];
+      for (q = 0; q < AWP; q = q + 1) begin
+        if (wb_acc_we[q] && (wb_acc_idx[q*AI+:AI] == aidx))
+          rd_acc_data[a*AW+:AW] = wb_acc_data[q*AW+:AW];
+      end
+
+      ex3_acc_data[a*AW+:AW] = ex3_base_reg[a*AW+:AW];
+      for (q = 0; q < AWP; q = q + 1) begin
+        if (ex3_acc_fwd[a*AWP+q]) ex3_acc_data[a*AW+:AW] = wb_acc_data[q*AW+:AW];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Address-register bypass
+  // ===========================================================================
+  // Every address-register result is ready after EX1, so this path never
+  // interlocks. Stages are searched oldest first so the youngest write wins.
+  reg [RI-1:0] ridx;
+  reg [31:0] rval;
+  integer k;
+  integer kind;
+  integer t;
+  integer u;
+
+  always @* begin
+    for (k = 0; k < `RDN_CORE_LS_SLOTS; k = k + 1) begin
+      for (kind = 0; kind < AREG_KINDS; kind = kind + 1) begin
+        ridx = {kind[1:0], rd_areg_n[k*3+:3]};
+        rval = areg_reg[ridx];
+        for (t = STAGES - 1; t >= 0; t = t - 1) begin
+          for (u = 0; u < RWP; u = u + 1) begin
+            if (byp_areg_we[t*RWP+u] && (byp_areg_idx[(t*RWP+u)*RI+:RI] == ridx))
+              rval = byp_areg_data[(t*RWP+u)*32+:32];
+          end
+        end
+        rd_areg_data[(k*4+kind)*32+:32] = rval;
+      end
+    end
+  end
+
+endmodule

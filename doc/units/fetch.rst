@@ -1,0 +1,360 @@
+.. ===========================================================================
+.. fetch.rst : instruction fetch unit and L1 instruction cache
+.. ===========================================================================
+
+===============================================
+Redondo-DSP Fetch Unit and L1 Instruction Cache
+===============================================
+
+.. sectnum::
+
+Design
+======
+
+``rdn_fetch`` reads 256-bit packets from the L1 instruction cache
+(``rdn_l1i``), keeps them in an eight-packet fetch buffer and hands one
+aligned bundle a cycle to decode. It predicts taken transfers with a 32-entry
+branch target buffer (``rdn_fetch_btb``) and runs the two zero-overhead loops
+speculatively in the aligner (``rdn_fetch_align``). The fetch pipeline has
+three stages.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+F1     fetch address, BTB lookup, loop end prediction, L1 tag compare, data
+       and parity RAM read
+F2     way select, syllable parity check, tag check, fetch buffer write
+F3     bundle alignment from the buffer, loop end rule, ``fd_*`` outputs
+=====  ======================================================================
+
+The ``fd_*`` outputs are combinational from the F3 state and are registered by
+decode. ``fd_valid`` is low in a cycle with ``ex_redirect_valid`` or
+``wb_redirect_valid``. Syllables past ``fd_count`` read as zero.
+
+The modules of the unit are listed below.
+
+=====================  ==========================================================
+Module                 Contents
+=====================  ==========================================================
+``rdn_fetch``          run control, redirects, F1 context, F2 stage, loop end
+                       prediction
+``rdn_fetch_btb``      branch target buffer
+``rdn_fetch_align``    fetch buffer, aligner, speculative loop state, loop
+                       replay
+``rdn_l1i``            tags, valid and lock bits, data and parity RAMs, fills,
+                       repairs, cache commands, error events
+=====================  ==========================================================
+
+Ports
+=====
+
+The decode, redirect, BTB update and L2 ports are those of the fetch-to-decode
+and L1-to-L2 interfaces (Redondo-DSP Unit Interfaces, sections Fetch to decode
+and L1 to L2). ``rdn_fetch`` adds the ports below.
+
+=================  =====  =====  =============================================
+Port               Width  Dir    Meaning
+=================  =====  =====  =============================================
+core_run           1      in     fetch may run; a rising edge starts fetch
+core_soft_reset    1      in     level, fetch pipeline held in reset
+core_boot_addr     32     in     first fetch address after ``core_run`` rises
+err_valid          2      out    one-cycle error events, index 0
+                                 ``RDN_ERR_L1I_DATA``, index 1
+                                 ``RDN_ERR_L1I_TAG``
+err_uncorr         2      out    uncorrectable, with ``err_valid``
+err_synd           16     out    event 0 in bits 7:0, event 1 in bits 15:8
+err_addr           64     out    event 0 in bits 31:0, event 1 in bits 63:32
+=================  =====  =====  =============================================
+
+The error events carry the values below.
+
+======================  ===========  ========================  ===================================
+Event                   Uncorr       Syndrome                  Address
+======================  ===========  ========================  ===================================
+syllable parity         0            one bit per syllable of   packet byte address
+                                     the packet that failed
+tag single-bit error    0            tag SECDED syndrome       line byte address
+tag double-bit error    1            tag SECDED syndrome       set index in bits 12:6, rest zero
+======================  ===========  ========================  ===================================
+
+Operation
+=========
+
+Fetch start and reset
+---------------------
+
+After ``rst_n`` or during ``core_soft_reset`` the fetch pipeline is idle and
+``fd_valid`` is low. When ``core_run`` rises, fetch starts at
+``core_boot_addr`` with the loop state taken from ``arch_loop_state``. While
+``core_run`` is low, F1 issues no lookups and no bundle is presented. Core
+soft reset leaves the cache contents, the BTB and any fill in flight alone.
+
+Redirects
+---------
+
+A redirect empties the fetch buffer and restarts F1 in the next cycle. The
+sources are listed below in priority order.
+
+=======================  ==================================  =====================
+Source                   Restart address                     Loop state
+=======================  ==================================  =====================
+``wb_redirect_valid``    ``wb_redirect_pc``                  ``arch_loop_state``
+``ex_redirect_valid``    ``ex_redirect_pc``, or the loop     ``ex_redirect_loop``,
+                         end rule applied to it when         updated by the rule
+                         ``ex_redirect_seq`` is set          when ``seq`` is set
+run start                ``core_boot_addr``                  ``arch_loop_state``
+aligner resteer          PC of the next bundle               unchanged
+=======================  ==================================  =====================
+
+The aligner resteers fetch when the packet it needs is not the one in the
+buffer, which happens after a wrong loop end prediction, a stale BTB entry or
+a loop back edge with no copy of the body in the buffer. A resteer costs three
+cycles.
+
+An EX1 redirect must also be sent for a bundle whose transfer is taken but
+whose ``fd_pred_taken`` is clear, even when ``fd_next_pc`` equals the target.
+Fetch applied the loop end rule to such a bundle, so the loop state carried by
+younger bundles is wrong although the address is right (a branch to the start
+of a loop body, placed on its last bundle, shows it).
+
+Branch prediction
+-----------------
+
+The BTB holds 32 entries of bundle PC and target, fully associative, filled
+and cleared by ``btb_upd_*`` with round-robin replacement after the free
+entries. Updates are registered and take effect two cycles after EX1. F1
+looks up the packet it reads from its entry offset onwards, and the first
+entry in program order wins. The packet is tagged with the prediction, and
+F1 continues at the target.
+
+A bundle that starts in the last three syllables of its packet may reach into
+the next one. A new entry there makes F1 read the following packet before the
+target. When the aligner sees the predicted bundle end inside its own packet,
+it clears that flag in the entry, so later passes go straight to the target.
+An entry whose PC is not the start of a bundle is dropped when the aligner
+finds that the stream does not match.
+
+The costs are listed below, in cycles lost at decode.
+
+==========================================  ====================================
+Case                                        Cost
+==========================================  ====================================
+taken transfer predicted by the BTB         0, when F1 can read the packets of
+                                            the loop at one a cycle
+EX1 redirect to a bundle in one packet      5 (3 in fetch, D and IS)
+that hits in L1
+EX1 redirect to a bundle across two         6
+packets
+aligner resteer                             3
+==========================================  ====================================
+
+Zero-overhead loops
+-------------------
+
+The aligner keeps the speculative loop state {LC1, LE1, LS1, LC0, LE0, LS0}.
+Each bundle leaves F3 with the state before it on ``fd_loop_state``. For a
+bundle not predicted taken, the loop end rule of ``rdn_loop_func.vh`` is
+applied to its sequential next PC, and the resulting PC and state are used for
+the next bundle and on ``fd_next_pc``.
+
+When the first bundle of a loop body is aligned with its count not zero and
+the body spans at most seven packets, the slot that holds it is pinned. Pinned
+packets stay in the buffer, and a back edge continues from the pinned slot
+with no cycle lost. F1 meanwhile fills the free slots with the code after the
+loop and then stays idle. A pin is released when its count reaches zero, on
+any redirect, or when the aligner moves seven slots past it.
+
+Bodies longer than seven packets are followed in F1 instead: while such a
+loop is active, F1 continues at the start packet after the packet that holds
+the last syllable of the body. The last pass then ends in a resteer.
+
+The loop costs are listed below.
+
+==============================================  ================================
+Case                                            Cost
+==============================================  ================================
+back edge, body of at most seven packets,       0, from the first pass on
+any alignment, also across packets and lines
+back edge, longer body                          0 from the second back edge
+                                                on, once F1 runs ahead
+last pass of a longer body                      3 (resteer)
+``LOOP`` set-up (EX1 redirect)                  5
+outer back edge after an inner ``LOOP``         3, because the redirect of the
+                                                inner set-up drops the pins
+==============================================  ================================
+
+Fetch buffer and aligner
+------------------------
+
+The buffer holds eight packets, each with its address, fill status,
+prediction and a flag that says it follows the previous packet in memory. F1
+starts a lookup only when a slot is free for it after the packet in F2. The
+aligner reads the bundle at its PC from the current packet and the next one,
+counts its syllables up to the stop bit (four at most, ``fd_nostop`` when none
+is set), and waits when the bundle runs into a packet that has not arrived.
+
+L1 instruction cache
+====================
+
+Organization
+------------
+
+The cache parameters are listed below.
+
+====================  =====================================================
+Item                  Value
+====================  =====================================================
+size                  16 KiB, 128 sets of two ways, 64-byte lines
+data                  two ``rdn_ram_sp`` of 256 x 256 bits, one per way,
+                      addressed by set and packet
+parity                one even parity bit per syllable, two 256 x 8 arrays
+tags                  19 bits with 8 SECDED check bits, in flops
+valid, lock, LRU      flops, so that invalidate-all takes one cycle
+fills                 one request outstanding, two 256-bit beats
+====================  =====================================================
+
+A hit is found in F1 by comparing the raw tags. In F2 the tags read in F1 are
+checked, except for a way whose tag was written in between, and a hit packet
+has its parity checked.
+
+Misses and fills
+----------------
+
+A lookup that misses goes to F2, where it requests the line (kind demand) when
+no request is outstanding, no repair waits and its tag check passed. F1 repeats
+the lookup until the line is present. A lookup that is redirected in F1 or F2
+requests nothing, and neither does one made in the cycle a fill completed,
+because it may have missed the line just installed. A line is therefore never
+held in both ways. The way to fill is chosen when the request is made, in this
+order: a locked way that waits for a refetch of this line, the way that is not
+locked, an empty way, then the LRU way. The chosen way is made invalid and its
+tag written at once. The line is installed, and locked for a lock preload,
+when its second beat is written with status good or corrected.
+
+Fill beats wait in a two-beat buffer and are written to the RAM in cycles
+where F1 has no hit, so a fill that nobody waits for does not stall a running
+loop. They take the port ahead of F1 while a lock preload or a repair waits
+for the request port.
+
+A fill with status poisoned or bus error is not installed. If it was a demand
+or repair fill, the status is kept until the next lookup of that line, which
+then hands a faulted packet to the buffer instead of requesting it again. The
+first bundle that uses a faulted packet leaves fetch with ``fd_fault`` set and
+a count of one, and fetch then stops until a redirect. A redirect clears the
+kept status, so the next fetch of the line requests it again.
+
+Errors and repair
+-----------------
+
+A parity error in F2 makes the way invalid (a locked way keeps its tag and
+lock and waits for a refetch), requests the line again into the same way
+(kind refetch) and sends F1 back to the failing packet. The packet behind it
+is dropped. With the L2 returning the first beat six cycles after the request
+is taken, the repaired bundle leaves fetch 13 to 19 cycles after the error is
+found in F2 (over 40 seeds, with the bundle waiting for the packet), against a
+limit of 40.
+
+A tag error in a valid or locked way of the set read in F2 sends F1 back the
+same way. A single-bit error is corrected in the flop array. A double-bit
+error makes the way invalid and unlocks it, because its line is unknown, and
+is reported as uncorrectable.
+
+Commands
+--------
+
+One command is taken at a time on ``l1_cmd_*``, and none in reset or in the
+first cycle after it. ``l1_cmd_done`` pulses when the command has finished,
+one cycle after it is taken, or after the fill for a lock preload. The
+commands act as listed below.
+
+=================  =============================================================
+Command            Action
+=================  =============================================================
+invalidate all     unlocked ways made invalid; with force every way made
+                   invalid and unlocked
+invalidate line    ways of the line made invalid unless locked; with force
+                   also unlocked; a way whose tag fails its check counts as
+                   the line
+lock line          a hit is locked; a miss is filled with kind lock and locked;
+                   no lock is set when the other way of the set is locked
+unlock all         every lock bit cleared, lines stay valid
+=================  =============================================================
+
+An invalidate that covers a fill in flight lets the fill finish without
+installing it, so a locked way that waits for its refetch keeps waiting.
+Only a forced invalidate, unlock all and a tag double-bit error clear a lock.
+
+Verification
+============
+
+``dv/fetch/tb_fetch`` drives ``rdn_fetch`` with an L2 model and an issue-side
+model. The L2 model answers from a memory of instruction words after a set or
+random latency, with request backpressure, gaps between beats, corrected
+status, and poisoned or bus-error answers for chosen lines. The issue-side
+model takes bundles with random stalls and checks each one against a trace
+built by a program walker from the instruction set (bundle PC, syllables,
+count, ``fd_nostop``, ``fd_loop_state``, and ``fd_next_pc`` for bundles that
+are not control transfers). It sends the EX1 redirects and BTB updates of
+the interface, with the added rule of section Redirects, and WB redirects at
+chosen and random points, and for every faulted bundle. The bound checkers in
+``rdn_fetch_sva.sv`` check bundle order, a stable bundle under stall, one
+outstanding request, one lock per set, lock retention, refill of a locked way, no line in
+both ways, no line left by an invalidate and the dropping of failed fills.
+
+The test phases and their checks are listed below.
+
+=====================  ==========================================================
+Phase                  Checks
+=====================  ==========================================================
+loop shapes            bodies of one to four bundles at all 16 word offsets of a
+                       line, one-bundle bodies across packets and cold lines,
+                       loop ends across cold lines, long bodies; no bubble on
+                       any back edge
+BTB                    branch loops of one to four bundles at all 8 offsets; no
+                       bubble once predicted; EX1 redirect to bundle in 3 fetch
+                       cycles when warm
+loop flushes           a mispredicted branch and a WB redirect at every position
+                       of one- to four-bundle bodies
+repair                 parity repair cost at most 40 cycles, plain and locked;
+                       locked line with a poisoned refetch faults and is back in
+                       its locked way afterwards
+tag, bus error         single and double tag errors reported and survived; bus
+                       error reaches the bundle
+commands               lock, invalidate (plain and forced), unlock while running;
+                       invalidates of a line 4 to 10 cycles after its request,
+                       so that they meet its fill in every cycle
+random                 random programs, stalls, latency, redirects, injected
+                       parity, data and tag errors, poisoned lines, racing
+                       commands and stale BTB entries
+resets                 soft reset and ``rst_n`` in mid-traffic, a command in the
+                       first cycle after reset
+=====================  ==========================================================
+
+``dv/fetch/tb_fetch_loop_end`` runs nested loops that share one end address.
+It fails, because ``rdn_loop_func.vh`` lets loop 1 branch back on the last pass
+of loop 0, while the instruction set applies the rule for loop 1 only when the
+rule for loop 0 does not match.
+
+Both testbenches run in the simulator and the four-state simulator, also from
+a random initial state.
+
+Known limitations
+=================
+
+* The outer back edge of a loop that sets up an inner loop costs three cycles
+  on every outer pass, because the inner ``LOOP`` redirect empties the buffer.
+* A predicted branch loop whose packets outnumber its bundles, such as a
+  one-bundle loop that straddles two packets and ends in a branch, loses
+  cycles, because F1 reads one packet a cycle.
+* The tag arrays are flops with two read ports (F1 and commands) and the
+  parity arrays are flops as well, which makes the unit large. Synthesis of ``rdn_fetch`` alone at
+  the ASAP7 slow corner gave about 80,000 cells, 17,600 of them flops, and
+  17,200 um2 with the two data RAM macros (5,500 um2). It met the 2.78 ns
+  clock by the synthesis layout estimate with about 100 ps to spare, with
+  30% of the period taken outside the unit at every port. It has not been
+  placed and routed.
+* The EX1 redirect, with the loop end rule applied to it, reaches the F1
+  address and the loop state in the same cycle, so the issue unit must drive
+  ``ex_redirect_*`` early in EX1 (the estimate above assumed 30% of the period
+  for it).
+* The exit cost of a pinned loop has not been measured.

@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+dv/fetch
+-f rtl/fetch/fetch.f
+dv/fetch/rdn_fetch_sva.sv
+dv/fetch/tb_fetch_loop_end.sv

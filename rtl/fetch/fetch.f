@@ -1,0 +1,6 @@
++incdir+rtl/include
+-f rtl/common/common.f
+rtl/fetch/rdn_fetch_btb.v
+rtl/fetch/rdn_fetch_align.v
+rtl/fetch/rdn_l1i.v
+rtl/fetch/rdn_fetch.v

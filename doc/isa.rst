@@ -303,8 +303,12 @@ applied to its next PC, called s:
 
 1. if LC0 is not zero and s equals LE0, LC0 is decremented, and when it was
    above one the next PC becomes LS0;
-2. otherwise, if LC1 is not zero and s equals LE1, LC1 is decremented, and
-   when it was above one the next PC becomes LS1.
+2. unless loop 0 branched back in step 1, if LC1 is not zero and s equals
+   LE1, LC1 is decremented, and when it was above one the next PC becomes
+   LS1.
+
+So when both loops end on the same bundle, the last pass of loop 0 is also a
+pass of loop 1, and loop 1 branches back at once.
 
 A LOOP bundle is a taken control transfer, so the rule is not applied to
 it. The back edge costs no cycle. Loop registers can be read and written as

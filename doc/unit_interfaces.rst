@@ -154,7 +154,9 @@ ports are ``dma_ar_*``, ``dma_r_*``, ``dma_aw_*``, ``dma_w_*`` and
 Fetch to decode (inside ``rdn_core``)
 =====================================
 
-``rdn_fetch`` delivers one aligned bundle a cycle.
+``rdn_fetch`` delivers one aligned bundle a cycle. It also reports the L1
+error events (index 0 ``RDN_ERR_L1I_DATA``, index 1 ``RDN_ERR_L1I_TAG``),
+which ``rdn_core`` passes to its own error outputs.
 
 ==================  =====  =====  ============================================
 Signal              Width  Dir    Meaning
@@ -184,7 +186,9 @@ btb_upd_taken       1      >F
 
 At EX1 the issue unit checks each bundle. A control bundle whose transfer is
 taken redirects to its target (``seq`` 0, the bundle's own loop state) when
-``fd_next_pc`` differs. A bundle with no taken transfer but
+``fd_next_pc`` differs or ``fd_pred_taken`` is clear; in the second case
+fetch applied the loop end rule to the bundle, so the loop state carried by
+younger bundles is wrong even when the address matches. A bundle with no taken transfer but
 ``fd_pred_taken`` set redirects to PC plus its size with ``seq`` 1. A LOOP
 redirects with the new loop state and ``seq`` 0. A WB redirect wins over an
 EX1 redirect in the same cycle. The loop end rule is the function in

@@ -291,7 +291,7 @@ endfunction
 // ===========================================================================
 // The trace is the architectural bundle sequence. Branch outcomes follow
 // the program table; loops follow the loop end rule of the instruction
-// set, with loop 0 checked first and loop 1 only otherwise.
+// set, with loop 0 checked first and loop 1 unless loop 0 branched back.
 int unsigned              tr_pc    [$];
 int                       tr_count [$];
 bit          [LOOP_W-1:0] tr_before[$];
@@ -329,7 +329,8 @@ function automatic void isa_loop_rule(inout bit [LOOP_W-1:0] state, input int un
       back_edge = 1;
     end else ended = 1;
     lc0 = lc0 - 1;
-  end else if ((lc1 != 0) && (seq == le1)) begin
+  end
+  if (!back_edge && (lc1 != 0) && (seq == le1)) begin
     if (lc1 > 1) begin
       next_pc   = ls1;
       back_edge = 1;

@@ -1,0 +1,355 @@
+.. ===========================================================================
+.. l2.rst : L2 instruction cache and cache control window
+.. ===========================================================================
+
+L2 Instruction Cache
+====================
+
+.. sectnum::
+
+Design
+------
+
+``rdn_l2`` is a 128 KiB, 4-way set-associative instruction cache with
+64-byte lines and 512 sets. A line address (``l1_req_addr``, byte address
+bits 31:6) splits into a 9-bit set index (bits 8:0) and a 17-bit tag (bits
+25:9). The storage is listed in the table below.
+
+==================  ===========================  ================================
+Array               Organization                 Protection
+==================  ===========================  ================================
+Data                8 banks of 2048 x 72         SECDED per 64-bit word
+Tags                4 arrays of 512 x 25, one    SECDED over the tag padded to
+                    per way                      64 bits
+Valid, refetch,     flops, 4 bits per set each   none
+lock, pin
+Replacement         flops, 3-bit tree per set    none
+==================  ===========================  ================================
+
+Bank ``b`` holds word ``b`` (bytes ``8b`` to ``8b+7``) of every line at row
+``{set, way}``, so one access reads or writes a whole line. A fill writes
+two banks per AXI beat.
+
+Requests pass a five-stage pipeline, one request a cycle.
+
+=====  ========================================================================
+Stage  Work
+=====  ========================================================================
+A      arbitration between the request sources, tag read
+B      SECDED decode of the four tags
+C      tag compare, MSHR match, victim choice, lock count, decision, state
+       update, data read
+D      SECDED decode of the eight data words
+E      response status, L1 beats, corrected write-back, poisoning
+=====  ========================================================================
+
+The sources are served in this order: fill completions, the L1 request, the
+refetch of a poisoned line, the control window (invalidate walker and lock
+walker), and the next-line prefetcher. Each source holds its request until
+stage C gives a verdict. A request that cannot proceed (no free MSHR, no
+replaceable way, or a fill of its line that an invalidate has cancelled) is
+retried after the next MSHR is freed. The pipeline never waits on a retry,
+so completions always pass and no request can block another for good.
+
+Four MSHRs hold the misses. MSHR ``n`` owns AXI read ID ``n`` and issues
+one 64-byte aligned INCR burst of four 16-byte beats. Beats may arrive
+interleaved across IDs. Each MSHR records the waiting requesters: the L1
+request, the lock walker (with its slot and whether it locks or pins) and a
+cancel flag. When the last beat is written, the MSHR enters the pipeline as
+a completion, which installs the line, answers L1 by reading the line back,
+and frees the MSHR.
+
+Synthesis of ``rdn_l2`` alone at the ASAP7 slow corner meets 2.78 ns by a
+layout estimate, with 21 ps to spare after slack was traded for area and
+about 1.5 ns estimated for a build for speed (77,648 cells, 12,015 of them
+registers). The flop state of the set is read in stage C by a 512-way
+multiplexer in parallel with the tag compare. No layout has been run.
+
+Normal operation
+----------------
+
+L1 has one request outstanding. ``l1_req_ready`` is low from the accepted
+request until its last beat, and for the first cycle after reset. A hit
+returns beat 0 five cycles after the request is accepted and beat 1 in the
+next cycle. Every response is two consecutive beats with one status: beat 0
+carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63.
+
+A request whose line is already in an MSHR joins it, so every line is read
+from AXI once however many sources ask for it. A miss allocates a free MSHR
+and reserves its victim way at once. The victim is an invalid way if there is
+one, else the pseudo-LRU choice among the ways that are neither locked,
+pinned nor reserved. Hits are served while misses are outstanding.
+
+An L1 demand request (hit or miss) arms the prefetcher with the next line
+when ``CTRL.PF_EN`` is set. A prefetch that hits, joins or finds no free MSHR
+or way is dropped.
+
+L2 is inclusive of L1. When a valid or refetch-pending line is evicted, L2
+queues ``RDN_L1_CMD_INV_LINE`` without force for it. L1 commands leave one
+at a time, and the next is sent only after ``l1_cmd_done``. Their order is
+kept, except that a lock command waits behind queued invalidates. A line
+that L1 holds is therefore an L2 hit, and an L1 parity repair never goes to
+AXI (see Verification for the measured repair latency).
+
+Line states
+-----------
+
+Each way is in one of the states below. A way is also reserved while an MSHR
+fills it.
+
+=======  =======  ============  =============================================
+Valid    Refetch  Lock or pin   Meaning
+=======  =======  ============  =============================================
+0        0        0             invalid
+1        0        any           valid line
+0        1        any           refetch-pending: the data had an
+                                uncorrectable error or a locked refill ended
+                                in a bus error; the tag, lock and pin are
+                                kept and the next fill of the line goes into
+                                this way
+=======  =======  ============  =============================================
+
+At most three ways of a set carry a lock or pin, counting locks that MSHRs
+will grant when their fills complete. A refetch-pending or reserved way that
+keeps its lock counts.
+
+Cache control window
+--------------------
+
+The window is ``RDN_WIN_CACHE`` (``0x02000``). The offsets are defined in
+``rtl/include/rdn_l2_regs.vh``. Every register is 32 bits, reads return zero
+in unlisted bits, and the registers are listed below.
+
+======  =======  ======  =======  ============================================
+Offset  Name     Access  Reset    Fields
+======  =======  ======  =======  ============================================
+0x000   CTRL     RW      0x1      bit 0 PF_EN: next-line prefetch enable
+0x004   CMD      RW      0x0      bits 1:0 OP, bit 4 FORCE; a write starts
+                                  the command
+0x008   START    RW      0x0      first byte address of the range
+0x00C   END      RW      0x0      last byte address of the range
+0x010   STATUS   RO      0x0      bit 0 BUSY, bit 1 REFUSED, bit 2 FAILED
+======  =======  ======  =======  ============================================
+
+The commands are listed below. A range covers the lines from START bits
+31:6 to END bits 31:6, and is empty when START is above END.
+
+==  ===========  ============================================================
+OP  Name         Action
+==  ===========  ============================================================
+0   INV_ALL      invalidate every line, except locked and pinned lines unless
+                 FORCE is set; then ``RDN_L1_CMD_INV_ALL`` with the same force
+1   INV_RANGE    invalidate each line of the range under the same rule, and
+                 send ``RDN_L1_CMD_INV_LINE`` for each with the same force
+2   LOCK_L2      preload and lock each line of the range in L2
+3   LOCK_L1      preload and pin each line of the range in L2, then send
+                 ``RDN_L1_CMD_LOCK_LINE`` for it
+==  ===========  ============================================================
+
+BUSY is set from the CMD write until the command has finished in L2 and L1
+has reported every command it was sent as done. A CMD write while BUSY, a
+write to STATUS and any access to an unlisted offset are answered with
+``rb_err``, and such a CMD write is ignored. REFUSED and FAILED are cleared
+when a command starts. REFUSED is set when a lock or pin is refused because
+the set already has three, and FAILED when a walker fill ends in a bus error
+(the line is then not locked). A refused pin sends no lock command to L1. A
+forced invalidate removes locks and pins without an error event.
+
+The lock walker keeps up to four lines in flight. A line that hits is locked
+at once, and a line that misses is locked when its fill installs. For LOCK_L1
+each pinned line then gets one lock command to L1, which fetches the line
+with ``RDN_L1_REQ_LOCK`` and hits.
+
+Errors
+------
+
+Errors are reported as one-cycle events on the four error sources of the
+unit, with the address of the line (for tag errors, the address of the
+request, which shares its set).
+
+================================  =============================================  =================  ==========
+Fault                             Action                                         Source             Class
+================================  =============================================  =================  ==========
+single-bit data error             corrected in flight (status corrected), whole  RDN_ERR_L2_DATA    correctable
+                                  line re-encoded and written back
+double-bit data error             status poisoned, way made refetch-pending,     RDN_ERR_L2_DATA    uncorrectable
+                                  line refetched into the same way
+single-bit tag error              corrected, tag written back                    RDN_ERR_L2_TAG     correctable
+double-bit tag error              way invalidated, lock and pin lost, L1 sent    RDN_ERR_L2_TAG     uncorrectable
+                                  a non-forced ``RDN_L1_CMD_INV_ALL``
+lock or pin lost to a tag error   as above                                       RDN_ERR_LOCK       uncorrectable,
+                                                                                                    syndrome 0x01
+fourth lock or pin in a set       refused, STATUS.REFUSED set                    RDN_ERR_LOCK       correctable,
+                                                                                                    syndrome 0x02
+SLVERR or DECERR on a fill        status bus error to L1; not installed, a       RDN_ERR_L2_BUS     uncorrectable
+                                  locked or pinned way stays refetch-pending
+================================  =============================================  =================  ==========
+
+Data errors are found only by reads: L1 requests, completions that answer L1
+and lock walker hits. A prefetch that hits does not read the line. The data
+syndrome reported is that of the lowest word in error.
+
+The refetch of a poisoned line is made by a one-entry register. While it is
+busy, a further poisoned line stays refetch-pending, and its next access
+refetches it. A tag double-bit error loses the line address, so L2 cannot
+name the line for L1 and invalidates every unlocked L1 line instead, which
+keeps L1 inside L2.
+
+Collisions and order
+--------------------
+
+The outcomes below hold wherever two operations meet on one line or
+resource.
+
+* An invalidate (range or all) that meets an outstanding fill lets it
+  complete: the joined requesters are answered, but the line is not
+  installed and its way is released. A request for that line waits until the
+  cancelled fill is gone and then misses.
+* A non-forced invalidate skips a locked or pinned line, also while it is
+  being refetched. A forced one unlocks it and cancels the refetch.
+* An eviction that finds the four-entry L1 command queue full owes L1 one
+  non-forced ``RDN_L1_CMD_INV_ALL`` instead, so stage C never waits on L1.
+* A request that looks up a line in the same cycle as an uncorrectable data
+  error of that line is marked in stage E may hit the old copy and get a
+  poisoned response too. When stage C writes the same set in that cycle, the
+  mark is dropped and the next read finds the error again.
+* A single-bit write-back is dropped when the way was reallocated in the
+  meantime.
+* The order of answers between different sources is free. The L1 answers
+  are in request order because L1 has one request outstanding.
+
+Reset
+-----
+
+``rst_n`` clears every valid, refetch, lock, pin and replacement bit, the
+MSHRs, the queues and the control window. Fills in flight are forgotten, so
+the AXI side (``rdn_axi_master`` and the interconnect) must be reset in the
+same cycles. No request is taken during reset or in the first cycle after
+it. The tag and data arrays are not cleared and are never read before a
+line is installed.
+
+Protocol model
+--------------
+
+``dv/model/l2_protocol.m`` models the L1, L2 and AXI fill, refetch, lock,
+pin and invalidate protocol as messages. It has two lines in one set of two
+ways (so one way is lockable), two MSHRs with one AXI ID each, one L1 line
+state per line, one-message channels, at most two injected faults (L1
+parity, L2 data, L2 tag, AXI SLVERR) per run, and a lock walker that takes
+one line per command. A message that its receiver does not expect is an
+error. It checks that a granted lock is never lost except by a forced
+invalidate or a reported tag error, that an L1-locked line is pinned in L2,
+that L1 stays inside L2, that L1 never installs a poisoned or bus-error
+fill, that each fill reaches its requesters exactly once, that a line has
+one MSHR, and that L1 requests, MSHRs and the walker always finish
+(liveness). ``make model`` runs it with rumur. It explores 6.7 million
+states and proves the liveness properties in 140 to 225 seconds on two cores
+(449 MB), close to the five-minute limit of the run.
+
+The model found the following, and each is now a rule of the design and a
+case of the testbench.
+
+======================================  ====================================  ======================
+Counterexample                          Fix                                   Test
+======================================  ====================================  ======================
+A tag double-bit error drops a line     L2 sends a non-forced                 phase 5 of ``tb_l2``
+that L1 still holds, and L2 no longer   ``RDN_L1_CMD_INV_ALL``
+knows its address
+Two L1 commands in flight give two      one L1 command outstanding until      ``cmd_one_open`` in
+``l1_cmd_done`` pulses that cannot be   ``l1_cmd_done``                       ``rdn_l2_sva``, random
+told apart                                                                    ready and done delays
+======================================  ====================================  ======================
+
+The decisions taken while writing it are these. A request never joins a
+fill that an invalidate has cancelled. Lock and pin grants that MSHRs still
+hold count against the three lockable ways. A locked or pinned refetch that
+ends in a bus error keeps the way refetch-pending. L1 marks a fill that
+meets one of its invalidates as not to be installed, except the refetch of a
+locked way under a non-forced invalidate. Eviction invalidates must not
+make stage C wait, because L1 may be waiting for an L2 answer before it
+takes a command.
+
+The model leaves out the data path and its timing (a fill is one message),
+replacement order, the command queue depth and its overflow, invalidate by
+range, the prefetcher's next-line rule (it may prefetch either line), walker
+concurrency, and reset. A three-line version was not run, because two lines
+and two ways never need an eviction while a lock command waits, which is the
+case that led to the last decision above.
+
+Verification
+------------
+
+``dv/l2/tb_l2`` runs ``rdn_l2`` with ``rdn_axi_master`` against an AXI
+memory model (random ready, latency of 2 to 24 cycles, beats of different IDs
+interleaved, SLVERR on demand), a model of L1 that checks every beat against
+memory, and random DMA reads and writes. The phases are listed below.
+
+=====  ======================================================================
+Phase  Checks
+=====  ======================================================================
+1      random demand and refetch requests over sets with more lines than
+       ways, straight runs that join their own prefetches, DMA beside them
+2      one AXI read per line when the prefetcher, the lock walker and L1 ask
+       for it at once
+3      bus errors on 15 % of fills: status bus error only for a line whose
+       fill failed, event raised
+4      single-bit data error corrected and written back, double-bit error
+       poisoned and refetched
+5      single- and double-bit tag errors, L1 invalidated after a lost tag,
+       lost lock reported
+6      three locks kept through thrashing and a non-forced invalidate, a
+       fourth refused, a locked line refetched after a double-bit error and
+       after a failed refetch, the walker on a refetch-pending locked line,
+       forced invalidate unlocks
+7      L1 preload pins the line in L2, and the repair of a pinned line whose
+       L2 copy is poisoned
+8      inclusion: repairs of lines that L1 holds never read AXI and answer
+       within 12 cycles
+9      an invalidate that meets a fill delivers it without installing, and a
+       request for that line waits and reads it again
+10     reset in mid-traffic three times, then a request in the first cycle
+       after reset
+11     locks and pins by hit, a fourth owner refused by hit, a miss that waits
+       for a way, a miss that waits for an MSHR, a forced invalidate that
+       meets a fill
+12     register fields, register errors, a CMD write while busy, a 64-line
+       preload
+=====  ======================================================================
+
+``rdn_l2_sva`` checks the L1, command and AXI handshakes, one line per ID,
+one MSHR per line, no way reserved twice, no valid reserved way, at most
+three owners per set, and locks only on held lines. ``rdn_axi_sva`` checks
+the AXI rules listed in the AXI master section. The results are listed
+below.
+
+==========================================  ===============================
+Run                                         Result
+==========================================  ===============================
+Verilator, seeds 1 to 4                     pass
+Verilator, random initial state             pass
+four-state simulator, seed 1                pass
+four-state simulator, random start          pass
+L1 repair latency (phase 8)                 6 to 7 cycles
+Line coverage of rtl/l2 and rtl/axi         97.7 % (1307 of 1338)
+Protocol model                              no error, 6.7 million states
+==========================================  ===============================
+
+The lines not covered are retries that need an exact collision: an L1 or
+refetch request to a refetch-pending line while every MSHR is busy, a walker
+lookup that meets a cancelled fill or is refused on a joined or
+refetch-pending line, and an invalidate that finds the L1 command queue
+full. Sixteen one-line faults were planted in the L2, its decision logic,
+the slice and the master (ignoring locks, pins, joins, cancels or refetches,
+dropping write-backs, tag writes or eviction invalidates, passing poisoned
+data as good, lifting the outstanding limit or the lock limit, and a slice
+that never stalls), and the testbench fails on each.
+
+Known limitations
+-----------------
+
+* A lock request from L1 (``RDN_L1_REQ_LOCK``) that misses, because the pin
+  was lost to a tag error, fills the line without pinning it.
+* The lock walker sends lock commands to L1 one at a time.
+* Only one poisoned line is refetched without being accessed again.
+* No formal proof of lock retention or exactly-once delivery has been run
+  on the RTL yet.

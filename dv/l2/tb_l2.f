@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/l2/l2.f
+-f rtl/axi/axi.f
+dv/l2/rdn_l2_sva.sv
+dv/l2/rdn_axi_sva.sv
+dv/l2/l2_axi_dut.sv
+dv/l2/tb_l2.sv

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/axi/rdn_axi_slice.v
+rtl/axi/rdn_axi_master.v

@@ -1,0 +1,3 @@
++incdir+rtl/include
+-f rtl/exec/exec.f
+dv/exec/tb_mac_alu.sv

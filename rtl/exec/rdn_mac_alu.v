@@ -1,0 +1,323 @@
+// =============================================================================
+// rdn_mac_alu.v : MAC/ALU execution slot
+// =============================================================================
+
+`include "rdn_defs.vh"
+
+module rdn_mac_alu #(
+    parameter integer WORD_W = 32,
+    parameter integer ACC_W  = 72
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              ex1_en,
+    input  wire              ex2_en,
+    input  wire [WORD_W-1:0] ex1_syl,
+    input  wire [WORD_W-1:0] ex1_a,
+    input  wire [WORD_W-1:0] ex1_b,
+    input  wire [ ACC_W-1:0] ex1_acc,
+    input  wire [ ACC_W-1:0] ex3_acc,
+    output reg  [WORD_W-1:0] ex1_result,
+    output reg  [WORD_W-1:0] ex2_result,
+    output reg  [ ACC_W-1:0] ex3_acc_result
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer HALF_W = WORD_W / 2;
+  localparam integer PP_IN_W = HALF_W + 1;
+  localparam integer PP_W = 2 * PP_IN_W;
+  localparam integer PROD_W = 2 * WORD_W;
+  localparam integer SHIFT_W = 6;
+  localparam integer GUARD_W = ACC_W - PROD_W;
+  localparam [WORD_W-1:0] WORD_MAX = {1'b0, {(WORD_W - 1) {1'b1}}};
+  localparam [WORD_W-1:0] WORD_MIN = {1'b1, {(WORD_W - 1) {1'b0}}};
+  localparam [ACC_W:0] ACC_SAT_MAX = {{(GUARD_W + 2) {1'b0}}, {(PROD_W - 1) {1'b1}}};
+  localparam [ACC_W:0] ACC_SAT_MIN = {{(GUARD_W + 2) {1'b1}}, {(PROD_W - 1) {1'b0}}};
+  localparam [ACC_W-1:0] MULQ_ROUND = {{(ACC_W - WORD_W + 1) {1'b0}}, 1'b1, {(WORD_W - 2) {1'b0}}};
+
+  // EX3 operations
+  localparam [2:0] EX3_NONE = 3'd0;
+  localparam [2:0] EX3_MAC = 3'd1;
+  localparam [2:0] EX3_CLR = 3'd2;
+  localparam [2:0] EX3_SETLO = 3'd3;
+  localparam [2:0] EX3_SETHI = 3'd4;
+  localparam [2:0] EX3_SETG = 3'd5;
+
+  // EX2 results
+  localparam [2:0] EX2_NONE = 3'd0;
+  localparam [2:0] EX2_MUL = 3'd1;
+  localparam [2:0] EX2_MULH = 3'd2;
+  localparam [2:0] EX2_MULQ = 3'd3;
+  localparam [2:0] EX2_AEXT = 3'd4;
+
+  // AEXT fields
+  localparam integer AEXT_SHIFT_LO = 12;
+  localparam integer AEXT_ROUND = 11;
+  localparam integer AEXT_SAT = 10;
+
+  // ===========================================================================
+  // EX1 decode
+  // ===========================================================================
+  wire [4:0] opcode = ex1_syl[`RDN_SYL_OP];
+  wire [5:0] func = ex1_syl[`RDN_SYL_FUNC];
+  wire [3:0] acc_func = ex1_syl[3:0];
+
+  wire is_mul = (opcode == `RDN_OP_MUL);
+  wire is_mac = (opcode == `RDN_OP_MAC);
+  wire is_acc = (opcode == `RDN_OP_ACC);
+  wire mac_dual = is_mac && ex1_syl[`RDN_MAC_DUAL];
+  wire mac_uns = is_mac && ex1_syl[`RDN_MAC_UNS];
+  wire mul_uns = is_mul && (func == `RDN_MUL_MULHU);
+  wire operands_unsigned = mac_uns || mul_uns;
+
+  reg [2:0] ex2_kind_d;
+  always @* begin
+    ex2_kind_d = EX2_NONE;
+    if (is_mul) begin
+      case (func)
+        `RDN_MUL_MUL: ex2_kind_d = EX2_MUL;
+        `RDN_MUL_MULH, `RDN_MUL_MULHU: ex2_kind_d = EX2_MULH;
+        `RDN_MUL_MULQ: ex2_kind_d = EX2_MULQ;
+        default: ex2_kind_d = EX2_NONE;
+      endcase
+    end else if (is_acc && (acc_func == `RDN_ACC_EXT)) begin
+      ex2_kind_d = EX2_AEXT;
+    end
+  end
+
+  reg [2:0] ex3_kind_d;
+  always @* begin
+    ex3_kind_d = EX3_NONE;
+    if (is_mac) begin
+      ex3_kind_d = EX3_MAC;
+    end else if (is_acc) begin
+      case (acc_func)
+        `RDN_ACC_CLR: ex3_kind_d = EX3_CLR;
+        `RDN_ACC_SETLO: ex3_kind_d = EX3_SETLO;
+        `RDN_ACC_SETHI: ex3_kind_d = EX3_SETHI;
+        `RDN_ACC_SETG: ex3_kind_d = EX3_SETG;
+        default: ex3_kind_d = EX3_NONE;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // EX1 ALU and accumulator moves
+  // ===========================================================================
+  wire [WORD_W-1:0] alu_result;
+
+  rdn_alu #(
+      .WORD_W(WORD_W)
+  ) u_alu (
+      .opcode(opcode),
+      .func  (func),
+      .imm16 (ex1_syl[`RDN_SYL_IMM16]),
+      .op_a  (ex1_a),
+      .op_b  (ex1_b),
+      .result(alu_result)
+  );
+
+  always @* begin
+    ex1_result = alu_result;
+    if (is_acc) begin
+      case (acc_func)
+        `RDN_ACC_MOVLO: ex1_result = ex1_acc[WORD_W-1:0];
+        `RDN_ACC_MOVHI: ex1_result = ex1_acc[PROD_W-1:WORD_W];
+        `RDN_ACC_MOVG:
+        ex1_result = {{(WORD_W - GUARD_W) {ex1_acc[ACC_W-1]}}, ex1_acc[ACC_W-1:PROD_W]};
+        default: ex1_result = {WORD_W{1'b0}};
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // EX1 partial products
+  // ===========================================================================
+  // The low halves are unsigned digits of a 32x32 product, but signed
+  // operands in their own right for a signed dual MAC.
+  wire a_lo_sign = mac_dual && !operands_unsigned && ex1_a[HALF_W-1];
+  wire b_lo_sign = mac_dual && !operands_unsigned && ex1_b[HALF_W-1];
+  wire a_hi_sign = !operands_unsigned && ex1_a[WORD_W-1];
+  wire b_hi_sign = !operands_unsigned && ex1_b[WORD_W-1];
+
+  wire signed [PP_IN_W-1:0] a_lo = {a_lo_sign, ex1_a[HALF_W-1:0]};
+  wire signed [PP_IN_W-1:0] b_lo = {b_lo_sign, ex1_b[HALF_W-1:0]};
+  wire signed [PP_IN_W-1:0] a_hi = {a_hi_sign, ex1_a[WORD_W-1:HALF_W]};
+  wire signed [PP_IN_W-1:0] b_hi = {b_hi_sign, ex1_b[WORD_W-1:HALF_W]};
+
+  wire signed [PP_W-1:0] pp_ll = a_lo * b_lo;
+  wire signed [PP_W-1:0] pp_lh = a_lo * b_hi;
+  wire signed [PP_W-1:0] pp_hl = a_hi * b_lo;
+  wire signed [PP_W-1:0] pp_hh = a_hi * b_hi;
+
+  // ===========================================================================
+  // EX1 AEXT rounding
+  // ===========================================================================
+  wire [SHIFT_W-1:0] aext_shift = ex1_syl[AEXT_SHIFT_LO+SHIFT_W-1:AEXT_SHIFT_LO];
+  wire aext_round = ex1_syl[AEXT_ROUND] && (aext_shift != {SHIFT_W{1'b0}});
+  wire [ACC_W-1:0] round_bit = {{(ACC_W - 1) {1'b0}}, aext_round} << (aext_shift - 1'b1);
+  wire [ACC_W-1:0] aext_rounded = ex1_acc + round_bit;
+
+  // ===========================================================================
+  // EX2 registers
+  // ===========================================================================
+  reg [2:0] ex2_kind_reg;
+  reg [2:0] ex2_ex3_kind_reg;
+  reg ex2_dual_reg;
+  reg ex2_frac_reg;
+  reg ex2_sub_reg;
+  reg ex2_set_reg;
+  reg ex2_sat_reg;
+  reg [PP_W-1:0] ex2_pp_ll_reg;
+  reg [PP_W-1:0] ex2_pp_lh_reg;
+  reg [PP_W-1:0] ex2_pp_hl_reg;
+  reg [PP_W-1:0] ex2_pp_hh_reg;
+  reg [ACC_W-1:0] ex2_aext_reg;
+  reg [SHIFT_W-1:0] ex2_shift_reg;
+  reg ex2_aext_sat_reg;
+  reg [WORD_W-1:0] ex2_a_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex2_kind_reg <= EX2_NONE;
+      ex2_ex3_kind_reg <= EX3_NONE;
+      ex2_dual_reg <= 1'b0;
+      ex2_frac_reg <= 1'b0;
+      ex2_sub_reg <= 1'b0;
+      ex2_set_reg <= 1'b0;
+      ex2_sat_reg <= 1'b0;
+      ex2_shift_reg <= {SHIFT_W{1'b0}};
+      ex2_aext_sat_reg <= 1'b0;
+    end else if (ex1_en) begin
+      ex2_kind_reg <= ex2_kind_d;
+      ex2_ex3_kind_reg <= ex3_kind_d;
+      ex2_dual_reg <= mac_dual;
+      ex2_frac_reg <= is_mac && ex1_syl[`RDN_MAC_FRAC];
+      ex2_sub_reg <= is_mac && ex1_syl[`RDN_MAC_SUB];
+      ex2_set_reg <= is_mac && ex1_syl[`RDN_MAC_SET];
+      ex2_sat_reg <= is_mac && ex1_syl[`RDN_MAC_SAT];
+      ex2_shift_reg <= aext_shift;
+      ex2_aext_sat_reg <= ex1_syl[AEXT_SAT];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex1_en) begin
+      ex2_pp_ll_reg <= pp_ll;
+      ex2_pp_lh_reg <= pp_lh;
+      ex2_pp_hl_reg <= pp_hl;
+      ex2_pp_hh_reg <= pp_hh;
+      ex2_aext_reg <= aext_rounded;
+      ex2_a_reg <= ex1_a;
+    end
+  end
+
+  // ===========================================================================
+  // EX2 product sum
+  // ===========================================================================
+  wire [ACC_W-1:0] term_ll = {{(ACC_W - PP_W) {ex2_pp_ll_reg[PP_W-1]}}, ex2_pp_ll_reg};
+  wire [ACC_W-1:0] term_hh_raw = {{(ACC_W - PP_W) {ex2_pp_hh_reg[PP_W-1]}}, ex2_pp_hh_reg};
+  wire [ACC_W-1:0] term_lh_raw = {{(ACC_W - PP_W) {ex2_pp_lh_reg[PP_W-1]}}, ex2_pp_lh_reg};
+  wire [ACC_W-1:0] term_hl_raw = {{(ACC_W - PP_W) {ex2_pp_hl_reg[PP_W-1]}}, ex2_pp_hl_reg};
+
+  wire [ACC_W-1:0] term_hh = ex2_dual_reg ? term_hh_raw : (term_hh_raw << WORD_W);
+  wire [ACC_W-1:0] term_lh = ex2_dual_reg ? {ACC_W{1'b0}} : (term_lh_raw << HALF_W);
+  wire [ACC_W-1:0] term_hl = ex2_dual_reg ? {ACC_W{1'b0}} : (term_hl_raw << HALF_W);
+  wire [ACC_W-1:0] term_round = (ex2_kind_reg == EX2_MULQ) ? MULQ_ROUND : {ACC_W{1'b0}};
+
+  wire [ACC_W-1:0] product = term_ll + term_hh + term_lh + term_hl + term_round;
+
+  // ===========================================================================
+  // EX2 multiply and extract results
+  // ===========================================================================
+  wire mulq_fits = (product[PROD_W-1] == product[PROD_W-2]);
+  wire [WORD_W-1:0] mulq_value = mulq_fits ? product[PROD_W-2:WORD_W-1] :
+                                 (product[PROD_W-1] ? WORD_MIN : WORD_MAX);
+
+  wire [ACC_W-1:0] aext_shifted = $signed(ex2_aext_reg) >>> ex2_shift_reg;
+  wire aext_fits = (aext_shifted[ACC_W-1:WORD_W-1] == {(ACC_W - WORD_W + 1) {1'b0}}) ||
+                   (aext_shifted[ACC_W-1:WORD_W-1] == {(ACC_W - WORD_W + 1) {1'b1}});
+  wire [WORD_W-1:0] aext_value = (!ex2_aext_sat_reg || aext_fits) ? aext_shifted[WORD_W-1:0] :
+                                 (aext_shifted[ACC_W-1] ? WORD_MIN : WORD_MAX);
+
+  always @* begin
+    case (ex2_kind_reg)
+      EX2_MUL:  ex2_result = product[WORD_W-1:0];
+      EX2_MULH: ex2_result = product[PROD_W-1:WORD_W];
+      EX2_MULQ: ex2_result = mulq_value;
+      EX2_AEXT: ex2_result = aext_value;
+      default:  ex2_result = {WORD_W{1'b0}};
+    endcase
+  end
+
+  // ===========================================================================
+  // EX2 MAC operand
+  // ===========================================================================
+  // SUB is applied as the one's complement here and a carry into the EX3
+  // adder, so the accumulate add is the only carry chain in EX3.
+  wire [ACC_W-1:0] product_scaled = ex2_frac_reg ? {product[ACC_W-2:0], 1'b0} : product;
+  wire [ACC_W-1:0] mac_operand = ex2_sub_reg ? ~product_scaled : product_scaled;
+
+  // ===========================================================================
+  // EX3 registers
+  // ===========================================================================
+  reg [2:0] ex3_kind_reg;
+  reg ex3_sub_reg;
+  reg ex3_set_reg;
+  reg ex3_sat_reg;
+  reg [ACC_W-1:0] ex3_operand_reg;
+  reg [WORD_W-1:0] ex3_a_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex3_kind_reg <= EX3_NONE;
+      ex3_sub_reg  <= 1'b0;
+      ex3_set_reg  <= 1'b0;
+      ex3_sat_reg  <= 1'b0;
+    end else if (ex2_en) begin
+      ex3_kind_reg <= ex2_ex3_kind_reg;
+      ex3_sub_reg  <= ex2_sub_reg;
+      ex3_set_reg  <= ex2_set_reg;
+      ex3_sat_reg  <= ex2_sat_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex2_en) begin
+      ex3_operand_reg <= mac_operand;
+      ex3_a_reg <= ex2_a_reg;
+    end
+  end
+
+  // ===========================================================================
+  // EX3 accumulate
+  // ===========================================================================
+  // Saturation clamps the exact sum, one bit wider than the accumulator.
+  wire [ACC_W-1:0] acc_base = ex3_set_reg ? {ACC_W{1'b0}} : ex3_acc;
+  wire [ACC_W:0] acc_sum = {acc_base[ACC_W-1], acc_base} +
+                           {ex3_operand_reg[ACC_W-1], ex3_operand_reg} +
+                           {{ACC_W{1'b0}}, ex3_sub_reg};
+  wire acc_over = $signed(acc_sum) > $signed(ACC_SAT_MAX);
+  wire acc_under = $signed(acc_sum) < $signed(ACC_SAT_MIN);
+
+  reg [ACC_W-1:0] mac_value;
+  always @* begin
+    mac_value = acc_sum[ACC_W-1:0];
+    if (ex3_sat_reg && acc_over) mac_value = ACC_SAT_MAX[ACC_W-1:0];
+    if (ex3_sat_reg && acc_under) mac_value = ACC_SAT_MIN[ACC_W-1:0];
+  end
+
+  always @* begin
+    case (ex3_kind_reg)
+      EX3_MAC:   ex3_acc_result = mac_value;
+      EX3_CLR:   ex3_acc_result = {ACC_W{1'b0}};
+      EX3_SETLO: ex3_acc_result = {ex3_acc[ACC_W-1:WORD_W], ex3_a_reg};
+      EX3_SETHI: ex3_acc_result = {ex3_acc[ACC_W-1:PROD_W], ex3_a_reg, ex3_acc[WORD_W-1:0]};
+      EX3_SETG:  ex3_acc_result = {ex3_a_reg[GUARD_W-1:0], ex3_acc[PROD_W-1:0]};
+      default:   ex3_acc_result = ex3_acc;
+    endcase
+  end
+
+endmodule

@@ -172,8 +172,9 @@ UNS       5      operands are unsigned (both halves with DUAL)
 ========  =====  =============================================================
 
 Without DUAL, p is the 64-bit product of ra and rb, extended to 72 bits. The
-order is: product, FRAC, SUB, then add (or SET), then SAT. Without SAT the
-accumulator wraps modulo 2^72. The new value is available to the next MAC
+order is: product, FRAC, SUB, then add (or SET), then SAT. SAT clamps the
+exact sum, taken before any wrap to 72 bits. Without SAT the accumulator
+wraps modulo 2^72. The new value is available to the next MAC
 into the same accumulator with no stall.
 
 The accumulator instructions (op ``0x0B``) move data between accumulators

@@ -253,6 +253,19 @@ wb_mmio_err         1      <
 sb_empty            1      <      store buffer and DMEM writes drained
 ==================  =====  =====  ============================================
 
+The LSU handshakes follow these rules:
+
+* ``wb_stall`` is high while an MMIO access is in progress and while the
+  stores of the WB bundle do not fit in the store buffer; the bundle commits
+  in the first cycle it is low after ``wb_mmio_go``;
+* ``sb_req_urgent`` is also high while WB waits for room or for the buffer
+  to empty;
+* ``adv_ex2`` and ``adv_ex3`` are low while ``stall_ex2`` is high, and
+  ``flush_all`` overrides the advance signals and ``wb_stall``;
+* a bundle never takes an interrupt after ``wb_mmio_go``, and a store in the
+  same bundle as an MMIO access reaches memory after it;
+* ``mmio_wstrb`` is zero for reads.
+
 Data memory ports
 =================
 

@@ -1,0 +1,6 @@
++incdir+rtl/include
+-f rtl/common/common.f
+rtl/dmem/rdn_dmem_bank.v
+rtl/dmem/rdn_dmem_errq.v
+rtl/dmem/rdn_dmem_csr.v
+rtl/dmem/rdn_dmem.v

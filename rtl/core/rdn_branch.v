@@ -89,7 +89,10 @@ module rdn_branch (
   // Redirect and BTB update
   // ===========================================================================
   // RETI turns at WB, and a bundle with a fault reaches WB without redirecting.
-  wire redir_taken = cti_taken && (ex1_target != ex1_next_pc);
+  // A taken transfer that fetch did not predict also redirects when the
+  // addresses agree, because fetch then applied the loop end rule to the
+  // bundle and younger bundles carry a decremented count.
+  wire redir_taken = cti_taken && ((ex1_target != ex1_next_pc) || !ex1_pred_taken);
   wire redir_seq = ex1_clean && !ex1_taken && !is_reti && ex1_pred_taken;
 
   assign ex_redirect_valid = ex1_valid && !ex1_redir_done && (redir_taken || redir_seq || is_loop);

@@ -1,0 +1,47 @@
++incdir+rtl/include
++incdir+rtl/core
+-f rtl/common/common.f
+rtl/common/rdn_frame_fifo.v
+rtl/ctrl/rdn_ctrl_core.v
+rtl/ctrl/rdn_ctrl_irq.v
+rtl/ctrl/rdn_ctrl_err.v
+rtl/ctrl/rdn_ctrl.v
+rtl/fetch/rdn_fetch_btb.v
+rtl/fetch/rdn_fetch_align.v
+rtl/fetch/rdn_l1i.v
+rtl/fetch/rdn_fetch.v
+rtl/exec/rdn_alu.v
+rtl/exec/rdn_mac_alu.v
+rtl/exec/rdn_agu.v
+rtl/exec/rdn_lsu_fwd.v
+rtl/exec/rdn_lsu_sb.v
+rtl/exec/rdn_lsu_slot.v
+rtl/exec/rdn_lsu.v
+rtl/core/rdn_decode.v
+rtl/core/rdn_regfile.v
+rtl/core/rdn_branch.v
+rtl/core/rdn_commit.v
+rtl/core/rdn_issue.v
+rtl/core/rdn_core.v
+rtl/l2/rdn_l2_tags.v
+rtl/l2/rdn_l2_data.v
+rtl/l2/rdn_l2_mshr.v
+rtl/l2/rdn_l2_cmdq.v
+rtl/l2/rdn_l2_ctrl.v
+rtl/l2/rdn_l2_decide.v
+rtl/l2/rdn_l2.v
+rtl/axi/rdn_axi_slice.v
+rtl/axi/rdn_axi_master.v
+rtl/dmem/rdn_dmem_bank.v
+rtl/dmem/rdn_dmem_errq.v
+rtl/dmem/rdn_dmem_csr.v
+rtl/dmem/rdn_dmem.v
+rtl/tdm/rdn_tdm_bclk_div.v
+rtl/tdm/rdn_tdm_serial.v
+rtl/tdm/rdn_tdm_core.v
+rtl/tdm/rdn_tdm_port.v
+rtl/dma/rdn_dma_mover.v
+rtl/dma/rdn_dma.v
+rtl/div/rdn_divsqrt_step.v
+rtl/div/rdn_divsqrt.v
+rtl/top/rdn_dsp_top.v

@@ -25,7 +25,7 @@ SELFTESTS    := asm-test iss-test
 VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 \
                 -CFLAGS -O1 +incdir+rtl/include
-VL_COV_FLAGS := --coverage-line --coverage-toggle --coverage-user
+VL_COV_FLAGS := --coverage-line --coverage-user
 
 .PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth
 
@@ -74,6 +74,12 @@ sim4:
 test:
 	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known "$(KNOWN_FAIL)" \
 	  --selftest "$(SELFTESTS)" $(TESTS)
+
+# ------------------------------------------------------------------------------
+# line and branch coverage of the RTL over every test
+# ------------------------------------------------------------------------------
+coverage:
+	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) $(TESTS)
 
 # ------------------------------------------------------------------------------
 # lint

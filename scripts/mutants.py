@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draws one-line RTL faults and runs them against their tests
+# =============================================================================
+"""draw: pick lines with shuf, half in control logic, and append rows to the
+table. run: apply each row of the named units to a copy and run its test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
+
+# Operators, tried in this order; the first that applies to a line is used.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " > "),
+    ("~", ""),
+    ("!", ""),
+]
+
+SKIP = re.compile(r"^\s*(//|/\*|\*|`|input\b|output\b|inout\b|wire\b|reg\b|"
+                  r"localparam\b|parameter\b|module\b|endmodule\b|integer\b|"
+                  r"genvar\b|function\b|endfunction\b|task\b|endtask\b|"
+                  r"assert\b|property\b)")
+CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|stall|flush|state|_req|"
+                     r"gnt|grant|ack|busy|pending|kill|commit|lock|full|empty|"
+                     r"_sel|_en\b|enable|start|done|count", re.IGNORECASE)
+
+
+def rtl_files():
+    out = []
+    for root, _dirs, files in os.walk("rtl"):
+        if root.startswith(("rtl/include", "rtl/common/macros")):
+            continue
+        for name in sorted(files):
+            if name.endswith(".v"):
+                out.append(os.path.join(root, name))
+    return sorted(out)
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for old, new in OPERATORS:
+        index = code.find(old)
+        if index < 0:
+            continue
+        if old == "!" and code[index:index + 2] == "!=":
+            continue
+        if old == " < " and "<=" in code[index:index + 3]:
+            continue
+        return old, new, text[:index] + new + text[index + len(old):]
+    return None
+
+
+def unit_of(path):
+    parts = path.split(os.sep)
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def unit_tests(unit):
+    tests = []
+    mk = os.path.join("dv", unit, "tests.mk")
+    if os.path.exists(mk):
+        for line in open(mk):
+            match = re.match(r"\s*TESTS\s*\+=\s*(.*)", line)
+            if match:
+                tests += match.group(1).split()
+    return tests
+
+
+def pick_test(unit, path):
+    tests = unit_tests(unit)
+    if not tests:
+        return ""
+    stem = os.path.basename(path)[4:-2]
+    for test in tests:
+        if any(token and token in test for token in stem.split("_")):
+            return test
+    return tests[0]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    rows = []
+    for line in open(TABLE):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.rstrip("\n").split("\t")
+        fields += [""] * (len(COLUMNS) - len(fields))
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# One-line RTL faults drawn by scripts/mutants.py. Each runs against\n")
+        handle.write("# the test named in its row; the waiver column gives the reason when\n")
+        handle.write("# a fault is shown equivalent.\n")
+        handle.write("#" + "\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+
+
+def shuf(items, count):
+    if not items or count <= 0:
+        return []
+    result = subprocess.run(["shuf", "-n", str(count)], input="\n".join(items),
+                            capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    pools = {"control": [], "data": []}
+    for path in rtl_files():
+        unit = unit_of(path)
+        if args.units and unit not in args.units:
+            continue
+        for number, text in enumerate(open(path), 1):
+            if SKIP.match(text) or (path, str(number)) in taken:
+                continue
+            if mutate(text) is None:
+                continue
+            kind = "control" if CONTROL.search(text.split("//")[0]) else "data"
+            pools[kind].append(f"{path}:{number}")
+    half = args.count // 2
+    picks = shuf(pools["control"], half) + shuf(pools["data"], args.count - half)
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    for pick in picks:
+        path, number = pick.rsplit(":", 1)
+        text = open(path).read().splitlines()[int(number) - 1]
+        old, new, _ = mutate(text)
+        unit = unit_of(path)
+        kind = "control" if pick in pools["control"] else "data"
+        rows.append({"id": str(next_id), "unit": unit, "class": kind, "file": path,
+                     "line": number, "old": text.strip(),
+                     "new": mutate(text)[2].strip(), "test": pick_test(unit, path),
+                     "waiver": ""})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picks)} rows added to {TABLE}")
+    return 0
+
+
+def run_row(row, build):
+    work = os.path.join(build, "m" + row["id"])
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(path, "w").write("\n".join(lines))
+    if not row["test"]:
+        return row, "no test"
+    tb = os.path.basename(row["test"])
+    result = subprocess.run(["make", "--no-print-directory", "sim", "TB=" + row["test"],
+                             "BUILD=build"], cwd=work, capture_output=True, text=True,
+                            timeout=1200, check=False)
+    binary = os.path.join(work, "build", "vl", tb, "V" + tb)
+    if not os.path.exists(binary):
+        return row, "does not build"
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = [r for r in read_table() if not args.units or r["unit"] in args.units]
+    if not rows:
+        print("no mutant rows for the named units")
+        print("0 passed, 1 failed")
+        return 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        try:
+            results = list(pool.map(lambda r: run_row(r, args.build), rows))
+        except subprocess.TimeoutExpired as error:
+            print(f"time-out: {error}")
+            return 1
+    killed = failed = 0
+    for row, status in results:
+        ok = status == "killed" or (status == "survived" and row["waiver"])
+        killed += ok
+        failed += not ok
+        print(f"{status:<15} m{row['id']:<3} {row['file']}:{row['line']:<6} {row['test']}")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build", default="build/mutants")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

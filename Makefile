@@ -18,6 +18,8 @@ include tools/tools.mk
 # Each dv/<unit>/tests.mk adds <unit>/tb_<name> words to TESTS.
 TESTS        :=
 -include $(wildcard dv/*/tests.mk)
+# each top-level program is a test of its own
+TESTS        += $(TOP_TESTS)
 KNOWN_FAIL   := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 # self-tests of the assembler and the instruction-set simulator
 SELFTESTS    := asm-test iss-test

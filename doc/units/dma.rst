@@ -1,0 +1,217 @@
+.. ===========================================================================
+.. dma.rst : audio DMA channels, descriptors and stream endpoints
+.. ===========================================================================
+
+Audio DMA
+=========
+
+.. sectnum::
+
+Design
+------
+
+``rdn_dma`` (register window 8) moves frames between stream endpoints and
+memory on sixteen channels. Each channel connects one endpoint and a
+descriptor ring in DMEM, or copies between DMEM and system memory. The unit
+has three parts:
+
+* the channel state and a descriptor engine, which fetches, prefetches and
+  writes back descriptors through the DMEM DMA port, one operation at a
+  time;
+* a scheduler, which serves ready channels round robin and issues one frame
+  job a cycle, with at most one job in flight per channel;
+* the mover (``rdn_dma_mover``), which holds four frame entries of sixteen
+  33-bit words and runs them through fill, drain and retire stages in
+  allocation order.
+
+A job names a source and a destination, each one of none, endpoint, DMEM or
+AXI. The fill stage reads the source into the entry and the drain stage
+writes the entry to the destination. Each entry uses its index as its AXI
+ID (local IDs 0 to 3, AXI IDs 4 to 7), so up to four AXI transactions are in
+flight, one for each entry, and a read fill or a posted write does not stop
+the next entry.
+
+Stream endpoints
+----------------
+
+A stream endpoint carries frames of 32-bit samples, one sample per
+transfer, with the valid/ready rule of the unit interfaces. The signals of
+one endpoint are listed below, seen from its source.
+
+===========  =====  ========================================================
+Signal       Width  Meaning
+===========  =====  ========================================================
+valid        1      a sample is offered
+ready        1      the sink takes it
+data         32     sample, left-aligned
+par          1      even parity of data
+last         1      last sample of the frame
+===========  =====  ========================================================
+
+A frame is the samples up to and including ``last``. Samples of a frame
+follow each other in position order, and a source offers the first sample of
+a frame only when the whole frame is available, so a sink that starts a
+frame is never starved in its middle. A sink raises ``ready`` only when it
+can take a whole frame. An endpoint whose logic is in reset holds ``valid``
+and ``ready`` low. Parity travels with the sample from end to end and is
+checked wherever the sample is stored.
+
+The DMA has eight source and eight sink endpoints, packed as vectors
+(``s_ep_*`` and ``m_ep_*``, endpoint e in bit e or bits 32e + 31 to 32e).
+Endpoints 0 to 3 are the RX sources and TX sinks of TDM ports 0 to 3.
+Endpoints 4 to 7 are reserved for converter channel groups, whose frames are
+the samples of one group at one instant.
+
+Descriptors
+-----------
+
+A descriptor is four 32-bit words at a 16-byte aligned DMEM address. Its
+words are listed below.
+
+====  ======  ==============================================================
+Word  Offset  Fields
+====  ======  ==============================================================
+0     0x0     buffer address (copy source), byte address, 4-byte aligned
+1     0x4     15:0 LEN in frames, 19:16 WIDTH (samples per frame - 1),
+              29 WRAP, 30 IRQ, 31 OWN
+2     0x8     second address: copy destination
+3     0xC     status, written on completion: 15:0 SUBST, 28 SLIP,
+              29 DATA_ERR, 30 AXI_ERR, 31 DONE
+====  ======  ==============================================================
+
+Software fills a descriptor and sets ``OWN`` last. The channel starts at
+``CH_RING`` and takes the next descriptor 16 bytes on, or at ``CH_RING``
+again after a descriptor with ``WRAP``. A ring of two descriptors is a
+ping-pong buffer. Frame k of a descriptor is at the buffer address plus
+4 x k x (``WIDTH`` + 1). On completion the channel writes word 3 and then
+word 1 with ``OWN`` cleared, in that order, so software that sees ``OWN``
+clear also sees the status. ``SUBST`` counts the frames substituted or
+dropped since the previous completion on the channel, and ``SLIP`` is set
+when it is not zero. A descriptor with ``IRQ`` set raises the channel
+interrupt on completion.
+
+Channel operation
+-----------------
+
+``CH_CTRL.KIND`` selects the kind of channel, as listed below.
+
+====  ======  ==============================================================
+KIND  Name    Jobs
+====  ======  ==============================================================
+0     RX      source endpoint ``EP`` to the buffer, in DMEM or, with
+              ``BUF_AXI``, in system memory
+1     TX      buffer to sink endpoint ``EP``
+2     COPY    ``WIDTH`` + 1 words a job from the buffer to the second
+              address, DMEM to system memory, or the reverse with
+              ``SRC_AXI``
+====  ======  ==============================================================
+
+An RX channel issues a job when its source offers a frame, a TX channel when
+its sink is ready, and a copy channel whenever it owns a descriptor. Setting
+``CH_CTRL.ENABLE`` starts a fetch at ``CH_RING``. As soon as a descriptor
+becomes current, the descriptor after it is fetched, and while that one is
+not yet owned it is read again after every frame of the channel. When the
+current descriptor completes, the prefetched one takes over in the same
+cycle, so no frame waits for a descriptor read.
+
+When an RX or TX channel has no owned descriptor, each frame of its endpoint
+is handled whole: an RX frame is taken and dropped (overrun) and a TX frame
+of zeros with ``CH_CTRL.WIDTH`` + 1 samples is sent (underrun). Each such
+frame is counted in ``SUBST``, sets the ``SLIP`` status bit, raises the
+channel interrupt and polls the ring once. The first frame after a poll that
+finds the descriptor owned goes to that descriptor, so the channel resumes at
+a frame boundary.
+
+Memory access
+-------------
+
+DMEM samples are moved one 32-bit word per request on the DMA port, with
+byte mask 0x0F or 0xF0. System memory is reached in one INCR burst of
+128-bit beats per frame, starting at the beat that holds the first sample,
+with write strobes for the samples only. A frame buffer in system memory must
+not cross a 4 KiB boundary.
+
+Errors and channel reset
+------------------------
+
+A frame is checked as a whole before its drain starts. A parity error in the
+entry, a DMEM read with an uncorrectable error or a frame whose ``last`` flag
+disagrees with the descriptor width mutes the frame (zeros are written or
+sent), sets ``DATA_ERR`` in the channel and descriptor status, raises the
+channel interrupt and is logged on ``RDN_ERR_DMA`` as uncorrectable with
+syndrome 0x01 and the destination address.
+
+An AXI error response on a burst of the channel stops the channel. A frame
+read with an error response is delivered muted. ``CH_STATUS.AXI_ERR`` is
+set, the current descriptor is written back with ``AXI_ERR`` and without
+``DONE``, the channel interrupt is raised and the error is logged with
+syndrome 0x02 and the channel number. The channel stays stopped until it is
+reset.
+
+Writing ``CH_CTRL.RESET`` clears ``ENABLE`` and aborts the channel. An entry
+of the channel finishes every bus transfer it has started, so an AXI burst
+whose address was issued sends its beats with zero strobes, a read burst is
+received and discarded, and a frame already started on a sink is completed
+with zeros. A beat or sample already offered when the reset comes keeps its
+payload, as the handshake rule requires. The next DMEM write is withdrawn at
+once, so at most the one write already held in the port register lands after
+the reset request. A descriptor write-back that has not started is
+cancelled, and one in progress stops after its status word.
+``CH_CTRL.RESET`` reads 1 until nothing of the channel is in flight. The
+channel state, its counters and its status are then cleared. While the reset
+is in progress the channel's ``CH_DESC``, ``CH_STATUS``, ``CH_SUBST`` and
+``CH_FRAMES`` answer with ``rb_err``.
+
+Registers
+---------
+
+The registers of channel c are at 0x100 + 0x20 x c in window 8, as listed
+below. Other offsets answer with ``rb_err``.
+
+======  =========  ======  ===============================================
+Offset  Name       Access  Fields
+======  =========  ======  ===============================================
+0x00    CH_CTRL    RW      0 ENABLE, 1 RESET (reads 1 while resetting),
+                           3:2 KIND, 6:4 EP, 7 BUF_AXI,
+                           11:8 WIDTH (samples per frame - 1, for
+                           substituted frames), 12 SRC_AXI
+0x04    CH_RING    RW      17:4 first descriptor address; writable only
+                           while ENABLE is 0
+0x08    CH_DESC    RO      17:4 current descriptor address
+0x0C    CH_STATUS  RW1C    0 ACTIVE, 1 STARVED, 2 RESETTING (RO),
+                           8 AXI_ERR (RO, cleared by reset), 9 DATA_ERR,
+                           10 SLIP, 11 DONE
+0x10    CH_SUBST   RW      frames substituted or dropped; a write clears
+0x14    CH_FRAMES  RW      frames moved; a write clears
+======  =========  ======  ===============================================
+
+Channel c drives interrupt ``RDN_IRQ_DMA_LO`` + c.
+
+Verification
+------------
+
+``dv/dma/tb_dma`` runs the DMA against frame-level port models (sources and
+sinks with four-frame FIFOs and their own frame rates), a DMEM port model
+with random stalls, in-order reads of random latency and poisoned words, and
+an AXI memory model that reorders bursts of different IDs, stalls every
+channel at random and answers with SLVERR inside an address window. The
+expected data comes from the descriptor rules above. The test runs RX and TX
+ping-pong rings in DMEM and in system memory at the same time, with frames
+that are not beat aligned, and checks every sample, the order of frames and
+the descriptor status. It returns descriptors late to force overrun and
+underrun. Dropped RX frames must match ``SUBST`` exactly, silent TX frames
+must appear and be reported, the frame order must hold across both, and the
+channel must resume. It checks that an AXI error stops its channel only,
+resets a TX channel in the middle of a frame with its sink held (``rb_err``
+on ``CH_STATUS`` while resetting, nothing of the channel left in the mover
+and no descriptor write afterwards), resets an RX channel in the middle of a
+DMEM frame (at most one write after the request, none after completion) and
+in the middle of an AXI write burst (only an offered beat keeps its strobes,
+the rest go with zero strobes, and no transaction is left), runs four copies
+at once in both directions, flips a stored bit in a filled mover entry and
+checks the muted frame, and poisons DMEM words under TX frames. The test
+passes in Verilator and in the four-state simulator, from reset and from a
+random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
+register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
+channels for valid held and payload stable, beat-aligned bursts inside 4
+KiB, and the job handshake.

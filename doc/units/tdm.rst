@@ -1,0 +1,299 @@
+.. ===========================================================================
+.. tdm.rst : TDM serial ports, frame FIFOs and port registers
+.. ===========================================================================
+
+TDM Serial Ports
+================
+
+.. sectnum::
+
+Design
+------
+
+Each of the four ports is an ``rdn_tdm_port`` in register window 4 + p. A
+port has a serial engine clocked by its bit clock, a core side clocked by
+``clk``, and two frame-atomic asynchronous FIFOs between them, one for
+receive (RX) and one for transmit (TX). The serial engine counts bits and
+slots, checks or generates FSYNC, shifts SDIN into samples and SDOUT out of
+them. The core side holds the registers, turns the FIFOs into the RX and TX
+stream endpoints of the DMA, times the frame period and reports events.
+
+The bit clock comes from ``rdn_clk_mux``. Input 0 is the master clock from
+the ``mclk`` divider, input 1 is ``tdm_bclk_i``, and the select follows
+``CFG.MASTER``. The internal clock is inverted from the pin when
+``CFG.BCLK_FALL`` is set, so the engine always samples SDIN and FSYNC on its
+rising edge and launches SDOUT and FSYNC on its falling edge. The pin edges
+are listed below.
+
+=========  ==========================  ==============================
+BCLK_FALL  SDIN and FSYNC sampled on   SDOUT and FSYNC launched on
+=========  ==========================  ==============================
+0          rising BCLK                 falling BCLK
+1          falling BCLK                rising BCLK
+=========  ==========================  ==============================
+
+In master mode BCLK has a period of 2 x (``DIV`` + 1) ``mclk`` cycles, so
+``DIV`` = 0 gives 24.576 MHz from 49.152 MHz. ``tdm_bclk_oe`` and
+``tdm_fsync_oe`` equal ``CFG.MASTER``.
+
+Frame format
+------------
+
+A frame is ``SLOTS`` slots of ``SLOT_W`` bits, sent MSB first. Bit 0 of
+slot 0 is the first bit of the frame. Each sample is carried in a 32-bit
+word, left-aligned, so a 16-bit slot fills bits 31:16 and reads back with
+bits 15:0 zero. The FSYNC leading edge (the change to the active level set by
+``FS_LOW``) is sampled on bit 0 of slot 0 when ``FS_DELAY`` is 0, and one bit
+earlier, on the last bit of the previous frame, when ``FS_DELAY`` is 1. A
+master drives FSYNC active for one bit, or for one slot when ``FS_SLOT`` is
+set. A slave looks only at the leading edge, so the width is free.
+
+``CFG.I2S`` overrides four fields with the I2S frame, shown in the table
+below. The slot width stays programmable.
+
+==========  ==========
+Field       I2S value
+==========  ==========
+SLOTS       2
+FS_DELAY    1
+FS_SLOT     1
+FS_LOW      1
+==========  ==========
+
+``FS_SLOT`` needs at least two slots, because a one-slot frame would hold
+FSYNC active for good.
+
+Slot map
+--------
+
+Each direction has a 16-bit slot enable and a 4-bit map entry per slot. An
+enabled RX slot is written to position ``RX_MAP[s]`` of the port frame, and
+an enabled TX slot sends position ``TX_MAP[s]``. The stream frame has
+``RX_CH`` + 1 (or ``TX_CH`` + 1) positions. An RX position that no enabled
+slot maps to, or that lies above ``RX_CH``, reads as zero. A TX slot mapped
+to a position above ``TX_CH`` sends zero. SDOUT is not driven
+(``tdm_sdout_oe`` low) in a disabled slot. When two RX slots map to one
+position, the later slot wins. The map is static while the port runs and is
+applied unchanged after every resync.
+
+Frame FIFOs
+-----------
+
+``rdn_frame_fifo`` stores ``FRAMES`` x 16 words of 33 bits (sample and even
+parity), addressed by frame index and position. Only a Gray-coded frame
+counter of log2(``FRAMES``) + 1 bits crosses the clock boundary, and it
+steps once for each frame committed or released. The reader therefore sees
+whole frames only, and a slip moves whole frames. The port uses four frames
+in each direction. A sample is written with its parity and checked on read.
+A frame is checked as a whole before its first sample leaves, so an error
+mutes the complete frame.
+
+The rules at the FIFO ends are listed below.
+
+===========================  ============================================
+Event                        Action
+===========================  ============================================
+RX frame while FIFO full     frame dropped whole, ``OVF_CNT`` + 1,
+                             ``RX_OVF`` event
+TX frame start, FIFO empty   silent frame sent in the enabled slots,
+                             ``UNF_CNT`` + 1, ``TX_UNF`` event
+RX parity error              frame delivered as zeros, ``PAR_CNT`` + 1,
+                             ``RX_PAR`` event, logged uncorrectable
+TX parity error              frame sent as zeros, ``PAR_CNT`` + 1,
+                             ``TX_PAR`` event, logged uncorrectable
+===========================  ============================================
+
+The RX space check is made on bit 2 of slot 0, after the commit of the
+previous frame has reached the FIFO counter in either FSYNC delay.
+
+Frame sync in slave mode
+------------------------
+
+The port expects exactly one FSYNC leading edge per frame, at the expected
+bit. A received frame is committed to the RX FIFO only when the next FSYNC
+arrives at its expected bit, so a frame shifted by a spurious BCLK edge is
+dropped before the late FSYNC reveals it.
+
+The outcomes of the FSYNC check are listed below.
+
+========================  ==================================================
+FSYNC                     Action
+========================  ==================================================
+at the expected bit       frame committed, if the port is passing
+missing or late           frame dropped, ``SYNC_ERR`` event, port hunts for
+                          the next leading edge
+early                     partial frame dropped, ``SYNC_ERR`` event, the
+                          edge is taken at once as the new position
+========================  ==================================================
+
+After a resync, slot 0 starts at the new FSYNC and the slot map applies
+unchanged. The two frames that follow the new FSYNC confirm the position and
+are dropped. The port passes frames again from the third frame, so with a
+disturbed frame X whose closing FSYNC is late or early, frames X, X + 1 and
+X + 2 are dropped and X + 3 is the first frame delivered. With a missing
+FSYNC the new position is one frame later. The same rule holds after a port
+reset in either mode, so the first two frames after reset are never
+delivered. A TX frame starts only while the port is passing. A TX frame in
+progress when sync is lost is released and lost, and SDOUT stays undriven
+until the port passes again.
+
+Frame timer and frame events
+----------------------------
+
+Every FSYNC leading edge (generated in master mode, detected in slave mode)
+sends a pulse to the core side. It leaves the port as ``tdm_frame_event``
+with ``tdm_frame_time``, the value of a free-running 32-bit counter of core
+cycles, for the converter. ``PERIOD`` holds the number of core cycles
+between the last two frame events.
+
+The core side counts core cycles since the last frame event and since the
+last BCLK activity. A frame gap of ``TIMEOUT`` cycles reports ``SYNC_LOST``
+once. A BCLK gap of ``TIMEOUT`` cycles then reports ``CLK_LOST``, and never
+before ``SYNC_LOST``. ``TIMEOUT`` = 0 disables both reports.
+
+Port reset
+----------
+
+``CTRL.RESET`` is set by ``rst_n`` and by software. Setting it forces the
+clock mux onto the divider clock without the handshake of the old clock,
+which is safe because the serial side is being reset, and asserts the serial
+reset through two reset synchronizers. The reset is a four-phase handshake.
+
+1. The core sets the request (``CTRL.RESET`` = 1) and holds its side of
+   both FIFOs and all data-path state in reset at once.
+2. The serial side enters reset and returns the acknowledge, which sets
+   ``CTRL.SERIAL_RESET``.
+3. The core clears the request. The serial side leaves reset and drops the
+   acknowledge.
+4. The core sees the acknowledge low and releases its side, which clears
+   ``CTRL.IN_RESET``.
+
+Both FIFO sides stay flushed until step 4. After ``rst_n`` the acknowledge
+is ignored for 1,023 core cycles, while the divider clock runs the serial
+reset synchronizers out of their random state. ``mclk`` must run and
+``mclk_rst_n`` must be released by then. In slave mode the port can leave
+reset only with ``tdm_bclk_i`` running, because the mux must switch to it.
+
+While ``CTRL.IN_RESET`` is set the data-path registers (``STATUS``, the
+counters, ``PERIOD`` and ``RX_FRAMES``) answer with ``rb_err``, the RX
+endpoint is not valid and the TX endpoint is not ready. The configuration
+registers (``CFG``, ``DIV``, the enables and maps) can be written only while
+both ``CTRL.RESET`` and ``CTRL.SERIAL_RESET`` are set, and a write at any
+other time answers with ``rb_err``, because the serial side reads them
+without synchronization. ``CTRL``, ``TIMEOUT`` and ``IRQ_EN`` are always
+accessible.
+
+Stream endpoints
+----------------
+
+The RX endpoint is a source and the TX endpoint a sink of the DMA stream
+interface (Audio DMA, section Stream endpoints). An RX frame has ``RX_CH`` +
+1 samples. A TX frame must have ``TX_CH`` + 1 samples. A TX frame whose
+``last`` flag comes early or late is dropped with a ``TX_FRAME`` event, and
+the sink starts a new frame after the next ``last``.
+
+Registers
+---------
+
+The port registers are listed below, at byte offsets in window 4 + p.
+
+======  ==========  ======  ==============================================
+Offset  Name        Access  Fields
+======  ==========  ======  ==============================================
+0x000   CTRL        RW      0 RESET (reset 1), 1 IN_RESET (RO),
+                            2 SERIAL_RESET (RO)
+0x004   CFG         RW\*    0 MASTER, 1 I2S, 2 FS_DELAY, 3 FS_SLOT,
+                            4 FS_LOW, 5 BCLK_FALL, 9:6 SLOTS - 1,
+                            11:10 SLOT_W (0: 16, 1: 24, 2: 32),
+                            15:12 RX_CH, 19:16 TX_CH
+0x008   DIV         RW\*    7:0 divider
+0x00C   TIMEOUT     RW      23:0 core cycles (reset 0x10000)
+0x010   RX_EN       RW\*    15:0 slot enables
+0x014   TX_EN       RW\*    15:0 slot enables
+0x018   RX_MAP0     RW\*    4 bits per slot, slots 0 to 7
+0x01C   RX_MAP1     RW\*    slots 8 to 15
+0x020   TX_MAP0     RW\*    slots 0 to 7
+0x024   TX_MAP1     RW\*    slots 8 to 15
+0x028   IRQ_EN      RW      enables, same bits as STATUS 15:8
+0x040   STATUS      RW1C    0 LOCKED (RO), 8 SYNC_ERR, 9 SYNC_LOST,
+                            10 CLK_LOST, 11 RX_OVF, 12 TX_UNF, 13 RX_PAR,
+                            14 TX_PAR, 15 TX_FRAME
+0x044   SYNC_CNT    RW      FSYNC errors and sync losses, saturating;
+                            a write clears
+0x048   OVF_CNT     RW      RX overflows
+0x04C   UNF_CNT     RW      TX underflows
+0x050   PAR_CNT     RW      parity errors, RX and TX
+0x054   PERIOD      RO      core cycles between the last two frame events
+0x058   RX_FRAMES   RW      frames delivered on the RX endpoint
+======  ==========  ======  ==============================================
+
+\* writable only while the port is held in reset.
+
+Errors and interrupts
+---------------------
+
+Each ``STATUS`` event is also logged on the port error source
+``RDN_ERR_TDM0`` + p, with the syndromes below. When events meet in one
+cycle, the first in the table is logged, and every event is still counted.
+``err_addr`` carries the core cycle counter.
+
+==========  =========  =============
+Syndrome    Event      Class
+==========  =========  =============
+0x01        RX_PAR     uncorrectable
+0x02        TX_PAR     uncorrectable
+0x10        RX_OVF     correctable
+0x11        TX_UNF     correctable
+0x20        SYNC_ERR   correctable
+0x21        SYNC_LOST  correctable
+0x22        CLK_LOST   correctable
+0x30        TX_FRAME   correctable
+==========  =========  =============
+
+The port interrupt ``RDN_IRQ_TDM_LO`` + p pulses for one cycle whenever an
+event enabled in ``IRQ_EN`` occurs.
+
+Verification
+------------
+
+``dv/tdm/tb_tdm_port`` drives the port with a codec model written from this
+section, as bit clock master for a slave port and as slave for a master
+port. It sweeps both roles over every slot count from 1 to 16 and every slot
+width, and I2S at each width, with random FSYNC delay, width, polarity, BCLK
+edge, slot maps, divider and bit clock periods of 40 to 100 ns with 5 %
+jitter. In slave mode it injects an FSYNC that is late, early, missing,
+one slot late, and one extra BCLK edge in slot 3, and checks every frame
+delivered against the frame numbering rule above and the slot map. It
+stalls the RX endpoint and starves the TX endpoint and compares the missing
+and silent frames with the counters, flips a stored bit in each FIFO and
+checks the muted frame and its log entry, stops BCLK in mid-frame and checks
+that sync loss comes before clock loss, and then resets the port with BCLK
+stopped, configures it as master and reads ``STATUS`` in the first cycle
+after the reset ends. The test passes in Verilator and in the four-state
+simulator, from reset and from a random initial state.
+
+Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
+or commit when full or release when empty, that each counter steps by one
+Gray bit, that occupancy never exceeds the storage, the order of the reset
+handshake, the register bus and RX endpoint handshakes, that slot 0 starts at
+an accepted FSYNC, and that every RX write lands on the mapped position.
+
+Two SymbiYosys proofs are in ``dv/formal/fifo``. ``fifo.sby`` proves with
+``abc pdr``, unbounded, that a four-frame FIFO of two slots delivers every
+frame once, in order and with good parity, and never holds more than four
+frames, with both clocks free. Its synchronizer model lets every bit that
+changed since the previous edge resolve to its old value, each bit on its
+own, and each frame counter steps at most once between two edges of the
+other clock. Both sides leave reset only after each has been clocked in
+reset with the other side settled, as the port reset handshake ensures.
+Under this model a FIFO that passes binary frame counters fails at step 53,
+and a wrong full compare at step 39. The ``bmc`` task checks the same
+properties to a depth of 40 steps, which reaches the second of these but
+not the first. ``slotmap.sby`` checks that after any
+FSYNC sequence every RX sample write goes to the mapped position of the slot
+counted from the last accepted FSYNC, for frames of up to four slots of
+every width, and passes to a depth of 64 bit clocks. An unbounded ``abc
+pdr`` run of the same harness did not finish within 25 minutes, so this
+property is bounded only. The FIFO occupancy, slot map and resync properties also run as
+concurrent assertions in simulation. Frame order and data are checked there
+by the testbench scoreboards.

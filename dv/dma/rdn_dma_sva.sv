@@ -1,0 +1,120 @@
+// =============================================================================
+// rdn_dma_sva.sv : bound checkers of the audio DMA handshakes
+// =============================================================================
+
+module rdn_dma_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         rb_req,
+    input logic         rb_ack,
+    input logic [ 31:0] rb_rdata,
+    input logic         rb_err,
+    input logic [  7:0] m_ep_valid,
+    input logic [  7:0] m_ep_ready,
+    input logic [255:0] m_ep_data,
+    input logic [  7:0] m_ep_last,
+    input logic         dma_req_valid,
+    input logic         dma_req_ready,
+    input logic         dma_req_write,
+    input logic [ 14:0] dma_req_addr,
+    input logic [ 63:0] dma_req_wdata,
+    input logic [  7:0] dma_req_mask,
+    input logic         dma_ar_valid,
+    input logic         dma_ar_ready,
+    input logic [  1:0] dma_ar_id,
+    input logic [ 31:0] dma_ar_addr,
+    input logic [  7:0] dma_ar_len,
+    input logic         dma_aw_valid,
+    input logic         dma_aw_ready,
+    input logic [  1:0] dma_aw_id,
+    input logic [ 31:0] dma_aw_addr,
+    input logic [  7:0] dma_aw_len,
+    input logic         dma_w_valid,
+    input logic         dma_w_ready,
+    input logic [127:0] dma_w_data,
+    input logic [ 15:0] dma_w_strb,
+    input logic         dma_w_last,
+    input logic         job_valid_reg,
+    input logic         job_ready,
+    input logic [ 15:0] busy_reg,
+    input logic [ 15:0] resetting_reg,
+    input logic [ 15:0] cur_valid_reg
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (rst_n !== 1'b1);
+
+  // register bus
+  a_rb_one_cycle : assert property (rb_ack |=> !rb_ack);
+  a_rb_not_combinational : assert property (rb_ack |-> $past(rb_req));
+  a_rb_quiet : assert property (!rb_ack |-> (rb_rdata == 32'd0) && !rb_err);
+
+  // stream sinks: valid held, payload stable
+  genvar ep;
+  generate
+    for (ep = 0; ep < 8; ep = ep + 1) begin : g_ep
+      a_ep_hold : assert property (m_ep_valid[ep] && !m_ep_ready[ep] |=>
+          m_ep_valid[ep] && $stable(m_ep_data[ep*32+:32]) && $stable(m_ep_last[ep]));
+    end
+  endgenerate
+
+  // DMEM port
+  a_dmem_hold : assert property (dma_req_valid && !dma_req_ready |=> dma_req_valid &&
+      $stable({dma_req_write, dma_req_addr, dma_req_wdata, dma_req_mask}));
+
+  // AXI address and write channels
+  a_ar_hold : assert property (dma_ar_valid && !dma_ar_ready |=> dma_ar_valid &&
+      $stable({dma_ar_id, dma_ar_addr, dma_ar_len}));
+  a_aw_hold : assert property (dma_aw_valid && !dma_aw_ready |=> dma_aw_valid &&
+      $stable({dma_aw_id, dma_aw_addr, dma_aw_len}));
+  a_w_hold : assert property (dma_w_valid && !dma_w_ready |=> dma_w_valid &&
+      $stable({dma_w_data, dma_w_strb, dma_w_last}));
+  a_ar_aligned : assert property (dma_ar_valid |-> dma_ar_addr[3:0] == 4'd0);
+  a_aw_aligned : assert property (dma_aw_valid |-> dma_aw_addr[3:0] == 4'd0);
+  a_ar_4k : assert property (dma_ar_valid |-> dma_ar_addr[11:4] + dma_ar_len[7:0] <= 9'd255);
+  a_aw_4k : assert property (dma_aw_valid |-> dma_aw_addr[11:4] + dma_aw_len[7:0] <= 9'd255);
+
+  // scheduler
+  a_job_hold : assert property (job_valid_reg && !job_ready |=> job_valid_reg);
+  a_reset_quiet : assert property ($fell(resetting_reg[0]) |-> !busy_reg[0] && !cur_valid_reg[0]);
+
+endmodule
+
+bind rdn_dma rdn_dma_sva u_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rb_req       (rb_req),
+    .rb_ack       (rb_ack),
+    .rb_rdata     (rb_rdata),
+    .rb_err       (rb_err),
+    .m_ep_valid   (m_ep_valid),
+    .m_ep_ready   (m_ep_ready),
+    .m_ep_data    (m_ep_data),
+    .m_ep_last    (m_ep_last),
+    .dma_req_valid(dma_req_valid),
+    .dma_req_ready(dma_req_ready),
+    .dma_req_write(dma_req_write),
+    .dma_req_addr (dma_req_addr),
+    .dma_req_wdata(dma_req_wdata),
+    .dma_req_mask (dma_req_mask),
+    .dma_ar_valid (dma_ar_valid),
+    .dma_ar_ready (dma_ar_ready),
+    .dma_ar_id    (dma_ar_id),
+    .dma_ar_addr  (dma_ar_addr),
+    .dma_ar_len   (dma_ar_len),
+    .dma_aw_valid (dma_aw_valid),
+    .dma_aw_ready (dma_aw_ready),
+    .dma_aw_id    (dma_aw_id),
+    .dma_aw_addr  (dma_aw_addr),
+    .dma_aw_len   (dma_aw_len),
+    .dma_w_valid  (dma_w_valid),
+    .dma_w_ready  (dma_w_ready),
+    .dma_w_data   (dma_w_data),
+    .dma_w_strb   (dma_w_strb),
+    .dma_w_last   (dma_w_last),
+    .job_valid_reg(job_valid_reg),
+    .job_ready    (job_ready),
+    .busy_reg     (busy_reg),
+    .resetting_reg(resetting_reg),
+    .cur_valid_reg(cur_valid_reg)
+);

@@ -1,0 +1,974 @@
+// =============================================================================
+// tb_dma.sv : audio DMA testbench with port, DMEM and AXI models
+// =============================================================================
+`timescale 1ps / 1ps
+`include "rdn_defs.vh"
+`include "rdn_dma_regs.vh"
+
+module tb_dma;
+
+  localparam int CLK_HALF = 1389;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam logic [19:0] WIN = 20'h08000;
+  localparam int DMEM_WORDS = 32768;
+  localparam int AXI_WORDS = 16384;
+
+  // ===========================================================================
+  // Clock, reset, seed and failure count
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(CLK_HALF) clk = !clk;
+
+  int unsigned seed = 1;
+  int errors = 0;
+  longint cycles = 0;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      errors++;
+      $error("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
+  function automatic int rnd(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic        rb_req = 1'b0;
+  logic        rb_write = 1'b0;
+  logic [19:0] rb_addr = '0;
+  logic [31:0] rb_wdata = '0;
+  logic [ 3:0] rb_wstrb = '0;
+  logic        rb_ack;
+  logic [31:0] rb_rdata;
+  logic        rb_err;
+
+  logic [  7:0] s_ep_valid;
+  logic [  7:0] s_ep_ready;
+  logic [255:0] s_ep_data;
+  logic [  7:0] s_ep_par;
+  logic [  7:0] s_ep_last;
+  logic [  7:0] m_ep_valid;
+  logic [  7:0] m_ep_ready;
+  logic [255:0] m_ep_data;
+  logic [  7:0] m_ep_par;
+  logic [  7:0] m_ep_last;
+
+  logic        dma_req_valid;
+  logic        dma_req_ready;
+  logic        dma_req_write;
+  logic [14:0] dma_req_addr;
+  logic [63:0] dma_req_wdata;
+  logic [ 7:0] dma_req_mask;
+  logic        dma_rsp_valid;
+  logic [63:0] dma_rsp_data;
+  logic [ 1:0] dma_rsp_err;
+
+  logic         dma_ar_valid;
+  logic         dma_ar_ready;
+  logic [  1:0] dma_ar_id;
+  logic [ 31:0] dma_ar_addr;
+  logic [  7:0] dma_ar_len;
+  logic         dma_r_valid;
+  logic         dma_r_ready;
+  logic [  1:0] dma_r_id;
+  logic [127:0] dma_r_data;
+  logic [  1:0] dma_r_resp;
+  logic         dma_r_last;
+  logic         dma_aw_valid;
+  logic         dma_aw_ready;
+  logic [  1:0] dma_aw_id;
+  logic [ 31:0] dma_aw_addr;
+  logic [  7:0] dma_aw_len;
+  logic         dma_w_valid;
+  logic         dma_w_ready;
+  logic [127:0] dma_w_data;
+  logic [ 15:0] dma_w_strb;
+  logic         dma_w_last;
+  logic         dma_b_valid;
+  logic         dma_b_ready;
+  logic [  1:0] dma_b_id;
+  logic [  1:0] dma_b_resp;
+
+  logic        err_valid;
+  logic        err_uncorr;
+  logic [ 7:0] err_synd;
+  logic [31:0] err_addr;
+  logic [15:0] irq;
+
+  rdn_dma dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rb_req       (rb_req),
+      .rb_write     (rb_write),
+      .rb_addr      (rb_addr),
+      .rb_wdata     (rb_wdata),
+      .rb_wstrb     (rb_wstrb),
+      .rb_ack       (rb_ack),
+      .rb_rdata     (rb_rdata),
+      .rb_err       (rb_err),
+      .s_ep_valid   (s_ep_valid),
+      .s_ep_ready   (s_ep_ready),
+      .s_ep_data    (s_ep_data),
+      .s_ep_par     (s_ep_par),
+      .s_ep_last    (s_ep_last),
+      .m_ep_valid   (m_ep_valid),
+      .m_ep_ready   (m_ep_ready),
+      .m_ep_data    (m_ep_data),
+      .m_ep_par     (m_ep_par),
+      .m_ep_last    (m_ep_last),
+      .dma_req_valid(dma_req_valid),
+      .dma_req_ready(dma_req_ready),
+      .dma_req_write(dma_req_write),
+      .dma_req_addr (dma_req_addr),
+      .dma_req_wdata(dma_req_wdata),
+      .dma_req_mask (dma_req_mask),
+      .dma_rsp_valid(dma_rsp_valid),
+      .dma_rsp_data (dma_rsp_data),
+      .dma_rsp_err  (dma_rsp_err),
+      .dma_ar_valid (dma_ar_valid),
+      .dma_ar_ready (dma_ar_ready),
+      .dma_ar_id    (dma_ar_id),
+      .dma_ar_addr  (dma_ar_addr),
+      .dma_ar_len   (dma_ar_len),
+      .dma_r_valid  (dma_r_valid),
+      .dma_r_ready  (dma_r_ready),
+      .dma_r_id     (dma_r_id),
+      .dma_r_data   (dma_r_data),
+      .dma_r_resp   (dma_r_resp),
+      .dma_r_last   (dma_r_last),
+      .dma_aw_valid (dma_aw_valid),
+      .dma_aw_ready (dma_aw_ready),
+      .dma_aw_id    (dma_aw_id),
+      .dma_aw_addr  (dma_aw_addr),
+      .dma_aw_len   (dma_aw_len),
+      .dma_w_valid  (dma_w_valid),
+      .dma_w_ready  (dma_w_ready),
+      .dma_w_data   (dma_w_data),
+      .dma_w_strb   (dma_w_strb),
+      .dma_w_last   (dma_w_last),
+      .dma_b_valid  (dma_b_valid),
+      .dma_b_ready  (dma_b_ready),
+      .dma_b_id     (dma_b_id),
+      .dma_b_resp   (dma_b_resp),
+      .err_valid    (err_valid),
+      .err_uncorr   (err_uncorr),
+      .err_synd     (err_synd),
+      .err_addr     (err_addr),
+      .irq          (irq)
+  );
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+  task automatic reg_access(input bit write, input logic [11:0] offset, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err);
+    @(posedge clk);
+    rb_req   <= 1'b1;
+    rb_write <= write;
+    rb_addr  <= WIN | {8'd0, offset};
+    rb_wdata <= wdata;
+    rb_wstrb <= 4'hF;
+    do @(posedge clk); while (!rb_ack);
+    rdata = rb_rdata;
+    err   = rb_err;
+    rb_req <= 1'b0;
+  endtask
+
+  function automatic logic [11:0] ch_reg(int ch, logic [4:0] field);
+    return `RDN_DMA_CH_BASE + 12'(ch) * `RDN_DMA_CH_STRIDE + {7'd0, field};
+  endfunction
+
+  task automatic ch_write(int ch, logic [4:0] field, logic [31:0] value, bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit err;
+    reg_access(1'b1, ch_reg(ch, field), value, rdata, err);
+    if (err !== expect_err) begin errors++; $error("channel %0d write 0x%02h: rb_err %0b", ch, field, err); end
+  endtask
+
+  task automatic ch_read(int ch, logic [4:0] field, output logic [31:0] value, input bit expect_err = 1'b0);
+    bit err;
+    reg_access(1'b0, ch_reg(ch, field), 32'd0, value, err);
+    if (err !== expect_err) begin errors++; $error("channel %0d read 0x%02h: rb_err %0b", ch, field, err); end
+  endtask
+
+  // ===========================================================================
+  // DMEM port model: in-order responses, random stalls, poisoned words
+  // ===========================================================================
+  logic [63:0] dmem[DMEM_WORDS];
+  bit dmem_poison[int];
+  int dmem_writes[int];
+  typedef struct {
+    logic [63:0] data;
+    logic [1:0]  err;
+    int          due;
+  } dmem_rsp_t;
+  dmem_rsp_t dmem_q[$];
+  int dmem_ready_pct = 80;
+
+  always @(posedge clk) begin
+    dma_req_ready <= (rnd(1, 100) <= dmem_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    dma_rsp_valid <= 1'b0;
+    dma_rsp_data  <= '0;
+    dma_rsp_err   <= '0;
+    if (rst_n && dma_req_valid && dma_req_ready) begin
+      automatic int word = int'(dma_req_addr);
+      if (dma_req_write) begin
+        for (int b = 0; b < 8; b++) if (dma_req_mask[b]) dmem[word][b*8+:8] = dma_req_wdata[b*8+:8];
+        dmem_writes[word] = int'(cycles);
+      end else begin
+        dmem_rsp_t r;
+        r.data = dmem[word];
+        r.err  = dmem_poison.exists(word) ? `RDN_DMEM_ERR_UNCORR : `RDN_DMEM_ERR_NONE;
+        r.due  = int'(cycles) + rnd(1, 3);
+        if (dmem_q.size() > 0 && dmem_q[$].due > r.due) r.due = dmem_q[$].due;
+        dmem_q.push_back(r);
+      end
+    end
+    if (dmem_q.size() > 0 && dmem_q[0].due <= int'(cycles)) begin
+      automatic dmem_rsp_t r = dmem_q.pop_front();
+      dma_rsp_valid <= 1'b1;
+      dma_rsp_data  <= r.data;
+      dma_rsp_err   <= r.err;
+    end
+  end
+
+  // ===========================================================================
+  // AXI memory model: responses reordered across IDs, error windows
+  // ===========================================================================
+  logic [127:0] axi_mem[AXI_WORDS];
+  int axi_err_lo = -1;
+  int axi_err_hi = -1;
+  int axi_outstanding = 0;
+  int axi_max_outstanding = 0;
+  int axi_ready_pct = 70;
+
+  typedef struct {
+    int id;
+    int addr;
+    int beats;
+    int due;
+  } axi_read_t;
+  axi_read_t ar_q[$];
+
+  typedef struct {
+    int id;
+    int addr;
+    int beats;
+  } axi_write_t;
+  axi_write_t aw_q[$];
+  int b_pending_id[$];
+  int b_pending_resp[$];
+  int w_beat = 0;
+  bit w_watch = 1'b0;
+  int w_zero_beats = 0;
+  int w_strobe_beats = 0;
+
+  function automatic bit axi_bad(int addr);
+    return addr >= axi_err_lo && addr < axi_err_hi;
+  endfunction
+
+  always @(posedge clk) begin
+    dma_ar_ready <= (rnd(1, 100) <= axi_ready_pct);
+    dma_aw_ready <= (rnd(1, 100) <= axi_ready_pct);
+    dma_w_ready  <= (rnd(1, 100) <= axi_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dma_r_valid <= 1'b0;
+      dma_b_valid <= 1'b0;
+    end else begin
+      // read addresses
+      if (dma_ar_valid && dma_ar_ready) begin
+        axi_read_t r;
+        r.id = int'(dma_ar_id);
+        r.addr = int'(dma_ar_addr);
+        r.beats = int'(dma_ar_len) + 1;
+        r.due = int'(cycles) + rnd(2, 12);
+        if (dma_ar_addr[3:0] != 0) begin errors++; $error("AR address not beat aligned"); end
+        ar_q.push_back(r);
+        axi_outstanding++;
+      end
+
+      // read data, from any ready burst, one beat a cycle
+      if (dma_r_valid && dma_r_ready) dma_r_valid <= 1'b0;
+      if (!dma_r_valid || dma_r_ready) begin
+        automatic int pick = -1;
+        foreach (ar_q[i]) if (pick < 0 && ar_q[i].due <= int'(cycles) && rnd(0, 1) == 1) pick = i;
+        if (pick < 0 && ar_q.size() > 0 && ar_q[0].due <= int'(cycles)) pick = 0;
+        // bursts of one ID stay in order
+        if (pick > 0) for (int i = 0; i < pick; i++) if (ar_q[i].id == ar_q[pick].id) pick = i;
+        if (pick >= 0) begin
+          dma_r_valid <= 1'b1;
+          dma_r_id    <= 2'(ar_q[pick].id);
+          dma_r_data  <= axi_mem[(ar_q[pick].addr / 16) % AXI_WORDS];
+          dma_r_resp  <= axi_bad(ar_q[pick].addr) ? `RDN_AXI_RESP_SLVERR : `RDN_AXI_RESP_OKAY;
+          dma_r_last  <= (ar_q[pick].beats == 1);
+          if (ar_q[pick].beats == 1) begin
+            ar_q.delete(pick);
+            axi_outstanding--;
+          end else begin
+            ar_q[pick].beats--;
+            ar_q[pick].addr += 16;
+          end
+        end
+      end
+
+      // write addresses and data
+      if (dma_aw_valid && dma_aw_ready) begin
+        axi_write_t w;
+        w.id = int'(dma_aw_id);
+        w.addr = int'(dma_aw_addr);
+        w.beats = int'(dma_aw_len) + 1;
+        aw_q.push_back(w);
+        axi_outstanding++;
+      end
+      if (w_watch && dut.resetting_reg[2] && dma_w_valid && dma_w_ready) begin
+        // only a beat already offered when the reset came keeps its strobes
+        if (dma_w_strb != 0) begin
+          w_strobe_beats++;
+          if (w_strobe_beats > 1) begin errors++; $error("W beat with strobes after the channel reset"); end
+        end else begin
+          w_zero_beats++;
+        end
+      end
+      if (dma_w_valid && dma_w_ready) begin
+        if (aw_q.size() == 0) begin
+          errors++;
+          $error("W beat without a write address");
+        end else begin
+          automatic int word = ((aw_q[0].addr / 16) + w_beat) % AXI_WORDS;
+          for (int b = 0; b < 16; b++) if (dma_w_strb[b]) axi_mem[word][b*8+:8] = dma_w_data[b*8+:8];
+          w_beat++;
+          if (dma_w_last !== (w_beat == aw_q[0].beats)) begin errors++; $error("WLAST on beat %0d of %0d", w_beat, aw_q[0].beats); end
+          if (w_beat == aw_q[0].beats) begin
+            b_pending_id.push_back(aw_q[0].id);
+            b_pending_resp.push_back(axi_bad(aw_q[0].addr) ? 2 : 0);
+            void'(aw_q.pop_front());
+            w_beat = 0;
+          end
+        end
+      end
+
+      // write responses
+      if (dma_b_valid && dma_b_ready) dma_b_valid <= 1'b0;
+      if ((!dma_b_valid || dma_b_ready) && b_pending_id.size() > 0 && rnd(0, 2) == 0) begin
+        dma_b_valid <= 1'b1;
+        dma_b_id    <= 2'(b_pending_id.pop_front());
+        dma_b_resp  <= 2'(b_pending_resp.pop_front());
+        axi_outstanding--;
+      end
+      if (axi_outstanding > axi_max_outstanding) axi_max_outstanding = axi_outstanding;
+    end
+  end
+
+  // ===========================================================================
+  // Port models: frame sources and sinks with four-frame FIFOs
+  // ===========================================================================
+  int src_width[8];
+  int src_period[8];
+  bit src_on[8];
+  int src_next_id[8];
+  int src_pos[8];
+  int src_timer[8];
+  int src_queued[8];
+  int src_port_drops[8];
+
+  function automatic logic [31:0] sample_word(int ep, int id, int pos);
+    return {3'(ep), 13'(id), 4'(pos), 12'(id * 7 + pos * 13 + ep)};
+  endfunction
+
+  always @(posedge clk) begin
+    for (int ep = 0; ep < 8; ep++) begin
+      if (!rst_n) begin
+        s_ep_valid[ep] <= 1'b0;
+        src_pos[ep] = 0;
+        src_timer[ep] = 0;
+        src_queued[ep] = 0;
+      end else begin
+        // frames arrive at the frame rate, a port FIFO holds four
+        if (src_on[ep]) begin
+          src_timer[ep]++;
+          if (src_timer[ep] >= src_period[ep]) begin
+            src_timer[ep] = 0;
+            if (src_queued[ep] < 4) src_queued[ep]++;
+            else src_port_drops[ep]++;
+          end
+        end
+        if (s_ep_valid[ep] && s_ep_ready[ep]) begin
+          if (s_ep_last[ep]) begin
+            src_queued[ep]--;
+            src_next_id[ep]++;
+            src_pos[ep] = 0;
+          end else begin
+            src_pos[ep]++;
+          end
+        end
+        if (src_queued[ep] > 0) begin
+          automatic logic [31:0] w = sample_word(ep, src_next_id[ep], src_pos[ep]);
+          s_ep_valid[ep] <= 1'b1;
+          s_ep_data[ep*32+:32] <= w;
+          s_ep_par[ep] <= ^w;
+          s_ep_last[ep] <= (src_pos[ep] == src_width[ep] - 1);
+        end else begin
+          s_ep_valid[ep] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  int snk_width[8];
+  int snk_last_id[8];
+  bit snk_stall[8];
+  bit snk_resync[8];
+  int snk_silent[8];
+  int tx_refill_id[8];
+  int snk_period[8];
+  bit snk_on[8];
+  int snk_timer[8];
+  int snk_fill[8];
+  logic [31:0] snk_frame[8][16];
+  int snk_pos[8];
+  typedef logic [31:0] frame_t[16];
+  frame_t snk_frames[8][$];
+
+  // frames arrive whole and in order, or as silence
+  task automatic sink_check(int ep, frame_t f);
+    bit zero = 1'b1;
+    int id;
+    for (int p = 0; p < snk_width[ep]; p++) if (f[p] != 0) zero = 1'b0;
+    if (zero) begin
+      snk_silent[ep]++;
+      return;
+    end
+    id = int'(f[0][28:16]);
+    for (int p = 0; p < snk_width[ep]; p++)
+      if (f[p] !== sample_word(ep, id, p)) begin errors++; $error("sink %0d frame %0d sample %0d: 0x%08h", ep, id, p, f[p]); end
+    if (snk_resync[ep]) begin
+      if (id <= snk_last_id[ep] && snk_last_id[ep] >= 0) begin errors++; $error("sink %0d: frame %0d repeated or out of order", ep, id); end
+    end else if (id != snk_last_id[ep] + 1) begin errors++; $error("sink %0d: frame %0d after frame %0d", ep, id, snk_last_id[ep]); end
+    snk_last_id[ep] = id;
+  endtask
+
+  always @(posedge clk) begin
+    for (int ep = 0; ep < 8; ep++) begin
+      if (!rst_n) begin
+        m_ep_ready[ep] <= 1'b0;
+        snk_fill[ep] = 0;
+        snk_pos[ep] = 0;
+        snk_timer[ep] = 0;
+      end else begin
+        if (snk_on[ep]) begin
+          snk_timer[ep]++;
+          if (snk_timer[ep] >= snk_period[ep]) begin
+            snk_timer[ep] = 0;
+            if (snk_fill[ep] > 0) snk_fill[ep]--;
+          end
+        end
+        if (m_ep_valid[ep] && m_ep_ready[ep]) begin
+          if (^{m_ep_par[ep], m_ep_data[ep*32+:32]} !== 1'b0) begin errors++; $error("sink %0d: sample parity", ep); end
+          snk_frame[ep][snk_pos[ep]] = m_ep_data[ep*32+:32];
+          if (m_ep_last[ep]) begin
+            frame_t f;
+            if (snk_pos[ep] != snk_width[ep] - 1) begin errors++; $error("sink %0d: frame of %0d samples", ep, snk_pos[ep] + 1); end
+            for (int i = 0; i < 16; i++) f[i] = snk_frame[ep][i];
+            snk_frames[ep].push_back(f);
+            sink_check(ep, f);
+            snk_fill[ep]++;
+            snk_pos[ep] = 0;
+          end else begin
+            snk_pos[ep]++;
+          end
+        end
+        m_ep_ready[ep] <= (snk_fill[ep] < 4) && (rnd(0, 3) != 0) && !snk_stall[ep];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Software side: rings of descriptors in DMEM
+  // ===========================================================================
+  function automatic logic [31:0] dmem_word32(int byte_addr);
+    logic [63:0] w = dmem[(byte_addr / 8) % DMEM_WORDS];
+    return byte_addr[2] ? w[63:32] : w[31:0];
+  endfunction
+
+  task automatic dmem_put32(int byte_addr, logic [31:0] value);
+    int word = (byte_addr / 8) % DMEM_WORDS;
+    if (byte_addr[2]) dmem[word][63:32] = value;
+    else dmem[word][31:0] = value;
+  endtask
+
+  function automatic logic [31:0] axi_word32(int byte_addr);
+    logic [127:0] w = axi_mem[(byte_addr / 16) % AXI_WORDS];
+    return w[(byte_addr % 16)*8+:32];
+  endfunction
+
+  task automatic axi_put32(int byte_addr, logic [31:0] value);
+    axi_mem[(byte_addr / 16) % AXI_WORDS][(byte_addr % 16)*8+:32] = value;
+  endtask
+
+  task automatic put_desc(int addr, int buf_addr, int frames, int width, bit wrap, bit own,
+                          int addr2 = 0);
+    logic [31:0] w1 = '0;
+    w1[`RDN_DMA_DESC_LEN]   = 16'(frames);
+    w1[`RDN_DMA_DESC_WIDTH] = 4'(width - 1);
+    w1[`RDN_DMA_DESC_WRAP]  = wrap;
+    w1[`RDN_DMA_DESC_IRQ]   = 1'b1;
+    w1[`RDN_DMA_DESC_OWN]   = own;
+    dmem_put32(addr, buf_addr);
+    dmem_put32(addr + 8, addr2);
+    dmem_put32(addr + 12, 32'd0);
+    dmem_put32(addr + 4, w1);
+  endtask
+
+  function automatic logic [31:0] ctrl_word(int kind, int ep, bit buf_axi, int width, bit src_axi = 1'b0);
+    logic [31:0] w = '0;
+    w[`RDN_DMA_CTRL_ENABLE]  = 1'b1;
+    w[`RDN_DMA_CTRL_KIND]    = 2'(kind);
+    w[`RDN_DMA_CTRL_EP]      = 3'(ep);
+    w[`RDN_DMA_CTRL_BUF_AXI] = buf_axi;
+    w[`RDN_DMA_CTRL_WIDTH]   = 4'(width - 1);
+    w[`RDN_DMA_CTRL_SRC_AXI] = src_axi;
+    return w;
+  endfunction
+
+  // ===========================================================================
+  // Error and interrupt monitor
+  // ===========================================================================
+  int err_events[256];
+  int irq_events[16];
+
+  always @(posedge clk) begin
+    if (err_valid) err_events[err_synd]++;
+    for (int c = 0; c < 16; c++) if (irq[c]) irq_events[c]++;
+  end
+
+  int ring_slot[16];
+
+  // ===========================================================================
+  // Stream channel checkers
+  // ===========================================================================
+  // RX: the frames of each completed descriptor follow the previous one,
+  // after exactly the number of frames its status reports as dropped.
+  task automatic rx_ring_check(int ch, int ep, int ring, int bufs[2], int frames, int width,
+                               bit on_axi, int count, int hold_cycles, ref int next_id,
+                               output int dropped);
+    int slot;
+    slot = ring_slot[ch];
+    dropped = 0;
+    repeat (count) begin
+      int desc = ring + slot * 16;
+      logic [31:0] status;
+      automatic int waited = 0;
+      while (dmem_word32(desc + 4) & 32'h8000_0000) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 400000) begin errors++; $error("channel %0d: descriptor %0d never completed", ch, slot); return; end
+      end
+      status = dmem_word32(desc + 12);
+      if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_AXI_ERR] || status[`RDN_DMA_DSTAT_DATA_ERR])
+        begin errors++; $error("channel %0d: descriptor status 0x%08h", ch, status); end
+      next_id += int'(status[`RDN_DMA_DSTAT_SUBST]);
+      dropped += int'(status[`RDN_DMA_DSTAT_SUBST]);
+      for (int f = 0; f < frames; f++) begin
+        for (int p = 0; p < width; p++) begin
+          int a = bufs[slot] + (f * width + p) * 4;
+          logic [31:0] got = on_axi ? axi_word32(a) : dmem_word32(a);
+          logic [31:0] expected = sample_word(ep, next_id, p);
+          if (got !== expected) begin errors++; $error("channel %0d buffer %0d frame %0d sample %0d: 0x%08h, expected 0x%08h", ch, slot, f, p, got, expected); end
+        end
+        next_id++;
+      end
+      repeat (hold_cycles) @(posedge clk);
+      put_desc(desc, bufs[slot], frames, width, slot == 1, 1'b1);
+      slot = 1 - slot;
+      ring_slot[ch] = slot;
+    end
+  endtask
+
+  // TX: the sink sees the buffer frames in ring order, with silent frames
+  // only where descriptor status reports substitution.
+  task automatic tx_fill(int ep, int buf_addr, int frames, int width, bit on_axi, int base_id);
+    for (int f = 0; f < frames; f++)
+      for (int p = 0; p < width; p++) begin
+        logic [31:0] w = sample_word(ep, base_id + f, p);
+        if (on_axi) axi_put32(buf_addr + (f * width + p) * 4, w);
+        else dmem_put32(buf_addr + (f * width + p) * 4, w);
+      end
+  endtask
+
+  task automatic tx_ring_run(int ch, int ep, int ring, int bufs[2], int frames, int width,
+                             bit on_axi, int count, int hold_cycles, output int silent_reported);
+    int slot;
+    slot = ring_slot[ch];
+    silent_reported = 0;
+    repeat (count) begin
+      int desc = ring + slot * 16;
+      logic [31:0] status;
+      automatic int waited = 0;
+      while (dmem_word32(desc + 4) & 32'h8000_0000) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 400000) begin errors++; $error("channel %0d: descriptor %0d never completed", ch, slot); return; end
+      end
+      status = dmem_word32(desc + 12);
+      if (!status[`RDN_DMA_DSTAT_DONE]) begin errors++; $error("channel %0d: descriptor status 0x%08h", ch, status); end
+      silent_reported += int'(status[`RDN_DMA_DSTAT_SUBST]);
+      repeat (hold_cycles) @(posedge clk);
+      tx_fill(ep, bufs[slot], frames, width, on_axi, tx_refill_id[ep]);
+      tx_refill_id[ep] += frames;
+      put_desc(desc, bufs[slot], frames, width, slot == 1, 1'b1);
+      slot = 1 - slot;
+      ring_slot[ch] = slot;
+    end
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    logic [31:0] value;
+    int rx0_id, rx2_id, dropped, silent, silent_rep;
+    int bufs_a[2], bufs_b[2], bufs_c[2], bufs_d[2];
+    bit bus_err;
+    int flip_addr;
+    int flip_mark;
+    bit flip_dst_axi;
+
+    s_ep_valid = '0;
+    s_ep_data = '0;
+    s_ep_par = '0;
+    s_ep_last = '0;
+    m_ep_ready = '0;
+    for (int i = 0; i < DMEM_WORDS; i++) dmem[i] = 64'(i) * 64'h0101_0101_0101_0101;
+    for (int i = 0; i < AXI_WORDS; i++) axi_mem[i] = {4{32'(i)}};
+    for (int ep = 0; ep < 8; ep++) begin
+      snk_last_id[ep] = -1;
+      snk_stall[ep] = 1'b0;
+      snk_silent[ep] = 0;
+      tx_refill_id[ep] = 0;
+      src_on[ep] = 1'b0;
+      snk_on[ep] = 1'b0;
+      src_next_id[ep] = 0;
+      src_width[ep] = 1;
+      snk_width[ep] = 1;
+      src_period[ep] = 300;
+      snk_period[ep] = 300;
+    end
+
+    repeat (10) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (10) @(posedge clk);
+
+    // register access rules
+    reg_access(1'b0, 12'h004, 32'd0, value, bus_err);
+    if (!bus_err) begin errors++; $error("unmapped register answered without error"); end
+
+    // ------------------------------------------------------------------------
+    // ping-pong rings: RX and TX in DMEM and in system memory
+    // ------------------------------------------------------------------------
+    bufs_a = '{32'h1000, 32'h1200};
+    bufs_b = '{32'h1400, 32'h1600};
+    bufs_c = '{32'h0004, 32'h0404};
+    bufs_d = '{32'h0800, 32'h0C08};
+
+    put_desc(32'h0100, bufs_a[0], 3, 4, 1'b0, 1'b1);
+    put_desc(32'h0110, bufs_a[1], 3, 4, 1'b1, 1'b1);
+    put_desc(32'h0200, bufs_c[0], 2, 5, 1'b0, 1'b1);
+    put_desc(32'h0210, bufs_c[1], 2, 5, 1'b1, 1'b1);
+    tx_fill(1, bufs_b[0], 4, 2, 1'b0, 0);
+    tx_fill(1, bufs_b[1], 4, 2, 1'b0, 4);
+    tx_refill_id[1] = 8;
+    put_desc(32'h0300, bufs_b[0], 4, 2, 1'b0, 1'b1);
+    put_desc(32'h0310, bufs_b[1], 4, 2, 1'b1, 1'b1);
+    tx_fill(3, bufs_d[0], 3, 3, 1'b1, 0);
+    tx_fill(3, bufs_d[1], 3, 3, 1'b1, 3);
+    tx_refill_id[3] = 6;
+    put_desc(32'h0400, bufs_d[0], 3, 3, 1'b0, 1'b1);
+    put_desc(32'h0410, bufs_d[1], 3, 3, 1'b1, 1'b1);
+
+    src_width[0] = 4;
+    src_width[2] = 5;
+    snk_width[1] = 2;
+    snk_width[3] = 3;
+    src_period[0] = 400;
+    src_period[2] = 350;
+    snk_period[1] = 300;
+    snk_period[3] = 450;
+
+    ch_write(0, `RDN_DMA_CH_RING, 32'h0100);
+    ch_write(0, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_RX, 0, 1'b0, 4));
+    ch_write(0, `RDN_DMA_CH_RING, 32'h0180, 1'b1);
+    ch_write(2, `RDN_DMA_CH_RING, 32'h0200);
+    ch_write(2, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_RX, 2, 1'b1, 5));
+    ch_write(5, `RDN_DMA_CH_RING, 32'h0300);
+    ch_write(5, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_TX, 1, 1'b0, 2));
+    ch_write(9, `RDN_DMA_CH_RING, 32'h0400);
+    ch_write(9, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_TX, 3, 1'b1, 3));
+    src_on[0] = 1'b1;
+    src_on[2] = 1'b1;
+    snk_on[1] = 1'b1;
+    snk_on[3] = 1'b1;
+
+    rx0_id = 0;
+    rx2_id = 0;
+    fork
+      begin
+        rx_ring_check(0, 0, 32'h0100, bufs_a, 3, 4, 1'b0, 6, 0, rx0_id, dropped);
+        if (dropped != 0) begin errors++; $error("channel 0 dropped %0d frames with descriptors ready", dropped); end
+      end
+      begin
+        rx_ring_check(2, 2, 32'h0200, bufs_c, 2, 5, 1'b1, 6, 0, rx2_id, dropped);
+        if (dropped != 0) begin errors++; $error("channel 2 dropped %0d frames with descriptors ready", dropped); end
+      end
+      begin
+        tx_ring_run(5, 1, 32'h0300, bufs_b, 4, 2, 1'b0, 4, 0, silent_rep);
+      end
+      begin
+        tx_ring_run(9, 3, 32'h0400, bufs_d, 3, 3, 1'b1, 4, 0, silent_rep);
+      end
+    join
+    $display("%0t ping-pong done: RX %0d and %0d frames, AXI outstanding peak %0d", $time, rx0_id, rx2_id, axi_max_outstanding);
+
+    // ------------------------------------------------------------------------
+    // overrun: descriptors come back late, whole frames are dropped
+    // ------------------------------------------------------------------------
+    rx_ring_check(0, 0, 32'h0100, bufs_a, 3, 4, 1'b0, 4, 3000, rx0_id, dropped);
+    ch_read(0, `RDN_DMA_CH_STATUS, value);
+    if (dropped == 0 || !value[`RDN_DMA_ST_SLIP]) begin errors++; $error("overrun not reported: %0d dropped, status 0x%08h", dropped, value); end
+    $display("%0t overrun: %0d frames dropped and resumed", $time, dropped);
+
+    // ------------------------------------------------------------------------
+    // AXI error: the next buffer of channel 2 sits in an error window
+    // ------------------------------------------------------------------------
+    axi_err_lo = bufs_c[1] & ~15;
+    axi_err_hi = (bufs_c[1] & ~15) + 64;
+    put_desc(32'h0200, bufs_c[0], 2, 5, 1'b0, 1'b1);
+    put_desc(32'h0210, bufs_c[1], 2, 5, 1'b1, 1'b1);
+    begin
+      automatic int waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!dut.stopped_reg[2] && waited < 100000);
+      ch_read(2, `RDN_DMA_CH_STATUS, value);
+      if (!value[`RDN_DMA_ST_AXI_ERR]) begin errors++; $error("AXI error did not stop channel 2: 0x%08h", value); end
+      if (err_events[`RDN_DMA_SYND_AXI] == 0) begin errors++; $error("AXI error not logged"); end
+    end
+    axi_err_lo = -1;
+    axi_err_hi = -1;
+
+    // ------------------------------------------------------------------------
+    // channel reset in mid-transfer, while its other channels keep running
+    // ------------------------------------------------------------------------
+    begin
+      int done_cycle;
+      int outstanding_at_done;
+      automatic int waited = 0;
+      // catch channel 9 in the middle of a frame to its sink, and hold the sink
+      while (!(dut.u_mover.drain_go_reg && dut.u_mover.chan_reg[dut.u_mover.drain_ptr_reg[1:0]] == 9 &&
+               dut.u_mover.drain_index_reg != 0) && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 200000) begin errors++; $error("channel 9 never seen in mid-frame"); end
+      snk_stall[3] = 1'b1;
+      ch_write(9, `RDN_DMA_CH_CTRL, 32'h2);
+      ch_read(9, `RDN_DMA_CH_STATUS, value, 1'b1);
+      ch_read(9, `RDN_DMA_CH_CTRL, value);
+      if (!value[`RDN_DMA_CTRL_RESET]) begin errors++; $error("channel 9 reset finished with its frame held"); end
+      snk_stall[3] = 1'b0;
+      do ch_read(9, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      done_cycle = int'(cycles);
+      // nothing of channel 9 may remain in the mover
+      for (int k = 0; k < 4; k++) begin
+        automatic int e = (int'(dut.u_mover.retire_ptr_reg) + k) % 4;
+        if (k < int'(3'(dut.u_mover.alloc_ptr_reg - dut.u_mover.retire_ptr_reg)) && dut.u_mover.chan_reg[e] == 9)
+          begin errors++; $error("channel 9 entry %0d still in flight after reset", e); end
+      end
+      if (dut.busy_reg[9]) begin errors++; $error("channel 9 busy after reset"); end
+      ch_read(9, `RDN_DMA_CH_STATUS, value);
+      if (value[3:0] != 0) begin errors++; $error("channel 9 status after reset 0x%08h", value); end
+      repeat (2000) @(posedge clk);
+      foreach (dmem_writes[w]) if (dmem_writes[w] > done_cycle && w >= 32'h0400 / 8 && w < 32'h0420 / 8)
+        begin errors++; $error("descriptor write of channel 9 after its reset"); end
+      // reset channel 2 out of its error stop as well
+      ch_write(2, `RDN_DMA_CH_CTRL, 32'h2);
+      do ch_read(2, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      ch_read(2, `RDN_DMA_CH_STATUS, value);
+      if (value[`RDN_DMA_ST_AXI_ERR]) begin errors++; $error("channel 2 still stopped after reset"); end
+      outstanding_at_done = axi_outstanding;
+      src_on[2] = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
+    // resets in the middle of a DMEM write frame and of an AXI write burst
+    // ------------------------------------------------------------------------
+    begin
+      automatic int waited = 0;
+      int kill_cycle;
+      int done_cycle;
+      int late_writes;
+
+      // channel 0 writes a frame into DMEM while the port stalls
+      put_desc(32'h0100, bufs_a[0], 3, 4, 1'b0, 1'b1);
+      put_desc(32'h0110, bufs_a[1], 3, 4, 1'b1, 1'b1);
+      while (!(dut.u_mover.drain_go_reg && dut.u_mover.chan_reg[dut.u_mover.drain_ptr_reg[1:0]] == 0 &&
+               dut.u_mover.dst_reg[dut.u_mover.drain_ptr_reg[1:0]] == `RDN_DMA_END_DMEM &&
+               dut.u_mover.drain_index_reg == 1) && waited < 400000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 400000) begin errors++; $error("channel 0 never seen writing a frame"); end
+      dmem_ready_pct = 0;
+      ch_write(0, `RDN_DMA_CH_CTRL, 32'h2);
+      kill_cycle = int'(cycles);
+      dmem_ready_pct = 80;
+      do ch_read(0, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      done_cycle = int'(cycles);
+      repeat (2000) @(posedge clk);
+      late_writes = 0;
+      foreach (dmem_writes[w]) begin
+        if (w >= 32'h1000 / 8 && w < 32'h1400 / 8) begin
+          if (dmem_writes[w] > done_cycle) begin errors++; $error("DMEM write of channel 0 after its reset"); end
+          if (dmem_writes[w] > kill_cycle) late_writes++;
+        end
+      end
+      if (late_writes > 1) begin errors++; $error("channel 0 wrote %0d words after its reset", late_writes); end
+
+      // channel 2 writes a burst to system memory while the interconnect stalls
+      src_on[2] = 1'b1;
+      put_desc(32'h0200, bufs_c[0], 2, 5, 1'b0, 1'b1);
+      put_desc(32'h0210, bufs_c[1], 2, 5, 1'b1, 1'b1);
+      ch_write(2, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_RX, 2, 1'b1, 5));
+      waited = 0;
+      while (!(dut.u_mover.drain_go_reg && dut.u_mover.chan_reg[dut.u_mover.drain_ptr_reg[1:0]] == 2 &&
+               dma_aw_valid) && waited < 400000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 400000) begin errors++; $error("channel 2 never seen in a write burst"); end
+      axi_ready_pct = 0;
+      w_watch = 1'b1;
+      ch_write(2, `RDN_DMA_CH_CTRL, 32'h2);
+      axi_ready_pct = 70;
+      do ch_read(2, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      w_watch = 1'b0;
+      if (axi_outstanding != 0 || aw_q.size() != 0) begin errors++; $error("AXI transactions left after the reset of channel 2: %0d", axi_outstanding); end
+      if (w_zero_beats == 0) begin errors++; $error("no burst was finished with empty strobes"); end
+      src_on[2] = 1'b0;
+    end
+
+    // ------------------------------------------------------------------------
+    // underrun: channel 5 runs out of descriptors and sends silence
+    // ------------------------------------------------------------------------
+    begin
+      int silent_seen;
+      tx_ring_run(5, 1, 32'h0300, bufs_b, 4, 2, 1'b0, 4, 3000, silent_rep);
+      repeat (3000) @(posedge clk);
+      silent_seen = snk_silent[1];
+      if (silent_seen == 0 || silent_rep == 0) begin errors++; $error("underrun: %0d silent frames, %0d reported", silent_seen, silent_rep); end
+      $display("%0t underrun: %0d silent frames seen, %0d reported", $time, silent_seen, silent_rep);
+    end
+
+    // ------------------------------------------------------------------------
+    // memory to memory on four channels at once, both directions
+    // ------------------------------------------------------------------------
+    begin
+      automatic int waited = 0;
+      axi_max_outstanding = axi_outstanding;
+      for (int k = 0; k < 4; k++) begin
+        for (int i = 0; i < 64; i++) begin
+          dmem_put32(32'h2000 + k * 32'h400 + i * 4, 32'hC0DE_0000 + k * 256 + i);
+          axi_put32(32'h8000 + k * 32'h400 + i * 4, 32'hFEED_0000 + k * 256 + i);
+        end
+        if (k < 2) put_desc(32'h0500 + k * 16, 32'h2000 + k * 32'h400, 4, 16, 1'b0, 1'b1, 32'h3004 + k * 32'h400);
+        else put_desc(32'h0500 + k * 16, 32'h8000 + k * 32'h400, 4, 16, 1'b0, 1'b1, 32'h2100 + k * 32'h400);
+        ch_write(12 + k, `RDN_DMA_CH_RING, 32'h0500 + k * 16);
+      end
+      for (int k = 0; k < 4; k++)
+        ch_write(12 + k, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16, k >= 2));
+
+      // flip a stored bit of a filled entry that waits behind the drain
+      flip_mark = err_events[`RDN_DMA_SYND_DATA];
+      flip_addr = -1;
+      while (flip_addr < 0 && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+        for (int k = 1; k < 4; k++) begin
+          automatic int e = (int'(dut.u_mover.drain_ptr_reg) + k) % 4;
+          if (flip_addr < 0 && k < int'(3'(dut.u_mover.fill_ptr_reg - dut.u_mover.drain_ptr_reg)) &&
+              dut.u_mover.filled_reg[e] && !dut.u_mover.silent_reg[e]) begin
+            flip_addr = int'(dut.u_mover.dst_addr_reg[e]);
+            flip_dst_axi = (dut.u_mover.dst_reg[e] == `RDN_DMA_END_AXI);
+            dut.u_mover.buf_reg[e*16+3][5] = !dut.u_mover.buf_reg[e*16+3][5];
+          end
+        end
+      end
+      if (flip_addr < 0) begin errors++; $error("no filled entry waited for the drain"); end
+      waited = 0;
+      while (((dmem_word32(32'h0504) | dmem_word32(32'h0514) | dmem_word32(32'h0524) |
+               dmem_word32(32'h0534)) & 32'h8000_0000) && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      for (int k = 0; k < 4; k++)
+        for (int i = 0; i < 64; i++) begin
+          automatic logic [31:0] got = (k < 2) ? axi_word32(32'h3004 + k * 32'h400 + i * 4) :
+                                                 dmem_word32(32'h2100 + k * 32'h400 + i * 4);
+          automatic logic [31:0] expected = (k < 2) ? 32'hC0DE_0000 + k * 256 + i : 32'hFEED_0000 + k * 256 + i;
+          automatic int dst = (k < 2) ? 32'h3004 + k * 32'h400 + i * 4 : 32'h2100 + k * 32'h400 + i * 4;
+          // the frame with the flipped bit arrives muted
+          if (dst >= flip_addr && dst < flip_addr + 64 && flip_dst_axi == (k < 2)) expected = 32'd0;
+          if (got !== expected) begin errors++; $error("copy %0d word %0d: 0x%08h, expected 0x%08h", k, i, got, expected); end
+        end
+      $display("%0t copies done, AXI outstanding peak %0d, flipped frame at 0x%05h", $time,
+               axi_max_outstanding, flip_addr);
+      if (err_events[`RDN_DMA_SYND_DATA] != flip_mark + 1) begin errors++; $error("entry parity error not logged once"); end
+      if (axi_max_outstanding < 3 || axi_max_outstanding > 4) begin errors++; $error("AXI outstanding peak %0d", axi_max_outstanding); end
+      for (int k = 0; k < 4; k++) ch_write(12 + k, `RDN_DMA_CH_CTRL, 32'h2);
+    end
+
+    // ------------------------------------------------------------------------
+    // uncorrectable DMEM word under a TX frame: the frame goes out muted
+    // ------------------------------------------------------------------------
+    begin
+      automatic int mark = err_events[`RDN_DMA_SYND_DATA];
+      // the muted frames leave gaps, so the sink order check restarts here
+      tx_fill(1, bufs_b[0], 4, 2, 1'b0, tx_refill_id[1]);
+      tx_fill(1, bufs_b[1], 4, 2, 1'b0, tx_refill_id[1] + 4);
+      tx_refill_id[1] += 8;
+      snk_resync[1] = 1'b1;
+      dmem_poison[bufs_b[0] / 8] = 1'b1;
+      dmem_poison[bufs_b[1] / 8] = 1'b1;
+      put_desc(32'h0300, bufs_b[0], 4, 2, 1'b0, 1'b1);
+      put_desc(32'h0310, bufs_b[1], 4, 2, 1'b1, 1'b1);
+      repeat (8000) @(posedge clk);
+      if (err_events[`RDN_DMA_SYND_DATA] == mark) begin errors++; $error("poisoned DMEM read not reported"); end
+      ch_read(5, `RDN_DMA_CH_STATUS, value);
+      if (!value[`RDN_DMA_ST_DATA_ERR]) begin errors++; $error("data error not in channel status"); end
+    end
+
+    $display("AXI outstanding peak %0d, error events data %0d axi %0d", axi_max_outstanding,
+             err_events[`RDN_DMA_SYND_DATA], err_events[`RDN_DMA_SYND_AXI]);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,139 @@
+// =============================================================================
+// slotmap_formal.sv : proof harness, slot map after frame resync
+// =============================================================================
+
+module slotmap_formal (
+    input        sclk,
+    input        srst_n,
+    input        fsync_in,
+    input        sdin,
+    input        rx_full,
+    input [32:0] tx_rd_data,
+    input        tx_rd_err,
+    input        tx_empty
+);
+
+  // ===========================================================================
+  // Static configuration, any legal value
+  // ===========================================================================
+  // registers without reset or initial value hold an arbitrary constant
+  reg        cfg_fs_delay;
+  reg [ 3:0] cfg_slots;
+  reg [ 1:0] cfg_slot_w;
+  reg [15:0] cfg_rx_en;
+  reg [63:0] cfg_rx_map;
+
+  always @(posedge sclk) begin
+    cfg_fs_delay <= cfg_fs_delay;
+    cfg_slots    <= cfg_slots;
+    cfg_slot_w   <= cfg_slot_w;
+    cfg_rx_en    <= cfg_rx_en;
+    cfg_rx_map   <= cfg_rx_map;
+  end
+
+  reg started = 1'b0;
+  always @(posedge sclk) started <= 1'b1;
+
+  always @(*) begin
+    assume (srst_n == started);
+    assume (cfg_slots <= 4'd3);
+    assume (cfg_slot_w != 2'd3);
+  end
+
+  // ===========================================================================
+  // Reference position: the sample that carries an FSYNC edge is the
+  // expected FSYNC bit, and bits count on from there
+  // ===========================================================================
+  wire [4:0] bit_last = (cfg_slot_w == 2'd0) ? 5'd15 : ((cfg_slot_w == 2'd1) ? 5'd23 : 5'd31);
+
+  reg        fs_prev_reg;
+  reg        ref_valid_reg;
+  reg  [4:0] ref_bit_reg;
+  reg  [3:0] ref_slot_reg;
+  wire       fs_edge = fsync_in && !fs_prev_reg;
+  wire [4:0] cur_bit = fs_edge ? (cfg_fs_delay ? bit_last : 5'd0) : ref_bit_reg;
+  wire [3:0] cur_slot = fs_edge ? (cfg_fs_delay ? cfg_slots : 4'd0) : ref_slot_reg;
+  wire       cur_valid = fs_edge || ref_valid_reg;
+  wire       cur_slot_end = (cur_bit == bit_last);
+
+  reg        expect_write_reg;
+  reg  [3:0] expect_pos_reg;
+
+  always @(posedge sclk) begin
+    if (!srst_n) begin
+      fs_prev_reg      <= 1'b1;
+      ref_valid_reg    <= 1'b0;
+      ref_bit_reg      <= 5'd0;
+      ref_slot_reg     <= 4'd0;
+      expect_write_reg <= 1'b0;
+      expect_pos_reg   <= 4'd0;
+    end else begin
+      fs_prev_reg      <= fsync_in;
+      ref_valid_reg    <= cur_valid;
+      expect_write_reg <= cur_valid && cur_slot_end && cfg_rx_en[cur_slot];
+      expect_pos_reg   <= cfg_rx_map[cur_slot*4+:4];
+      if (cur_slot_end) begin
+        ref_bit_reg  <= 5'd0;
+        ref_slot_reg <= (cur_slot == cfg_slots) ? 4'd0 : cur_slot + 4'd1;
+      end else begin
+        ref_bit_reg  <= cur_bit + 5'd1;
+        ref_slot_reg <= cur_slot;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Every sample write lands on the mapped position of its reference slot
+  // ===========================================================================
+  wire        rx_wr_en;
+  wire [ 3:0] rx_wr_slot;
+
+  always @(posedge sclk) begin
+    if (srst_n && started) begin
+      if (rx_wr_en) begin
+        assert (expect_write_reg);
+        assert (rx_wr_slot == expect_pos_reg);
+      end
+    end
+  end
+
+  rdn_tdm_serial u_serial (
+      .sclk            (sclk),
+      .srst_n          (srst_n),
+      .cfg_master      (1'b0),
+      .cfg_fs_delay    (cfg_fs_delay),
+      .cfg_fs_slot     (1'b0),
+      .cfg_fs_low      (1'b0),
+      .cfg_slots       (cfg_slots),
+      .cfg_slot_w      (cfg_slot_w),
+      .cfg_rx_en       (cfg_rx_en),
+      .cfg_rx_map      (cfg_rx_map),
+      .cfg_tx_en       (16'd0),
+      .cfg_tx_map      (64'd0),
+      .cfg_tx_valid_pos(16'd0),
+      .fsync_in        (fsync_in),
+      .sdin            (sdin),
+      .fsync_out       (),
+      .sdout           (),
+      .sdout_oe        (),
+      .rx_wr_en        (rx_wr_en),
+      .rx_wr_slot      (rx_wr_slot),
+      .rx_wr_data      (),
+      .rx_commit       (),
+      .rx_full         (rx_full),
+      .tx_rd_slot      (),
+      .tx_rd_data      (tx_rd_data),
+      .tx_rd_check     (),
+      .tx_rd_err       (tx_rd_err),
+      .tx_empty        (tx_empty),
+      .tx_release      (),
+      .frame_pulse     (),
+      .sync_err_pulse  (),
+      .rx_ovf_pulse    (),
+      .tx_unf_pulse    (),
+      .tx_par_pulse    (),
+      .locked          (),
+      .alive_toggle    ()
+  );
+
+endmodule

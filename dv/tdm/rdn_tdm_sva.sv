@@ -1,0 +1,239 @@
+// =============================================================================
+// rdn_tdm_sva.sv : bound checkers of the TDM port and frame FIFO
+// =============================================================================
+
+// =============================================================================
+// Frame FIFO
+// =============================================================================
+module rdn_frame_fifo_sva #(
+    parameter PTR_W = 3
+) (
+    input logic             wr_clk,
+    input logic             wr_rst_n,
+    input logic             wr_en,
+    input logic             wr_commit,
+    input logic             wr_full,
+    input logic [PTR_W-1:0] wr_bin_reg,
+    input logic [PTR_W-1:0] wr_gray_reg,
+    input logic [PTR_W-1:0] rd_gray_wclk,
+    input logic             rd_clk,
+    input logic             rd_rst_n,
+    input logic             rd_release,
+    input logic             rd_empty,
+    input logic [PTR_W-1:0] rd_bin_reg,
+    input logic [PTR_W-1:0] rd_gray_reg,
+    input logic [PTR_W-1:0] wr_gray_rclk
+);
+
+  localparam logic [PTR_W-1:0] ONE = 1;
+  localparam logic [PTR_W-1:0] FRAMES = 1 << (PTR_W - 1);
+
+  function automatic logic [PTR_W-1:0] gray_to_bin(logic [PTR_W-1:0] gray);
+    for (int i = 0; i < PTR_W; i++) gray_to_bin[i] = ^(gray >> i);
+  endfunction
+
+  // occupancy seen from either side never exceeds the storage
+  a_wr_occupancy :
+  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+      PTR_W'(wr_bin_reg - gray_to_bin(rd_gray_wclk)) <= FRAMES);
+
+  a_rd_occupancy :
+  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+      PTR_W'(gray_to_bin(wr_gray_rclk) - rd_bin_reg) <= FRAMES);
+
+  // write side
+  a_no_write_full :
+  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1) wr_en |-> !wr_full);
+
+  a_no_commit_full :
+  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1) wr_commit |-> !wr_full);
+
+  a_commit_one_step :
+  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+      wr_commit |=> wr_bin_reg == $past(wr_bin_reg) + ONE);
+
+  a_wr_counter_hold :
+  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+      !wr_commit |=> $stable(wr_bin_reg));
+
+  a_wr_gray :
+  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+      wr_gray_reg == (wr_bin_reg ^ (wr_bin_reg >> 1)));
+
+  a_wr_gray_one_bit :
+  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+      $changed(wr_gray_reg) |-> $onehot(wr_gray_reg ^ $past(wr_gray_reg)));
+
+  // read side
+  a_no_release_empty :
+  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1) rd_release |-> !rd_empty);
+
+  a_release_one_step :
+  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+      rd_release |=> rd_bin_reg == $past(rd_bin_reg) + ONE);
+
+  a_rd_counter_hold :
+  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+      !rd_release |=> $stable(rd_bin_reg));
+
+  a_rd_gray :
+  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+      rd_gray_reg == (rd_bin_reg ^ (rd_bin_reg >> 1)));
+
+  a_rd_gray_one_bit :
+  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+      $changed(rd_gray_reg) |-> $onehot(rd_gray_reg ^ $past(rd_gray_reg)));
+
+endmodule
+
+bind rdn_frame_fifo rdn_frame_fifo_sva #(
+    .PTR_W(FRAME_W + 1)
+) u_sva (
+    .wr_clk      (wr_clk),
+    .wr_rst_n    (wr_rst_n),
+    .wr_en       (wr_en),
+    .wr_commit   (wr_commit),
+    .wr_full     (wr_full),
+    .wr_bin_reg  (wr_bin_reg),
+    .wr_gray_reg (wr_gray_reg),
+    .rd_gray_wclk(rd_gray_wclk),
+    .rd_clk      (rd_clk),
+    .rd_rst_n    (rd_rst_n),
+    .rd_release  (rd_release),
+    .rd_empty    (rd_empty),
+    .rd_bin_reg  (rd_bin_reg),
+    .rd_gray_reg (rd_gray_reg),
+    .wr_gray_rclk(wr_gray_rclk)
+);
+
+// =============================================================================
+// Port core side: reset handshake, register bus and streams
+// =============================================================================
+module rdn_tdm_core_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ctrl_reset_reg,
+    input logic        serial_reset_seen,
+    input logic        started,
+    input logic        running_reg,
+    input logic        flush_reg,
+    input logic        rb_req,
+    input logic        rb_ack,
+    input logic [31:0] rb_rdata,
+    input logic        rb_err,
+    input logic        m_rx_valid,
+    input logic        m_rx_ready,
+    input logic [31:0] m_rx_data,
+    input logic        m_rx_par,
+    input logic        m_rx_last,
+    input logic        s_tx_ready
+);
+
+  // four-phase reset handshake
+  a_ack_rises_on_request :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || started !== 1'b1)
+      $rose(serial_reset_seen) |-> ctrl_reset_reg);
+
+  a_ack_falls_on_release :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || started !== 1'b1)
+      $fell(serial_reset_seen) |-> !ctrl_reset_reg);
+
+  a_stop_on_request :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ctrl_reset_reg |=> !running_reg);
+
+  a_run_after_ack_low :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      $rose(running_reg) |-> $past(!ctrl_reset_reg && !serial_reset_seen));
+
+  a_flushed_until_run :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) serial_reset_seen |=> flush_reg);
+
+  a_endpoints_closed :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      !running_reg |-> !m_rx_valid && !s_tx_ready);
+
+  // register bus
+  a_rb_one_cycle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rb_ack |=> !rb_ack);
+
+  a_rb_not_combinational :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rb_ack |-> $past(rb_req));
+
+  a_rb_quiet :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      !rb_ack |-> (rb_rdata == 32'd0) && !rb_err);
+
+  // RX stream source
+  a_rx_hold :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || running_reg !== 1'b1)
+      m_rx_valid && !m_rx_ready |=> m_rx_valid && $stable({m_rx_data, m_rx_par, m_rx_last}));
+
+  a_rx_parity :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_rx_valid |-> !(^{m_rx_par, m_rx_data}));
+
+endmodule
+
+bind rdn_tdm_core rdn_tdm_core_sva u_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctrl_reset_reg   (ctrl_reset_reg),
+    .serial_reset_seen(serial_reset_seen),
+    .started          (started),
+    .running_reg      (running_reg),
+    .flush_reg        (flush_reg),
+    .rb_req           (rb_req),
+    .rb_ack           (rb_ack),
+    .rb_rdata         (rb_rdata),
+    .rb_err           (rb_err),
+    .m_rx_valid       (m_rx_valid),
+    .m_rx_ready       (m_rx_ready),
+    .m_rx_data        (m_rx_data),
+    .m_rx_par         (m_rx_par),
+    .m_rx_last        (m_rx_last),
+    .s_tx_ready       (s_tx_ready)
+);
+
+// =============================================================================
+// Serial side: frame position and slot map
+// =============================================================================
+module rdn_tdm_serial_sva (
+    input logic        sclk,
+    input logic        srst_n,
+    input logic        acquire,
+    input logic        cfg_fs_delay,
+    input logic [ 4:0] bit_reg,
+    input logic [ 3:0] slot_reg,
+    input logic        rx_wr_en,
+    input logic [ 3:0] rx_wr_slot,
+    input logic [63:0] cfg_rx_map,
+    input logic        tx_release,
+    input logic        tx_empty
+);
+
+  // slot 0 starts at the accepted FSYNC, and the map applies unchanged
+  a_resync_slot0 :
+  assert property (@(posedge sclk) disable iff (srst_n !== 1'b1)
+      acquire |=> (slot_reg == 4'd0) && (bit_reg == (cfg_fs_delay ? 5'd0 : 5'd1)));
+
+  a_slot_map :
+  assert property (@(posedge sclk) disable iff (srst_n !== 1'b1)
+      rx_wr_en |-> rx_wr_slot == cfg_rx_map[$past(slot_reg)*4+:4]);
+
+  a_tx_release_held :
+  assert property (@(posedge sclk) disable iff (srst_n !== 1'b1) tx_release |-> !tx_empty);
+
+endmodule
+
+bind rdn_tdm_serial rdn_tdm_serial_sva u_sva (
+    .sclk        (sclk),
+    .srst_n      (srst_n),
+    .acquire     (acquire),
+    .cfg_fs_delay(cfg_fs_delay),
+    .bit_reg     (bit_reg),
+    .slot_reg    (slot_reg),
+    .rx_wr_en    (rx_wr_en),
+    .rx_wr_slot  (rx_wr_slot),
+    .cfg_rx_map  (cfg_rx_map),
+    .tx_release  (tx_release),
+    .tx_empty    (tx_empty)
+);

@@ -1,0 +1,533 @@
+// =============================================================================
+// rdn_dma_mover.v : DMA frame buffers, memory and endpoint movers
+// =============================================================================
+`include "rdn_defs.vh"
+`include "rdn_dma_regs.vh"
+
+module rdn_dma_mover (
+    input wire clk,
+    input wire rst_n,
+
+    // jobs from the channel scheduler
+    input  wire        job_valid,
+    output wire        job_ready,
+    input  wire [ 3:0] job_chan,
+    input  wire [ 1:0] job_src,
+    input  wire [ 1:0] job_dst,
+    input  wire [ 2:0] job_ep,
+    input  wire [ 3:0] job_count,
+    input  wire [31:0] job_src_addr,
+    input  wire [31:0] job_dst_addr,
+
+    // retired jobs
+    output reg         ret_valid,
+    output reg  [ 3:0] ret_chan,
+    output reg         ret_axi_err,
+    output reg         ret_data_err,
+    input  wire [15:0] chan_kill,
+
+    // stream endpoints
+    input  wire [  7:0] s_ep_valid,
+    output reg  [  7:0] s_ep_ready,
+    input  wire [255:0] s_ep_data,
+    input  wire [  7:0] s_ep_par,
+    input  wire [  7:0] s_ep_last,
+    output reg  [  7:0] m_ep_valid,
+    input  wire [  7:0] m_ep_ready,
+    output reg  [255:0] m_ep_data,
+    output reg  [  7:0] m_ep_par,
+    output reg  [  7:0] m_ep_last,
+
+    // DMEM data requests, through the DMA arbiter
+    output reg         mem_req_valid,
+    input  wire        mem_req_ready,
+    output reg         mem_req_write,
+    output reg  [14:0] mem_req_addr,
+    output reg  [63:0] mem_req_wdata,
+    output reg  [ 7:0] mem_req_mask,
+    input  wire        mem_rsp_valid,
+    input  wire [63:0] mem_rsp_data,
+    input  wire [ 1:0] mem_rsp_err,
+
+    // AXI
+    output reg          dma_ar_valid,
+    input  wire         dma_ar_ready,
+    output reg  [  1:0] dma_ar_id,
+    output reg  [ 31:0] dma_ar_addr,
+    output reg  [  7:0] dma_ar_len,
+    input  wire         dma_r_valid,
+    output wire         dma_r_ready,
+    input  wire [  1:0] dma_r_id,
+    input  wire [127:0] dma_r_data,
+    input  wire [  1:0] dma_r_resp,
+    input  wire         dma_r_last,
+    output reg          dma_aw_valid,
+    input  wire         dma_aw_ready,
+    output reg  [  1:0] dma_aw_id,
+    output reg  [ 31:0] dma_aw_addr,
+    output reg  [  7:0] dma_aw_len,
+    output reg          dma_w_valid,
+    input  wire         dma_w_ready,
+    output reg  [127:0] dma_w_data,
+    output reg  [ 15:0] dma_w_strb,
+    output reg          dma_w_last,
+    input  wire         dma_b_valid,
+    output wire         dma_b_ready,
+    input  wire [  1:0] dma_b_id,
+    input  wire [  1:0] dma_b_resp,
+
+    // data error event
+    output reg        data_err_event,
+    output reg [31:0] data_err_addr
+);
+
+  localparam ENTRIES = 4;
+  localparam SAMPLES = 16;
+  localparam TAG_DEPTH = 8;
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+  reg  [       32:0] buf_reg                                         [0:ENTRIES*SAMPLES-1];
+  reg  [        3:0] chan_reg                                        [        0:ENTRIES-1];
+  reg  [        1:0] src_reg                                         [        0:ENTRIES-1];
+  reg  [        1:0] dst_reg                                         [        0:ENTRIES-1];
+  reg  [        2:0] ep_reg                                          [        0:ENTRIES-1];
+  reg  [        3:0] count_reg                                       [        0:ENTRIES-1];
+  reg  [       31:0] src_addr_reg                                    [        0:ENTRIES-1];
+  reg  [       31:0] dst_addr_reg                                    [        0:ENTRIES-1];
+  reg  [ENTRIES-1:0] silent_reg;
+  reg  [ENTRIES-1:0] axi_err_reg;
+  reg  [ENTRIES-1:0] data_err_reg;
+  reg  [ENTRIES-1:0] filled_reg;
+  reg  [ENTRIES-1:0] drained_reg;
+  reg  [ENTRIES-1:0] b_wait_reg;
+
+  reg  [        2:0] alloc_ptr_reg;
+  reg  [        2:0] fill_ptr_reg;
+  reg  [        2:0] drain_ptr_reg;
+  reg  [        2:0] retire_ptr_reg;
+
+  wire [        1:0] alloc_entry = alloc_ptr_reg[1:0];
+  wire [        1:0] fill_entry = fill_ptr_reg[1:0];
+  wire [        1:0] drain_entry = drain_ptr_reg[1:0];
+  wire [        1:0] retire_entry = retire_ptr_reg[1:0];
+
+  wire               job_take = job_valid && job_ready;
+  wire               fill_busy = (fill_ptr_reg != alloc_ptr_reg);
+  wire               drain_busy = (drain_ptr_reg != fill_ptr_reg);
+  wire               retire_busy = (retire_ptr_reg != drain_ptr_reg);
+
+  assign job_ready = ((alloc_ptr_reg - retire_ptr_reg) != 3'd4);
+
+  // killed entries still finish every bus transfer they have started
+  wire fill_kill = chan_kill[chan_reg[fill_entry]];
+  wire drain_kill = chan_kill[chan_reg[drain_entry]];
+
+  // A reset zeroes sink samples and write strobes from the next transfer on,
+  // so a transfer already offered keeps its payload.
+  reg  out_kill_reg;
+  wire out_held;
+
+  // ===========================================================================
+  // AXI burst geometry: lanes of 32-bit samples in 128-bit beats
+  // ===========================================================================
+  function [7:0] burst_len;
+    input [1:0] offset;
+    input [3:0] count;
+    begin
+      burst_len = ((({6'd0, offset} + {4'd0, count} + 8'd4) >> 2) - 8'd1);
+    end
+  endfunction
+
+  // sample carried by one lane of a beat, as {valid, index}
+  function [4:0] lane_pick;
+    input [3:0] beat;
+    input [1:0] lane;
+    input [1:0] offset;
+    input [3:0] count;
+    reg [5:0] position;
+    begin
+      position = {beat, lane} - {4'd0, offset};
+      lane_pick = {
+        ({beat, lane} >= {4'd0, offset}) && (position[5:4] == 2'd0) && (position[3:0] <= count),
+        position[3:0]
+      };
+    end
+  endfunction
+
+  // ===========================================================================
+  // Fill stage
+  // ===========================================================================
+  reg [3:0] fill_index_reg;
+  reg fill_flush_reg;
+  wire [1:0] fill_src = src_reg[fill_entry];
+  wire [2:0] fill_ep = ep_reg[fill_entry];
+  wire       fill_ep_take = fill_busy && (fill_src == `RDN_DMA_END_EP) && s_ep_valid[fill_ep] &&
+      s_ep_ready[fill_ep];
+  wire fill_ep_last = s_ep_last[fill_ep];
+  wire fill_dmem = fill_busy && (fill_src == `RDN_DMA_END_DMEM);
+  wire fill_axi = fill_busy && (fill_src == `RDN_DMA_END_AXI) && !fill_kill;
+
+  // DMEM read tags in request order
+  reg [5:0] tag_reg[0:TAG_DEPTH-1];
+  reg [3:0] tag_wr_reg;
+  reg [3:0] tag_rd_reg;
+  wire tag_full = ((tag_wr_reg - tag_rd_reg) == TAG_DEPTH);
+  wire read_issue = mem_req_valid && mem_req_ready && !mem_req_write;
+
+  // ===========================================================================
+  // Drain stage
+  // ===========================================================================
+  reg [3:0] drain_index_reg;
+  reg drain_mute_reg;
+  reg drain_go_reg;
+  reg drain_skip_reg;
+  reg aw_done_reg;
+  reg [3:0] w_beat_reg;
+  wire [1:0] drain_dst = dst_reg[drain_entry];
+  wire [2:0] drain_ep = ep_reg[drain_entry];
+  wire drain_ready = drain_busy && filled_reg[drain_entry];
+  wire [7:0] drain_len = burst_len(dst_addr_reg[drain_entry][3:2], count_reg[drain_entry]);
+
+  // parity of the whole frame before its first sample leaves
+  reg [SAMPLES-1:0] drain_par;
+  integer sample_index;
+  always @(*) begin
+    for (sample_index = 0; sample_index < SAMPLES; sample_index = sample_index + 1) begin
+      drain_par[sample_index] = (sample_index <= count_reg[drain_entry]) &&
+          (^buf_reg[drain_entry*SAMPLES+sample_index]);
+    end
+  end
+
+  wire drain_par_err = |drain_par && !silent_reg[drain_entry];
+  wire [32:0] drain_sample = buf_reg[drain_entry*SAMPLES+drain_index_reg];
+  wire drain_zero = drain_mute_reg || silent_reg[drain_entry];
+  wire [31:0] drain_value = drain_zero ? 32'd0 : drain_sample[31:0];
+  wire drain_par_bit = drain_zero ? 1'b0 : drain_sample[32];
+  wire [17:2] drain_byte_addr = dst_addr_reg[drain_entry][17:2] + {12'd0, drain_index_reg};
+
+  wire        drain_ep_done = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && m_ep_valid[drain_ep] &&
+      m_ep_ready[drain_ep] && m_ep_last[drain_ep];
+  wire        drain_dmem_step = drain_go_reg && (drain_dst == `RDN_DMA_END_DMEM) &&
+      mem_req_valid && mem_req_write && mem_req_ready;
+  wire        drain_dmem_done = drain_go_reg && (drain_dst == `RDN_DMA_END_DMEM) &&
+      (drain_kill || (drain_dmem_step && (drain_index_reg == count_reg[drain_entry])));
+  wire drain_w_step = dma_w_valid && dma_w_ready;
+  wire        drain_axi_done = drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) &&
+      ((!aw_done_reg && !dma_aw_valid && drain_kill) || (drain_w_step && dma_w_last));
+  wire drain_none_done = drain_go_reg && (drain_dst == `RDN_DMA_END_NONE);
+  wire drain_to_ep;
+  wire drain_ep_skip = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && drain_skip_reg;
+  wire        drain_done = drain_ep_done || drain_dmem_done || drain_axi_done || drain_none_done ||
+      drain_ep_skip;
+
+  // ===========================================================================
+  // DMEM requests: drain writes ahead of fill reads
+  // ===========================================================================
+  // A reset withdraws the next DMEM write at once. The request handshake is
+  // inside the DMA, and a write already in the port register still lands.
+  wire want_write = drain_go_reg && (drain_dst == `RDN_DMA_END_DMEM) && !drain_kill;
+  wire want_read = fill_dmem && !tag_full && (fill_index_reg <= count_reg[fill_entry]) &&
+      !fill_flush_reg;
+  wire [17:3] fill_byte_addr = src_addr_reg[fill_entry][17:3] + {12'd0, fill_index_reg[3:1]} +
+      {14'd0, src_addr_reg[fill_entry][2] & fill_index_reg[0]};
+
+  always @(*) begin
+    mem_req_valid = want_write || want_read;
+    mem_req_write = want_write;
+    if (want_write) begin
+      mem_req_addr  = drain_byte_addr[17:3];
+      mem_req_wdata = {drain_value, drain_value};
+      mem_req_mask  = drain_byte_addr[2] ? 8'hF0 : 8'h0F;
+    end else begin
+      mem_req_addr  = fill_byte_addr;
+      mem_req_wdata = 64'd0;
+      mem_req_mask  = 8'hFF;
+    end
+  end
+
+  // ===========================================================================
+  // AXI read responses and write responses
+  // ===========================================================================
+  assign dma_r_ready = 1'b1;
+  assign dma_b_ready = 1'b1;
+
+  reg [3:0] r_beat_reg[0:ENTRIES-1];
+
+  // ===========================================================================
+  // Sequential state
+  // ===========================================================================
+  wire [5:0] tag_head = tag_reg[tag_rd_reg[2:0]];
+  wire [1:0] rsp_entry = tag_head[5:4];
+  wire [3:0] rsp_index = tag_head[3:0];
+  wire [31:0] rsp_word = src_addr_reg[rsp_entry][2] ^ rsp_index[0] ? mem_rsp_data[63:32] :
+      mem_rsp_data[31:0];
+
+  wire fill_ep_done = fill_ep_take && fill_ep_last;
+  wire fill_dmem_done = fill_dmem && read_issue && (fill_index_reg == count_reg[fill_entry]);
+  wire fill_axi_done = fill_busy && (fill_src == `RDN_DMA_END_AXI) && dma_ar_valid && dma_ar_ready;
+  wire       fill_skip = fill_busy && ((fill_src == `RDN_DMA_END_NONE) ||
+      (fill_kill && (fill_src == `RDN_DMA_END_AXI) && !dma_ar_valid));
+  wire fill_done = fill_ep_done || fill_dmem_done || fill_axi_done || fill_skip;
+
+  integer entry_index;
+  integer lane;
+  integer r_lane;
+  integer w_lane;
+  reg [4:0] r_pick[0:3];
+  reg [4:0] w_pick;
+
+  always @(*) begin
+    for (r_lane = 0; r_lane < 4; r_lane = r_lane + 1) begin
+      r_pick[r_lane] = lane_pick(r_beat_reg[dma_r_id], r_lane[1:0], src_addr_reg[dma_r_id][3:2],
+                                 count_reg[dma_r_id]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ptr_reg   <= 3'd0;
+      fill_ptr_reg    <= 3'd0;
+      drain_ptr_reg   <= 3'd0;
+      retire_ptr_reg  <= 3'd0;
+      fill_index_reg  <= 4'd0;
+      fill_flush_reg  <= 1'b0;
+      drain_index_reg <= 4'd0;
+      drain_mute_reg  <= 1'b0;
+      drain_go_reg    <= 1'b0;
+      drain_skip_reg  <= 1'b0;
+      out_kill_reg    <= 1'b0;
+      aw_done_reg     <= 1'b0;
+      w_beat_reg      <= 4'd0;
+      tag_wr_reg      <= 4'd0;
+      tag_rd_reg      <= 4'd0;
+      silent_reg      <= {ENTRIES{1'b0}};
+      axi_err_reg     <= {ENTRIES{1'b0}};
+      data_err_reg    <= {ENTRIES{1'b0}};
+      filled_reg      <= {ENTRIES{1'b0}};
+      drained_reg     <= {ENTRIES{1'b0}};
+      b_wait_reg      <= {ENTRIES{1'b0}};
+      dma_ar_valid    <= 1'b0;
+      dma_ar_id       <= 2'd0;
+      dma_ar_addr     <= 32'd0;
+      dma_ar_len      <= 8'd0;
+      dma_aw_valid    <= 1'b0;
+      dma_aw_id       <= 2'd0;
+      dma_aw_addr     <= 32'd0;
+      dma_aw_len      <= 8'd0;
+      ret_valid       <= 1'b0;
+      ret_chan        <= 4'd0;
+      ret_axi_err     <= 1'b0;
+      ret_data_err    <= 1'b0;
+      data_err_event  <= 1'b0;
+      data_err_addr   <= 32'd0;
+      for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+        r_beat_reg[entry_index] <= 4'd0;
+        chan_reg[entry_index]   <= 4'd0;
+        src_reg[entry_index]    <= `RDN_DMA_END_NONE;
+        dst_reg[entry_index]    <= `RDN_DMA_END_NONE;
+        ep_reg[entry_index]     <= 3'd0;
+        count_reg[entry_index]  <= 4'd0;
+      end
+    end else begin
+      ret_valid      <= 1'b0;
+      data_err_event <= 1'b0;
+
+      // allocate
+      if (job_take) begin
+        alloc_ptr_reg             <= alloc_ptr_reg + 3'd1;
+        chan_reg[alloc_entry]     <= job_chan;
+        src_reg[alloc_entry]      <= job_src;
+        dst_reg[alloc_entry]      <= job_dst;
+        ep_reg[alloc_entry]       <= job_ep;
+        count_reg[alloc_entry]    <= job_count;
+        src_addr_reg[alloc_entry] <= job_src_addr;
+        dst_addr_reg[alloc_entry] <= job_dst_addr;
+        silent_reg[alloc_entry]   <= (job_src == `RDN_DMA_END_NONE);
+        axi_err_reg[alloc_entry]  <= 1'b0;
+        data_err_reg[alloc_entry] <= 1'b0;
+        filled_reg[alloc_entry]   <= 1'b0;
+        drained_reg[alloc_entry]  <= 1'b0;
+        b_wait_reg[alloc_entry]   <= 1'b0;
+        r_beat_reg[alloc_entry]   <= 4'd0;
+      end
+
+      // fill from an endpoint, counting samples against the frame width
+      if (fill_ep_take) begin
+        if (!fill_flush_reg && (fill_index_reg <= count_reg[fill_entry])) begin
+          buf_reg[fill_entry*SAMPLES+fill_index_reg] <= {
+            s_ep_par[fill_ep], s_ep_data[fill_ep*32+:32]
+          };
+        end
+        if ((fill_ep_last && (fill_index_reg != count_reg[fill_entry])) ||
+            (!fill_ep_last && (fill_index_reg == count_reg[fill_entry]))) begin
+          data_err_reg[fill_entry] <= 1'b1;
+        end
+        fill_index_reg <= fill_index_reg + 4'd1;
+        if (fill_index_reg == count_reg[fill_entry] && !fill_ep_last) begin
+          fill_flush_reg <= 1'b1;
+        end
+      end
+
+      // fill from DMEM, one sample a request
+      if (fill_dmem && read_issue) begin
+        tag_reg[tag_wr_reg[2:0]] <= {fill_entry, fill_index_reg};
+        tag_wr_reg               <= tag_wr_reg + 4'd1;
+        fill_index_reg           <= fill_index_reg + 4'd1;
+      end
+
+      // fill from AXI: one read burst, data returns by ID
+      if (fill_axi && !dma_ar_valid) begin
+        dma_ar_valid <= 1'b1;
+        dma_ar_id    <= fill_entry;
+        dma_ar_addr  <= {src_addr_reg[fill_entry][31:4], 4'd0};
+        dma_ar_len   <= burst_len(src_addr_reg[fill_entry][3:2], count_reg[fill_entry]);
+      end
+      if (dma_ar_valid && dma_ar_ready) begin
+        dma_ar_valid <= 1'b0;
+      end
+
+      if (fill_done) begin
+        fill_ptr_reg   <= fill_ptr_reg + 3'd1;
+        fill_index_reg <= 4'd0;
+        fill_flush_reg <= 1'b0;
+        if (fill_src == `RDN_DMA_END_EP || fill_skip) begin
+          filled_reg[fill_entry] <= 1'b1;
+          if (fill_skip) silent_reg[fill_entry] <= 1'b1;
+        end
+      end
+
+      // DMEM read responses
+      if (mem_rsp_valid) begin
+        tag_rd_reg                           <= tag_rd_reg + 4'd1;
+        buf_reg[rsp_entry*SAMPLES+rsp_index] <= {^rsp_word, rsp_word};
+        if (mem_rsp_err == `RDN_DMEM_ERR_UNCORR) data_err_reg[rsp_entry] <= 1'b1;
+        if (rsp_index == count_reg[rsp_entry]) filled_reg[rsp_entry] <= 1'b1;
+      end
+
+      // AXI read data
+      if (dma_r_valid) begin
+        for (lane = 0; lane < 4; lane = lane + 1) begin
+          if (r_pick[lane][4]) begin
+            buf_reg[{
+              dma_r_id, r_pick[lane][3:0]
+            }] <= {
+              ^dma_r_data[lane*32+:32], dma_r_data[lane*32+:32]
+            };
+          end
+        end
+        r_beat_reg[dma_r_id] <= r_beat_reg[dma_r_id] + 4'd1;
+        if (dma_r_resp != `RDN_AXI_RESP_OKAY) axi_err_reg[dma_r_id] <= 1'b1;
+        if (dma_r_last) filled_reg[dma_r_id] <= 1'b1;
+      end
+
+      // drain start: the whole frame is checked first
+      if (drain_ready && !drain_go_reg) begin
+        drain_go_reg    <= 1'b1;
+        drain_index_reg <= 4'd0;
+        drain_mute_reg  <= drain_par_err || data_err_reg[drain_entry] || axi_err_reg[drain_entry];
+        drain_skip_reg  <= drain_kill;
+        aw_done_reg     <= 1'b0;
+        w_beat_reg      <= 4'd0;
+        if ((drain_par_err || data_err_reg[drain_entry]) && !axi_err_reg[drain_entry]) begin
+          data_err_reg[drain_entry] <= 1'b1;
+          data_err_event            <= 1'b1;
+          data_err_addr             <= dst_addr_reg[drain_entry];
+        end
+      end
+
+      if (drain_dmem_step) begin
+        drain_index_reg <= drain_index_reg + 4'd1;
+      end
+      if (!out_held) begin
+        out_kill_reg <= drain_kill;
+      end
+      if (drain_to_ep && m_ep_ready[drain_ep] && !drain_ep_done) begin
+        drain_index_reg <= drain_index_reg + 4'd1;
+      end
+
+      // drain to AXI: address, then the beats
+      if (drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) && !aw_done_reg && !dma_aw_valid &&
+          !drain_kill) begin
+        dma_aw_valid <= 1'b1;
+        dma_aw_id    <= drain_entry;
+        dma_aw_addr  <= {dst_addr_reg[drain_entry][31:4], 4'd0};
+        dma_aw_len   <= drain_len;
+      end
+      if (dma_aw_valid && dma_aw_ready) begin
+        dma_aw_valid <= 1'b0;
+        aw_done_reg <= 1'b1;
+        b_wait_reg[drain_entry] <= 1'b1;
+      end
+      if (drain_w_step) begin
+        w_beat_reg <= w_beat_reg + 4'd1;
+      end
+
+      if (drain_done) begin
+        drain_go_reg             <= 1'b0;
+        drain_ptr_reg            <= drain_ptr_reg + 3'd1;
+        drained_reg[drain_entry] <= 1'b1;
+      end
+
+      // write responses
+      if (dma_b_valid) begin
+        b_wait_reg[dma_b_id] <= 1'b0;
+        if (dma_b_resp != `RDN_AXI_RESP_OKAY) axi_err_reg[dma_b_id] <= 1'b1;
+      end
+
+      // retire in allocation order
+      if (retire_busy && drained_reg[retire_entry] && !b_wait_reg[retire_entry] &&
+          !(dma_b_valid && dma_b_id == retire_entry)) begin
+        retire_ptr_reg <= retire_ptr_reg + 3'd1;
+        ret_valid      <= 1'b1;
+        ret_chan       <= chan_reg[retire_entry];
+        ret_axi_err    <= axi_err_reg[retire_entry];
+        ret_data_err   <= data_err_reg[retire_entry];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Endpoint handshakes
+  // ===========================================================================
+  assign drain_to_ep = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg;
+  assign out_held = (drain_to_ep && !m_ep_ready[drain_ep]) || (dma_w_valid && !dma_w_ready);
+
+  always @(*) begin
+    s_ep_ready = 8'd0;
+    if (fill_busy && (fill_src == `RDN_DMA_END_EP)) s_ep_ready[fill_ep] = 1'b1;
+
+    m_ep_valid = 8'd0;
+    m_ep_data  = 256'd0;
+    m_ep_par   = 8'd0;
+    m_ep_last  = 8'd0;
+    if (drain_to_ep) begin
+      m_ep_valid[drain_ep]       = 1'b1;
+      m_ep_data[drain_ep*32+:32] = out_kill_reg ? 32'd0 : drain_value;
+      // the stored parity goes out with the sample, end to end
+      m_ep_par[drain_ep]         = out_kill_reg ? 1'b0 : drain_par_bit;
+      m_ep_last[drain_ep]        = (drain_index_reg == count_reg[drain_entry]);
+    end
+  end
+
+  // ===========================================================================
+  // AXI write beats
+  // ===========================================================================
+  always @(*) begin
+    dma_w_valid = drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) && aw_done_reg;
+    dma_w_last  = (w_beat_reg == drain_len[3:0]);
+    dma_w_data  = 128'd0;
+    dma_w_strb  = 16'd0;
+    for (w_lane = 0; w_lane < 4; w_lane = w_lane + 1) begin
+      w_pick = lane_pick(w_beat_reg, w_lane[1:0], dst_addr_reg[drain_entry][3:2],
+                         count_reg[drain_entry]);
+      if (w_pick[4]) begin
+        dma_w_data[w_lane*32+:32] = (drain_mute_reg || silent_reg[drain_entry]) ? 32'd0 :
+            buf_reg[{drain_entry, w_pick[3:0]}][31:0];
+        dma_w_strb[w_lane*4+:4] = out_kill_reg ? 4'h0 : 4'hF;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,407 @@
+.. ===========================================================================
+.. verification.rst : top-level verification plan and assembler syntax
+.. ===========================================================================
+
+==================================
+Redondo-DSP Top-Level Verification
+==================================
+
+.. sectnum::
+
+Method
+======
+
+Programs run on the real top level, ``rdn_dsp_top``, and every bundle the
+core commits is compared with an instruction-set simulator (ISS) in
+lockstep. The ISS is written in C from the Redondo-DSP Instruction Set and
+the commit trace of the Redondo-DSP Unit Interfaces, without reference to
+the RTL. It executes one bundle per call and returns a commit record with
+the fields of the trace. The testbench calls it over DPI-C each time
+``u_core.trace_valid`` is seen, compares every field, and stops at the
+first difference with the PC, the field, the expected and the seen value.
+
+Programs are written in the project's assembly language (section
+`Assembler`_) and built into hex images by ``dv/asm/rdn_asm.py``. The
+directed programs are in ``dv/tests/cases``; random programs come from
+``dv/asm/rdn_randprog.py`` on fixed seeds.
+
+The testbench components are listed below.
+
+================  ======================================================
+Component         Function
+================  ======================================================
+``tb_top``        clocks (``clk`` 360 MHz, ``mclk`` 49.152 MHz with a
+                  random phase), resets, APB4 driver, boot sequence,
+                  lockstep comparison, fault and interrupt monitor,
+                  cover points, watchdogs
+``tb_axi_mem``    AXI4 slave memory loaded from the code image, with
+                  random address acceptance, latency (4 to 40 cycles)
+                  and data-valid gaps, bursts of different IDs returned
+                  out of order, SLVERR on demand, and protocol
+                  assertions on the master (payload held, 16-byte INCR
+                  reads, at most eight transactions outstanding)
+``tb_tdm_codec``  one codec per port: BCLK at 24.576 MHz with jitter,
+                  16 x 32-bit TDM frames with a slot pattern on SDIN,
+                  SDOUT capture, and flags for a missing, early or late
+                  FSYNC and a stopped BCLK
+ISS (``dv/iss``)  reference model, DPI-C entry points, standalone runner
+================  ======================================================
+
+Lockstep rules
+==============
+
+A bundle's record is compared field by field. GPR, accumulator and
+address-register writes are compared as sets, because the trace gives them
+in no set order. Stores are compared in slot order, with the data masked to
+the access size. A faulting bundle must report no write. Writes to r0 are
+ignored on both sides.
+
+Some values are not modelled by the ISS and are taken from the design. They
+are listed below.
+
+====================  ===================================================
+Value                 Handling
+====================  ===================================================
+MFSR of CYCLE         the design's value is copied into the ISS register
+register-space loads  the testbench records each ``mmio_ack`` of the core
+                      and the ISS replays it; the address, direction and
+                      write data must match the program's access
+interrupts            a trace entry with cause 16 makes the ISS take the
+                      interrupt before the bundle it would have run;
+                      STATUS.IE must be set
+late divide writes    each divide queues its expected result at commit;
+                      ``trace_div_*`` writes are matched in order and
+                      none may be left over at the end
+injected faults       causes 3, 4 and 7 are accepted only while a fault
+                      budget given by plusarg remains; the ISS then
+                      raises the same cause on that bundle
+====================  ===================================================
+
+Test conventions
+================
+
+The core boots at address 0 of system memory unless ``+boot`` says
+otherwise. The testbench releases the resets, writes BOOT_ADDR and sets
+CORE_CTRL.RUN over APB, and starts the comparison.
+
+A program ends with ``TRAP 0xFF0`` for a pass and ``TRAP 0xFF1`` for a
+failure, and the testbench ends the run on the commit of that trap. It
+then waits up to 64 cycles for outstanding divide results, prints the run
+statistics and ``TEST PASSED`` if nothing failed.
+
+Programs do not rely on DMEM contents after reset. A program clears every
+word it reads, and every word it writes in part, with 64-bit stores first,
+because a partial store merges into the word's existing check bits. The
+shared helper ``clear_dmem`` does this.
+
+The shared handler sits at ``0x8000``. It leaves the cause, EPC and BADADDR
+in r20 to r22 and counts entries in r24. An exception resumes at the
+address in r25, which the program sets before each deliberate fault and the
+handler then clears. An exception with r25 clear ends the test as a
+failure. An interrupt resumes at EPC.
+
+Measurements are stored at fixed DMEM words, which the testbench reads from
+the ISS image after the run (the stores have already been compared with the
+design's).
+
+=======  ================================================
+Address  Contents
+=======  ================================================
+0x3FF00  kernel cycles (CYCLE delta)
+0x3FF04  MAC syllables in the kernel (MACS delta)
+0x3FE00  timing checks, two words each: seen and expected
+=======  ================================================
+
+Running
+=======
+
+Each program runs in the one testbench ``tb_top`` with its image passed by
+plusarg. ``make sim-top CASE=<name>`` assembles ``dv/tests/cases/<name>.s``
+and runs it in Verilator, ``TOP_SIM=sim4`` selects the four-state simulator
+and ``RANDINIT=1`` starts the design from a random state. ``make top-tests``
+runs every directed program and the random seeds in all three ways. A
+program can ask for plusargs on a line that starts with ``// plusargs:``.
+``make dv-selftest`` runs the assembler and ISS self-tests.
+
+The plusargs of ``tb_top`` are listed below.
+
+========================  ===================================================
+Plusarg                   Meaning
+========================  ===================================================
+``+prog=<file>``          code image, loaded into system memory and the ISS
+``+data=<file>``          DMEM image, written over APB before boot
+``+boot=<hex>``           boot address (default 0)
+``+seed=<n>``             random seed (default 1)
+``+instance_id=<n>``      strap value (default 1)
+``+timeout=<n>``          cycle limit (default 400,000)
+``+hang=<n>``             limit on cycles without a commit (default 20,000)
+``+axi_error=<hex>``      read or write bursts that cover this address answer
+                          SLVERR
+``+axi_error_count=<n>``  number of such bursts (default 1)
+``+fetch_faults=<n>``     instruction bus errors or machine checks accepted
+``+data_faults=<n>``      data machine checks accepted
+``+faults_allowed``       ``fault_uncorrectable`` may rise
+``+host_irq_at=<n>``      host doorbell written over APB at this cycle
+``+mac_rate_min=<n>``     report the MAC issue rate, fail below n percent
+``+soft_reset_at=<n>``    core soft reset over APB at this cycle, then RUN
+``+reset_at=<n>``         ``rst_n`` for 10 cycles at this cycle, then boot
+``+mclk_reset_at=<n>``    ``mclk_rst_n`` for 8 ``mclk`` cycles at this cycle
+``+axi_ready_pct=<n>``    AXI address and write-data ready rate
+``+axi_valid_pct=<n>``    AXI read-data and response valid rate
+``+axi_latency_max=<n>``  longest AXI response latency in cycles
+``+timing_checks=<n>``    print n timing checks from the result table
+``+codecs``               start the codec clocks
+========================  ===================================================
+
+Tests
+=====
+
+The directed programs and what each shows are listed below.
+
+====================  =========================================================
+Program               What it shows
+====================  =========================================================
+``alu``               every ALU and immediate operation on corner operands in
+                      both slots, saturation, shifts by register and immediate,
+                      a dependent chain across slots, writes to r0
+``mac``               MUL forms, every MAC flag combination, 64-bit saturation
+                      at both ends, 72-bit wrap, accumulator moves, AEXT with
+                      rounding and saturation, back-to-back MACs into one
+                      accumulator read at once, MAC operands from ALU and MUL
+``divide``            every divide form, zero divisor, most-negative dividend,
+                      square roots, results used at once, younger work during a
+                      divide, a divide committed just before a trap
+``ldst``              every size, offset and post-increment in both directions,
+                      circular buffers stepping up and down on one and two
+                      slots, bit-reversed order, store-to-load forwarding and
+                      partial overlap, two loads to one bank, address-register
+                      moves and post-modify chains
+``branch``            every condition taken and not, branches beside other
+                      syllables, a trained backward loop, alternating
+                      directions, J, CALL, JR, CALLR
+``loops``             counts 0, 1, 2 and from a register, bodies of one to four
+                      bundles with a mispredicted branch in each position,
+                      nested loops with inner bodies of one to four bundles,
+                      loop registers read and written in the body, a trap in a
+                      body, a loop end reached by a jump
+``exceptions``        every cause a program can raise, illegal fields of each
+                      format, each illegal-bundle rule, priorities and lowest
+                      slot, register-space size and count faults, the error
+                      response of an absent window, STATUS through entry and
+                      RETI, loop registers kept across entry
+``sysregs``           every system register read and written, ID, the
+                      counters, EI and DI, a moved EVEC
+``mmio``              register-space loads and stores next to DMEM traffic in
+                      one bundle, a register write after buffered stores
+``mmio_mfsr``         a register-space load and an MFSR in one bundle, both
+                      results landing at commit
+``interrupts``        core doorbell taken, masked until EI, WAIT with
+                      interrupts disabled, a doorbell inside a loop, the host
+                      doorbell over APB during the run
+``fetch_error``       SLVERR on an instruction fill gives a precise bus error
+                      and the retry succeeds
+``fir64``             64-tap FIR kernel, two outputs a pass, in a zero-overhead
+                      loop; MAC issue rate measured with CYCLE and MACS against
+                      the 95% target, after a warm-up pass
+``fir64_locked``      the same kernel after locking its lines into L1 through
+                      the cache control window
+``timing``            on a warm pass, timed with CYCLE against reference
+                      sequences: ALU, MAC, post-modify and address-register
+                      chains issue every cycle, load, multiply and MAC-to-AEXT
+                      results follow the latency table, predicted taken
+                      branches cost nothing, a mispredicted branch 5 cycles,
+                      LOOP 5 cycles once, back edges nothing for bodies of one
+                      to four bundles and for one-bundle bodies of two and four
+                      syllables at every word of a fetch packet
+``reset_core``        ``ldst`` with a core soft reset at cycle 1,200, then a
+                      full run from the boot address
+``reset_chip``        ``ldst`` with ``rst_n`` at cycle 1,200 while fills and
+                      stores are in flight, then boot again
+``reset_mclk``        ``mac`` with ``mclk_rst_n`` alone at cycle 100 and the
+                      codec clocks running
+``slow_bus``          ``branch`` with AXI ready 25% of cycles, data valid 35%
+                      and latency up to 120 cycles
+``rand_<seed>``       random legal bundles of every class except divide,
+                      forward branches, loops of one to four bundles (nested),
+                      deliberate faults; seeds 1 to 8
+``rand_div_<seed>``   the same with divide and square root; seeds 101 and 102
+``rand_ext_<seed>``   the same with register-space reads and branches back to
+                      the loop start from a loop's last bundle; seeds 201 to
+                      204
+====================  =========================================================
+
+The assembler and the ISS have their own self-tests. ``dv/asm/test_asm.py``
+checks the encoding of every mnemonic against words encoded by hand from the
+syllable formats. ``dv/iss/test_iss.py`` runs small programs in the ISS and
+checks registers, accumulators, address registers, system registers and
+memory against values worked by hand from the instruction set for every
+instruction, each exception cause, the priorities, RETI and an interrupt.
+
+Cover points
+============
+
+The cover points are ``cover property`` statements in ``tb_top`` on the
+commit trace, the core's register-space port and the AXI model. They are
+listed below with the programs that hit them. In a Verilator run of every
+program with user coverage (seed 1), all were hit except ``c_fetch_mc`` and
+``c_data_mc``.
+
+========================  =========================================
+Cover point               Hit by
+========================  =========================================
+``c_illegal_instr``       exceptions, rand
+``c_illegal_bundle``      exceptions, rand
+``c_fetch_bus``           fetch_error
+``c_fetch_mc``            none yet
+``c_misalign``            exceptions, rand
+``c_access``              exceptions, rand
+``c_data_mc``             none yet
+``c_mmio_err``            exceptions, mmio
+``c_trap``                every program
+``c_interrupt``           interrupts
+``c_back_to_back``        every program
+``c_two_stores``          ldst, mmio, rand
+``c_two_macs``            mac, fir64, rand
+``c_two_aregs``           ldst, rand
+``c_pair_and_alu``        ldst, rand
+``c_mtsr``                sysregs, loops, exceptions
+``c_divide``              divide, rand_div
+``c_divide_with_commit``  divide
+``c_mmio_read``           mmio, interrupts
+``c_mmio_write``          mmio, interrupts
+``c_axi_error``           fetch_error
+``c_axi_reorder``         any program with several misses in flight
+========================  =========================================
+
+Open items
+==========
+
+Three programs fail on the design as it stands. ``timing`` finds a
+mispredicted branch and the LOOP set-up each costing 4 cycles where the
+instruction set gives 5. ``mmio_mfsr`` and ``rand_ext_204`` find that a
+register-space load and an MFSR in one bundle both write the MFSR value.
+Every other program passes in Verilator (seed 4), in the four-state
+simulator (seed 7) and from a random start in both.
+``loops`` first found a taken branch to LS0 in the last bundle of a loop
+body decrementing LC0; it passes since the core was changed.
+
+The items below are not yet covered.
+
+* Instruction and data machine checks (causes 4 and 7) need double-bit
+  errors in the L2 and DMEM arrays. The testbench has no injection port into
+  them yet, so ``c_fetch_mc`` and ``c_data_mc`` are not hit.
+* The codec models run only when ``+codecs`` is given, nothing sets their
+  FSYNC and BCLK fault flags yet, and no program moves audio through the
+  ports, the DMA or the converter.
+* ``mclk_rst_n`` is driven alone while the core runs, but with no audio
+  traffic, and no program makes an access in the first cycle after the core
+  soft reset ends. The first APB access after ``rst_n`` is made in its first
+  cycle.
+* The write channel of ``tb_axi_mem`` has not been exercised by the design,
+  because no program starts the DMA.
+* Random programs do not yet generate MTSR to loop registers, register-space
+  writes or interrupts; those are covered by the directed programs only.
+* The interrupt program assumes that IRQ_PENDING is cleared by writing ones
+  and that a doorbell is cleared by writing zero.
+
+Assembler
+=========
+
+Source
+------
+
+A line holds one bundle, a directive or a label. The syllables of a bundle
+are separated by ``||``, and the assembler sets the stop bit on the last
+one. Comments start with ``//`` or ``#``. Labels end with a colon and may
+share a line with a bundle. Names are not case-sensitive. Numbers are
+decimal or ``0x`` hexadecimal, and operands may be expressions with
+``+ - * / % << >> & | ^ ~``, symbols, ``hi16()`` and ``lo16()``. The
+assembler refuses a bundle with more syllables of a class than there are
+slots, unless it holds a ``.syl``.
+
+The directives are listed below.
+
+=====================  =====================================================
+Directive              Effect
+=====================  =====================================================
+``.org <addr>``        sets the location counter of the current section
+``.align <n>``         aligns it to n bytes (a power of two, at least 4),
+                       filling code with NOP bundles and data with zeros
+``.word <v>, ...``     emits raw 32-bit words, stop bits untouched
+``.space <n>``         emits n bytes of zero words
+``.syl <v>``           one raw syllable inside a bundle; the stop bit is
+                       set by position
+``.equ <name>, <v>``   defines a symbol
+``.text``,             ``.data``     select the code image or the DMEM image
+``.include "<file>"``  inserts a file, searched beside the source and in
+                       ``-I`` folders
+``li rd, <v>``         two bundles: LUI then ORI
+=====================  =====================================================
+
+Operands
+--------
+
+Registers are ``r0``-``r31``, ``a0``-``a7``, ``p0``-``p7``, ``m0``-``m7``,
+``b0``-``b7`` and ``l0``-``l7``. System registers are named as in the
+instruction set (``status``, ``epc``, ``lc0``) or numbered (``sr15``). The
+address forms are listed below.
+
+=======================  ===================  ============================
+Form                     Mode                 Example
+=======================  ===================  ============================
+``[pN]``, ``[pN+off]``   offset               ``ldw r1, [p2-8]``
+``[pN] += off``          post-increment       ``std r4, [p1] += 8``
+``[pN] circ``            circular             ``ldh r3, [p0] circ``
+``[pN] brev``            bit-reversed         ``stw r5, [p6] brev``
+=======================  ===================  ============================
+
+Mnemonics
+---------
+
+Mnemonics follow the instruction set, with the forms below where the
+instruction set gives none.
+
+==================================  =============================================
+Syntax                              Instruction
+==================================  =============================================
+``add rd, ra, rb``                  ALU register forms; ``abs``, ``negs`` and
+                                    ``cls`` take ``rd, ra``
+``addi rd, ra, imm``                ADDI, ANDI, ORI, XORI, SLTI, SLTIU
+``lui rd, imm``                     LUI
+``slli``/``srli``/``srai``/         SHIFTI with the SLL, SRL, SRA and SLLS
+``sllsi rd, ra, sh``                functions
+``mul rd, ra, rb``                  MUL, MULH, MULHU, MULQ
+``mac.<flags> aN, ra, rb``          MAC; flags ``sub``, ``frac``, ``set``,
+                                    ``dual``, ``sat``, ``uns`` in any order
+``aclr aN``                         ACLR
+``asetlo aN, ra``                   ASETLO; ``asethi`` and ``asetg`` likewise
+``amovlo rd, aN``                   AMOVLO; ``amovhi`` and ``amovg`` likewise
+``aext.<rnd>.<sat> rd, aN, sh``     AEXT
+``ldb``/``ldbu``/``ldh``/``ldhu``/  loads, ``rd, <address>``
+``ldw``/``ldd``
+``stb``/``sth``/``stw``/``std``     stores, ``rs, <address>``
+``movar xN, rs``                    MOVAR (x is p, m, b or l)
+``movra rd, xN``                    MOVRA
+``aaddi xN, imm``                   AADDI
+``beq ra, rb, label``               also ``bne``, ``blt``, ``bge``, ``bltu``,
+                                    ``bgeu``
+``j label``                         J; ``call label`` for CALL
+``jr ra``                           JR; ``callr ra`` for CALLR
+``reti``                            RETI
+``loop n, count, end``              LOOP; count is an immediate or a register
+``nop``, ``wait``, ``barrier``      system instructions without operands, also
+                                    ``ei`` and ``di``
+``trap code``                       TRAP
+``mfsr rd, sr``                     MFSR; ``mtsr sr, ra`` for MTSR
+``div rd, ra, rb``                  also ``divu``, ``rem``, ``remu``;
+                                    ``sqrt rd, ra``
+==================================  =============================================
+
+Output
+------
+
+The code image and the DMEM image are text files of 32-bit words in hex,
+one per line, lowest address first. A line ``@<hex>`` sets the word address
+(byte address divided by four) of the next word, as ``$readmemh`` reads it.
+The listing gives the section, address, word and source line of each word.
+

@@ -1,0 +1,48 @@
+// =============================================================================
+// fetch_error.s : bus error on an instruction fill, retried by the handler
+// =============================================================================
+// plusargs: +axi_error=4040 +axi_error_count=2 +fetch_faults=2 +faults_allowed
+.include "rdn_test.inc"
+
+.org 0
+    li r1, retry
+    mtsr evec, r1
+    addi r2, r0, 5
+    call far
+    addi r4, r3, 1
+    addi r5, r0, 3
+    bne r20, r5, fail
+    trap TEST_PASS
+fail:
+    trap TEST_FAIL
+
+// Retries the faulting bundle; the testbench answers one fill with SLVERR.
+retry:
+    mfsr r20, cause
+    mfsr r21, epc
+    addi r24, r24, 1
+    reti
+
+.org 0x4000
+far:
+    addi r3, r2, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    addi r3, r3, 1
+    jr r31

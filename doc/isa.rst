@@ -439,6 +439,7 @@ MFSR, register-space load              at commit
 divide and square root                 up to 20
 =====================================  =========
 
-A mispredicted branch costs five cycles; a correctly predicted taken branch
-costs none when the BTB hits. A LOOP instruction costs five cycles once per
-loop.
+A mispredicted branch costs four cycles; a correctly predicted taken branch
+costs none when the BTB hits. A LOOP instruction costs four cycles once per
+loop. After a full sweep of bit-reversed addressing the reversed carry runs
+below the element size, so software reloads p before the next sweep.

@@ -53,8 +53,8 @@ CHECKS = [
     ("AMOV to use, latency 1", "amov_use", "base8", 0),
     ("address register to load, latency 1", "areg_use", "base8", 0),
     ("predicted taken branches", "taken", "base8", 0),
-    ("mispredicted branches, 5 cycles each", "mispredict", "base12", 20),
-    ("LOOP set-up, 5 cycles", "loop_setup", "base5", 5),
+    ("mispredicted branches, 4 cycles each", "mispredict", "base12", 16),
+    ("LOOP set-up, 4 cycles", "loop_setup", "base5", 4),
 ]
 
 

@@ -512,7 +512,19 @@ static rdn_acc_t mac_op(uint32_t flags, rdn_acc_t acc, uint32_t a, uint32_t b) {
 
   if ((flags >> 1) & 1u) product = acc_shl1(product);
   if (flags & 1u) product = acc_neg(product);
-  acc = ((flags >> 2) & 1u) ? product : acc_add(acc, product);
+  if ((flags >> 2) & 1u) {
+    acc = product;
+  } else {
+    rdn_acc_t sum = acc_add(acc, product);
+    /* SAT clamps the exact sum: a carry out of 72 bits saturates by the
+       operands' common sign */
+    if (((flags >> 4) & 1u) && acc_negative(acc) == acc_negative(product) &&
+        acc_negative(sum) != acc_negative(acc)) {
+      return acc_negative(acc) ? acc_make(0x8000000000000000ull, 0xFFu)
+                               : acc_make(0x7FFFFFFFFFFFFFFFull, 0u);
+    }
+    acc = sum;
+  }
   if ((flags >> 4) & 1u) acc = acc_sat64(acc);
   return acc;
 }
@@ -616,8 +628,9 @@ static uint32_t loop_step(uint32_t *sr, uint32_t seq_pc) {
     uint32_t count = sr[RDN_SR_LC0];
     sr[RDN_SR_LC0] = count - 1;
     if (count != 1) return sr[RDN_SR_LS0];
-    return seq_pc;
   }
+  /* loop 1 is checked unless loop 0 branched back, so a shared end also
+     counts the last pass of loop 0 as a pass of loop 1 */
   if (sr[RDN_SR_LC1] != 0 && seq_pc == sr[RDN_SR_LE1]) {
     uint32_t count = sr[RDN_SR_LC1];
     sr[RDN_SR_LC1] = count - 1;

@@ -347,7 +347,7 @@ CASES = [
         addi r1, r1, 1
     end:
         addi r2, r2, 1
-     """, {"r1": 3, "r2": 1, "sr13": 2}),
+     """, {"r1": 6, "r2": 1, "sr13": 0}),
     ("loop_branch_inside", """
         loop 0, 4, end
         addi r1, r1, 1

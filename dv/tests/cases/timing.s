@@ -101,16 +101,16 @@ check_8_ok:
     beq r6, r7, check_9_ok
     addi r28, r28, 1
 check_9_ok:
-// check 10: mispredicted branches, 5 cycles each
+// check 10: mispredicted branches, 4 cycles each
     ldw r1, [p5+52] || ldw r2, [p5+4]
-    sub r6, r1, r2 || addi r7, r0, 20
+    sub r6, r1, r2 || addi r7, r0, 16
     std r6, [p6+80]
     beq r6, r7, check_10_ok
     addi r28, r28, 1
 check_10_ok:
-// check 11: LOOP set-up, 5 cycles
+// check 11: LOOP set-up, 4 cycles
     ldw r1, [p5+56] || ldw r2, [p5+8]
-    sub r6, r1, r2 || addi r7, r0, 5
+    sub r6, r1, r2 || addi r7, r0, 4
     std r6, [p6+88]
     beq r6, r7, check_11_ok
     addi r28, r28, 1

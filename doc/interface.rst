@@ -1,0 +1,709 @@
+.. ===========================================================================
+.. interface.rst : what software and the SoC see of Redondo-DSP
+.. ===========================================================================
+
+======================================
+Redondo-DSP Interface Specification
+======================================
+
+.. sectnum::
+   :depth: 2
+
+Redondo-DSP is a four-slot VLIW audio DSP subsystem. The core fetches code
+from system memory through a 128 KiB L2 and a 16 KiB L1 instruction cache
+over one 128-bit AXI4 master, and works on 256 KiB of SECDED data memory.
+Four TDM ports and a 16-channel audio DMA move samples between codecs, the
+data memory and system memory. Software reaches every register over a
+32-bit APB4 slave, and the core reaches the same registers through its
+register space. The instruction set is given in the Redondo-DSP Instruction
+Set. The C header ``sw/include/rdn_dsp_regs.h`` is written by hand from the
+tables of this document.
+
+.. include:: top_ports.rst
+
+Clocks and resets
+=================
+
+Clock domains
+-------------
+
+The block has the clock domains below. APB4 is synchronous to ``clk``.
+
+============  ===========  ==========================================================
+Domain        Rate         Reset
+============  ===========  ==========================================================
+clk           360 MHz      ``rst_n``, double-flopped into the domain
+mclk          49.152 MHz   ``mclk_rst_n``, double-flopped into the domain
+port p BCLK   24.576 MHz   port reset, requested from the core side and synchronized
+                           into the port
+============  ===========  ==========================================================
+
+``rst_n`` and ``mclk_rst_n`` may be asserted and released asynchronously.
+The logic enters reset two clock edges after the pin falls and leaves it two
+edges after the pin rises. Every flop takes its reset synchronously, so each
+clock must run while its reset is held, and each reset must be held for at
+least four cycles of its clock. ``mclk`` must run and ``mclk_rst_n`` must be
+released no later than 1,023 ``clk`` cycles after ``rst_n`` is released,
+because the TDM ports ignore the acknowledge of their serial side for that
+long after ``rst_n`` while the ``mclk`` divider clocks its reset
+synchronizers.
+
+While the logic behind an interface is in reset, that interface accepts no
+transfer. During ``rst_n`` the APB slave holds PREADY low, and the AXI
+master holds every valid and ready low during reset and in the first cycle
+after it. A stream endpoint in reset reports not ready. A register window
+whose logic is held in a soft reset answers the registers behind that reset
+with PSLVERR, as listed in section `Error answers`_.
+
+Effect of each reset
+--------------------
+
+The effect of each reset, applied alone, is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Reset
+     - Effect
+   * - ``rst_n``
+     - Every unit on ``clk`` returns to its reset state and every register
+       to its reset value. The core is stopped. The caches lose every line,
+       lock and pin, and their arrays are not cleared. The data memory keeps
+       its contents. Its queues and the store buffer are emptied, so stores
+       that the data memory has not accepted are lost, and a write that it
+       has accepted completes. Every TDM port enters port reset and every
+       DMA channel is disabled. AXI transactions that were outstanding are
+       forgotten, so the interconnect and its slaves must be reset together
+       with ``rst_n``, and ``rst_n`` must not be released before the
+       interconnect has dropped every response of the old transactions.
+   * - ``mclk_rst_n``
+     - The ``mclk`` divider of every port stops and both branches of every
+       port's clock mux close, so the serial side of every port, master or
+       slave, gets no bit clock. The serial state, the core side and every
+       register are kept. When the clock returns, a master port goes on with
+       its frame, and a slave port that has missed bits finds its FSYNC at
+       an unexpected bit and resynchronizes. A hold of ``TIMEOUT`` core
+       cycles or more reports ``SYNC_LOST`` and then ``CLK_LOST``. A port
+       reset can't complete while ``mclk_rst_n`` is held, because it runs on
+       the divider clock.
+   * - core soft reset
+     - The pipeline, the register files, the system registers, the store
+       buffer and the divider return to reset, and the core stops. Stores
+       still in the store buffer are lost. The L1 and L2 contents, the BTB,
+       fills in flight, the data memory and every other unit are kept. A
+       register-space access of the core that the register bus has already
+       granted completes, and one not yet granted is not made. The second
+       watchdog timeout applies the same reset for 8 cycles.
+   * - port reset
+     - The core side of the port, both of its FIFOs and its data-path
+       registers (``STATUS``, the counters, ``PERIOD`` and ``RX_FRAMES``) are
+       held in reset at once and return to zero. The clock mux is forced
+       onto the ``mclk`` divider, so the reset completes with BCLK stopped.
+       The configuration registers are kept. The RX endpoint is not valid
+       and the TX endpoint not ready until ``CTRL.IN_RESET`` clears, and the
+       first two frames after the port leaves reset are never delivered.
+       Other ports are not touched.
+   * - DMA channel reset
+     - ``ENABLE`` is cleared and the channel is aborted. Every bus transfer
+       the channel has started is finished: an AXI write burst whose address
+       was issued sends its remaining beats with zero strobes, a read burst
+       is received and discarded, and a frame already started on a sink is
+       completed with zeros. At most one data-memory write of the channel
+       lands after the reset request. A descriptor write-back that has not
+       started is cancelled, and one in progress stops after its status
+       word, so ``OWN`` stays set. ``CH_CTRL.RESET`` reads 1 until nothing of
+       the channel is in flight, and the channel state, counters and status
+       are then cleared. Other channels are not touched.
+   * - converter channel reset
+     - Not built, because the converter is not part of the design yet.
+
+Accesses after a reset
+----------------------
+
+An APB transfer that is in its access phase when ``rst_n`` is asserted
+keeps waiting and is served after the reset ends. An APB transfer or core
+register-space request in the first cycle after any reset is served
+normally, except in the cases listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - After
+     - Rule
+   * - ``rst_n``
+     - Every TDM port is in port reset with ``CTRL.SERIAL_RESET`` clear. For
+       at least 1,023 core cycles a write to its configuration registers is
+       answered with PSLVERR, and its data-path registers answer with
+       PSLVERR until the port leaves reset. Software waits for
+       ``SERIAL_RESET`` before it configures a port.
+   * - port reset request
+     - The configuration registers accept writes only once
+       ``CTRL.SERIAL_RESET`` reads 1.
+   * - DMA channel reset
+     - ``CH_DESC``, ``CH_STATUS``, ``CH_SUBST`` and ``CH_FRAMES`` answer with
+       PSLVERR while ``CH_CTRL.RESET`` reads 1, and are served from the
+       first access after it reads 0.
+   * - core soft reset
+     - RUN can't be set while ``CORE_CTRL.SOFT_RESET`` is set. A single
+       write that clears SOFT_RESET and sets RUN starts the core at
+       ``BOOT_ADDR``.
+
+Address maps
+============
+
+The APB address space holds a 4 KiB register window per unit in the low
+64 KiB and a 256 KiB window onto the data memory. The core's register space
+at ``0x4000_0000`` maps onto the low 64 KiB with the same offsets. The
+windows are listed below.
+
+======  ==================  =========================  =====================================
+Window  APB offset          Core address               Contents
+======  ==================  =========================  =====================================
+0       0x0_0000            0x4000_0000                control: ID, core, interrupts,
+                                                       watchdog
+1       0x0_1000            0x4000_1000                error unit
+2       0x0_2000            0x4000_2000                instruction cache control
+3       0x0_3000            0x4000_3000                data memory control and scrubber
+4 to 7  0x0_4000-0x0_7FFF   0x4000_4000-0x4000_7FFF    TDM ports 0 to 3, 4 KiB each
+8       0x0_8000            0x4000_8000                audio DMA
+9       0x0_9000            0x4000_9000                converter (absent, answers with an
+                                                       error)
+none    0x4_0000-0x7_FFFF   not mapped                 data memory, little-endian
+======  ==================  =========================  =====================================
+
+An access to a window that is absent, to an APB offset from ``0x1_0000`` to
+``0x3_FFFF`` or from ``0x8_0000`` up, or to an offset that no register
+holds, ends with PSLVERR (APB) or the MMIO exception (core). The core's data
+space holds the data memory at ``0x0000_0000`` to ``0x0003_FFFF``, so data
+memory address ``a`` is APB offset ``0x4_0000 + a``.
+
+Data memory
+===========
+
+Organization and access
+-----------------------
+
+The data memory holds 32,768 words of 64 bits, each with eight check bits of
+a (72,64) Hsiao code, interleaved over eight banks on bits 5:3 of the byte
+address. The core writes 8 to 64 bits at a time, and the DMA and the APB
+window write 32 bits at a time. A write narrower than a word is an atomic
+read-modify-write of the word that keeps its other bytes.
+
+A 32-bit APB access at ``0x4_0000 + a`` reaches bytes ``a`` to ``a + 3``,
+the half of the word chosen by address bit 2. A write uses PSTRB as its byte
+mask. The window answers within 32 cycles, because the data memory serves
+it within 16 cycles even behind a waiting DMA request.
+
+Words never written
+-------------------
+
+No reset initializes the data memory, and a word that has never been
+written holds random data and check bits. A read of such a word may return
+its data as clean or corrected, or report an uncorrectable error, and a
+partial write that finds an uncorrectable error writes the merged word back
+poisoned. Each word must therefore be written by a full 64-bit store of the
+core (``STD``) before it is read, written in part (by a narrower store, the
+DMA or the APB window) or reached by the scrubber, and the scrubber must not
+be enabled before every word has been written. Note that neither the host
+nor the DMA can write a whole word, so only a program on the core can
+initialize the data memory.
+
+Read errors
+-----------
+
+The outcome of a read depends on the word and the reader, as listed below.
+A poisoned word decodes with syndrome ``0x03`` and is handled as
+uncorrectable.
+
+===============  ==============  ================================  ==============================
+Reader           Single-bit      Uncorrectable or poisoned         Logged on
+===============  ==============  ================================  ==============================
+core load        corrected data  data machine check (cause 7)      ``RDN_ERR_DMEM_LOAD``
+core partial     merged and      data machine check at WB, word    ``RDN_ERR_DMEM_LOAD``
+store            corrected       left as it is
+DMA              corrected data  frame muted, ``DATA_ERR``         ``RDN_ERR_DMEM_DMA``
+APB window       corrected data  PSLVERR, PRDATA zero, a write     ``RDN_ERR_DMEM_DMA``
+                                 leaves the word poisoned
+scrubber         corrected and   logged, word left as it is        ``RDN_ERR_DMEM_SCRUB``
+                 written back
+===============  ==============  ================================  ==============================
+
+A single-bit error found by any reader is queued for an atomic
+read-correct-write by the scrubber, which writes only when a second read
+still finds a single-bit error.
+
+Register-space accesses of the core
+===================================
+
+The core reaches the register windows through its register space,
+``0x4000_0000`` to ``0x4000_FFFF``, where address ``0x4000_0000 + x`` is APB
+offset ``x``. The APB data memory window is not reachable this way. The
+register-space loads and stores of the core follow the rules below.
+
+* Only 32-bit, naturally aligned loads and stores (``LDW`` and ``STW``) are
+  allowed. Another size raises the access fault (cause 6), a misaligned
+  address raises the misaligned exception (cause 5), and a second
+  register-space access in one bundle raises the access fault in slot 3.
+* The access is made when its bundle is at WB with every older bundle
+  committed and the store buffer empty, so every older data memory store is
+  visible to the DMA and the host before a register write (a doorbell)
+  lands. A data memory store in the same bundle reaches memory after the
+  access.
+* A store writes all four bytes. A load drives no strobes.
+* The request is held until the register bus answers, and the bundle then
+  commits. An error answer raises the MMIO exception (cause 8) with
+  ``BADADDR`` set to the address. An interrupt is never taken by a bundle
+  whose access has started.
+* The result of a register-space load reaches a dependent bundle at commit.
+
+Requests that meet
+==================
+
+The outcome of requests that meet on one address or resource is given
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests
+     - Outcome
+   * - Core store and DMA write to one data memory word
+     - Both take effect in the order the bank accepts them. Byte-disjoint
+       writes both survive, because partial writes are atomic
+       read-modify-writes with the bank held. For overlapping bytes the
+       later write wins, and the order between the store-buffer drain and
+       the DMA is free.
+   * - Load and DMA write to one word
+     - The load returns the word either before or after the write, never a
+       mix of the two. Which one is free.
+   * - Scrubber correction and any write to one word
+     - The correction is an atomic read-correct-write that writes only when
+       its own read still finds a single-bit error, so a write that lands
+       first is never overwritten with old data.
+   * - APB and core register-space access
+     - They are served one after the other, round robin when both wait, and
+       APB goes first after reset. Each sees the effect of the one served
+       before it, so of two writes to one register the second stays.
+   * - Preload-and-lock and a demand miss to one line
+     - The second request joins the first one's miss, so the line is read
+       from AXI once. It is locked whichever request allocated it.
+   * - Invalidate and a fill of one line
+     - The fill completes and its data reaches the requesters, but the line
+       is not installed. A later request for the line waits until that fill
+       is gone and then misses. L1 installs the refetch of a locked way that
+       meets a non-forced invalidate.
+   * - Non-forced invalidate and a locked or pinned line
+     - The line is skipped, also while it is being refetched. A forced
+       invalidate unlocks it and cancels its refetch.
+   * - Cache command and a command in progress
+     - A write to ``CMD`` while ``STATUS.BUSY`` is set is answered with
+       PSLVERR and ignored.
+   * - A fourth lock or pin in one L2 set
+     - Refused. ``STATUS.REFUSED`` is set and the refusal is logged on
+       ``RDN_ERR_LOCK`` as correctable with syndrome ``0x02``.
+   * - Error event and the clear of its log or fault bit
+     - An event in the cycle of the write-one-to-clear starts a new log, and
+       a fault bit set in that cycle stays set, so no event is lost.
+   * - Interrupt event and the clear of its pending bit
+     - The source stays pending.
+   * - Watchdog kick and timeout in one cycle
+     - The kick wins.
+   * - TDM event and the clear of its ``STATUS`` bit
+     - The bit stays set.
+   * - Two RX slots mapped to one position of a port frame
+     - The later slot wins.
+   * - DMA channel reset and a data memory write of that channel
+     - At most the one write already offered to the data memory lands after
+       the reset request.
+   * - Core soft reset and a core register-space access
+     - An access already granted by the register bus completes, and one not
+       yet granted is not made.
+
+Registers
+=========
+
+General rules
+-------------
+
+Every register is 32 bits wide and is reached with 32-bit accesses.
+Reserved bits read 0 and ignore writes. Reads ignore PSTRB. Read-write
+fields honour the byte strobes in every window. For the other access types
+the CTRL and ERR windows also honour the strobes, and a write there with no
+strobe set changes nothing. Software writes registers with all four strobes
+set. The access types are listed below.
+
+======  ============================================================
+Access  Meaning
+======  ============================================================
+RW      read and write
+RO      read only, a write is ignored unless an error is listed
+WO      write only, reads return 0
+W1C     a written one clears the bit
+W1S     a written one sets the bit
+WC      any write clears the register
+======  ============================================================
+
+Error answers
+-------------
+
+The register bus answers with PSLVERR, or the MMIO exception for the core,
+in the cases listed below. A unit that does not acknowledge within 64
+cycles is also answered with an error.
+
+==============================  ==================================================
+Window                          Error answer
+==============================  ==================================================
+any                             an offset that no register holds
+cache control                   a write to ``STATUS``, a write to ``CMD`` while
+                                ``STATUS.BUSY`` is set
+data memory (APB window only)   an access to a word with an uncorrectable error
+TDM port                        a data-path register (``STATUS``, the counters,
+                                ``PERIOD``, ``RX_FRAMES``) while
+                                ``CTRL.IN_RESET`` is set, a write to a
+                                configuration register unless ``CTRL.RESET`` and
+                                ``CTRL.SERIAL_RESET`` are both set
+audio DMA                       ``CH_DESC``, ``CH_STATUS``, ``CH_SUBST`` or
+                                ``CH_FRAMES`` of a channel whose reset is in
+                                progress, a write to ``CH_RING`` while
+                                ``CH_CTRL.ENABLE`` is set
+converter                       every access
+==============================  ==================================================
+
+An access to the CTRL or ERR window is answered in the third cycle of the
+APB access phase, or of the core's request. An access to any other window is
+answered in the cycle after the unit acknowledges, which it does within 32
+cycles.
+
+Control window
+--------------
+
+The CTRL window (window 0) holds identification, core control, the
+interrupt controller and the watchdog. Its registers are listed below. The
+timing of interrupts and of the watchdog is given in the Control Unit,
+sections Interrupt controller and Watchdog.
+
+======  ==============  ======  ===========  ==========================================
+Offset  Name            Access  Reset        Fields
+======  ==============  ======  ===========  ==========================================
+0x000   ID              RO      0x5244_01xx  31:16 block ``0x5244``, 15:8 version
+                                             ``0x01``, 1:0 instance ID
+0x004   CORE_CTRL       RW      0x0          0 RUN, 1 SOFT_RESET
+0x008   BOOT_ADDR       RW      0x0          31:2 boot address, 1:0 read 0
+0x010   IRQ_PENDING     W1C     0x0          pending bit per source
+0x014   IRQ_ENABLE      RW      0x0          enable per source
+0x018   IRQ_CORE_MASK   RW      0x0          1 routes the source to the core
+0x01C   IRQ_HOST_MASK   RW      0x0          1 routes the source to ``irq_host``
+0x020   IRQ_PRIO_LO     RW      0x0          priority of source ``s`` (0 to 15) in
+                                             bits ``2s+1:2s``, 3 highest
+0x024   IRQ_PRIO_HI     RW      0x0          priority of source ``s`` (16 to 31) in
+                                             bits ``2(s-16)+1:2(s-16)``
+0x028   IRQ_CLAIM       RO      0x0          31 VALID, 4:0 source for the core
+0x02C   IRQ_STATUS      RO      0x0          0 core interrupt, 1 ``irq_host``
+0x030   HOST_DOORBELL   W1S     0x0          0 rings source 24, reads its pending bit
+0x034   CORE_DOORBELL   W1S     0x0          0 rings source 25, reads its pending bit
+0x040   WDT_LOAD        RW      0x00FF_FFFF  watchdog load value
+0x044   WDT_CTRL        RW      0x0          0 ENABLE
+0x048   WDT_KICK        WO      0x0          a write reloads the watchdog
+0x04C   WDT_COUNT       RO      0x00FF_FFFF  watchdog counter
+0x050   WDT_STATUS      W1C     0x0          0 FIRST, 1 SECOND timeout
+======  ==============  ======  ===========  ==========================================
+
+RUN is cleared while SOFT_RESET is set and during the watchdog's core reset.
+A write that sets RUN and SOFT_RESET together leaves RUN clear, and a write
+that sets RUN and clears SOFT_RESET starts the core. RUN can't be set during
+the watchdog's core reset. A doorbell is
+cleared through ``IRQ_PENDING``. ``IRQ_CLAIM`` gives the pending, enabled and
+core-routed source of the highest priority, and of those the lowest-numbered.
+Reading it changes nothing.
+
+The interrupt sources are listed below.
+
+========  ==================================================
+Source    Event
+========  ==================================================
+0 to 15   DMA channel 0 to 15
+16 to 19  TDM port 0 to 3
+20        converter (not built, never raised)
+21        watchdog timeout
+22        correctable error logged
+23        uncorrectable error logged
+24        host doorbell
+25        core doorbell
+26 to 31  not used
+========  ==================================================
+
+Error window
+------------
+
+The ERR window (window 1) holds the fault outputs and one log per error
+source. Source ``s`` has its log at ``0x100 + 8s``. The registers are listed
+below.
+
+===========  ==========  ======  =====  ========================================
+Offset       Name        Access  Reset  Fields
+===========  ==========  ======  =====  ========================================
+0x000        FAULT       W1C     0x0    0 CORR, 1 UNCORR (``fault_correctable``
+                                        and ``fault_uncorrectable``)
+0x004        VALID       RO      0x0    15:0 VALID bit of each log
+0x100 + 8s   LOG_STATUS  W1C     0x0    0 VALID (a one clears the whole log),
+                                        1 UNCORR, 2 OVERFLOW, 15:8 SYND,
+                                        23:16 COUNT
+0x104 + 8s   LOG_ADDR    RO      0x0    address of the first error
+===========  ==========  ======  =====  ========================================
+
+The first event on an empty log records its syndrome, address and class and
+sets COUNT to 1. Each later event sets OVERFLOW and increments COUNT, which
+stops at 255. Every correctable event sets ``FAULT.CORR`` and raises
+interrupt source 22, and every uncorrectable event sets ``FAULT.UNCORR`` and
+raises source 23. The error sources are listed below.
+
+========  ==============  ===========================  ============================
+Source    Name            Syndrome                     Address
+========  ==============  ===========================  ============================
+0         L1I_DATA        one bit per syllable of the  packet byte address
+                          packet that failed parity
+1         L1I_TAG         tag SECDED syndrome          line byte address, for a
+                                                       double-bit error the set
+                                                       index in bits 12:6
+2         L2_DATA         SECDED syndrome of the       line byte address
+                          lowest word in error
+3         L2_TAG          tag SECDED syndrome          byte address of the request
+4         L2_BUS          0                            line byte address
+5         DMEM_LOAD       SECDED syndrome, ``0x03``    byte address of the word
+                          for a poisoned word
+6         DMEM_DMA        as source 5                  as source 5
+7         DMEM_SCRUB      as source 5                  as source 5
+8 to 11   TDM0 to TDM3    section `TDM port windows`_  core cycle counter
+12        DMA             ``0x01`` data error,         destination address, or the
+                          ``0x02`` AXI error           channel number
+13        ASRC            not built, never raised
+14        CORE            never raised
+15        LOCK            ``0x01`` lock or pin lost    line byte address
+                          (uncorrectable), ``0x02``
+                          lock or pin refused
+                          (correctable)
+========  ==============  ===========================  ============================
+
+Cache control window
+--------------------
+
+The cache control window (window 2) runs range commands on the L2 and L1
+instruction caches. Its registers are listed below.
+
+======  ======  ======  =====  ============================================
+Offset  Name    Access  Reset  Fields
+======  ======  ======  =====  ============================================
+0x000   CTRL    RW      0x1    0 PF_EN, next-line prefetch enable
+0x004   CMD     RW      0x0    1:0 OP, 4 FORCE, a write starts the command
+0x008   START   RW      0x0    first byte address of the range
+0x00C   END     RW      0x0    last byte address of the range
+0x010   STATUS  RO      0x0    0 BUSY, 1 REFUSED, 2 FAILED
+======  ======  ======  =====  ============================================
+
+START and END are byte addresses in the instruction address space. A range
+covers every 64-byte line from the line that holds START to the line that
+holds END, both included, so only bits 31:6 of each count. The range is
+empty, and a range command does nothing, when START bits 31:6 are above END
+bits 31:6. The commands are listed below.
+
+==  ===========  ============================================================
+OP  Name         Action
+==  ===========  ============================================================
+0   INV_ALL      invalidate every L2 line, except locked and pinned lines
+                 unless FORCE is set, then every L1 line under the same rule
+1   INV_RANGE    invalidate each line of the range in L2 and L1 under the
+                 same rule
+2   LOCK_L2      preload and lock each line of the range in L2
+3   LOCK_L1      preload and pin each line of the range in L2, then preload
+                 and lock it in L1
+==  ===========  ============================================================
+
+BUSY is set from the CMD write until the command has finished in both
+caches. REFUSED and FAILED are cleared when a command starts. REFUSED is set
+when a lock or pin is refused because the L2 set already holds three, and a
+refused pin sends no lock to L1. FAILED is set when a preload fill ends in a
+bus error, and that line is then not locked. L1 holds one locked line per
+set, and a LOCK_L1 line whose L1 set already holds a locked line stays
+pinned in L2 without an L1 lock and without an error. A forced invalidate
+removes locks and pins without an error event.
+
+Data memory control window
+--------------------------
+
+The data memory control window (window 3) holds the scrubber and the ECC
+counters. Its registers are listed below.
+
+======  ===============  ======  =====  ============================================
+Offset  Name             Access  Reset  Fields
+======  ===============  ======  =====  ============================================
+0x000   SCRUB_CTRL       RW      0x0    0 EN
+0x004   SCRUB_INTERVAL   RW      0x400  15:0 cycles between walk reads
+0x008   SCRUB_POS        RW      0x0    14:0 next word address of the walk
+0x00C   SCRUB_PASSES     RO      0x0    completed passes, saturating
+0x010   ECC_STATUS       W1C     0x0    0 CORR, 1 UNCORR, 2 POISON, 3 FIX_DROP,
+                                        4 EVENT_LOST
+0x014   CORR_COUNT       WC      0x0    correctable events, saturating
+0x018   UNCORR_COUNT     WC      0x0    uncorrectable events, saturating
+0x01C   FIXED_COUNT      WC      0x0    words written back by read-correct-write,
+                                        saturating
+0x020   LAST_ADDR        RO      0x0    byte address of the latest event
+0x024   LAST_INFO        RO      0x0    7:0 syndrome, 8 uncorrectable, 9 poison,
+                                        11:10 source (0 load, 1 DMA port,
+                                        2 scrubber)
+======  ===============  ======  =====  ============================================
+
+The walk reads one word, then waits ``SCRUB_INTERVAL`` cycles before it asks
+for the next, at the lowest priority until it has waited seven cycles on
+the bank. A pass of 32,768 words therefore takes at least 32,768 x
+(``SCRUB_INTERVAL`` + 2) cycles. Clearing EN stops the walk after any
+request already made. ``FIX_DROP`` is set when a correction is dropped
+because the bank's two-entry correction queue is full, and ``EVENT_LOST``
+when an error event finds its queue full.
+
+TDM port windows
+----------------
+
+Port ``p`` has window 4 + ``p``. Its registers are listed below. Registers
+marked with an asterisk are configuration registers, which accept writes
+only while the port is held in reset.
+
+======  ==========  ======  ========  ==============================================
+Offset  Name        Access  Reset     Fields
+======  ==========  ======  ========  ==============================================
+0x000   CTRL        RW      0x3       0 RESET, 1 IN_RESET (RO),
+                                      2 SERIAL_RESET (RO)
+0x004   CFG \*      RW      0x0       0 MASTER, 1 I2S, 2 FS_DELAY, 3 FS_SLOT,
+                                      4 FS_LOW, 5 BCLK_FALL, 9:6 SLOTS - 1,
+                                      11:10 SLOT_W (0: 16, 1: 24, 2: 32),
+                                      15:12 RX_CH, 19:16 TX_CH
+0x008   DIV \*      RW      0x0       7:0 divider, BCLK period 2 x (DIV + 1)
+                                      ``mclk`` cycles
+0x00C   TIMEOUT     RW      0x10000   23:0 core cycles, 0 disables
+0x010   RX_EN \*    RW      0x0       15:0 slot enables
+0x014   TX_EN \*    RW      0x0       15:0 slot enables
+0x018   RX_MAP0 \*  RW      0x0       position of slot ``s`` (0 to 7) in bits
+                                      ``4s+3:4s``
+0x01C   RX_MAP1 \*  RW      0x0       slots 8 to 15
+0x020   TX_MAP0 \*  RW      0x0       slots 0 to 7
+0x024   TX_MAP1 \*  RW      0x0       slots 8 to 15
+0x028   IRQ_EN      RW      0x0       interrupt enables at the bit positions of
+                                      STATUS 15:8
+0x040   STATUS      W1C     0x0       0 LOCKED (RO), 8 SYNC_ERR, 9 SYNC_LOST,
+                                      10 CLK_LOST, 11 RX_OVF, 12 TX_UNF,
+                                      13 RX_PAR, 14 TX_PAR, 15 TX_FRAME
+0x044   SYNC_CNT    WC      0x0       15:0 FSYNC errors and sync losses,
+                                      saturating
+0x048   OVF_CNT     WC      0x0       15:0 RX overflows, saturating
+0x04C   UNF_CNT     WC      0x0       15:0 TX underflows, saturating
+0x050   PAR_CNT     WC      0x0       15:0 parity errors, RX and TX, saturating
+0x054   PERIOD      RO      0x0       23:0 core cycles between the last two
+                                      frame events
+0x058   RX_FRAMES   WC      0x0       31:0 frames delivered on the RX endpoint,
+                                      wrapping
+======  ==========  ======  ========  ==============================================
+
+``CTRL.RESET`` is set by ``rst_n``. The port reset is a four-phase
+handshake. Software sets RESET, waits for ``SERIAL_RESET``, writes the
+configuration, clears RESET and waits for ``IN_RESET`` to clear, as given in
+TDM Serial Ports, section Port reset. In slave mode the port can leave reset
+only while ``tdm_bclk_i`` runs. ``CFG.I2S`` overrides SLOTS, FS_DELAY,
+FS_SLOT and FS_LOW with a two-slot frame, a one-bit delay and a one-slot,
+active-low FSYNC.
+
+Each ``STATUS`` event is also logged on error source 8 + ``p`` with the
+syndrome listed below. When events meet in one cycle, the first in the table
+is logged, and every event is still counted. The port interrupt (source
+16 + ``p``) pulses whenever an event enabled in ``IRQ_EN`` occurs.
+
+==========  =========  =============
+Syndrome    Event      Class
+==========  =========  =============
+0x01        RX_PAR     uncorrectable
+0x02        TX_PAR     uncorrectable
+0x10        RX_OVF     correctable
+0x11        TX_UNF     correctable
+0x20        SYNC_ERR   correctable
+0x21        SYNC_LOST  correctable
+0x22        CLK_LOST   correctable
+0x30        TX_FRAME   correctable
+==========  =========  =============
+
+Audio DMA window
+----------------
+
+The audio DMA window (window 8) holds one block of registers per channel.
+The registers of channel ``c`` are at ``0x100 + 0x20c`` and are listed
+below.
+
+======  =========  ======  =====  ===============================================
+Offset  Name       Access  Reset  Fields
+======  =========  ======  =====  ===============================================
+0x00    CH_CTRL    RW      0x0    0 ENABLE, 1 RESET (reads 1 while resetting),
+                                  3:2 KIND (0 RX, 1 TX, 2 COPY), 6:4 EP,
+                                  7 BUF_AXI, 11:8 WIDTH (samples per frame - 1,
+                                  for substituted frames), 12 SRC_AXI
+0x04    CH_RING    RW      0x0    17:4 data memory address of the first
+                                  descriptor, writable only while ENABLE is 0
+0x08    CH_DESC    RO      0x0    17:4 data memory address of the current
+                                  descriptor
+0x0C    CH_STATUS  W1C     0x0    0 ACTIVE (RO), 1 STARVED (RO), 2 RESETTING
+                                  (RO), 8 AXI_ERR (RO, cleared by channel
+                                  reset), 9 DATA_ERR, 10 SLIP, 11 DONE
+0x10    CH_SUBST   WC      0x0    15:0 frames substituted or dropped
+0x14    CH_FRAMES  WC      0x0    15:0 frames moved
+======  =========  ======  =====  ===============================================
+
+Endpoints 0 to 3 (``EP``) are the RX sources and TX sinks of TDM ports 0
+to 3. Endpoints 4 to 7 belong to the converter, which is not built, so
+their sources are never valid and their sinks never ready. Setting ENABLE
+starts a descriptor fetch at ``CH_RING``. Writing ``CH_CTRL.RESET`` resets
+the channel as given in section `Effect of each reset`_. An AXI error
+response stops the channel until it is reset. Channel ``c`` drives interrupt
+source ``c``, and the DMA logs its errors on error source 12. The rules for
+overrun, underrun and resumption are given in the Audio DMA, section Channel
+operation.
+
+Converter window
+----------------
+
+Window 9 is reserved for the converter, which is not part of the design yet.
+Every access to it is answered with an error.
+
+DMA descriptors
+===============
+
+A descriptor is four 32-bit words at a 16-byte aligned data memory address.
+Its words are listed below.
+
+====  ======  ==============================================================
+Word  Offset  Fields
+====  ======  ==============================================================
+0     0x0     buffer address (copy source), byte address, 4-byte aligned
+1     0x4     15:0 LEN in frames, 19:16 WIDTH (samples per frame - 1),
+              29 WRAP, 30 IRQ, 31 OWN
+2     0x8     second address: copy destination
+3     0xC     status, written on completion: 15:0 SUBST, 28 SLIP,
+              29 DATA_ERR, 30 AXI_ERR, 31 DONE
+====  ======  ==============================================================
+
+The buffer address is a data memory address, or a system memory address
+when ``CH_CTRL.BUF_AXI`` is set. A copy channel moves WIDTH + 1 words a job
+from the data memory at word 0 to system memory at word 2, or with
+``CH_CTRL.SRC_AXI`` from system memory at word 0 to the data memory at
+word 2. Frame ``k`` of a descriptor lies at the buffer address plus
+4 x ``k`` x (WIDTH + 1). A frame buffer in system memory must not cross a
+4 KiB boundary.
+
+Software fills a descriptor and sets OWN last. The channel starts at
+``CH_RING``, takes the next descriptor 16 bytes on, and returns to
+``CH_RING`` after a descriptor with WRAP set. A ring of two descriptors is a
+ping-pong buffer. On completion the channel writes word 3 and then word 1
+with OWN cleared, in that order, so software that sees OWN clear also sees
+the status. SUBST counts the frames substituted or dropped since the
+previous completion on the channel, and SLIP is set when it is not zero. A
+descriptor with IRQ set raises the channel interrupt on completion. After an
+AXI error the current descriptor is written back with AXI_ERR and without
+DONE.

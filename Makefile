@@ -21,15 +21,17 @@ TESTS        :=
 # each top-level program is a test of its own
 TESTS        += $(TOP_TESTS)
 KNOWN_FAIL   := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
-# self-tests of the assembler and the instruction-set simulator
-SELFTESTS    := asm-test iss-test
+# self-tests of the assembler, the instruction-set simulator and the
+# register header
+SELFTESTS    := asm-test iss-test header-test
+CC           ?= cc
 
 VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 \
                 -CFLAGS -O1 +incdir+rtl/include
 VL_COV_FLAGS := --coverage-line --coverage-user
 
-.PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth
+.PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth header-test
 
 all: lint test elab
 
@@ -127,15 +129,25 @@ mutants:
 # ------------------------------------------------------------------------------
 include syn/asap7.mk
 
+# instances whose worst path is reported; decode holds no register, so its
+# logic is reported with the issue registers that it feeds
+SYNTH_UNITS   = u_core.* u_core.u_fetch.* u_core.u_issue.* u_core.u_regfile.* \
+                u_core.g_mac* u_core.u_divsqrt.* u_core.u_lsu.* \
+                u_l2.* u_axi.* u_dmem.* g_tdm* u_dma.* u_ctrl.*
+
 synth:
 	@test -n "$(SLOW_LIBS)" || { echo "synth: no slow-corner library found under $(ASAP7_LIB)"; exit 1; }
-	$(call SYNTH_RUN,rdn_dsp_top,rtl/top/top.f,syn/rdn_dsp_top.sdc,$(BUILD)/synth)
+	@test -n "$(MACRO_LIBS)" || { echo "synth: no macro library found under $(ASAP7_LIB)"; exit 1; }
+	$(call SYNTH_RUN,rdn_dsp_top,rtl/top/top.f,syn/rdn_dsp_top.sdc,$(BUILD)/synth,$(BLACKBOXES),$(SYNTH_UNITS))
 
 # ------------------------------------------------------------------------------
 # protocol models (outside CI)
 # ------------------------------------------------------------------------------
 model:
 	$(MAKE) -C dv/model
+
+header-test:
+	$(CC) -std=c99 -Wall -Wextra -Werror -fsyntax-only -Isw/include sw/test/test_regs.c
 
 clean:
 	rm -rf $(BUILD)

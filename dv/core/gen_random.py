@@ -2,7 +2,7 @@
 # =============================================================================
 # gen_random.py : random bundle programs for the core testbench
 # =============================================================================
-# Writes dv/core/prog/random_<n>.s from fixed seeds. The programs draw
+# Writes dv/tests/cases/core/random_<n>.s from fixed seeds. The programs draw
 # operands from a few registers so that results meet their consumers at
 # every distance. They carry no expected values: the testbench compares each
 # commit with the instruction-set simulator. Run gen_programs.py afterwards.
@@ -11,6 +11,7 @@ import os
 import random
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+CASES = os.path.join(HERE, "..", "tests", "cases", "core")
 SEEDS = (11, 12, 13)
 BUNDLES = 160
 PASSES = 3
@@ -149,7 +150,7 @@ def program(seed):
 
 def main():
     for seed in SEEDS:
-        with open(os.path.join(HERE, "prog", "random_%d.s" % seed), "w") as handle:
+        with open(os.path.join(CASES, "random_%d.s" % seed), "w") as handle:
             handle.write(program(seed))
 
 

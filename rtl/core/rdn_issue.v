@@ -728,10 +728,18 @@ module rdn_issue (
   wire [GWP*GW-1:0] wb_late_gpr;
   wire [      31:0] wb_late_data;
 
+  // An MFSR always writes through slot 3's first port, and a register-space
+  // load in the same bundle then sits in slot 2, so only that port takes the
+  // system-register value.
   generate
     for (g = 0; g < GWP; g = g + 1) begin : g_late
-      assign wb_late_gpr[g*GW+:GW] = (wb_gpr_cls[g*CW+:CW] == `RDN_CLS_LATE) ?
-                                     wb_late_data : wb_gpr_data[g*GW+:GW];
+      if (g == `RDN_WP_SLOT3_LO) begin : g_sys
+        assign wb_late_gpr[g*GW+:GW] = (wb_gpr_cls[g*CW+:CW] == `RDN_CLS_LATE) ?
+                                       wb_late_data : wb_gpr_data[g*GW+:GW];
+      end else begin : g_mmio
+        assign wb_late_gpr[g*GW+:GW] = (wb_gpr_cls[g*CW+:CW] == `RDN_CLS_LATE) ?
+                                       lsu_wb_mmio_rdata : wb_gpr_data[g*GW+:GW];
+      end
     end
   endgenerate
 

@@ -1,0 +1,105 @@
+# =============================================================================
+# rdn_dsp_top.sdc : clocks and port delays of the subsystem
+# =============================================================================
+# Times in picoseconds, as the ASAP7 libraries give them.
+
+set core_period 2778
+set mclk_period 20345
+set bclk_period 40690
+set ports       4
+
+# =============================================================================
+# Clocks
+# =============================================================================
+create_clock -name clk  -period $core_period [get_ports clk]
+create_clock -name mclk -period $mclk_period [get_ports mclk]
+
+for {set p 0} {$p < $ports} {incr p} {
+  set port_path "g_tdm\[$p\].u_tdm"
+
+  # slave bit clock at the pin
+  create_clock -name bclk$p -period $bclk_period [get_ports "tdm_bclk_i\[$p\]"]
+
+  # Master bit clock from the divider on the falling edge of mclk. DIV = 0
+  # is the fastest setting, so every other divider is timed by it.
+  set divider_pin [get_pins -of_objects [get_cells "$port_path.u_div.bclk_reg*"] \
+    -filter "direction==output"]
+  create_generated_clock -name bclk_div$p -source [get_ports mclk] -edges {2 4 6} $divider_pin
+
+  # copy of the master clock that drives tdm_bclk_o
+  set pin_copy [get_pins -of_objects [get_cells "$port_path.u_div.pin_reg*"] \
+    -filter "direction==output"]
+  create_generated_clock -name bclk_pin$p -source [get_ports mclk] -edges {2 4 6} $pin_copy
+
+  # both sources of the serial clock at the mux output
+  set mux_out [get_pins "$port_path.u_clk_mux/clk_out"]
+  create_generated_clock -name sclk_master$p -source $divider_pin -master_clock bclk_div$p \
+    -divide_by 1 $mux_out
+  create_generated_clock -name sclk_slave$p -source [get_ports "tdm_bclk_i\[$p\]"] \
+    -master_clock bclk$p -divide_by 1 -add $mux_out
+}
+
+# =============================================================================
+# Clock groups
+# =============================================================================
+# Every crossing between these groups passes a synchronizer or a Gray counter.
+set mclk_family {mclk}
+for {set p 0} {$p < $ports} {incr p} {
+  lappend mclk_family bclk_div$p bclk_pin$p sclk_master$p
+}
+set async_groups [list -group clk -group $mclk_family]
+for {set p 0} {$p < $ports} {incr p} {
+  lappend async_groups -group [list bclk$p sclk_slave$p]
+}
+set_clock_groups -asynchronous {*}$async_groups
+
+# The mux passes one of its two clocks at a time.
+for {set p 0} {$p < $ports} {incr p} {
+  set_clock_groups -physically_exclusive -group sclk_master$p -group sclk_slave$p
+}
+
+# =============================================================================
+# Core-domain ports
+# =============================================================================
+# 30% of the period outside the block for setup, 10% for hold
+set core_inputs  [get_ports -filter "direction==input" {s_apb_* m_axi_*}]
+set core_outputs [get_ports {s_apb_prdata* s_apb_pready s_apb_pslverr m_axi_aw* m_axi_w*
+  m_axi_bready m_axi_ar* m_axi_rready irq_host fault_* tdm_bclk_oe* tdm_fsync_oe*}]
+set core_outputs [get_ports -filter "direction==output" $core_outputs]
+
+set_input_delay  -clock clk -max [expr {0.3 * $core_period}]  $core_inputs
+set_input_delay  -clock clk -min [expr {0.1 * $core_period}]  $core_inputs
+set_output_delay -clock clk -max [expr {0.3 * $core_period}]  $core_outputs
+set_output_delay -clock clk -min [expr {-0.1 * $core_period}] $core_outputs
+
+# Resets are synchronized inside and the strap is static, so they get the
+# same budget with no hold margin.
+set_input_delay -clock clk  -max [expr {0.3 * $core_period}] [get_ports {rst_n instance_id*}]
+set_input_delay -clock clk  -min 0                           [get_ports {rst_n instance_id*}]
+set_input_delay -clock mclk -max [expr {0.3 * $mclk_period}] [get_ports mclk_rst_n]
+set_input_delay -clock mclk -min 0                           [get_ports mclk_rst_n]
+
+# =============================================================================
+# Serial pins
+# =============================================================================
+# The partner launches on the BCLK edge opposite the one that samples, so
+# inputs count from the falling edge and outputs are due at the rising one.
+# Each pin is timed against the slave pin clock and against the forwarded
+# master clock.
+for {set p 0} {$p < $ports} {incr p} {
+  set serial_in  [get_ports "tdm_fsync_i\[$p\] tdm_sdin\[$p\]"]
+  set serial_out [get_ports "tdm_fsync_o\[$p\] tdm_sdout\[$p\] tdm_sdout_oe\[$p\]"]
+  foreach reference [list bclk$p bclk_pin$p] {
+    set_input_delay  -clock $reference -clock_fall -add_delay \
+      -max [expr {0.25 * $bclk_period}] $serial_in
+    set_input_delay  -clock $reference -clock_fall -add_delay \
+      -min [expr {0.05 * $bclk_period}] $serial_in
+    set_output_delay -clock $reference -add_delay \
+      -max [expr {0.25 * $bclk_period}] $serial_out
+    set_output_delay -clock $reference -add_delay \
+      -min [expr {-0.05 * $bclk_period}] $serial_out
+  }
+}
+
+# tdm_bclk_o is the forwarded master clock itself (bclk_pin), so it carries
+# no output delay of its own.

@@ -19,5 +19,6 @@ ELAB_RUN       = $(SYNTH) lint --top $(2) --rules chip --no-latches $(foreach m,
 
 TOOL_VERSIONS  = $(SIM4) --version; $(SYNTH) --version; $(ROUTER) -version; $(EQUIV) --version
 
-# synthesis: $(1) top, $(2) file list, $(3) constraints, $(4) output folder
-SYNTH_RUN      = tools/synth.sh $(1) $(2) $(3) $(4) "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(DONT_USE)"
+# synthesis: $(1) top, $(2) file list, $(3) constraints, $(4) output folder,
+# $(5) black boxes, $(6) instance patterns of the units timed apart
+SYNTH_RUN      = tools/synth.sh $(1) $(2) $(3) $(4) "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(DONT_USE)" "$(5)" "$(6)"

@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# =============================================================================
+# synth.sh : synthesis of one top at the slow corner
+# =============================================================================
+# usage: synth.sh TOP FILELIST SDC OUTDIR "LIBS" "MACRO_LIBS" "DONT_USE" "BLACKBOXES" "UNITS"
+set -uo pipefail
+top=$1; filelist=$2; sdc=$3; out=$4; libs=$5; macro_libs=$6; dont_use=$7; boxes=$8; units=$9
+here=$(cd "$(dirname "$0")" && pwd)
+mkdir -p "$out"
+rm -f "$out"/*.txt "$out/$top.v"
+
+# missing inputs stop the run before the tool does
+for lib in $libs $macro_libs; do
+  [ -r "$lib" ] || { echo "synth: library $lib is missing"; exit 1; }
+done
+[ -n "$libs" ] || { echo "synth: no standard-cell library"; exit 1; }
+
+start=$(date +%s)
+gatesyn --run-record "$out/run.json" "$here/synth.tcl" \
+  "$top" "$filelist" "$sdc" "$out" "$(nproc)" "$libs" "$macro_libs" "$dont_use" "$boxes" "$units" \
+  > "$out/synth.log" 2>&1
+rc=$?
+echo "synth: gatesyn exit $rc after $(( $(date +%s) - start )) s, log in $out/synth.log"
+grep -E "^(ERROR|Warning): \[(SDC|SV|FLOW)" "$out/synth.log" | sort | uniq -c | sort -rn | head -20
+[ $rc -eq 0 ] || { tail -20 "$out/synth.log"; exit $rc; }
+
+# a constraint that did not apply, or a register that no clock reaches,
+# leaves the timing incomplete
+if grep -E "\[SDC-00[23]\]" "$out/synth.log"; then
+  echo "synth: the constraints do not cover the design"
+  exit 1
+fi
+
+# a run without its timing reports is a failed run
+for report in results worst_slack paths; do
+  [ -s "$out/$report.txt" ] || { echo "synth: $report.txt was not written"; exit 1; }
+done
+[ -s "$out/units.txt" ] || { echo "synth: units.txt was not written"; exit 1; }
+grep -E "FLOW-04[0-2]" "$out/synth.log"
+cat "$out/results.txt" "$out/units.txt"

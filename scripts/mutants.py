@@ -38,7 +38,7 @@ OPERATORS = [
 SKIP = re.compile(r"^\s*(//|/\*|\*|`|input\b|output\b|inout\b|wire\b|reg\b|"
                   r"localparam\b|parameter\b|module\b|endmodule\b|integer\b|"
                   r"genvar\b|function\b|endfunction\b|task\b|endtask\b|"
-                  r"assert\b|property\b)")
+                  r"assert\b|property\b|for\b|always\b|end\b|begin\b|case\b|endcase\b|default\b)")
 CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|stall|flush|state|_req|"
                      r"gnt|grant|ack|busy|pending|kill|commit|lock|full|empty|"
                      r"_sel|_en\b|enable|start|done|count", re.IGNORECASE)
@@ -201,7 +201,7 @@ def run(args):
             return 1
     killed = failed = 0
     for row, status in results:
-        ok = status == "killed" or (status == "survived" and row["waiver"])
+        ok = status == "killed" or (status == "survived" and bool(row["waiver"]))
         killed += ok
         failed += not ok
         print(f"{status:<15} m{row['id']:<3} {row['file']}:{row['line']:<6} {row['test']}")

@@ -58,9 +58,7 @@ Every burst must be aligned to 16 bytes and stay inside one 4 KiB page. L2
 bursts are aligned to 64 bytes by construction. The DMA must keep its own
 bursts inside a page, and the bound checker asserts it.
 
-Synthesis of ``rdn_axi_master`` alone at the ASAP7 slow corner gives 2,535
-cells (756 registers) and meets 2.78 ns with 1.4 ns to spare by a layout
-estimate.
+Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
 
 Backpressure
 ------------

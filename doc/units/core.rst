@@ -271,40 +271,5 @@ simulator also from a random initial state.
 Timing
 ======
 
-``rdn_core`` was synthesized whole (fetch included, RAM macros as black boxes
-with the kit's fakeram timing models) by ``tools/synth.sh`` with the
-slow-corner RVT libraries of ``syn/asap7.mk``. The constraints were a 2778 ps
-clock and input and output delays of 30% of the period on every port. The
-netlist of about 157,000 cells (27,110 registers) was then placed, given a
-clock tree and globally routed by the router in the stock ASAP7 flow at the
-slow corner (``CORNER = WC``, 45% core utilization, the two L1 data macros
-placed by the flow). Detailed routing and the fast corner were not run.
-
-After global routing every setup path meets the clock, with no negative
-slack anywhere, and the worst hold slack is 70 ps. The worst setup endpoint
-of each stage is listed below, for the global route and for the static path
-report of synthesis on the same netlist.
-
-====================================================  =============  ===========
-Path                                                  Global route   Synthesis
-                                                      (ps)           (ps)
-====================================================  =============  ===========
-EX1 address-register loop through the IS bypass       +356           -147
-EX1 AEXT in the MAC slot to EX2                       +357           -145
-EX1 address unit to EX2 registers                     +380           -22
-EX3 accumulate to the WB accumulator register         +403           +17
-EX1 ALU loop and EX2 multiply through the IS bypass   +413           -22
-EX1 operands into the divider start cycle             > +458         +9
-Fetch through decode into IS                          > +458         -16
-``stall_ex2`` (from ``ld_gnt``) to stage enables      > +458         +673
-``core_irq`` port through WB flush into fetch         > +458         -298
-====================================================  =============  ===========
-
-The layout estimate of synthesis meets the clock with 29 ps to spare. Its
-static path report estimates wires from the cell area and is stricter.
-Synthesis trades time for area on every path up to its own estimate, so
-that report shows the paths it holds critical up to 150 ps late, and the
-list changes by about 100 ps between synthesis seeds. Cell sizing in the
-router recovers that time. The ``core_irq`` paths start at 30% of the
-period in these constraints, while at the top level ``core_irq`` leaves a
-register in ``rdn_ctrl``.
+The hard paths of the core are the IS stage (register read, bypass and
+scoreboard), the EX1 loops through the bypass and the EX3 accumulate. Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.

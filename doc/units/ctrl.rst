@@ -271,7 +271,4 @@ covers the items below.
 
 The test passes in Verilator and in the four-state simulator, also from a
 random initial state, at seeds 1 to 5. Coverage was not measured.
-Synthesis of ``rdn_ctrl`` alone at the ASAP7 slow corner, with 500 ps of
-input and output delay on every port, gives 5,796 cells (1,230 of them
-flops) and meets the 2.78 ns clock with 465 ps to spare by its layout
-estimate. No layout was run.
+Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.

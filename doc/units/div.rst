@@ -194,13 +194,7 @@ Assertion                       Rule
                                 except for a zero divisor or radicand
 ==============================  ==============================================
 
-A block synthesis run outside the make targets, at the ASAP7 slow corner
-with 30% of the period as input and output delay, met the 2.78 ns clock by
-its pre-layout estimate with about 2,450 cells and 292 flip-flops. The
-longest path runs from ``a`` through the start-cycle normalization to
-``dividend_low_reg``. Synthesis traded the spare time for area, and its
-estimate without loads put a build for speed about 1.1 ns inside the clock.
-The unit has not been placed and routed on its own.
+Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
 
 Limitations
 ===========

@@ -347,14 +347,8 @@ Known limitations
   one-bundle loop that straddles two packets and ends in a branch, loses
   cycles, because F1 reads one packet a cycle.
 * The tag arrays are flops with two read ports (F1 and commands) and the
-  parity arrays are flops as well, which makes the unit large. Synthesis of ``rdn_fetch`` alone at
-  the ASAP7 slow corner gave about 80,000 cells, 17,600 of them flops, and
-  17,200 um2 with the two data RAM macros (5,500 um2). It met the 2.78 ns
-  clock by the synthesis layout estimate with about 100 ps to spare, with
-  30% of the period taken outside the unit at every port. It has not been
-  placed and routed.
+  parity arrays are flops as well, which makes the unit large. Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
 * The EX1 redirect, with the loop end rule applied to it, reaches the F1
   address and the loop state in the same cycle, so the issue unit must drive
-  ``ex_redirect_*`` early in EX1 (the estimate above assumed 30% of the period
-  for it).
+  ``ex_redirect_*`` early in EX1.
 * The exit cost of a pinned loop has not been measured.

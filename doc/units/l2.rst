@@ -59,11 +59,7 @@ cancel flag. When the last beat is written, the MSHR enters the pipeline as
 a completion, which installs the line, answers L1 by reading the line back,
 and frees the MSHR.
 
-Synthesis of ``rdn_l2`` alone at the ASAP7 slow corner meets 2.78 ns by a
-layout estimate, with 21 ps to spare after slack was traded for area and
-about 1.5 ns estimated for a build for speed (77,648 cells, 12,015 of them
-registers). The flop state of the set is read in stage C by a 512-way
-multiplexer in parallel with the tag compare. No layout has been run.
+The flop state of the set is read in stage C by a 512-way multiplexer in parallel with the tag compare. Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
 
 Normal operation
 ----------------

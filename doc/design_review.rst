@@ -11,9 +11,8 @@ Redondo-DSP Design Review
 Findings
 ========
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second set of cases was read against it
-later. Each finding below was shown with a concrete failing case, and the
+The plan was reviewed before design work against the requirements alone, and
+a second set of cases was read against it later. Each finding below was shown with a concrete failing case, and the
 plan or the specification now carries the fix. Severity is high where the
 fault gives a silent wrong result, a lost lock, a hang or a missed target.
 The last column names the test or run that covers the finding and what it

@@ -405,3 +405,148 @@ one per line, lowest address first. A line ``@<hex>`` sets the word address
 (byte address divided by four) of the next word, as ``$readmemh`` reads it.
 The listing gives the section, address, word and source line of each word.
 
+End-to-end audio test
+=====================
+
+``dv/audio/tb_audio`` runs audio through the whole subsystem. The host boots
+the core over APB, and the program ``audio_fir`` is fetched from system
+memory through L2 and L1. A codec drives TDM port 0 as bit clock master,
+the DMA writes its frames into a ping-pong ring in DMEM, a 64-tap FIR
+filters every channel, and a second DMA channel sends the results out of
+port 1 to a second codec. Every bundle the core commits is compared with
+the ISS in lockstep, as in ``tb_top``, and every sample that reaches a port
+is compared with the ISS memory.
+
+Audio path
+----------
+
+The ports, codecs and DMA channels of the test are listed below. All ports
+carry 16 slots of 32 bits at 48 kHz. The codec bit clock runs at
+24.576 MHz with 500 ps of jitter on each half period and is asynchronous to
+``clk`` and ``mclk``. The bit clock inputs of the master ports are held low.
+
+====  =============================  ===================================  ==========
+Port  Mode and format                Slot map                             Channel
+====  =============================  ===================================  ==========
+0     slave, FSYNC one bit early,    RX slot s to position 3s + 1 mod 16  0, RX
+      one-bit pulse
+1     master, FSYNC on bit 0         TX slot s from position s + 4 mod    1, TX
+                                     16
+2     master, FSYNC one slot wide,   TX slots 0 to 7 from positions 0 to  2, TX
+      slots 8 to 15 disabled         7
+====  =============================  ===================================  ==========
+
+The source codec sends random 32-bit samples from a fixed seed and logs
+every frame. The sink codecs take their format from the CFG value the
+program writes, delimit frames by FSYNC and record each slot with a flag
+for SDOUT driven on all of its bits.
+
+The program configures the ports and channels through the register space.
+The RX ring holds two descriptors of two frames and the TX ring four. Each
+block of two frames is filtered for all 16 channels, with two outputs of a
+channel per pass of the kernel. The kernel is a zero-overhead loop of four
+bundles with two MAC syllables each, fed by 64-bit loads from a circular
+history buffer and two coefficient tables. The program hands each result
+buffer to channel 1 by setting OWN and returns the RX descriptor. Channel 1
+is started by a write of ``CH_CTRL.ENABLE`` once four blocks are waiting,
+because the DMA fills the four-frame TX FIFO of the port at once. The run
+filters eight blocks.
+
+Expected values
+---------------
+
+The ISS is the only reference for data. The testbench keeps its memory
+equal to DMEM by copying into it every write accepted on the DMEM DMA port
+(``u_dmem.dma_req_*``). The program never loads a word that the DMA may be
+writing at that time. It learns of a filled RX buffer from the channel's
+pending bit in IRQ_PENDING, which is replayed into the ISS like every
+register-space read.
+
+The checks are listed below.
+
+=============================  ================================================
+Check                          Rule
+=============================  ================================================
+lockstep                       every committed bundle equals the ISS record
+descriptor hand-off            a committed store that sets OWN in word 1 of a
+                               descriptor in a ring registered by ``CH_RING``
+                               (up to 16 descriptors) fixes the expected frames
+                               of a TX descriptor from the ISS memory at that
+                               commit
+write-back                     word 3 then word 1 with OWN clear, DONE set, no
+                               DATA_ERR or AXI_ERR, SUBST zero on channels 0
+                               and 1 and on the first descriptor of channel 2
+RX frames                      at the write-back of an RX descriptor, each
+                               frame in DMEM equals the next codec frame under
+                               the port's slot map, with no frame missing
+stream port                    after the first non-silent frame, every frame
+                               on port 1 is the next expected frame, with all
+                               enabled slots driven
+ordering port                  every non-silent frame on port 2 is the next
+                               expected frame; silent frames between them are
+                               substitutions
+disabled slots                 SDOUT is never driven in a disabled slot
+fault outputs                  ``fault_uncorrectable`` stays low
+=============================  ================================================
+
+The testbench learns the ring address, kind and endpoint of each channel,
+and the format, enables and maps of each port, from the program's register
+writes, so a program writes ``CH_RING`` and ``CH_CTRL`` before its first
+descriptor. After the program's end trap the testbench waits up to 120,000
+cycles for the ports to play out every expected frame. It fails if any
+check saw nothing.
+
+Ordering case
+-------------
+
+Channel 2 runs the store-ordering case of the design review. Eight
+descriptors of one 8-sample frame are prepared while every bundle also
+carries loads, so the store buffer drains slowly. Each descriptor gets word
+0, then its samples as 64-bit stores, then word 1 with OWN. Word 0 and word
+1 share a 64-bit word, so a store buffer that merged word 1 into the older
+entry would publish OWN ahead of the samples. The first descriptor is
+handed over by a doorbell (the ``CH_CTRL.ENABLE`` write right after its
+stores), the other seven by OWN alone while the DMA fills the empty port
+FIFO and reads each next descriptor after every frame. The buffers hold a
+stale pattern beforehand, so a read that overtakes a store shows as a wrong
+sample. A doorbell that overtook the stores would find the descriptor not
+owned, which shows as SUBST on its write-back.
+
+The testbench measures the time from the OWN word leaving the store buffer
+(``u_dmem.sb_req_*``) to the first DMA read of that buffer. In the runs
+below the DMA read an ordering buffer 21 cycles after its OWN word landed,
+and three frames were substituted where the DMA found the next descriptor
+not yet owned.
+
+Results
+-------
+
+The runs of the test are listed below. Every run checks 20 RX frames (320
+samples), 16 frames on port 1 (256 samples) and 8 frames on port 2 (64
+samples), and compares 48,488 bundles with the ISS over 211,600 cycles
+(588 us). Times are wall-clock on one core, without the Verilator build of
+about 35 s.
+
+======================================  ==================  ===========
+Run                                     Seeds passed        Time
+======================================  ==================  ===========
+Verilator, from reset                   1, 3                2.5 s
+four-state, from reset                  1 to 3              4 to 6 s
+four-state, random start                1 to 5, 7, 8,       4 to 6 s
+                                        10 to 13, 16
+Verilator, random start                 1 to 5, 7 to 10     2.5 s
+======================================  ==================  ===========
+
+From a random start, a master port whose bit clock input is held low can
+stay in reset, so the program waits for it until the watchdog ends the run.
+This happens at four-state seeds 6, 9, 14 and 15 and at Verilator seed 6.
+Port 1 or 2 then reads ``CTRL`` = 6 (request cleared, acknowledge never
+dropped) while its BCLK output runs. With every bit clock input driven by
+the codec the same seeds pass. The TDM Serial Ports specification (section
+Port reset) requires a running ``tdm_bclk_i`` only for a slave port to
+leave reset, so the design is at fault. The default runs of ``make test``
+(seed 1) pass.
+
+The expected samples come from the ISS running the same program, so the
+test does not check the filter arithmetic against a model of its own. The
+lockstep comparison of every MAC and AEXT result covers it instead.

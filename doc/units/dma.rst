@@ -24,6 +24,18 @@ has three parts:
   33-bit words and runs them through fill, drain and retire stages in
   allocation order.
 
+Every endpoint output of the DMA is driven from a register. The ``ready`` of
+a source is computed one cycle ahead from the next state of the fill stage,
+so it is high in exactly the cycles in which that stage fills from the
+source, and a frame still moves at one sample a cycle. The sinks are fed
+through a two-entry skid buffer whose main stage drives the pins. The drain
+pushes a sample while the spare stage is empty, and the spare stage takes
+the sample pushed in a cycle where the sink stalls. The scheduler sees the
+source offers and sink readiness one cycle late, which keeps the endpoint
+pins off its path. A source holds ``valid`` until its frame is taken, so a
+late offer is never stale, and a TX job issued on a ``ready`` that has since
+dropped waits in the mover until the sink takes the frame.
+
 A job names a source and a destination, each one of none, endpoint, DMEM or
 AXI. The fill stage reads the source into the entry and the drain stage
 writes the entry to the destination. Each entry uses its index as its AXI
@@ -58,9 +70,14 @@ checked wherever the sample is stored.
 
 The DMA has eight source and eight sink endpoints, packed as vectors
 (``s_ep_*`` and ``m_ep_*``, endpoint e in bit e or bits 32e + 31 to 32e).
-Endpoints 0 to 3 are the RX sources and TX sinks of TDM ports 0 to 3.
-Endpoints 4 to 7 are reserved for converter channel groups, whose frames are
-the samples of one group at one instant.
+The sink payload (``data``, ``par`` and ``last``) is the same on every sink,
+and only ``m_ep_valid`` selects the sink that is offered a sample, so a sink
+must not read the payload while its ``valid`` is low. At most one sink is
+offered a sample at a time. A frame to a sink ends when the sink takes its
+``last`` sample, so nothing of a mover entry is left in the skid buffer when
+the entry retires. Endpoints 0 to 3 are the RX sources and TX sinks of TDM
+ports 0 to 3. Endpoints 4 to 7 are reserved for converter channel groups,
+whose frames are the samples of one group at one instant.
 
 Descriptors
 -----------
@@ -214,4 +231,8 @@ passes in Verilator and in the four-state simulator, from reset and from a
 random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
 channels for valid held and payload stable, beat-aligned bursts inside 4
-KiB, and the job handshake.
+KiB, and the job handshake. In the mover they check that the registered
+source ``ready`` matches the entry being filled in every cycle, that at most
+one sink is offered a sample, that the spare stage is never full while the
+main stage is empty, and that the drain of a frame ends with its ``last``
+sample taken.

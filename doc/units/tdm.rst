@@ -19,7 +19,7 @@ them. The core side holds the registers, turns the FIFOs into the RX and TX
 stream endpoints of the DMA, times the frame period and reports events.
 
 The bit clock comes from ``rdn_clk_mux``. Input 0 is the master clock from
-the ``mclk`` divider, input 1 is ``tdm_bclk_i``, and the select follows
+the ``mclk`` divider, input 1 is the slave clock, and the select follows
 ``CFG.MASTER``. The internal clock is inverted from the pin when
 ``CFG.BCLK_FALL`` is set, so the engine always samples SDIN and FSYNC on its
 rising edge and launches SDOUT and FSYNC on its falling edge. The pin edges
@@ -33,8 +33,25 @@ BCLK_FALL  SDIN and FSYNC sampled on   SDOUT and FSYNC launched on
 =========  ==========================  ==============================
 
 In master mode BCLK has a period of 2 x (``DIV`` + 1) ``mclk`` cycles, so
-``DIV`` = 0 gives 24.576 MHz from 49.152 MHz. ``tdm_bclk_oe`` and
-``tdm_fsync_oe`` equal ``CFG.MASTER``.
+``DIV`` = 0 gives 24.576 MHz from 49.152 MHz. The divider toggles on the
+falling edge of ``mclk``, because its clock is the output of a register and
+its domain reads the ``mclk`` reset through a synchronizer. Every edge of the
+master clock therefore falls half an ``mclk`` period away from the ``mclk``
+registers. ``tdm_bclk_o`` is a second register of the divider that toggles
+with the first and carries the ``BCLK_FALL`` inversion, so no logic sits on
+the internal clock net. ``tdm_bclk_oe`` and ``tdm_fsync_oe`` equal
+``CFG.MASTER``.
+
+In slave mode a second ``rdn_clk_mux`` selects ``tdm_bclk_i`` (input 0) or
+its inverse (input 1) by ``BCLK_FALL``, so no core register drives the clock
+net. Its branches are reset from ``mclk_rst_n`` through synchronizers on each
+polarity. It needs about seven edges of ``tdm_bclk_i`` to change polarity
+after a write of ``BCLK_FALL``. The port mux reaches the slave clock only
+through this mux, and it needs at least two edges of the new polarity before
+it opens its slave branch, so the serial side never leaves reset on the old
+edge. The serial side reads the configuration registers without
+synchronization, which is safe because they are written only while it is
+held in reset.
 
 Frame format
 ------------
@@ -157,7 +174,11 @@ Port reset
 ``CTRL.RESET`` is set by ``rst_n`` and by software. Setting it forces the
 clock mux onto the divider clock without the handshake of the old clock,
 which is safe because the serial side is being reset, and asserts the serial
-reset through two reset synchronizers. The reset is a four-phase handshake.
+reset through two reset synchronizers. The force follows ``CTRL.RESET`` one
+core cycle later and is held low while ``rst_n`` is asserted. It clears the
+slave branch of the mux on its rising edge, so a branch that powered up
+enabled is cleared after every ``rst_n``, even with the slave clock stopped.
+The reset is a four-phase handshake.
 
 1. The core sets the request (``CTRL.RESET`` = 1) and holds its side of
    both FIFOs and all data-path state in reset at once.
@@ -276,7 +297,11 @@ Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
 or commit when full or release when empty, that each counter steps by one
 Gray bit, that occupancy never exceeds the storage, the order of the reset
 handshake, the register bus and RX endpoint handshakes, that slot 0 starts at
-an accepted FSYNC, and that every RX write lands on the mapped position.
+an accepted FSYNC, and that every RX write lands on the mapped position. The
+checkers of each serial and FIFO clock domain start at the first reset seen
+in that domain, because a random start state holds until the reset reaches
+its clock. A check that compares with the previous edge also needs that edge
+out of reset.
 
 Two SymbiYosys proofs are in ``dv/formal/fifo``. ``fifo.sby`` proves with
 ``abc pdr``, unbounded, that a four-frame FIFO of two slots delivers every

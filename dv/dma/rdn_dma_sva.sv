@@ -1,6 +1,7 @@
 // =============================================================================
 // rdn_dma_sva.sv : bound checkers of the audio DMA handshakes
 // =============================================================================
+`include "rdn_dma_regs.vh"
 
 module rdn_dma_sva (
     input logic         clk,
@@ -117,4 +118,49 @@ bind rdn_dma rdn_dma_sva u_sva (
     .busy_reg     (busy_reg),
     .resetting_reg(resetting_reg),
     .cur_valid_reg(cur_valid_reg)
+);
+
+// =============================================================================
+// Mover endpoint stages
+// =============================================================================
+module rdn_dma_mover_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] s_ep_ready,
+    input logic [7:0] m_ep_valid,
+    input logic [7:0] m_ep_ready,
+    input logic [7:0] m_ep_last,
+    input logic       fill_busy,
+    input logic [1:0] fill_src,
+    input logic [2:0] fill_ep,
+    input logic       drain_go_reg,
+    input logic       ep_spare_valid_reg
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (rst_n !== 1'b1);
+
+  // registered source ready matches the entry being filled
+  a_source_ready : assert property (s_ep_ready ==
+      ((fill_busy && (fill_src == `RDN_DMA_END_EP)) ? (8'd1 << fill_ep) : 8'd0));
+
+  // one sink at a time, spare behind main, frame ends the drain
+  a_sink_single : assert property ($onehot0(m_ep_valid));
+  a_spare_behind_main : assert property (ep_spare_valid_reg |-> |m_ep_valid);
+  a_frame_ends_drain : assert property (|(m_ep_valid & m_ep_ready & m_ep_last) |=> !drain_go_reg);
+
+endmodule
+
+bind rdn_dma_mover rdn_dma_mover_sva u_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_ep_ready        (s_ep_ready),
+    .m_ep_valid        (m_ep_valid),
+    .m_ep_ready        (m_ep_ready),
+    .m_ep_last         (m_ep_last),
+    .fill_busy         (fill_busy),
+    .fill_src          (fill_src),
+    .fill_ep           (fill_ep),
+    .drain_go_reg      (drain_go_reg),
+    .ep_spare_valid_reg(ep_spare_valid_reg)
 );

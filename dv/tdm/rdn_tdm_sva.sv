@@ -32,56 +32,77 @@ module rdn_frame_fifo_sva #(
     for (int i = 0; i < PTR_W; i++) gray_to_bin[i] = ^(gray >> i);
   endfunction
 
+  // Each side is checked only once it has been through a reset of its own,
+  // because a random start state holds until the reset reaches that clock.
+  // A check that reads the previous edge also needs that edge checked,
+  // because a reset of one edge leaves the older value behind in the past.
+  logic wr_reset_seen = 1'b0;
+  logic rd_reset_seen = 1'b0;
+  logic wr_checked_prev = 1'b0;
+  logic rd_checked_prev = 1'b0;
+  wire  wr_checked = wr_reset_seen && (wr_rst_n === 1'b1);
+  wire  rd_checked = rd_reset_seen && (rd_rst_n === 1'b1);
+
+  always @(posedge wr_clk) begin
+    if (wr_rst_n === 1'b0) wr_reset_seen <= 1'b1;
+    wr_checked_prev <= wr_checked;
+  end
+
+  always @(posedge rd_clk) begin
+    if (rd_rst_n === 1'b0) rd_reset_seen <= 1'b1;
+    rd_checked_prev <= rd_checked;
+  end
+
   // occupancy seen from either side never exceeds the storage
   a_wr_occupancy :
-  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+  assert property (@(posedge wr_clk) disable iff (!wr_checked)
       PTR_W'(wr_bin_reg - gray_to_bin(rd_gray_wclk)) <= FRAMES);
 
   a_rd_occupancy :
-  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+  assert property (@(posedge rd_clk) disable iff (!rd_checked)
       PTR_W'(gray_to_bin(wr_gray_rclk) - rd_bin_reg) <= FRAMES);
 
   // write side
   a_no_write_full :
-  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1) wr_en |-> !wr_full);
+  assert property (@(posedge wr_clk) disable iff (!wr_checked) wr_en |-> !wr_full);
 
   a_no_commit_full :
-  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1) wr_commit |-> !wr_full);
+  assert property (@(posedge wr_clk) disable iff (!wr_checked) wr_commit |-> !wr_full);
 
   a_commit_one_step :
-  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+  assert property (@(posedge wr_clk) disable iff (!wr_checked)
       wr_commit |=> wr_bin_reg == $past(wr_bin_reg) + ONE);
 
   a_wr_counter_hold :
-  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+  assert property (@(posedge wr_clk) disable iff (!wr_checked)
       !wr_commit |=> $stable(wr_bin_reg));
 
   a_wr_gray :
-  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+  assert property (@(posedge wr_clk) disable iff (!wr_checked)
       wr_gray_reg == (wr_bin_reg ^ (wr_bin_reg >> 1)));
 
   a_wr_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (wr_rst_n !== 1'b1)
+  assert property (@(posedge wr_clk) disable iff (!wr_checked || !wr_checked_prev)
       $changed(wr_gray_reg) |-> $onehot(wr_gray_reg ^ $past(wr_gray_reg)));
 
   // read side
   a_no_release_empty :
-  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1) rd_release |-> !rd_empty);
+  assert property (@(posedge rd_clk) disable iff (!rd_checked) rd_release |-> !rd_empty);
 
   a_release_one_step :
-  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+  assert property (@(posedge rd_clk) disable iff (!rd_checked)
       rd_release |=> rd_bin_reg == $past(rd_bin_reg) + ONE);
 
   a_rd_counter_hold :
-  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+  assert property (@(posedge rd_clk) disable iff (!rd_checked)
       !rd_release |=> $stable(rd_bin_reg));
 
   a_rd_gray :
-  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+  assert property (@(posedge rd_clk) disable iff (!rd_checked)
       rd_gray_reg == (rd_bin_reg ^ (rd_bin_reg >> 1)));
 
   a_rd_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (rd_rst_n !== 1'b1)
+  assert property (@(posedge rd_clk) disable iff (!rd_checked || !rd_checked_prev)
       $changed(rd_gray_reg) |-> $onehot(rd_gray_reg ^ $past(rd_gray_reg)));
 
 endmodule
@@ -210,17 +231,27 @@ module rdn_tdm_serial_sva (
     input logic        tx_empty
 );
 
+  // checked from the first serial reset on, as in the FIFO checker
+  logic reset_seen = 1'b0;
+  logic checked_prev = 1'b0;
+  wire  checked = reset_seen && (srst_n === 1'b1);
+
+  always @(posedge sclk) begin
+    if (srst_n === 1'b0) reset_seen <= 1'b1;
+    checked_prev <= checked;
+  end
+
   // slot 0 starts at the accepted FSYNC, and the map applies unchanged
   a_resync_slot0 :
-  assert property (@(posedge sclk) disable iff (srst_n !== 1'b1)
+  assert property (@(posedge sclk) disable iff (!checked)
       acquire |=> (slot_reg == 4'd0) && (bit_reg == (cfg_fs_delay ? 5'd0 : 5'd1)));
 
   a_slot_map :
-  assert property (@(posedge sclk) disable iff (srst_n !== 1'b1)
+  assert property (@(posedge sclk) disable iff (!checked || !checked_prev)
       rx_wr_en |-> rx_wr_slot == cfg_rx_map[$past(slot_reg)*4+:4]);
 
   a_tx_release_held :
-  assert property (@(posedge sclk) disable iff (srst_n !== 1'b1) tx_release |-> !tx_empty);
+  assert property (@(posedge sclk) disable iff (!checked) tx_release |-> !tx_empty);
 
 endmodule
 

@@ -443,6 +443,24 @@ module rdn_dma #(
   // ===========================================================================
   // Scheduler: one job in flight per channel, channels in rotation
   // ===========================================================================
+  // Endpoint offers and sink readiness are seen one cycle late, to keep the
+  // endpoint pins off the scheduler path. A source holds valid until its
+  // frame is taken, so an offer register that is set still means a frame
+  // waits. A TX job issued on a ready that has since dropped only waits in
+  // the mover until the sink takes it.
+  reg [7:0] ep_offer_reg;
+  reg [7:0] ep_space_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ep_offer_reg <= 8'd0;
+      ep_space_reg <= 8'd0;
+    end else begin
+      ep_offer_reg <= s_ep_valid & ~s_ep_ready;
+      ep_space_reg <= m_ep_ready;
+    end
+  end
+
   reg [CH-1:0] want_job;
   integer chan;
 
@@ -450,9 +468,9 @@ module rdn_dma #(
     for (chan = 0; chan < CH; chan = chan + 1) begin
       case (ctrl_reg[chan][`RDN_DMA_CTRL_KIND])
         `RDN_DMA_KIND_RX:
-        want_job[chan] = s_ep_valid[ctrl_reg[chan][`RDN_DMA_CTRL_EP]] &&
+        want_job[chan] = ep_offer_reg[ctrl_reg[chan][`RDN_DMA_CTRL_EP]] &&
             !s_ep_ready[ctrl_reg[chan][`RDN_DMA_CTRL_EP]];
-        `RDN_DMA_KIND_TX: want_job[chan] = m_ep_ready[ctrl_reg[chan][`RDN_DMA_CTRL_EP]];
+        `RDN_DMA_KIND_TX: want_job[chan] = ep_space_reg[ctrl_reg[chan][`RDN_DMA_CTRL_EP]];
         `RDN_DMA_KIND_M2M: want_job[chan] = cur_valid_reg[chan];
         default: want_job[chan] = 1'b0;
       endcase

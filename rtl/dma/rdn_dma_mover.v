@@ -183,6 +183,7 @@ module rdn_dma_mover (
   reg drain_mute_reg;
   reg drain_go_reg;
   reg drain_skip_reg;
+  reg drain_sent_reg;
   reg aw_done_reg;
   reg [3:0] w_beat_reg;
   wire [1:0] drain_dst = dst_reg[drain_entry];
@@ -207,8 +208,18 @@ module rdn_dma_mover (
   wire drain_par_bit = drain_zero ? 1'b0 : drain_sample[32];
   wire [17:2] drain_byte_addr = dst_addr_reg[drain_entry][17:2] + {12'd0, drain_index_reg};
 
-  wire        drain_ep_done = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && m_ep_valid[drain_ep] &&
-      m_ep_ready[drain_ep] && m_ep_last[drain_ep];
+  // The main stage of the sink skid buffer drives the endpoint pins, and the
+  // spare stage takes the sample pushed in the cycle the sink stalls.
+  reg ep_spare_valid_reg;
+  reg [33:0] ep_spare_reg;
+  reg [33:0] ep_main_reg;
+  wire ep_pop = |(m_ep_valid & m_ep_ready);
+  wire ep_push;
+  wire [33:0] ep_push_sample;
+
+  // A frame to a sink ends when the sink takes its last sample, so nothing of
+  // the entry is left in the skid buffer once it retires.
+  wire drain_ep_done = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && ep_pop && ep_main_reg[33];
   wire        drain_dmem_step = drain_go_reg && (drain_dst == `RDN_DMA_END_DMEM) &&
       mem_req_valid && mem_req_write && mem_req_ready;
   wire        drain_dmem_done = drain_go_reg && (drain_dst == `RDN_DMA_END_DMEM) &&
@@ -297,6 +308,7 @@ module rdn_dma_mover (
       drain_mute_reg  <= 1'b0;
       drain_go_reg    <= 1'b0;
       drain_skip_reg  <= 1'b0;
+      drain_sent_reg  <= 1'b0;
       out_kill_reg    <= 1'b0;
       aw_done_reg     <= 1'b0;
       w_beat_reg      <= 4'd0;
@@ -428,6 +440,7 @@ module rdn_dma_mover (
         drain_index_reg <= 4'd0;
         drain_mute_reg  <= drain_par_err || data_err_reg[drain_entry] || axi_err_reg[drain_entry];
         drain_skip_reg  <= drain_kill;
+        drain_sent_reg  <= 1'b0;
         aw_done_reg     <= 1'b0;
         w_beat_reg      <= 4'd0;
         if ((drain_par_err || data_err_reg[drain_entry]) && !axi_err_reg[drain_entry]) begin
@@ -443,8 +456,9 @@ module rdn_dma_mover (
       if (!out_held) begin
         out_kill_reg <= drain_kill;
       end
-      if (drain_to_ep && m_ep_ready[drain_ep] && !drain_ep_done) begin
+      if (ep_push) begin
         drain_index_reg <= drain_index_reg + 4'd1;
+        if (ep_push_sample[33]) drain_sent_reg <= 1'b1;
       end
 
       // drain to AXI: address, then the beats
@@ -492,23 +506,58 @@ module rdn_dma_mover (
   // Endpoint handshakes
   // ===========================================================================
   assign drain_to_ep = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg;
-  assign out_held = (drain_to_ep && !m_ep_ready[drain_ep]) || (dma_w_valid && !dma_w_ready);
+  assign out_held = dma_w_valid && !dma_w_ready;
 
-  always @(*) begin
-    s_ep_ready = 8'd0;
-    if (fill_busy && (fill_src == `RDN_DMA_END_EP)) s_ep_ready[fill_ep] = 1'b1;
+  // source ready for the entry that fills in the next cycle
+  wire [2:0] alloc_ptr_next = alloc_ptr_reg + {2'd0, job_take};
+  wire [2:0] fill_ptr_next = fill_ptr_reg + {2'd0, fill_done};
+  wire fill_next_new = job_take && (fill_ptr_next == alloc_ptr_reg);
+  wire [1:0] fill_next_src = fill_next_new ? job_src : src_reg[fill_ptr_next[1:0]];
+  wire [2:0] fill_next_ep = fill_next_new ? job_ep : ep_reg[fill_ptr_next[1:0]];
+  wire fill_next_busy = (fill_ptr_next != alloc_ptr_next);
 
-    m_ep_valid = 8'd0;
-    m_ep_data  = 256'd0;
-    m_ep_par   = 8'd0;
-    m_ep_last  = 8'd0;
-    if (drain_to_ep) begin
-      m_ep_valid[drain_ep]       = 1'b1;
-      m_ep_data[drain_ep*32+:32] = out_kill_reg ? 32'd0 : drain_value;
-      // the stored parity goes out with the sample, end to end
-      m_ep_par[drain_ep]         = out_kill_reg ? 1'b0 : drain_par_bit;
-      m_ep_last[drain_ep]        = (drain_index_reg == count_reg[drain_entry]);
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_ep_ready <= 8'd0;
+    end else begin
+      s_ep_ready <= 8'd0;
+      if (fill_next_busy && (fill_next_src == `RDN_DMA_END_EP)) s_ep_ready[fill_next_ep] <= 1'b1;
     end
+  end
+
+  // sample {last, parity, data} from the drain entry
+  assign ep_push = drain_to_ep && !drain_sent_reg && !ep_spare_valid_reg;
+  assign ep_push_sample = {(drain_index_reg == count_reg[drain_entry]), drain_par_bit, drain_value};
+
+  // A reset zeroes every sample that reaches the main stage after it, so a
+  // sample already offered keeps its payload.
+  wire [33:0] ep_next_sample = ep_spare_valid_reg ? ep_spare_reg : ep_push_sample;
+  wire        ep_main_load = !(|m_ep_valid) || ep_pop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_ep_valid         <= 8'd0;
+      ep_main_reg        <= 34'd0;
+      ep_spare_valid_reg <= 1'b0;
+      ep_spare_reg       <= 34'd0;
+    end else if (ep_main_load) begin
+      m_ep_valid <= 8'd0;
+      if (ep_spare_valid_reg || ep_push) begin
+        m_ep_valid[drain_ep] <= 1'b1;
+        ep_main_reg          <= {ep_next_sample[33], drain_kill ? 33'd0 : ep_next_sample[32:0]};
+      end
+      ep_spare_valid_reg <= 1'b0;
+    end else if (ep_push) begin
+      ep_spare_valid_reg <= 1'b1;
+      ep_spare_reg       <= ep_push_sample;
+    end
+  end
+
+  // payload is shared by the sinks, and only the valid line selects one
+  always @(*) begin
+    m_ep_data = {8{ep_main_reg[31:0]}};
+    m_ep_par  = {8{ep_main_reg[32]}};
+    m_ep_last = {8{ep_main_reg[33]}};
   end
 
   // ===========================================================================

@@ -173,8 +173,12 @@ module rdn_tdm_port #(
   // Bit clock selection
   // ===========================================================================
   wire bclk_master;
+  wire bclk_master_pin;
+  wire bclk_pin_inv;
   wire bclk_slave;
   wire master_rst_n;
+  wire rise_rst_n;
+  wire fall_rst_n;
   wire slave_rst_n;
   wire sclk;
 
@@ -182,17 +186,45 @@ module rdn_tdm_port #(
       .mclk      (mclk),
       .mclk_rst_n(mclk_rst_n),
       .div       (cfg_div),
-      .bclk      (bclk_master)
+      .pin_invert(cfg_bclk_fall),
+      .bclk      (bclk_master),
+      .bclk_pin  (bclk_master_pin)
   );
-
-  // The edge select is static while the port is in reset, so the inversion
-  // only ever changes while the serial side is held.
-  assign bclk_slave = tdm_bclk_i ^ cfg_bclk_fall;
 
   rdn_reset_sync u_master_rst (
       .clk      (bclk_master),
       .rst_in_n (mclk_rst_n),
       .rst_out_n(master_rst_n)
+  );
+
+  // slave edge select
+  // The edge is picked by a clock mux of its own, because gating the pin with
+  // the configuration bit would put a core register on the clock net. The
+  // select is written only while the port is held in reset. The port mux
+  // below needs at least two edges of the new polarity before it opens its
+  // slave branch, so the serial side never leaves reset on the old edge.
+  assign bclk_pin_inv = !tdm_bclk_i;
+
+  rdn_reset_sync u_rise_rst (
+      .clk      (tdm_bclk_i),
+      .rst_in_n (mclk_rst_n),
+      .rst_out_n(rise_rst_n)
+  );
+
+  rdn_reset_sync u_fall_rst (
+      .clk      (bclk_pin_inv),
+      .rst_in_n (mclk_rst_n),
+      .rst_out_n(fall_rst_n)
+  );
+
+  rdn_clk_mux u_edge_mux (
+      .clk0      (tdm_bclk_i),
+      .clk1      (bclk_pin_inv),
+      .rst0_n    (rise_rst_n),
+      .rst1_n    (fall_rst_n),
+      .sel       (cfg_bclk_fall),
+      .force_clk0(1'b0),
+      .clk_out   (bclk_slave)
   );
 
   rdn_reset_sync u_slave_rst (
@@ -202,18 +234,28 @@ module rdn_tdm_port #(
   );
 
   // A port reset forces the divider clock, so the reset completes even when
-  // the slave bit clock has stopped.
+  // the slave bit clock has stopped. The force clears the slave branch on
+  // its rising edge only, so it is held low through rst_n and rises after it.
+  // A slave branch that powers up enabled is then cleared even when the
+  // request powered up set and the slave clock is stopped high.
+  reg mux_force_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) mux_force_reg <= 1'b0;
+    else mux_force_reg <= port_reset_req;
+  end
+
   rdn_clk_mux u_clk_mux (
       .clk0      (bclk_master),
       .clk1      (bclk_slave),
       .rst0_n    (master_rst_n),
       .rst1_n    (slave_rst_n),
       .sel       (!cfg_master),
-      .force_clk0(port_reset_req),
+      .force_clk0(mux_force_reg),
       .clk_out   (sclk)
   );
 
-  assign tdm_bclk_o  = bclk_master ^ cfg_bclk_fall;
+  assign tdm_bclk_o  = bclk_master_pin;
   assign tdm_bclk_oe = cfg_master;
 
   // ===========================================================================

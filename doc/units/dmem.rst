@@ -15,7 +15,8 @@ Design
 ``rdn_ram_sp`` of 4096 x 72, which the wrapper builds from four 2048x39
 macros. Words are interleaved, so the bank is bits 2:0 of the word address
 and the row is bits 14:3. Every bank serves one access a cycle for load slot
-0, load slot 1, the store-buffer drain, the DMA port and the scrubber. The
+0, load slot 1, the store-buffer drain, the DMA port, the scrubber and the
+initialization walk. The
 DMA port is shared by the DMA engine and the APB data window (``0x40000`` to
 ``0x7FFFF``). A request that waits on the port keeps its source until it is
 granted, and otherwise the two sources alternate.
@@ -39,10 +40,7 @@ A load is granted in B0 and returns its corrected data in B1, exactly one
 cycle later. Alignment is done by the load-store unit after it captures the
 word. The longest path is the write-back of an atomic sequence in B1 (macro
 output, row select, syndrome, correction, merge, encode, macro data input).
-Synthesis of the whole unit at the slow corner, before layout, meets the
-2.78 ns clock with 500 ps of input and output delay on every port. Its worst
-path runs from the DMA request through arbitration to a macro enable with
-0.25 ns of slack, and ``ld_gnt`` is ready 0.41 ns after its inputs.
+Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
 
 A full-word write (mask ``0xFF``) is written in B0. A partial write of the
 store buffer or the DMA port is a read-modify-write. The word is read in B0
@@ -103,20 +101,23 @@ the cycle before.
 Order  Requester
 =====  ===============================================================
 1      DMA port, raised
-2      scrubber, raised (read-correct-write first, then the walk)
-3      store buffer, raised
-4      load slot 0, then load slot 1, when nothing on the bank is raised
-5      store buffer
-6      DMA port
-7      scrubber
+2      initialization walk, raised
+3      scrubber, raised (read-correct-write first, then the walk)
+4      store buffer, raised
+5      load slot 0, then load slot 1, when nothing on the bank is raised
+6      store buffer
+7      DMA port
+8      scrubber
+9      initialization walk
 =====  ===============================================================
 
 A bank in the second cycle of an atomic sequence grants nothing. The DMA
 port is therefore granted within eight cycles of presenting a request on any
 bank, under any load, store and scrub traffic. Two loads to one bank in one
 cycle are served in two cycles, slot 0 first. The load grant ``ld_gnt`` is
-formed from registered state (hold, raised DMA and scrubber) and the store
-buffer's raise, so it is a short path from the low address bits. A raised
+formed from registered state (hold, raised DMA, walk and scrubber), the
+store buffer's raise and a compare of the row with the registered walk row,
+so it is a short path from the address. A raised
 request keeps loads off its bank even in a cycle where the atomic guard
 stops it. The requester rules assumed are: the store buffer and DMA port
 follow the valid/ready rule, a load may be withdrawn, and a waiting load
@@ -136,6 +137,48 @@ with a single-bit error reports it and queues the word for correction, and
 one with a double-bit error or poison reports it and leaves the word as it
 is. Clearing ``EN`` stops the walk after any request already made. The
 correction queue is served whether the walk is enabled or not.
+
+Initialization
+--------------
+
+The arrays are not cleared by any reset, so after power-up every word holds
+random data and check bits, and a 32-bit write of the DMA or the data window
+would merge into an uncorrectable word and write it back poisoned. Software
+must therefore run the initialization walk once after the first release of
+``rst_n``, before the data memory is used and before the scrubber is
+enabled. Writing 1 to ``INIT_CTRL.START`` starts it. ``BUSY`` reads 1 from
+the cycle after the write is accepted until the last row is written, and
+``DONE`` is then set. A start written while ``BUSY`` is set is ignored.
+
+The walk writes zero data with zero check bits, which is the Hsiao code word
+of zero, row by row from row 0 to row 4095. In each row it writes every bank
+in a cycle where nothing else is granted on that bank, and it moves to the
+next row when all eight banks hold the current one. With the memory
+otherwise idle it writes one row a cycle, so ``BUSY`` is set for exactly
+4096 cycles. A row that is not finished seven cycles after the walk reached
+it is raised on every bank still to be written. A raised walk yields only to
+a hold cycle and a raised DMA request, so every row is finished within 11
+cycles and ``BUSY`` is set for at most 45,056 cycles under any traffic.
+
+While the walk runs, a request to a row that it has not finished waits. This
+holds for loads, store-buffer drains, DMA reads and writes (full or partial)
+and scrubber walk reads. Such a request is not presented to the bank, does
+not count towards its raise and is granted once the walk has moved past its
+row. A read therefore never sees the old contents, a partial write merges
+into zero, and no write lands ahead of the walk, so the walk never
+overwrites one. Requests to finished rows are served as usual, and the
+bounds of the arbitration apply from the cycle the row is finished. A write
+accepted before ``BUSY`` rose is overwritten by the walk. While ``BUSY`` is
+set, every data-window access is answered with ``rb_err`` without reaching
+the memory, because the window must answer within 32 cycles. The control
+window is served as usual.
+
+The walk does not start by itself after ``rst_n``, because a reset keeps the
+data memory contents. A reset while ``BUSY`` is set stops the walk and
+clears ``BUSY`` and ``DONE``. The rows that the walk had finished hold zero
+or what was written to them since, the others keep their contents, and every
+requester is served from the first cycle after the reset. Software must then
+start the walk again.
 
 Registers
 ---------
@@ -162,6 +205,9 @@ Offset  Name             Access  Contents
 0x024   LAST_INFO        RO      bits 7:0 syndrome, 8 uncorrectable,
                                  9 poison, 11:10 source (0 load, 1 DMA
                                  port, 2 scrubber)
+0x028   INIT_CTRL        RW      bit 0 START (write 1 to start, reads 0),
+                                 1 BUSY (RO), 2 DONE (RO, set when a walk
+                                 completes, cleared by START and by reset)
 ======  ===============  ======  ============================================
 
 In the data window a 32-bit access reaches the half of the word given by
@@ -249,8 +295,47 @@ each bank under full load, store, scrub and DMA    DMA port served within
 pressure, 600 cycles                               eight cycles
 =================================================  ===========================
 
-The test passes in both simulators, also from a random initial state, on
-seeds 1 to 4, 9 and 11 to 13. It reaches every line of the unit's own
-modules. Data window results are checked only on words that no other
-requester writes, because the testbench can't see when the window is
-granted.
+The testbench ``tb_dmem_init`` fills every macro cell with random data and
+check bits, checks that DMA reads then find uncorrectable words, and runs
+the cases in the table below against a reference memory that is cleared
+when ``BUSY`` rises. Any error event after the first walk fails the test.
+
+=================================================  ===========================
+Case                                               Check
+=================================================  ===========================
+walk on an idle memory, second start while         ``BUSY`` for 4096 cycles,
+``BUSY``, data-window read and write while         both window accesses
+``BUSY``                                           answered with ``rb_err``,
+                                                   every word loads as zero
+                                                   with no error
+256 DMA and 64 data-window 32-bit writes after     loads, DMA and window reads
+the walk                                           return the merged data,
+                                                   ``ECC_STATUS`` stays zero
+load, DMA read, partial store and partial DMA      each waits for the walk,
+write on rows ahead of the walk, full DMA and      reads return zero, partial
+store writes ahead of it and behind it             writes merge into zero,
+                                                   full writes are kept
+walk under random loads, stores, DMA and the       every response matches,
+scrubber on all rows                               ``BUSY`` for at most 45,056
+                                                   cycles, bound checkers hold
+walk with load slot 0 on one bank in every cycle   the walk is raised on that
+                                                   bank, ``BUSY`` for exactly
+                                                   32,761 cycles (eight a row
+                                                   after row 0)
+reset after 1000 to 1500 cycles of a walk          every requester granted in
+                                                   the first cycle after it,
+                                                   window read returns zero,
+                                                   ``INIT_CTRL`` reads zero
+new random contents, walk with the scrubber        no error event, every word
+enabled from word 100                              loads as zero
+=================================================  ===========================
+
+The bound checkers also hold every grant during a walk to a finished row,
+keep the data window off the banks while ``BUSY`` is set and bound each row
+of the walk to 11 cycles.
+
+Both tests pass in both simulators, also from a random initial state, on
+seeds 1 to 4, 9 and 11 to 13. Together they reach every line of the unit's
+own modules. In ``tb_dmem``, data window results are checked only on words
+that no other requester writes, because the testbench can't see when the
+window is granted.

@@ -4,7 +4,8 @@
 
 module rdn_dmem_sva #(
     parameter WORD_W = 15,
-    parameter BANKS  = 8
+    parameter BANKS  = 8,
+    parameter ROW_W  = 12
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -41,13 +42,21 @@ module rdn_dmem_sva #(
     input logic [   BANKS-1:0] scrub_rcw,
     input logic [   BANKS-1:0] scrub_req,
     input logic [         2:0] err_valid,
-    input logic [         2:0] err_uncorr
+    input logic [         2:0] err_uncorr,
+    input logic [         1:0] ld_reached,
+    input logic                sb_reached,
+    input logic                init_busy,
+    input logic [   ROW_W-1:0] init_row,
+    input logic [   BANKS-1:0] gnt_init
 );
 
   // store and scrub bounds under full pressure, from the raise rules
   localparam int SB_BOUND = 16;
   localparam int SCRUB_BOUND = 16;
   localparam int LOAD_BOUND = 16;
+  // a row of the initialization walk is raised after seven cycles and then
+  // waits at most for one hold and one raised two-cycle port access
+  localparam int INIT_ROW_BOUND = 11;
 
   // ===========================================================================
   // Requester rules
@@ -88,9 +97,11 @@ module rdn_dmem_sva #(
 
   // a load waits behind raised requests only, which each take two cycles
   a_ld0_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) not ((ld_req_valid[0] && !ld_gnt[0]) [* LOAD_BOUND]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      not ((ld_req_valid[0] && ld_reached[0] && !ld_gnt[0]) [* LOAD_BOUND]));
   a_ld1_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) not ((ld_req_valid[1] && !ld_gnt[1]) [* LOAD_BOUND]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      not ((ld_req_valid[1] && ld_reached[1] && !ld_gnt[1]) [* LOAD_BOUND]));
 
   a_ld0_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) ld_rsp_valid[0] == $past(ld_gnt[0]));
@@ -105,13 +116,23 @@ module rdn_dmem_sva #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       a_one_access :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-          {gnt_load0[bank], gnt_load1[bank], gnt_sb[bank], gnt_port[bank], gnt_scrub[bank]}
+          {
+            gnt_load0[bank],
+            gnt_load1[bank],
+            gnt_sb[bank],
+            gnt_port[bank],
+            gnt_scrub[bank],
+            gnt_init[bank]
+          }
       ));
 
       a_held_idle :
       assert property (@(posedge clk) disable iff (!rst_n)
           held[bank] |-> !(gnt_load0[bank] || gnt_load1[bank] || gnt_sb[bank] ||
-          gnt_port[bank] || gnt_scrub[bank]));
+          gnt_port[bank] || gnt_scrub[bank] || gnt_init[bank]));
+
+      a_init_busy :
+      assert property (@(posedge clk) disable iff (!rst_n) gnt_init[bank] |-> init_busy);
 
       a_held_once :
       assert property (@(posedge clk) disable iff (!rst_n) held[bank] |=> !held[bank]);
@@ -137,12 +158,40 @@ module rdn_dmem_sva #(
 
   a_sb_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      not ((sb_req_valid && !sb_req_ready) [* SB_BOUND]));
+      not ((sb_req_valid && sb_reached && !sb_req_ready) [* SB_BOUND]));
 
   a_dma_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) dma_rsp_valid == $past(
       dma_req_valid && dma_req_ready && !dma_req_write && !port_apb
   ));
+
+  // ===========================================================================
+  // Initialization walk
+  // ===========================================================================
+  // Nothing reaches a row before the walk has written it in every bank.
+  a_init_ld0_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy && ld_gnt[0] |-> ld_req_addr[WORD_W-1:3] < init_row);
+  a_init_ld1_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy && ld_gnt[1] |-> ld_req_addr[2*WORD_W-1:WORD_W+3] < init_row);
+  a_init_sb_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy && sb_req_ready |-> sb_req_addr[WORD_W-1:3] < init_row);
+  a_init_port_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy && port_gnt && !port_apb |-> dma_req_addr[WORD_W-1:3] < init_row);
+  a_init_window_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !(port_gnt && port_apb));
+
+  a_init_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) not ((init_busy && $stable(
+      init_row
+  )) [* INIT_ROW_BOUND + 1]));
+
+  c_init_beside_load :
+  cover property (@(posedge clk) disable iff (!rst_n) init_busy && (ld_req_valid != 2'b00) &&
+      (gnt_init != '0) && (gnt_load0 == '0) && (gnt_load1 == '0));
 
   // ===========================================================================
   // Register bus and events
@@ -200,5 +249,10 @@ bind rdn_dmem rdn_dmem_sva u_dmem_sva (
     .scrub_rcw    (scrub_rcw),
     .scrub_req    (scrub_req),
     .err_valid    (err_valid),
-    .err_uncorr   (err_uncorr)
+    .err_uncorr   (err_uncorr),
+    .ld_reached   (ld_reached),
+    .sb_reached   (sb_reached),
+    .init_busy    (init_busy),
+    .init_row     (init_row),
+    .gnt_init     (gnt_init)
 );

@@ -87,6 +87,9 @@ module rdn_dmem #(
   wire [          2:0] evt_lost;
   wire [    BANKS-1:0] fix_written;
   wire [    BANKS-1:0] fix_dropped;
+  wire                 init_start;
+  wire                 init_busy;
+  wire                 init_done;
 
   wire [          2:0] evt_uncorr;
   wire [          2:0] evt_poison;
@@ -133,8 +136,54 @@ module rdn_dmem #(
       .evt_addr   (evt_addr),
       .fix_written(fix_written),
       .fix_dropped(|fix_dropped),
-      .event_lost (|evt_lost)
+      .event_lost (|evt_lost),
+      .init_start (init_start),
+      .init_busy  (init_busy),
+      .init_done  (init_done)
   );
+
+  // ===========================================================================
+  // Initialization walk
+  // ===========================================================================
+  // While the walk runs, a request to a row it has not reached is not
+  // presented to the banks, so it waits and never sees the old contents.
+  wire [BANKS-1:0] init_want;
+  wire [BANKS-1:0] gnt_init;
+  wire [ROW_W-1:0] init_row;
+  wire             init_raise;
+  wire [SLOTS-1:0] ld_reached;
+  wire             sb_reached;
+  wire             win_ask;
+  wire             dma_ask;
+  wire             walk_reached;
+
+  rdn_dmem_init u_init (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(init_start),
+      .gnt  (gnt_init),
+      .busy (init_busy),
+      .done (init_done),
+      .row  (init_row),
+      .want (init_want),
+      .raise(init_raise)
+  );
+
+  function row_reached;
+    input busy;
+    input [ROW_W-1:0] walk_row;
+    input [ROW_W-1:0] row;
+    begin
+      row_reached = !busy || (row < walk_row);
+    end
+  endfunction
+
+  assign ld_reached[0] = row_reached(init_busy, init_row, ld_req_addr[BANK_W+:ROW_W]);
+  assign ld_reached[1] = row_reached(init_busy, init_row, ld_req_addr[WORD_W+BANK_W+:ROW_W]);
+  assign sb_reached = row_reached(init_busy, init_row, sb_req_addr[WORD_W-1:BANK_W]);
+  assign walk_reached = row_reached(init_busy, init_row, walk_addr[WORD_W-1:BANK_W]);
+  assign win_ask = win_req && row_reached(init_busy, init_row, win_addr[WORD_W-1:BANK_W]);
+  assign dma_ask = dma_req_valid && row_reached(init_busy, init_row, dma_req_addr[WORD_W-1:BANK_W]);
 
   // ===========================================================================
   // DMA port sources
@@ -156,7 +205,7 @@ module rdn_dmem #(
   wire [CHECK_W-1:0] port_check;
 
   assign port_apb   = port_lock_reg ? port_apb_reg : (win_req && (!dma_req_valid || apb_turn_reg));
-  assign port_valid = rst_n && (port_apb ? win_req : dma_req_valid);
+  assign port_valid = rst_n && (port_apb ? win_ask : dma_ask);
   assign port_write = port_apb ? win_write : dma_req_write;
   assign port_addr  = port_apb ? win_addr : dma_req_addr;
   assign port_wdata = port_apb ? win_wdata : dma_req_wdata;
@@ -190,12 +239,14 @@ module rdn_dmem #(
   reg  [ WAIT_W-1:0] port_wait_reg;
   reg  [ BANK_W-1:0] port_wait_bank_reg;
   reg  [ WAIT_W-1:0] sb_wait_reg;
+  wire               sb_valid;
   wire [ BANK_W-1:0] sb_bank;
   wire               sb_full;
   wire [CHECK_W-1:0] sb_check;
 
-  assign sb_bank = sb_req_addr[BANK_W-1:0];
-  assign sb_full = (sb_req_mask == FULL_MASK);
+  assign sb_valid = sb_req_valid && sb_reached;
+  assign sb_bank  = sb_req_addr[BANK_W-1:0];
+  assign sb_full  = (sb_req_mask == FULL_MASK);
 
   rdn_secded_enc u_sb_enc (
       .data (sb_req_data),
@@ -212,9 +263,9 @@ module rdn_dmem #(
       if (port_valid && !port_gnt && (port_wait_reg != RAISE_WAIT))
         port_wait_reg <= port_wait_reg + 1'b1;
       else if (!port_valid || port_gnt) port_wait_reg <= {WAIT_W{1'b0}};
-      if (sb_req_valid && !sb_req_ready && (sb_wait_reg != RAISE_WAIT))
+      if (sb_valid && !sb_req_ready && (sb_wait_reg != RAISE_WAIT))
         sb_wait_reg <= sb_wait_reg + 1'b1;
-      else if (!sb_req_valid || sb_req_ready) sb_wait_reg <= {WAIT_W{1'b0}};
+      else if (!sb_valid || sb_req_ready) sb_wait_reg <= {WAIT_W{1'b0}};
     end
   end
 
@@ -231,15 +282,9 @@ module rdn_dmem #(
 
   assign ld_bank[0] = ld_req_addr[BANK_W-1:0];
   assign ld_bank[1] = ld_req_addr[WORD_W+:BANK_W];
-  assign walk_bank = walk_addr[BANK_W-1:0];
+  assign walk_bank  = walk_addr[BANK_W-1:0];
 
-  // Load grants see only registered state and the store buffer's raise, so
-  // they stay short. Any raised request keeps loads off its bank, even one
-  // that the atomic guard stops this cycle.
-  assign ld_gnt[0] = rst_n && ld_req_valid[0] && !block[ld_bank[0]];
-  assign ld_gnt[1] = rst_n && ld_req_valid[1] && !block[ld_bank[1]] &&
-      !(ld_req_valid[0] && (ld_bank[0] == ld_bank[1]));
-
+  wire [SLOTS-1:0] ld_valid;
   wire [BANKS-1:0] gnt_load0;
   wire [BANKS-1:0] gnt_load1;
   wire [BANKS-1:0] gnt_sb;
@@ -247,6 +292,15 @@ module rdn_dmem #(
   wire [BANKS-1:0] gnt_scrub;
   wire [BANKS-1:0] scrub_rcw;
   wire [BANKS-1:0] scrub_req;
+
+  // Load grants see only registered state, the row compare against the
+  // registered walk and the store buffer's raise, so they stay short. Any
+  // raised request keeps loads off its bank, even one that the atomic guard
+  // stops this cycle.
+  assign ld_valid = ld_req_valid & ld_reached;
+  assign ld_gnt[0] = rst_n && ld_valid[0] && !block[ld_bank[0]];
+  assign ld_gnt[1] = rst_n && ld_valid[1] && !block[ld_bank[1]] &&
+      !(ld_valid[0] && (ld_bank[0] == ld_bank[1]));
 
   genvar bank;
   generate
@@ -261,6 +315,7 @@ module rdn_dmem #(
       wire port_raise;
       wire sb_raise;
       wire scrub_raise;
+      wire init_raised;
       wire atomic_ok;
       wire sb_ok;
       wire scrub_ok;
@@ -268,19 +323,22 @@ module rdn_dmem #(
       reg  win_sb;
       reg  win_port;
       reg  win_scrub;
+      reg  win_init;
 
-      assign load0_here = ld_req_valid[0] && (ld_bank[0] == BANK_INDEX);
-      assign load1_here = ld_req_valid[1] && (ld_bank[1] == BANK_INDEX);
-      assign sb_here = sb_req_valid && (sb_bank == BANK_INDEX);
+      assign load0_here = ld_valid[0] && (ld_bank[0] == BANK_INDEX);
+      assign load1_here = ld_valid[1] && (ld_bank[1] == BANK_INDEX);
+      assign sb_here = sb_valid && (sb_bank == BANK_INDEX);
       assign port_here = port_valid && (port_bank == BANK_INDEX);
-      assign scrub_here = fix_valid[bank] || (walk_req && (walk_bank == BANK_INDEX));
+      assign scrub_here = fix_valid[bank] ||
+          (walk_req && walk_reached && (walk_bank == BANK_INDEX));
       assign scrub_rcw[bank] = fix_valid[bank];
       assign scrub_req[bank] = scrub_here;
 
       assign port_raise = (port_wait_reg == RAISE_WAIT) && (port_wait_bank_reg == BANK_INDEX);
       assign scrub_raise = (scrub_wait_reg[bank] == RAISE_WAIT);
       assign sb_raise = sb_here && (sb_req_urgent || (sb_wait_reg == RAISE_WAIT));
-      assign block[bank] = held[bank] || port_raise || scrub_raise || sb_raise;
+      assign init_raised = init_raise && init_want[bank];
+      assign block[bank] = held[bank] || port_raise || init_raised || scrub_raise || sb_raise;
 
       // no two-cycle sequence may start once the port has waited six cycles
       assign atomic_ok = !((port_wait_reg >= GUARD_WAIT) && (port_wait_bank_reg == BANK_INDEX));
@@ -292,10 +350,13 @@ module rdn_dmem #(
         win_sb    = 1'b0;
         win_port  = 1'b0;
         win_scrub = 1'b0;
+        win_init  = 1'b0;
         if (!rst_n || held[bank]) begin
           win_port = 1'b0;
         end else if (port_raise && port_here) begin
           win_port = 1'b1;
+        end else if (init_raised) begin
+          win_init = 1'b1;
         end else if (scrub_raise && scrub_ok) begin
           win_scrub = 1'b1;
         end else if (sb_raise && sb_ok) begin
@@ -308,6 +369,8 @@ module rdn_dmem #(
           win_port = 1'b1;
         end else if (scrub_ok) begin
           win_scrub = 1'b1;
+        end else if (init_want[bank]) begin
+          win_init = 1'b1;
         end
       end
 
@@ -316,6 +379,7 @@ module rdn_dmem #(
       assign gnt_sb[bank]    = win_sb;
       assign gnt_port[bank]  = win_port;
       assign gnt_scrub[bank] = win_scrub;
+      assign gnt_init[bank]  = win_init;
 
       always @(posedge clk) begin
         if (!rst_n) scrub_wait_reg[bank] <= {WAIT_W{1'b0}};
@@ -352,7 +416,8 @@ module rdn_dmem #(
 
       assign acc_read  = gnt_load0[bank] || gnt_load1[bank] ||
           (gnt_port[bank] && !port_write) || (gnt_scrub[bank] && !scrub_rcw[bank]);
-      assign acc_write = (gnt_sb[bank] && sb_full) || (gnt_port[bank] && port_write && port_full);
+      assign acc_write = (gnt_sb[bank] && sb_full) ||
+          (gnt_port[bank] && port_write && port_full) || gnt_init[bank];
       assign acc_rmw = (gnt_sb[bank] && !sb_full) || (gnt_port[bank] && port_write && !port_full);
       assign acc_rcw = gnt_scrub[bank] && scrub_rcw[bank];
 
@@ -365,11 +430,17 @@ module rdn_dmem #(
         else if (gnt_load1[bank]) acc_row = ld_req_addr[WORD_W+BANK_W+:ROW_W];
         else if (gnt_port[bank]) acc_row = port_addr[WORD_W-1:BANK_W];
         else if (gnt_sb[bank]) acc_row = sb_req_addr[WORD_W-1:BANK_W];
+        else if (gnt_init[bank]) acc_row = init_row;
         else if (scrub_rcw[bank]) acc_row = fix_row[bank];
         if (gnt_sb[bank]) begin
           acc_wdata = sb_req_data;
           acc_check = sb_check;
           acc_mask  = sb_req_mask;
+        end
+        // the Hsiao check bits of zero data are zero
+        if (gnt_init[bank]) begin
+          acc_wdata = {DATA_W{1'b0}};
+          acc_check = {CHECK_W{1'b0}};
         end
       end
 

@@ -43,7 +43,11 @@ module rdn_dmem_csr #(
     input  [    3*32-1:0] evt_addr,
     input  [   BANKS-1:0] fix_written,
     input                 fix_dropped,
-    input                 event_lost
+    input                 event_lost,
+    // initialization walk
+    output                init_start,
+    input                 init_busy,
+    input                 init_done
 );
 
   localparam REG_W = 32;
@@ -109,6 +113,10 @@ module rdn_dmem_csr #(
       `RDN_DMEM_REG_FIXED_COUNT:    csr_value = fixed_count_reg;
       `RDN_DMEM_REG_LAST_ADDR:      csr_value = last_addr_reg;
       `RDN_DMEM_REG_LAST_INFO:      csr_value[11:0] = last_info_reg;
+      `RDN_DMEM_REG_INIT_CTRL: begin
+        csr_value[`RDN_DMEM_INIT_CTRL_BUSY] = init_busy;
+        csr_value[`RDN_DMEM_INIT_CTRL_DONE] = init_done;
+      end
       default:                      csr_known = 1'b0;
     endcase
   end
@@ -137,6 +145,9 @@ module rdn_dmem_csr #(
           ack_reg   <= 1'b1;
           err_reg   <= !csr_known;
           rdata_reg <= csr_read ? csr_value : 32'd0;
+        end else if (init_busy) begin
+          ack_reg <= 1'b1;
+          err_reg <= 1'b1;
         end else begin
           win_req_reg <= 1'b1;
         end
@@ -176,6 +187,7 @@ module rdn_dmem_csr #(
   wire corr_clear;
   wire uncorr_clear;
   wire fixed_clear;
+  wire init_we;
 
   assign ctrl_we      = csr_write && (offset == `RDN_DMEM_REG_SCRUB_CTRL) && rb_wstrb[0];
   assign interval_we  = csr_write && (offset == `RDN_DMEM_REG_SCRUB_INTERVAL);
@@ -184,6 +196,8 @@ module rdn_dmem_csr #(
   assign corr_clear   = csr_write && (offset == `RDN_DMEM_REG_CORR_COUNT) && (|rb_wstrb);
   assign uncorr_clear = csr_write && (offset == `RDN_DMEM_REG_UNCORR_COUNT) && (|rb_wstrb);
   assign fixed_clear  = csr_write && (offset == `RDN_DMEM_REG_FIXED_COUNT) && (|rb_wstrb);
+  assign init_we      = csr_write && (offset == `RDN_DMEM_REG_INIT_CTRL) && rb_wstrb[0];
+  assign init_start   = init_we && rb_wdata[`RDN_DMEM_INIT_CTRL_START];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -17,6 +17,7 @@
 `define RDN_DMEM_REG_FIXED_COUNT 12'h01C
 `define RDN_DMEM_REG_LAST_ADDR 12'h020
 `define RDN_DMEM_REG_LAST_INFO 12'h024
+`define RDN_DMEM_REG_INIT_CTRL 12'h028
 
 // =============================================================================
 // Fields
@@ -24,6 +25,10 @@
 `define RDN_DMEM_SCRUB_CTRL_EN 0
 
 `define RDN_DMEM_SCRUB_INTERVAL_W 16
+
+`define RDN_DMEM_INIT_CTRL_START 0
+`define RDN_DMEM_INIT_CTRL_BUSY 1
+`define RDN_DMEM_INIT_CTRL_DONE 2
 
 `define RDN_DMEM_STATUS_CORR 0
 `define RDN_DMEM_STATUS_UNCORR 1

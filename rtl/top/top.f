@@ -34,6 +34,7 @@ rtl/axi/rdn_axi_slice.v
 rtl/axi/rdn_axi_master.v
 rtl/dmem/rdn_dmem_bank.v
 rtl/dmem/rdn_dmem_errq.v
+rtl/dmem/rdn_dmem_init.v
 rtl/dmem/rdn_dmem_csr.v
 rtl/dmem/rdn_dmem.v
 rtl/tdm/rdn_tdm_bclk_div.v

@@ -203,12 +203,16 @@ No reset initializes the data memory, and a word that has never been
 written holds random data and check bits. A read of such a word may return
 its data as clean or corrected, or report an uncorrectable error, and a
 partial write that finds an uncorrectable error writes the merged word back
-poisoned. Each word must therefore be written by a full 64-bit store of the
-core (``STD``) before it is read, written in part (by a narrower store, the
-DMA or the APB window) or reached by the scrubber, and the scrubber must not
-be enabled before every word has been written. Note that neither the host
-nor the DMA can write a whole word, so only a program on the core can
-initialize the data memory.
+poisoned. Software therefore starts the initialization walk once after the
+first release of ``rst_n``, before it uses the data memory or enables the
+scrubber, by writing START in ``INIT_CTRL``. The walk writes zero with
+correct check bits to every word in 4,096 cycles when the memory is
+otherwise idle (45,056 cycles at most under any traffic). Requests to rows
+that the walk has not reached yet wait, so reads see zero and partial
+writes merge into zero, and the APB data window answers every access with
+PSLVERR while BUSY is set. A reset during the walk stops it, and software
+must start it again. A program on the core may instead write each word with
+a full 64-bit store (``STD``) before any other use.
 
 Read errors
 -----------
@@ -359,7 +363,8 @@ Window                          Error answer
 any                             an offset that no register holds
 cache control                   a write to ``STATUS``, a write to ``CMD`` while
                                 ``STATUS.BUSY`` is set
-data memory (APB window only)   an access to a word with an uncorrectable error
+data memory (APB window only)   an access to a word with an uncorrectable error,
+                                and every access while ``INIT_CTRL.BUSY`` is set
 TDM port                        a data-path register (``STATUS``, the counters,
                                 ``PERIOD``, ``RX_FRAMES``) while
                                 ``CTRL.IN_RESET`` is set, a write to a
@@ -553,6 +558,8 @@ Offset  Name             Access  Reset  Fields
 0x024   LAST_INFO        RO      0x0    7:0 syndrome, 8 uncorrectable, 9 poison,
                                         11:10 source (0 load, 1 DMA port,
                                         2 scrubber)
+0x028   INIT_CTRL        RW      0x0    0 START (write 1, reads 0), 1 BUSY (RO),
+                                        2 DONE (RO, cleared by START and reset)
 ======  ===============  ======  =====  ============================================
 
 The walk reads one word, then waits ``SCRUB_INTERVAL`` cycles before it asks

@@ -246,6 +246,7 @@
 #define RDN_DMEM_FIXED_COUNT                0x01Cu
 #define RDN_DMEM_LAST_ADDR                  0x020u
 #define RDN_DMEM_LAST_INFO                  0x024u
+#define RDN_DMEM_INIT_CTRL                  0x028u
 
 #define RDN_DMEM_SCRUB_CTRL_EN_POS          0
 #define RDN_DMEM_SCRUB_CTRL_EN_MASK         0x00000001u
@@ -264,6 +265,14 @@
 #define RDN_DMEM_ECC_FIX_DROP_MASK          0x00000008u
 #define RDN_DMEM_ECC_EVENT_LOST_POS         4
 #define RDN_DMEM_ECC_EVENT_LOST_MASK        0x00000010u
+
+/* INIT_CTRL */
+#define RDN_DMEM_INIT_START_POS             0
+#define RDN_DMEM_INIT_START_MASK            0x00000001u
+#define RDN_DMEM_INIT_BUSY_POS              1
+#define RDN_DMEM_INIT_BUSY_MASK             0x00000002u
+#define RDN_DMEM_INIT_DONE_POS              2
+#define RDN_DMEM_INIT_DONE_MASK             0x00000004u
 
 /* LAST_INFO */
 #define RDN_DMEM_INFO_SYND_POS              0

@@ -136,8 +136,15 @@ def draw(args):
         unit = unit_of(path)
         if args.units and unit not in args.units:
             continue
+        in_task = False
         for number, text in enumerate(open(path), 1):
-            if SKIP.match(text) or (path, str(number)) in taken:
+            # testbench hooks such as flip_bit are not logic of the design
+            if re.match(r"\s*(task|function)\b", text):
+                in_task = text.lstrip().startswith("task")
+            if re.match(r"\s*endtask\b", text):
+                in_task = False
+                continue
+            if in_task or SKIP.match(text) or (path, str(number)) in taken:
                 continue
             if mutate(text) is None:
                 continue
@@ -171,7 +178,11 @@ def run_row(row, build):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        # the line moved: take its text where it now stands, if only once
+        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return row, "line gone"
+        index = places[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))

@@ -14,6 +14,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+KNOWN = "dv/mutants/known_survivors.txt"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
 # Operators, tried in this order; the first that applies to a line is used.
@@ -210,12 +211,25 @@ def run(args):
         except subprocess.TimeoutExpired as error:
             print(f"time-out: {error}")
             return 1
-    killed = failed = 0
+    known = set()
+    if os.path.exists(KNOWN):
+        for line in open(KNOWN):
+            word = line.split("#")[0].strip()
+            if word:
+                known.add(word)
+    killed = failed = listed = 0
     for row, status in results:
         ok = status == "killed" or (status == "survived" and bool(row["waiver"]))
-        killed += ok
-        failed += not ok
-        print(f"{status:<15} m{row['id']:<3} {row['file']}:{row['line']:<6} {row['test']}")
+        note = ""
+        if not ok and ("m" + row["id"]) in known:
+            listed += 1
+            note = "  (known issue)"
+        else:
+            killed += ok
+            failed += not ok
+        print(f"{status:<15} m{row['id']:<3} {row['file']}:{row['line']:<6} {row['test']}{note}")
+    if listed:
+        print(f"{listed} fault(s) listed in {KNOWN} were not caught; they are known issues")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 

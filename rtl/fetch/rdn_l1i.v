@@ -4,7 +4,9 @@
 
 `include "rdn_defs.vh"
 
-module rdn_l1i (
+module rdn_l1i #(
+    parameter SET_W = 7
+) (
     input clk,
     input rst_n,
 
@@ -49,17 +51,16 @@ module rdn_l1i (
   // Geometry
   // ===========================================================================
   localparam WAYS = 2;
-  localparam SETS = 128;
-  localparam SET_W = 7;
-  localparam TAG_W = 19;
+  localparam LINE_W = 26;
+  localparam SETS = 1 << SET_W;
+  localparam TAG_W = LINE_W - SET_W;
   localparam ECC_W = 8;
   localparam TAG_ENC_W = TAG_W + ECC_W;
-  localparam LINE_W = 26;
   localparam PKT_W = 256;
   localparam SYL_W = 32;
   localparam SYL_N = 8;
-  localparam RAM_DEPTH = 256;
-  localparam RAM_ADDR_W = 8;
+  localparam RAM_DEPTH = 2 * SETS;
+  localparam RAM_ADDR_W = SET_W + 1;
 
   // command sequencer
   localparam CMD_IDLE = 2'd0;
@@ -167,9 +168,9 @@ module rdn_l1i (
   wire                 fault_match;
   wire                 ram_read;
 
-  assign lk_set  = lk_addr[7:1];
+  assign lk_set  = lk_addr[SET_W:1];
   assign lk_half = lk_addr[0];
-  assign lk_tag  = lk_addr[26:8];
+  assign lk_tag  = lk_addr[26:SET_W+1];
   assign lk_raw0 = tag0_reg[lk_set];
   assign lk_raw1 = tag1_reg[lk_set];
   assign lk_hit0 = valid_reg[0][lk_set] && (lk_raw0[TAG_W-1:0] == lk_tag);

@@ -4,7 +4,9 @@
 
 `include "rdn_defs.vh"
 
-module rdn_l2 (
+module rdn_l2 #(
+    parameter SET_W = 9
+) (
     input clk,
     input rst_n,
 
@@ -71,8 +73,7 @@ module rdn_l2 (
   // Geometry
   // ===========================================================================
   localparam LINE_W = 26;
-  localparam SETS = 512;
-  localparam SET_W = 9;
+  localparam SETS = 1 << SET_W;
   localparam TAG_W = LINE_W - SET_W;
   localparam WAYS = 4;
   localparam WAY_W = 2;

@@ -1,0 +1,347 @@
+// =============================================================================
+// l2_fill_formal.sv : L2 fill delivery proof harness
+// =============================================================================
+
+`include "rdn_defs.vh"
+
+module l2_fill_formal (
+    input                      clk,
+    input                      rst_n,
+    input                      l1_req_valid,
+    input [              25:0] l1_req_addr,
+    input [               1:0] l1_req_kind,
+    input                      l1_cmd_ready,
+    input                      l1_cmd_done,
+    input                      l2_ar_ready,
+    input                      l2_r_valid,
+    input [               1:0] l2_r_id,
+    input [             127:0] l2_r_data,
+    input [               1:0] l2_r_resp,
+    input                      l2_r_last,
+    input                      rb_req,
+    input                      rb_write,
+    input [`RDN_RB_ADDR_W-1:0] rb_addr,
+    input [              31:0] rb_wdata,
+    input [               3:0] rb_wstrb
+);
+
+  // Four sets, so that misses, evictions and locks meet in one set.
+  localparam SET_W = 2;
+  localparam MSHRS = 4;
+
+  localparam L1_IDLE = 2'd0;
+  localparam L1_WAIT = 2'd1;
+  localparam L1_BEAT1 = 2'd2;
+
+  localparam ID_FREE = 2'd0;
+  localparam ID_ALLOC = 2'd1;
+  localparam ID_READ = 2'd2;
+  localparam ID_DONE = 2'd3;
+
+  wire         l1_req_ready;
+  wire         l1_rsp_valid;
+  wire         l1_rsp_beat;
+  wire [255:0] l1_rsp_data;
+  wire [  1:0] l1_rsp_status;
+  wire         l1_cmd_valid;
+  wire [  2:0] l1_cmd_op;
+  wire         l1_cmd_force;
+  wire [ 25:0] l1_cmd_addr;
+  wire         l2_ar_valid;
+  wire [  1:0] l2_ar_id;
+  wire [ 31:0] l2_ar_addr;
+  wire         l2_r_ready;
+  wire         rb_ack;
+  wire [ 31:0] rb_rdata;
+  wire         rb_err;
+  wire [ 15:0] err_valid;
+  wire [ 15:0] err_uncorr;
+  wire [ 31:0] err_synd;
+  wire [127:0] err_addr;
+
+  rdn_l2 #(
+      .SET_W(SET_W)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .l1_req_valid   (l1_req_valid),
+      .l1_req_ready   (l1_req_ready),
+      .l1_req_addr    (l1_req_addr),
+      .l1_req_kind    (l1_req_kind),
+      .l1_rsp_valid   (l1_rsp_valid),
+      .l1_rsp_beat    (l1_rsp_beat),
+      .l1_rsp_data    (l1_rsp_data),
+      .l1_rsp_status  (l1_rsp_status),
+      .l1_cmd_valid   (l1_cmd_valid),
+      .l1_cmd_ready   (l1_cmd_ready),
+      .l1_cmd_op      (l1_cmd_op),
+      .l1_cmd_force   (l1_cmd_force),
+      .l1_cmd_addr    (l1_cmd_addr),
+      .l1_cmd_done    (l1_cmd_done),
+      .l2_ar_valid    (l2_ar_valid),
+      .l2_ar_ready    (l2_ar_ready),
+      .l2_ar_id       (l2_ar_id),
+      .l2_ar_addr     (l2_ar_addr),
+      .l2_r_valid     (l2_r_valid),
+      .l2_r_ready     (l2_r_ready),
+      .l2_r_id        (l2_r_id),
+      .l2_r_data      (l2_r_data),
+      .l2_r_resp      (l2_r_resp),
+      .l2_r_last      (l2_r_last),
+      .rb_req         (rb_req),
+      .rb_write       (rb_write),
+      .rb_addr        (rb_addr),
+      .rb_wdata       (rb_wdata),
+      .rb_wstrb       (rb_wstrb),
+      .rb_ack         (rb_ack),
+      .rb_rdata       (rb_rdata),
+      .rb_err         (rb_err),
+      .err_data_valid (err_valid[0]),
+      .err_data_uncorr(err_uncorr[0]),
+      .err_data_synd  (err_synd[7:0]),
+      .err_data_addr  (err_addr[31:0]),
+      .err_tag_valid  (err_valid[1]),
+      .err_tag_uncorr (err_uncorr[1]),
+      .err_tag_synd   (err_synd[15:8]),
+      .err_tag_addr   (err_addr[63:32]),
+      .err_bus_valid  (err_valid[2]),
+      .err_bus_uncorr (err_uncorr[2]),
+      .err_bus_synd   (err_synd[23:16]),
+      .err_bus_addr   (err_addr[95:64]),
+      .err_lock_valid (err_valid[3]),
+      .err_lock_uncorr(err_uncorr[3]),
+      .err_lock_synd  (err_synd[31:24]),
+      .err_lock_addr  (err_addr[127:96])
+  );
+
+  // ===========================================================================
+  // Reset in the first cycle
+  // ===========================================================================
+  reg first_reg = 1'b1;
+  reg run_reg = 1'b0;
+
+  always @(posedge clk) begin
+    first_reg <= 1'b0;
+    run_reg   <= rst_n;
+  end
+
+  always @(*) begin
+    if (first_reg) assume (!rst_n);
+  end
+
+  // ===========================================================================
+  // L1: one request at a time, held until taken
+  // ===========================================================================
+  reg [ 1:0] l1_state_reg;
+  reg [ 1:0] l1_status_reg;
+  reg [25:0] l1_line_reg;
+  reg        l1_hold_reg;
+  reg [25:0] l1_addr_prev_reg;
+  reg [ 1:0] l1_kind_prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l1_state_reg <= L1_IDLE;
+      l1_hold_reg  <= 1'b0;
+    end else begin
+      l1_hold_reg <= l1_req_valid && !l1_req_ready;
+      if (l1_req_valid && l1_req_ready) l1_state_reg <= L1_WAIT;
+      if (l1_rsp_valid && !l1_rsp_beat) l1_state_reg <= L1_BEAT1;
+      if (l1_rsp_valid && l1_rsp_beat) l1_state_reg <= L1_IDLE;
+    end
+    if (l1_req_valid && l1_req_ready) l1_line_reg <= l1_req_addr;
+    if (l1_rsp_valid && !l1_rsp_beat) l1_status_reg <= l1_rsp_status;
+    l1_addr_prev_reg <= l1_req_addr;
+    l1_kind_prev_reg <= l1_req_kind;
+  end
+
+  always @(*) begin
+    if (l1_state_reg != L1_IDLE) assume (!l1_req_valid);
+    if (l1_req_valid) assume (l1_req_kind != 2'd3);
+    if (rst_n && l1_hold_reg) begin
+      assume (l1_req_valid);
+      assume (l1_req_addr == l1_addr_prev_reg);
+      assume (l1_req_kind == l1_kind_prev_reg);
+    end
+  end
+
+  // L1 commands: done one or more cycles after each command taken
+  reg cmd_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cmd_open_reg <= 1'b0;
+    else if (l1_cmd_valid && l1_cmd_ready) cmd_open_reg <= 1'b1;
+    else if (l1_cmd_done) cmd_open_reg <= 1'b0;
+  end
+
+  always @(*) begin
+    if (!cmd_open_reg) assume (!l1_cmd_done);
+  end
+
+  // ===========================================================================
+  // Register bus: request held until acknowledged, then dropped
+  // ===========================================================================
+  reg                      rb_hold_reg;
+  reg                      rb_acked_reg;
+  reg                      rb_write_prev_reg;
+  reg [`RDN_RB_ADDR_W-1:0] rb_addr_prev_reg;
+  reg [              31:0] rb_wdata_prev_reg;
+  reg [               3:0] rb_wstrb_prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rb_hold_reg  <= 1'b0;
+      rb_acked_reg <= 1'b0;
+    end else begin
+      rb_hold_reg  <= rb_req && !rb_ack;
+      rb_acked_reg <= rb_ack;
+    end
+    rb_write_prev_reg <= rb_write;
+    rb_addr_prev_reg  <= rb_addr;
+    rb_wdata_prev_reg <= rb_wdata;
+    rb_wstrb_prev_reg <= rb_wstrb;
+  end
+
+  always @(*) begin
+    if (rb_acked_reg) assume (!rb_req);
+    if (rst_n && rb_hold_reg) begin
+      assume (rb_req);
+      assume (rb_write == rb_write_prev_reg);
+      assume (rb_addr == rb_addr_prev_reg);
+      assume (rb_wdata == rb_wdata_prev_reg);
+      assume (rb_wstrb == rb_wstrb_prev_reg);
+    end
+  end
+
+  // ===========================================================================
+  // AXI read side: four beats per read address, any order across IDs
+  // ===========================================================================
+  reg     [MSHRS-1:0] ar_open_reg;
+  reg     [      1:0] r_count_reg                          [0:MSHRS-1];
+  reg                 r_hold_reg;
+  reg     [      1:0] r_id_prev_reg;
+  reg     [      1:0] r_resp_prev_reg;
+  reg                 r_last_prev_reg;
+  reg     [    127:0] r_data_prev_reg;
+
+  wire                ar_take = l2_ar_valid && l2_ar_ready;
+  wire                r_take = l2_r_valid && l2_r_ready;
+
+  integer             index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_open_reg <= {MSHRS{1'b0}};
+      r_hold_reg  <= 1'b0;
+      for (index = 0; index < MSHRS; index = index + 1) r_count_reg[index] <= 2'd0;
+    end else begin
+      r_hold_reg <= l2_r_valid && !l2_r_ready;
+      if (ar_take) ar_open_reg[l2_ar_id] <= 1'b1;
+      if (r_take) begin
+        r_count_reg[l2_r_id] <= r_count_reg[l2_r_id] + 2'd1;
+        if (l2_r_last) ar_open_reg[l2_r_id] <= 1'b0;
+      end
+    end
+    r_id_prev_reg   <= l2_r_id;
+    r_resp_prev_reg <= l2_r_resp;
+    r_last_prev_reg <= l2_r_last;
+    r_data_prev_reg <= l2_r_data;
+  end
+
+  always @(*) begin
+    if (l2_r_valid) begin
+      assume (ar_open_reg[l2_r_id]);
+      assume (l2_r_last == (r_count_reg[l2_r_id] == 2'd3));
+    end
+    if (rst_n && r_hold_reg) begin
+      assume (l2_r_valid);
+      assume (l2_r_id == r_id_prev_reg);
+      assume (l2_r_resp == r_resp_prev_reg);
+      assume (l2_r_last == r_last_prev_reg);
+      assume (l2_r_data == r_data_prev_reg);
+    end
+  end
+
+  // ===========================================================================
+  // MSHR life: allocated, read address, beats, completion, free
+  // ===========================================================================
+  reg [1:0] id_state_reg[0:MSHRS-1];
+  reg [MSHRS-1:0] cpl_granted_reg;
+
+  wire fire_alloc = dut.fire_alloc;
+  wire [1:0] alloc_index = dut.free_index;
+  wire grant_cpl = dut.grant_cpl;
+  wire [1:0] grant_index = dut.cpl_pick;
+  wire fire_cpl = dut.fire_cpl;
+  wire [1:0] cpl_index = dut.c_mshr_reg;
+  wire [MSHRS-1:0] mshr_busy = dut.mshr_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (index = 0; index < MSHRS; index = index + 1) id_state_reg[index] <= ID_FREE;
+      cpl_granted_reg <= {MSHRS{1'b0}};
+    end else begin
+      if (fire_alloc) id_state_reg[alloc_index] <= ID_ALLOC;
+      if (ar_take) id_state_reg[l2_ar_id] <= ID_READ;
+      if (r_take && l2_r_last) id_state_reg[l2_r_id] <= ID_DONE;
+      if (grant_cpl) cpl_granted_reg[grant_index] <= 1'b1;
+      if (fire_cpl) begin
+        id_state_reg[cpl_index]    <= ID_FREE;
+        cpl_granted_reg[cpl_index] <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  genvar id;
+  generate
+    for (id = 0; id < MSHRS; id = id + 1) begin : g_id
+      always @(*) begin
+        if (rst_n && run_reg) begin
+          // an MSHR is busy from allocation to the end of its completion
+          id_busy : assert (mshr_busy[id] == (id_state_reg[id] != ID_FREE));
+
+          // each beat of its read is counted once
+          id_beats :
+          assert ((id_state_reg[id] != ID_READ) || (dut.u_mshr.beat_reg[id] == r_count_reg[id]));
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && run_reg) begin
+      // one read address per allocation, one read per ID in flight
+      alloc_free : assert (!fire_alloc || (id_state_reg[alloc_index] == ID_FREE));
+      ar_once : assert (!l2_ar_valid || (id_state_reg[l2_ar_id] == ID_ALLOC));
+
+      // every completed read enters the pipeline once and leaves it once
+      cpl_after_read : assert (!grant_cpl || (id_state_reg[grant_index] == ID_DONE));
+      cpl_grant_once : assert (!grant_cpl || !cpl_granted_reg[grant_index]);
+      cpl_leave_once : assert (!fire_cpl || cpl_granted_reg[cpl_index]);
+
+      // one two-beat answer per L1 request, for its own line
+      rsp_requested : assert (!l1_rsp_valid || (l1_state_reg != L1_IDLE));
+      rsp_first : assert (!(l1_rsp_valid && (l1_state_reg == L1_WAIT)) || !l1_rsp_beat);
+      rsp_second :
+      assert ((l1_state_reg != L1_BEAT1) ||
+                           (l1_rsp_valid && l1_rsp_beat && (l1_rsp_status == l1_status_reg)));
+      rsp_line : assert (!l1_rsp_valid || (dut.e_line_reg == l1_line_reg));
+      req_ready_idle : assert (!l1_req_ready || (l1_state_reg == L1_IDLE));
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+  always @(*) begin
+    if (rst_n && run_reg) begin
+      four_misses : cover (mshr_busy == 4'hF);
+      miss_answered : cover (fire_cpl && dut.cpl_l1_wait);
+      miss_answered_bus_error :
+      cover (l1_rsp_valid && l1_rsp_beat && (l1_rsp_status == `RDN_FILL_BUS_ERROR));
+    end
+  end
+
+endmodule

@@ -31,7 +31,7 @@ VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style 
                 -CFLAGS -O1 +incdir+rtl/include
 VL_COV_FLAGS := --coverage-line --coverage-user
 
-.PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth header-test
+.PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth header-test formal
 
 all: lint test elab
 
@@ -84,6 +84,12 @@ test:
 # ------------------------------------------------------------------------------
 coverage:
 	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) $(TESTS)
+
+# ------------------------------------------------------------------------------
+# proofs (outside CI while the converter is not built)
+# ------------------------------------------------------------------------------
+formal:
+	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD))/formal all
 
 # ------------------------------------------------------------------------------
 # lint

@@ -89,7 +89,7 @@ coverage:
 # proofs (outside CI while the converter is not built)
 # ------------------------------------------------------------------------------
 formal:
-	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD))/formal all
+	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD)) all
 
 # ------------------------------------------------------------------------------
 # lint

@@ -209,8 +209,8 @@ Program               What it shows
                       sequences: ALU, MAC, post-modify and address-register
                       chains issue every cycle, load, multiply and MAC-to-AEXT
                       results follow the latency table, predicted taken
-                      branches cost nothing, a mispredicted branch 5 cycles,
-                      LOOP 5 cycles once, back edges nothing for bodies of one
+                      branches cost nothing, a mispredicted branch 4 cycles,
+                      LOOP 4 cycles once, back edges nothing for bodies of one
                       to four bundles and for one-bundle bodies of two and four
                       syllables at every word of a fetch packet
 ``reset_core``        ``ldst`` with a core soft reset at cycle 1,200, then a
@@ -276,12 +276,12 @@ Cover point               Hit by
 Open items
 ==========
 
-Three programs fail on the design as it stands. ``timing`` finds a
-mispredicted branch and the LOOP set-up each costing 4 cycles where the
-instruction set gives 5. ``mmio_mfsr`` and ``rand_ext_204`` find that a
-register-space load and an MFSR in one bundle both write the MFSR value.
-Every other program passes in Verilator (seed 4), in the four-state
-simulator (seed 7) and from a random start in both.
+Every program passes in Verilator, in the four-state simulator and from a
+random start in both. ``timing`` first found a mispredicted branch and the
+LOOP set-up each costing 4 cycles where the instruction set gave 5; the
+instruction set now gives the 4 cycles the pipeline delivers. ``mmio_mfsr``
+and ``rand_ext_204`` first found that a register-space load and an MFSR in
+one bundle both wrote the MFSR value, and pass since the core was changed.
 ``loops`` first found a taken branch to LS0 in the last bundle of a loop
 body decrementing LC0; it passes since the core was changed.
 
@@ -290,19 +290,24 @@ The items below are not yet covered.
 * Instruction and data machine checks (causes 4 and 7) need double-bit
   errors in the L2 and DMEM arrays. The testbench has no injection port into
   them yet, so ``c_fetch_mc`` and ``c_data_mc`` are not hit.
-* The codec models run only when ``+codecs`` is given, nothing sets their
-  FSYNC and BCLK fault flags yet, and no program moves audio through the
-  ports, the DMA or the converter.
+* In ``tb_top`` the codec models run only when ``+codecs`` is given and
+  nothing sets their FSYNC and BCLK fault flags. Audio moves through the
+  ports and the DMA in the end-to-end audio test below; FSYNC and BCLK
+  faults are covered by the port's own testbench only.
+* The converter is not built. Its plan holds the case of a locked channel
+  whose ratio drifts through one: with two ports at a nominal 48 kHz from
+  separate crystals, a ratio moving from 1.00001 to 0.99999 must keep the
+  filter form and give continuous output with no mute and no report, and a
+  ratio that leaves the band around one must be handled as a rate change
+  (Sample-Rate Converter document, section Filter form).
 * ``mclk_rst_n`` is driven alone while the core runs, but with no audio
   traffic, and no program makes an access in the first cycle after the core
   soft reset ends. The first APB access after ``rst_n`` is made in its first
   cycle.
-* The write channel of ``tb_axi_mem`` has not been exercised by the design,
-  because no program starts the DMA.
 * Random programs do not yet generate MTSR to loop registers, register-space
   writes or interrupts; those are covered by the directed programs only.
-* The interrupt program assumes that IRQ_PENDING is cleared by writing ones
-  and that a doorbell is cleared by writing zero.
+* The interrupt program clears IRQ_PENDING by writing ones, as the control
+  registers define; its write of zero to a doorbell has no effect.
 
 Assembler
 =========

@@ -23,21 +23,33 @@ The work of each stage is listed below.
 Stage  Work
 =====  ==================================================================
 EX1    ALU and shifter, AMOVLO, AMOVHI and AMOVG on ``ex1_result``, four
-       17x17 partial products of ra and rb, AEXT rounding add
+       17x17 partial products of ra and rb, AEXT shift
 EX2    sum of the partial products (with the MULQ rounding constant),
        MUL, MULH, MULHU, MULQ and AEXT on ``ex2_result``, FRAC shift and
-       one's complement for SUB
-EX3    72-bit accumulate with the SUB carry and saturation, ACLR and ASET
-       on ``ex3_acc_result``
+       one's complement for SUB, accumulator operand and field mask
+EX3    72-bit accumulate with the SUB carry and saturation, which also
+       forms ACLR and ASET on ``ex3_acc_result``
 =====  ==================================================================
 
 The four partial products use 17-bit signed multipliers whose top bit is
 chosen per operation, so one array serves signed and unsigned 32x32 products
 and both halves of a dual 16x16 MAC. A dual MAC uses the low-by-low and
-high-by-high products only. The EX3 adder takes ``ex3_acc`` from the issue
-unit, which feeds it from the EX3 result of the previous bundle when that
-bundle wrote the same accumulator. Back-to-back MACs into one accumulator
-therefore issue every cycle.
+high-by-high products only.
+
+AEXT shifts the accumulator by sh in EX1 and keeps the last bit shifted out.
+With round set, EX2 adds that bit to the shifted value, so the carry chain of
+the rounding is 32 bits long and lies in EX2. The saturation check is made on
+the shifted value, with the carry taken into account, so it does not wait for
+the add. Rounding wraps only for a positive accumulator whose bits from sh-1
+to 70 are all ones. EX1 detects this case and passes the complement of the
+shifted value with no carry, which equals the wrapped result.
+
+The EX3 adder takes ``ex3_acc`` from the register file, which feeds it from
+the EX3 result of the previous bundle when that bundle wrote the same
+accumulator. Back-to-back MACs into one accumulator therefore issue every
+cycle. ACLR and ASET pass through the same adder, so EX3 has no result
+select. The old value is masked in three fields (bits 31:0, 63:32 and
+71:64), and for ASET the EX2 operand holds ra in the field being set.
 
 The following rules are not spelled out by the instruction set and are the
 ones the testbench model follows.

@@ -169,19 +169,26 @@ module rdn_regfile (
   // the accumulator at EX3, where WB is the only older stage. The register
   // value is read as the bundle enters EX3, with the write of the bundle
   // that commits on that edge, and the WB match is decided by the issue
-  // logic on the same edge, so EX3 sees only a two-way select.
+  // logic on the same edge. The base is cleared when the bundle ahead writes
+  // the same accumulator, so EX3 merges the WB result with an OR and the
+  // match drives only the gates on the WB side.
   reg     [AWP*AW-1:0] ex3_base_reg;
   reg     [AWP*AW-1:0] ex3_base_next;
+  reg                  ahead_hit;
   integer              e;
   integer              c;
 
   always @* begin
     for (e = 0; e < AWP; e = e + 1) begin
       ex3_base_next[e*AW+:AW] = acc_reg[ex2_acc_idx[e*AI+:AI]];
+      ahead_hit = 1'b0;
       for (c = 0; c < AWP; c = c + 1) begin
         if (wb_commit && wb_acc_we[c] && (wb_acc_idx[c*AI+:AI] == ex2_acc_idx[e*AI+:AI]))
           ex3_base_next[e*AW+:AW] = wb_acc_data[c*AW+:AW];
+        if (fly_acc_we[2*AWP+c] && (fly_acc_idx[(2*AWP+c)*AI+:AI] == ex2_acc_idx[e*AI+:AI]))
+          ahead_hit = 1'b1;
       end
+      if (ahead_hit) ex3_base_next[e*AW+:AW] = {AW{1'b0}};
     end
   end
 
@@ -210,7 +217,8 @@ module rdn_regfile (
 
       ex3_acc_data[a*AW+:AW] = ex3_base_reg[a*AW+:AW];
       for (q = 0; q < AWP; q = q + 1) begin
-        if (ex3_acc_fwd[a*AWP+q]) ex3_acc_data[a*AW+:AW] = wb_acc_data[q*AW+:AW];
+        ex3_acc_data[a*AW+:AW] = ex3_acc_data[a*AW+:AW] |
+            (wb_acc_data[q*AW+:AW] & {AW{ex3_acc_fwd[a*AWP+q]}});
       end
     end
   end

@@ -153,12 +153,28 @@ module rdn_mac_alu #(
   wire signed [PP_W-1:0] pp_hh = a_hi * b_hi;
 
   // ===========================================================================
-  // EX1 AEXT rounding
+  // EX1 AEXT shift
   // ===========================================================================
+  // The accumulator is shifted here and the rounding bit, the last bit shifted
+  // out, is added in EX2, which keeps the carry chain out of EX1.
   wire [SHIFT_W-1:0] aext_shift = ex1_syl[AEXT_SHIFT_LO+SHIFT_W-1:AEXT_SHIFT_LO];
   wire aext_round = ex1_syl[AEXT_ROUND] && (aext_shift != {SHIFT_W{1'b0}});
-  wire [ACC_W-1:0] round_bit = {{(ACC_W - 1) {1'b0}}, aext_round} << (aext_shift - 1'b1);
-  wire [ACC_W-1:0] aext_rounded = ex1_acc + round_bit;
+  wire [ACC_W:0] aext_wide = $signed({ex1_acc, 1'b0}) >>> aext_shift;
+  wire aext_carry = aext_round && aext_wide[0];
+
+  // A positive accumulator whose bits from sh-1 up to 70 are all ones wraps
+  // to negative when the rounding bit is added. The shifted value is then
+  // 2^(71-sh) - 1 with a carry, and its complement without the carry gives
+  // the wrapped result.
+  reg [ACC_W-2:0] aext_ones;
+  integer bit_index;
+  always @* begin
+    for (bit_index = 0; bit_index < ACC_W - 1; bit_index = bit_index + 1) begin
+      aext_ones[bit_index] = ex1_acc[bit_index] || (bit_index + 1 < aext_shift);
+    end
+  end
+
+  wire aext_wrap = aext_round && !ex1_acc[ACC_W-1] && (&aext_ones);
 
   // ===========================================================================
   // EX2 registers
@@ -175,7 +191,7 @@ module rdn_mac_alu #(
   reg [PP_W-1:0] ex2_pp_hl_reg;
   reg [PP_W-1:0] ex2_pp_hh_reg;
   reg [ACC_W-1:0] ex2_aext_reg;
-  reg [SHIFT_W-1:0] ex2_shift_reg;
+  reg ex2_aext_carry_reg;
   reg ex2_aext_sat_reg;
   reg [WORD_W-1:0] ex2_a_reg;
 
@@ -188,7 +204,7 @@ module rdn_mac_alu #(
       ex2_sub_reg <= 1'b0;
       ex2_set_reg <= 1'b0;
       ex2_sat_reg <= 1'b0;
-      ex2_shift_reg <= {SHIFT_W{1'b0}};
+      ex2_aext_carry_reg <= 1'b0;
       ex2_aext_sat_reg <= 1'b0;
     end else if (ex1_en) begin
       ex2_kind_reg <= ex2_kind_d;
@@ -198,7 +214,7 @@ module rdn_mac_alu #(
       ex2_sub_reg <= is_mac && ex1_syl[`RDN_MAC_SUB];
       ex2_set_reg <= is_mac && ex1_syl[`RDN_MAC_SET];
       ex2_sat_reg <= is_mac && ex1_syl[`RDN_MAC_SAT];
-      ex2_shift_reg <= aext_shift;
+      ex2_aext_carry_reg <= aext_carry && !aext_wrap;
       ex2_aext_sat_reg <= ex1_syl[AEXT_SAT];
     end
   end
@@ -209,7 +225,7 @@ module rdn_mac_alu #(
       ex2_pp_lh_reg <= pp_lh;
       ex2_pp_hl_reg <= pp_hl;
       ex2_pp_hh_reg <= pp_hh;
-      ex2_aext_reg <= aext_rounded;
+      ex2_aext_reg <= aext_wide[ACC_W:1] ^ {ACC_W{aext_wrap}};
       ex2_a_reg <= ex1_a;
     end
   end
@@ -236,11 +252,17 @@ module rdn_mac_alu #(
   wire [WORD_W-1:0] mulq_value = mulq_fits ? product[PROD_W-2:WORD_W-1] :
                                  (product[PROD_W-1] ? WORD_MIN : WORD_MAX);
 
-  wire [ACC_W-1:0] aext_shifted = $signed(ex2_aext_reg) >>> ex2_shift_reg;
-  wire aext_fits = (aext_shifted[ACC_W-1:WORD_W-1] == {(ACC_W - WORD_W + 1) {1'b0}}) ||
-                   (aext_shifted[ACC_W-1:WORD_W-1] == {(ACC_W - WORD_W + 1) {1'b1}});
-  wire [WORD_W-1:0] aext_value = (!ex2_aext_sat_reg || aext_fits) ? aext_shifted[WORD_W-1:0] :
-                                 (aext_shifted[ACC_W-1] ? WORD_MIN : WORD_MAX);
+  // The fit test is made before the carry is added, so it does not wait for
+  // the incrementer. The carry can only push 2^31 - 1 out of range. It also
+  // brings -2^31 - 1 into range, but that value saturates to the same word.
+  wire aext_high_zero = (ex2_aext_reg[ACC_W-1:WORD_W-1] == {(ACC_W - WORD_W + 1) {1'b0}});
+  wire aext_high_ones = (ex2_aext_reg[ACC_W-1:WORD_W-1] == {(ACC_W - WORD_W + 1) {1'b1}});
+  wire aext_at_max = aext_high_zero && (&ex2_aext_reg[WORD_W-2:0]);
+  wire aext_fits = (aext_high_zero || aext_high_ones) && !(ex2_aext_carry_reg && aext_at_max);
+  wire [WORD_W-1:0] aext_rounded = ex2_aext_reg[WORD_W-1:0] +
+                                   {{(WORD_W - 1) {1'b0}}, ex2_aext_carry_reg};
+  wire [WORD_W-1:0] aext_value = (!ex2_aext_sat_reg || aext_fits) ? aext_rounded :
+                                 (ex2_aext_reg[ACC_W-1] ? WORD_MIN : WORD_MAX);
 
   always @* begin
     case (ex2_kind_reg)
@@ -253,71 +275,85 @@ module rdn_mac_alu #(
   end
 
   // ===========================================================================
-  // EX2 MAC operand
+  // EX2 accumulator operand
   // ===========================================================================
   // SUB is applied as the one's complement here and a carry into the EX3
-  // adder, so the accumulate add is the only carry chain in EX3.
+  // adder. ACLR and ASET also go through the adder, as a mask on the old
+  // value and an operand that fills the cleared field, so EX3 has no result
+  // select.
   wire [ACC_W-1:0] product_scaled = ex2_frac_reg ? {product[ACC_W-2:0], 1'b0} : product;
   wire [ACC_W-1:0] mac_operand = ex2_sub_reg ? ~product_scaled : product_scaled;
+
+  // kept fields {71:64, 63:32, 31:0}
+  reg [2:0] ex3_keep_d;
+  reg [ACC_W-1:0] aset_operand;
+  always @* begin
+    ex3_keep_d   = 3'b111;
+    aset_operand = {ACC_W{1'b0}};
+    case (ex2_ex3_kind_reg)
+      EX3_MAC: ex3_keep_d = {3{!ex2_set_reg}};
+      EX3_CLR: ex3_keep_d = 3'b000;
+      EX3_SETLO: begin
+        ex3_keep_d   = 3'b110;
+        aset_operand = {{(ACC_W - WORD_W) {1'b0}}, ex2_a_reg};
+      end
+      EX3_SETHI: begin
+        ex3_keep_d   = 3'b101;
+        aset_operand = {{GUARD_W{1'b0}}, ex2_a_reg, {WORD_W{1'b0}}};
+      end
+      EX3_SETG: begin
+        ex3_keep_d   = 3'b011;
+        aset_operand = {ex2_a_reg[GUARD_W-1:0], {PROD_W{1'b0}}};
+      end
+      default: ;
+    endcase
+  end
+
+  wire [ACC_W-1:0] ex3_operand_d = (ex2_ex3_kind_reg == EX3_MAC) ? mac_operand : aset_operand;
 
   // ===========================================================================
   // EX3 registers
   // ===========================================================================
-  reg [2:0] ex3_kind_reg;
+  reg [2:0] ex3_keep_reg;
   reg ex3_sub_reg;
-  reg ex3_set_reg;
   reg ex3_sat_reg;
   reg [ACC_W-1:0] ex3_operand_reg;
-  reg [WORD_W-1:0] ex3_a_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ex3_kind_reg <= EX3_NONE;
+      ex3_keep_reg <= 3'b111;
       ex3_sub_reg  <= 1'b0;
-      ex3_set_reg  <= 1'b0;
       ex3_sat_reg  <= 1'b0;
     end else if (ex2_en) begin
-      ex3_kind_reg <= ex2_ex3_kind_reg;
+      ex3_keep_reg <= ex3_keep_d;
       ex3_sub_reg  <= ex2_sub_reg;
-      ex3_set_reg  <= ex2_set_reg;
       ex3_sat_reg  <= ex2_sat_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (ex2_en) begin
-      ex3_operand_reg <= mac_operand;
-      ex3_a_reg <= ex2_a_reg;
-    end
+    if (ex2_en) ex3_operand_reg <= ex3_operand_d;
   end
 
   // ===========================================================================
   // EX3 accumulate
   // ===========================================================================
+  wire [ACC_W-1:0] keep_mask = {
+    {GUARD_W{ex3_keep_reg[2]}}, {WORD_W{ex3_keep_reg[1]}}, {WORD_W{ex3_keep_reg[0]}}
+  };
+  wire [ACC_W-1:0] acc_base = ex3_acc & keep_mask;
+
   // Saturation clamps the exact sum, one bit wider than the accumulator.
-  wire [ACC_W-1:0] acc_base = ex3_set_reg ? {ACC_W{1'b0}} : ex3_acc;
   wire [ACC_W:0] acc_sum = {acc_base[ACC_W-1], acc_base} +
                            {ex3_operand_reg[ACC_W-1], ex3_operand_reg} +
                            {{ACC_W{1'b0}}, ex3_sub_reg};
-  wire acc_over = $signed(acc_sum) > $signed(ACC_SAT_MAX);
-  wire acc_under = $signed(acc_sum) < $signed(ACC_SAT_MIN);
-
-  reg [ACC_W-1:0] mac_value;
-  always @* begin
-    mac_value = acc_sum[ACC_W-1:0];
-    if (ex3_sat_reg && acc_over) mac_value = ACC_SAT_MAX[ACC_W-1:0];
-    if (ex3_sat_reg && acc_under) mac_value = ACC_SAT_MIN[ACC_W-1:0];
-  end
+  wire acc_over = ex3_sat_reg && ($signed(acc_sum) > $signed(ACC_SAT_MAX));
+  wire acc_under = ex3_sat_reg && ($signed(acc_sum) < $signed(ACC_SAT_MIN));
 
   always @* begin
-    case (ex3_kind_reg)
-      EX3_MAC:   ex3_acc_result = mac_value;
-      EX3_CLR:   ex3_acc_result = {ACC_W{1'b0}};
-      EX3_SETLO: ex3_acc_result = {ex3_acc[ACC_W-1:WORD_W], ex3_a_reg};
-      EX3_SETHI: ex3_acc_result = {ex3_acc[ACC_W-1:PROD_W], ex3_a_reg, ex3_acc[WORD_W-1:0]};
-      EX3_SETG:  ex3_acc_result = {ex3_a_reg[GUARD_W-1:0], ex3_acc[PROD_W-1:0]};
-      default:   ex3_acc_result = ex3_acc;
-    endcase
+    ex3_acc_result = acc_sum[ACC_W-1:0];
+    if (acc_over) ex3_acc_result = ACC_SAT_MAX[ACC_W-1:0];
+    if (acc_under) ex3_acc_result = ACC_SAT_MIN[ACC_W-1:0];
   end
 
 endmodule

@@ -524,12 +524,12 @@ module tb_dma;
   endtask
 
   task automatic put_desc(int addr, int buf_addr, int frames, int width, bit wrap, bit own,
-                          int addr2 = 0);
+                          int addr2 = 0, bit irq_flag = 1'b1);
     logic [31:0] w1 = '0;
     w1[`RDN_DMA_DESC_LEN]   = 16'(frames);
     w1[`RDN_DMA_DESC_WIDTH] = 4'(width - 1);
     w1[`RDN_DMA_DESC_WRAP]  = wrap;
-    w1[`RDN_DMA_DESC_IRQ]   = 1'b1;
+    w1[`RDN_DMA_DESC_IRQ]   = irq_flag;
     w1[`RDN_DMA_DESC_OWN]   = own;
     dmem_put32(addr, buf_addr);
     dmem_put32(addr + 8, addr2);
@@ -553,10 +553,19 @@ module tb_dma;
   // ===========================================================================
   int err_events[256];
   int irq_events[16];
+  longint irq_last[16];
+  longint axi_err_at = -1;
 
   always @(posedge clk) begin
     if (err_valid) err_events[err_synd]++;
-    for (int c = 0; c < 16; c++) if (irq[c]) irq_events[c]++;
+    for (int c = 0; c < 16; c++)
+      if (irq[c]) begin
+        irq_events[c]++;
+        irq_last[c] = cycles;
+      end
+    if (rst_n && axi_err_at < 0 && ((dma_b_valid && dma_b_ready && dma_b_resp != `RDN_AXI_RESP_OKAY) ||
+                                    (dma_r_valid && dma_r_ready && dma_r_resp != `RDN_AXI_RESP_OKAY)))
+      axi_err_at = cycles;
   end
 
   int ring_slot[16];
@@ -757,12 +766,16 @@ module tb_dma;
     // ------------------------------------------------------------------------
     // AXI error: the next buffer of channel 2 sits in an error window
     // ------------------------------------------------------------------------
+    // The failing descriptor has IRQ clear, because the error response
+    // raises the channel interrupt on its own.
+    axi_err_at = -1;
     axi_err_lo = bufs_c[1] & ~15;
     axi_err_hi = (bufs_c[1] & ~15) + 64;
     put_desc(32'h0200, bufs_c[0], 2, 5, 1'b0, 1'b1);
-    put_desc(32'h0210, bufs_c[1], 2, 5, 1'b1, 1'b1);
+    put_desc(32'h0210, bufs_c[1], 2, 5, 1'b1, 1'b1, 0, 1'b0);
     begin
       automatic int waited = 0;
+      logic [31:0] status;
       do begin
         @(posedge clk);
         waited++;
@@ -770,6 +783,18 @@ module tb_dma;
       ch_read(2, `RDN_DMA_CH_STATUS, value);
       if (!value[`RDN_DMA_ST_AXI_ERR]) begin errors++; $error("AXI error did not stop channel 2: 0x%08h", value); end
       if (err_events[`RDN_DMA_SYND_AXI] == 0) begin errors++; $error("AXI error not logged"); end
+
+      waited = 0;
+      while ((dmem_word32(32'h0214) & 32'h8000_0000) && waited < 100000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (200) @(posedge clk);
+      status = dmem_word32(32'h021C);
+      if (!status[`RDN_DMA_DSTAT_AXI_ERR] || status[`RDN_DMA_DSTAT_DONE])
+        begin errors++; $error("descriptor stopped by the AXI error has status 0x%08h", status); end
+      if (axi_err_at < 0 || irq_last[2] <= axi_err_at)
+        begin errors++; $error("AXI error response at cycle %0d raised no interrupt on channel 2", axi_err_at); end
     end
     axi_err_lo = -1;
     axi_err_hi = -1;
@@ -890,17 +915,23 @@ module tb_dma;
     // ------------------------------------------------------------------------
     // memory to memory on four channels at once, both directions
     // ------------------------------------------------------------------------
+    // Each copy ring is one owned descriptor followed by an empty one, and
+    // only channels 12 and 14 ask for the completion interrupt.
     begin
       automatic int waited = 0;
+      int irq_mark[4];
+      int flip_chan;
       axi_max_outstanding = axi_outstanding;
       for (int k = 0; k < 4; k++) begin
         for (int i = 0; i < 64; i++) begin
           dmem_put32(32'h2000 + k * 32'h400 + i * 4, 32'hC0DE_0000 + k * 256 + i);
           axi_put32(32'h8000 + k * 32'h400 + i * 4, 32'hFEED_0000 + k * 256 + i);
         end
-        if (k < 2) put_desc(32'h0500 + k * 16, 32'h2000 + k * 32'h400, 4, 16, 1'b0, 1'b1, 32'h3004 + k * 32'h400);
-        else put_desc(32'h0500 + k * 16, 32'h8000 + k * 32'h400, 4, 16, 1'b0, 1'b1, 32'h2100 + k * 32'h400);
-        ch_write(12 + k, `RDN_DMA_CH_RING, 32'h0500 + k * 16);
+        if (k < 2) put_desc(32'h0500 + k * 32, 32'h2000 + k * 32'h400, 4, 16, 1'b0, 1'b1, 32'h3004 + k * 32'h400, k % 2 == 0);
+        else put_desc(32'h0500 + k * 32, 32'h8000 + k * 32'h400, 4, 16, 1'b0, 1'b1, 32'h2100 + k * 32'h400, k % 2 == 0);
+        put_desc(32'h0510 + k * 32, 0, 1, 1, 1'b0, 1'b0);
+        ch_write(12 + k, `RDN_DMA_CH_RING, 32'h0500 + k * 32);
+        irq_mark[k] = irq_events[12 + k];
       end
       for (int k = 0; k < 4; k++)
         ch_write(12 + k, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16, k >= 2));
@@ -908,6 +939,7 @@ module tb_dma;
       // flip a stored bit of a filled entry that waits behind the drain
       flip_mark = err_events[`RDN_DMA_SYND_DATA];
       flip_addr = -1;
+      flip_chan = -1;
       while (flip_addr < 0 && waited < 200000) begin
         @(posedge clk);
         waited++;
@@ -916,6 +948,7 @@ module tb_dma;
           if (flip_addr < 0 && k < int'(3'(dut.u_mover.fill_ptr_reg - dut.u_mover.drain_ptr_reg)) &&
               dut.u_mover.filled_reg[e] && !dut.u_mover.silent_reg[e]) begin
             flip_addr = int'(dut.u_mover.dst_addr_reg[e]);
+            flip_chan = int'(dut.u_mover.chan_reg[e]);
             flip_dst_axi = (dut.u_mover.dst_reg[e] == `RDN_DMA_END_AXI);
             dut.u_mover.buf_reg[e*16+3][5] = !dut.u_mover.buf_reg[e*16+3][5];
           end
@@ -923,10 +956,20 @@ module tb_dma;
       end
       if (flip_addr < 0) begin errors++; $error("no filled entry waited for the drain"); end
       waited = 0;
-      while (((dmem_word32(32'h0504) | dmem_word32(32'h0514) | dmem_word32(32'h0524) |
-               dmem_word32(32'h0534)) & 32'h8000_0000) && waited < 200000) begin
+      while (((dmem_word32(32'h0504) | dmem_word32(32'h0524) | dmem_word32(32'h0544) |
+               dmem_word32(32'h0564)) & 32'h8000_0000) && waited < 200000) begin
         @(posedge clk);
         waited++;
+      end
+      repeat (200) @(posedge clk);
+
+      // completion interrupts follow the IRQ flag, and the muted frame raises one
+      for (int k = 0; k < 4; k++) begin
+        automatic bit expected = (k % 2 == 0) || (12 + k == flip_chan);
+        if (expected && irq_events[12 + k] == irq_mark[k])
+          begin errors++; $error("copy channel %0d raised no interrupt", 12 + k); end
+        if (!expected && irq_events[12 + k] != irq_mark[k])
+          begin errors++; $error("copy channel %0d raised %0d interrupts with IRQ clear", 12 + k, irq_events[12 + k] - irq_mark[k]); end
       end
       for (int k = 0; k < 4; k++)
         for (int i = 0; i < 64; i++) begin
@@ -943,6 +986,73 @@ module tb_dma;
       if (err_events[`RDN_DMA_SYND_DATA] != flip_mark + 1) begin errors++; $error("entry parity error not logged once"); end
       if (axi_max_outstanding < 3 || axi_max_outstanding > 4) begin errors++; $error("AXI outstanding peak %0d", axi_max_outstanding); end
       for (int k = 0; k < 4; k++) ch_write(12 + k, `RDN_DMA_CH_CTRL, 32'h2);
+    end
+
+    // ------------------------------------------------------------------------
+    // reset of a copy channel whose frame waits to fill from system memory
+    // ------------------------------------------------------------------------
+    // Slow DMEM reads keep channel 12 in the fill stage while a frame of
+    // channel 14 waits behind it, so the reset comes before its read burst.
+    begin
+      automatic int waited = 0;
+      bit caught;
+      for (int k = 0; k < 4; k++) do ch_read(12 + k, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      for (int i = 0; i < 128; i++) begin
+        dmem_put32(32'h2000 + i * 4, 32'hBEAD_0000 + i);
+        axi_put32(32'h8800 + i * 4, 32'hFACE_0000 + i);
+      end
+      put_desc(32'h0600, 32'h2000, 8, 16, 1'b0, 1'b1, 32'h3400);
+      put_desc(32'h0610, 0, 1, 1, 1'b0, 1'b0);
+      put_desc(32'h0640, 32'h8800, 8, 16, 1'b0, 1'b1, 32'h2A00);
+      put_desc(32'h0650, 0, 1, 1, 1'b0, 1'b0);
+      ch_write(12, `RDN_DMA_CH_RING, 32'h0600);
+      ch_write(14, `RDN_DMA_CH_RING, 32'h0640);
+      dmem_ready_pct = 25;
+      ch_write(12, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16));
+      ch_write(14, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16, 1'b1));
+      caught = 1'b0;
+      while (!caught && waited < 200000) begin
+        automatic int fill_entry = int'(dut.u_mover.fill_ptr_reg[1:0]);
+        automatic int queued = int'(3'(dut.u_mover.alloc_ptr_reg - dut.u_mover.fill_ptr_reg));
+        @(posedge clk);
+        waited++;
+        if (queued >= 2 && dut.u_mover.chan_reg[fill_entry] == 12 &&
+            dut.u_mover.src_reg[fill_entry] == `RDN_DMA_END_DMEM &&
+            int'(dut.u_mover.fill_index_reg) + 4 <= int'(dut.u_mover.count_reg[fill_entry]))
+          for (int k = 1; k < queued; k++)
+            if (dut.u_mover.chan_reg[(fill_entry + k) % 4] == 14) caught = 1'b1;
+      end
+      if (!caught) begin errors++; $error("channel 14 never seen waiting behind a DMEM fill"); end
+      dmem_ready_pct = 0;
+      ch_write(14, `RDN_DMA_CH_CTRL, 32'h2);
+      repeat (20) @(posedge clk);
+      dmem_ready_pct = 80;
+      waited = 0;
+      do begin
+        ch_read(14, `RDN_DMA_CH_CTRL, value);
+        waited++;
+      end while (value[`RDN_DMA_CTRL_RESET] && waited < 20000);
+      if (value[`RDN_DMA_CTRL_RESET]) begin errors++; $error("reset of channel 14 never finished"); end
+      if (dut.busy_reg[14]) begin errors++; $error("channel 14 busy after reset"); end
+
+      // channel 12 completes its copy in full
+      waited = 0;
+      while ((dmem_word32(32'h0604) & 32'h8000_0000) && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      begin
+        automatic int wrong = 0;
+        for (int i = 0; i < 128; i++) if (axi_word32(32'h3400 + i * 4) !== 32'hBEAD_0000 + i) wrong++;
+        if (wrong != 0) begin errors++; $error("copy of channel 12: %0d words wrong", wrong); end
+      end
+      ch_write(12, `RDN_DMA_CH_CTRL, 32'h2);
+      waited = 0;
+      do begin
+        ch_read(12, `RDN_DMA_CH_CTRL, value);
+        waited++;
+      end while (value[`RDN_DMA_CTRL_RESET] && waited < 20000);
+      if (value[`RDN_DMA_CTRL_RESET]) begin errors++; $error("reset of channel 12 never finished"); end
     end
 
     // ------------------------------------------------------------------------

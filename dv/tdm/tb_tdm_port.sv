@@ -713,6 +713,26 @@ module tb_tdm_port;
   end
 
   // ===========================================================================
+  // Frame timestamps
+  // ===========================================================================
+  // The stamp counter runs free, and consecutive stamps must differ by the
+  // number of core cycles between their events, port resets included.
+  int stamp_events = 0;
+  logic [31:0] stamp_prev;
+  longint stamp_prev_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && frame_event) begin
+      if (stamp_events > 0 && frame_time - stamp_prev !== 32'(cycles - stamp_prev_cycle))
+        begin errors++; $error("frame stamp 0x%08h, %0d core cycles after stamp 0x%08h", frame_time,
+                               cycles - stamp_prev_cycle, stamp_prev); end
+      stamp_prev = frame_time;
+      stamp_prev_cycle = cycles;
+      stamp_events++;
+    end
+  end
+
+  // ===========================================================================
   // Port control sequences
   // ===========================================================================
   task automatic port_reset_enter();
@@ -1003,6 +1023,7 @@ module tb_tdm_port;
     random_frame(1'b1, 1'b0, 8, 24);
     run_clean(8);
 
+    if (stamp_events < 100) begin errors++; $error("only %0d frame events stamped", stamp_events); end
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

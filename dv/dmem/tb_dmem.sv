@@ -393,6 +393,64 @@ module tb_dmem;
   end
 
   // ===========================================================================
+  // Expected error events
+  // ===========================================================================
+  // While events_exact is set, every read of a bad word must be reported once
+  // on its source. Events of reads granted in one cycle may leave in any
+  // order, but never ahead of those of an earlier cycle.
+  typedef struct {
+    longint at;
+    int     word;
+    bit     uncorr;
+    bit     poison;
+  } due_event_t;
+
+  bit         events_exact = 1'b0;
+  due_event_t events_due        [3] [$];
+  int         events_matched = 0;
+  int         same_cycle_events = 0;
+
+  function automatic void expect_report(int source, int word);
+    due_event_t due;
+    if (!events_exact || ref_state[word] == ST_CLEAN) return;
+    if (events_due[source].size() != 0 && events_due[source][$].at == cycle) same_cycle_events++;
+    due.at     = cycle;
+    due.word   = word;
+    due.uncorr = (ref_state[word] != ST_SINGLE);
+    due.poison = (ref_state[word] == ST_POISON);
+    events_due[source].push_back(due);
+  endfunction
+
+  function automatic void match_report(int source, int word, bit uncorr, logic [7:0] syndrome);
+    int found = -1;
+    due_event_t due;
+    if (events_due[source].size() == 0) begin
+      fail($sformatf("source %0d reported word %0d with no bad read due", source, word));
+      return;
+    end
+    for (int i = 0; i < events_due[source].size(); i++)
+      if (found < 0 && events_due[source][i].at == events_due[source][0].at &&
+          events_due[source][i].word == word)
+        found = i;
+    if (found < 0) begin
+      fail($sformatf("source %0d reported word %0d, but word %0d is due first", source, word,
+                     events_due[source][0].word));
+      return;
+    end
+    due = events_due[source][found];
+    events_due[source].delete(found);
+    events_matched++;
+    if (due.uncorr != uncorr)
+      fail($sformatf("source %0d word %0d: uncorrectable flag %b, expected %b", source, word,
+                     uncorr, due.uncorr));
+    else if (due.poison && syndrome != POISON)
+      fail($sformatf("source %0d word %0d: syndrome %h is not the poison mask", source, word,
+                     syndrome));
+    else if (syndrome == 8'h00)
+      fail($sformatf("source %0d word %0d: zero syndrome", source, word));
+  endfunction
+
+  // ===========================================================================
   // Monitor: writes, reads and responses
   // ===========================================================================
   logic [ 1:0] ld_expect_valid;
@@ -454,6 +512,7 @@ module tb_dmem;
         if (ld_gnt[k] && !ld_req_valid[k])
           fail($sformatf("load slot %0d granted without request", k));
         word = ld_req_addr[k*WORD_W+:WORD_W];
+        if (ld_gnt[k]) expect_report(0, word);
         ld_expect_valid[k] <= ld_gnt[k];
         ld_expect_word[k]  = word;
         ld_expect_data[k]  = ref_data[word];
@@ -461,6 +520,7 @@ module tb_dmem;
       end
 
       if (dma_req_valid && dma_req_ready && !dma_req_write) begin
+        expect_report(1, dma_req_addr);
         dma_rsp_queue.push_back(dma_req_addr);
         dma_data_queue.push_back(ref_data[dma_req_addr]);
         dma_state_queue.push_back(ref_state[dma_req_addr]);
@@ -471,12 +531,14 @@ module tb_dmem;
       sb_word = -1;
       if (sb_req_valid && sb_req_ready) begin
         sb_word = sb_req_addr;
+        if (sb_req_mask != 8'hFF) expect_report(0, sb_req_addr);
         ref_write(sb_req_addr, sb_req_data, sb_req_mask);
         if (sb_req_mask != 8'hFF) last_rmw_word[0] = sb_req_addr;
         write_count++;
       end
       if (dma_req_valid && dma_req_ready && dma_req_write) begin
         if (dma_req_addr == sb_word) fail("store and DMA write granted together on one word");
+        if (dma_req_mask != 8'hFF) expect_report(1, dma_req_addr);
         ref_write(dma_req_addr, dma_req_wdata, dma_req_mask);
         if (dma_req_mask != 8'hFF) last_rmw_word[1] = dma_req_addr;
         write_count++;
@@ -537,6 +599,7 @@ module tb_dmem;
           event_word_log[s].push_back(word);
           event_synd_log[s].push_back(err_synd[s*8+:8]);
           event_uncorr_log[s].push_back(err_uncorr[s]);
+          if (events_exact) match_report(s, word, err_uncorr[s], err_synd[s*8+:8]);
         end
       end
     end
@@ -843,6 +906,94 @@ module tb_dmem;
     csr_write(`RDN_DMEM_REG_ECC_STATUS, 32'h1F);
   endtask
 
+  // Both load slots, a partial store and the DMA port read bad words, often
+  // in one cycle. A round starts only when the queues have room for all of
+  // its events, because a dropped event is allowed when a queue is full.
+  task automatic event_order();
+    logic [31:0] value;
+    int          word        [4];
+    bit          used        [4];
+    int          load_events;
+    int          port_events;
+    int          poisoned    [$];
+    csr_write(`RDN_DMEM_REG_ECC_STATUS, 32'h1F);
+    idle(8);
+    events_exact = 1'b1;
+    for (int round = 0; round < 64; round++) begin
+      // requester r reads bank (round + 2r) of a fresh row
+      @(negedge clk);
+      load_events = 0;
+      port_events = 0;
+      for (int r = 0; r < 4; r++) begin
+        word[r] = 1024 + 8 * round + ((round + 2 * r) % BANKS);
+        used[r] = chance(75);
+        if (r == 1 && poisoned.size() != 0 && chance(40)) word[r] = poisoned.pop_front();
+        else if (chance(80)) flip_word(word[r], chance(45) ? 2 : 1);
+        if (used[r] && ref_state[word[r]] != ST_CLEAN) begin
+          if (r == 3) port_events++;
+          else load_events++;
+        end
+      end
+      while (events_due[0].size() + load_events > 4 || events_due[1].size() + port_events > 2)
+        @(negedge clk);
+
+      if (used[0]) begin
+        dir_ld_valid[0] <= 1'b1;
+        dir_ld_addr[0+:WORD_W] <= word[0][WORD_W-1:0];
+      end
+      if (used[1]) begin
+        dir_ld_valid[1] <= 1'b1;
+        dir_ld_addr[WORD_W+:WORD_W] <= word[1][WORD_W-1:0];
+      end
+      if (used[2]) begin
+        dir_sb_valid <= 1'b1;
+        dir_sb_addr  <= word[2][WORD_W-1:0];
+        dir_sb_data  <= {rand32(), rand32()};
+        dir_sb_mask  <= 8'h01 << (rand32() % 8);
+      end
+      if (used[3]) begin
+        dir_dma_valid <= 1'b1;
+        dir_dma_write <= chance(50);
+        dir_dma_addr  <= word[3][WORD_W-1:0];
+        dir_dma_wdata <= {rand32(), rand32()};
+        dir_dma_mask  <= 8'hF0;
+      end
+      fork
+        if (used[0]) begin
+          wait_fire(FIRE_LD0);
+          dir_ld_valid[0] <= 1'b0;
+        end
+        if (used[1]) begin
+          wait_fire(FIRE_LD1);
+          dir_ld_valid[1] <= 1'b0;
+        end
+        if (used[2]) begin
+          wait_fire(FIRE_SB);
+          dir_sb_valid <= 1'b0;
+        end
+        if (used[3]) begin
+          wait_fire(FIRE_DMA);
+          dir_dma_valid <= 1'b0;
+        end
+      join
+      if (used[2] && ref_state[word[2]] == ST_POISON) poisoned.push_back(word[2]);
+      idle(rand32() % 3);
+    end
+
+    idle(20);
+    for (int s = 0; s < 3; s++)
+      if (events_due[s].size() != 0)
+        fail($sformatf("source %0d: %0d bad reads never reported, first word %0d", s,
+                       events_due[s].size(), events_due[s][0].word));
+    events_exact = 1'b0;
+    csr_read(`RDN_DMEM_REG_ECC_STATUS, value);
+    if (value[`RDN_DMEM_STATUS_EVENT_LOST]) fail("event lost while the queues had room");
+    if (same_cycle_events < 16)
+      fail($sformatf("only %0d events shared a grant cycle", same_cycle_events));
+    $display("tb_dmem: %0d events matched in order, %0d of them in a shared cycle",
+             events_matched, same_cycle_events);
+  endtask
+
   // The walk wraps after the last word and counts the pass.
   task automatic scrub_wrap();
     logic [31:0] passes;
@@ -1005,6 +1156,7 @@ module tb_dmem;
     poison_sequence();
     scrub_repair();
     queue_overflows();
+    event_order();
     scrub_wrap();
     window_checks();
 

@@ -1172,6 +1172,38 @@ module tb_l2;
         `TB_FAIL(("forced invalidate kept a locked line"))
     end
 
+    // every choice of one to three locked lines among four held ones, so that
+    // locks sit in every way position when the set thrashes
+    begin
+      int set;
+      int reads_before[4];
+      for (int choice = 1; choice < 15; choice++) begin
+        set = 100 + 2 * choice;
+        for (int index = 0; index < 4; index++)
+        fetch(conflict_line(set, index), `RDN_L1_REQ_DEMAND);
+        for (int index = 0; index < 4; index++) begin
+          if (choice[index]) begin
+            cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, conflict_line(set, index),
+                      conflict_line(set, index), status);
+            if (status[`RDN_L2_STATUS_REFUSED])
+              `TB_FAIL(("lock %0d of set %0d refused", index, set))
+          end
+          reads_before[index] = reads_of(conflict_line(set, index));
+        end
+        for (int count = 0; count < 24; count++)
+        fetch(conflict_line(set, 4 + (count % 5)), `RDN_L1_REQ_DEMAND);
+        for (int index = 0; index < 4; index++) begin
+          if (choice[index]) begin
+            fetch(conflict_line(set, index), `RDN_L1_REQ_DEMAND);
+            if (reads_of(conflict_line(set, index)) != reads_before[index])
+              `TB_FAIL(("locked line %h of set %0d evicted, locks %b", conflict_line(set, index),
+                        set, choice[3:0]))
+          end
+        end
+      end
+      cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
+    end
+
     // -------------------------------------------------------------------------
     // 7. L1 preload and lock pins the line in L2; the parity repair of a locked
     //    line whose L2 copy is poisoned

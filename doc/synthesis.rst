@@ -94,12 +94,12 @@ serial outputs  ``tdm_fsync_o[p]``, ``tdm_sdout[p]``, ``tdm_sdout_oe[p]``  risin
 Results
 =======
 
-The figures in this section were measured by ``make synth``. They are a
-synthesis estimate without layout. The slacks are those of the netlist
-under ideal clocks, with wires estimated from fan-out and with no buffers
-added on large nets. Synthesis also gives an estimate that includes the
-buffers, wires and clock tree of a layout. That estimate misses the core
-clock by 274 ps on the rounding path of the MAC slots.
+The figures in this section were measured by ``make synth`` on the design as
+committed, after the fixes to the fetch aligner, the AEXT rounding and the
+EX3 accumulate. They are a synthesis estimate without layout. The slacks
+are those of the netlist under ideal clocks, with wires estimated from
+fan-out and with no buffers added on large nets. Synthesis also gives an
+estimate that includes the buffers, wires and clock tree of a layout.
 
 Totals
 ------
@@ -110,15 +110,17 @@ The totals of the whole design are listed below. The macros are 48 of
 =================================  ===========
 Figure                             Value
 =================================  ===========
-cells                              389,227
-registers                          72,263
-area, all cells and macros         223,551 µm²
-area of the macros                 169,241 µm²
-worst slack, ``clk``               -357 ps
-total negative slack, ``clk``      -435,069 ps
-worst slack, bit clocks            8,222 ps
-worst slack, estimate with layout  -274 ps
+cells                              386,750
+registers                          72,660
+area, all cells and macros         223,527 µm²
+worst slack, ``clk``               -284 ps
+total negative slack, ``clk``      -159,758 ps
+failing endpoints, ``clk``         2,220
+worst slack, estimate with layout  -158 ps
 =================================  ===========
+
+The core clock is therefore missed at the slow corner. The miss is listed in
+the known issues of the README with these figures.
 
 Worst path per unit
 -------------------
@@ -130,47 +132,40 @@ Depth is the number of cells after the launching register. ``u_decode``
 holds no register, and its logic appears in the paths that end in
 ``u_issue``.
 
-====================  ==========  =====  ========================================================  =======================================
-Unit                  Slack (ps)  Depth  Start                                                     End
-====================  ==========  =====  ========================================================  =======================================
-``u_core``            -357        46     ``u_fetch.u_align.cur_ptr_reg[2]``                        ``u_issue.is_gpr_we[2]``
-``u_core.u_fetch``    -322        42     ``u_fetch.u_align.cur_ptr_reg[1]``                        ``u_fetch.u_l1i.tag0_reg[108][0]``
-``u_core.u_issue``    -357        46     ``u_fetch.u_align.cur_ptr_reg[2]``                        ``u_issue.is_gpr_we[2]``
-``u_core.u_regfile``  796         26     ``u_lsu.g_slot[0].u_slot.ex2_ea_reg[5]``                  ``u_regfile.ex3_base_reg[0]``
-``u_core.g_mac``      -274        66     ``u_issue.ex1_syl[12]``                                   ``g_mac[0].u_mac_alu.ex2_aext_reg[69]``
-``u_core.u_divsqrt``  -19         47     ``u_divsqrt.sum_reg[0]``                                  ``u_divsqrt.magnitude_reg[2]``
-``u_core.u_lsu``      344         42     ``u_issue.ex1_syl[65]``                                   ``u_lsu.g_slot[0].u_slot.ex2_load_reg``
-``u_l2``              135         37     ``u_l2.c_line_reg[3]``                                    ``u_l2.u_mshr.lock_reg[2]``
-``u_axi``             544         24     ``u_dma.u_mover.drain_ptr_reg[0]``                        ``u_axi.u_w_slice.main_data_reg[66]``
-``u_dmem``            371         37     ``u_dmem.g_bank[1].u_bank.u_ram.g_macros.read_done_reg``  ``u_dmem.u_load_evq.entry_reg[3][4]``
-``g_tdm``             1090        21     ``u_ctrl.addr_reg[4]``                                    ``g_tdm[3].u_tdm.u_core.rb_rdata[10]``
-``u_dma``             -13         42     ``u_dma.job_chan_reg[0]``                                 ``u_dma.cur_left_reg[1][15]``
-``u_ctrl``            548         38     ``u_ctrl.u_irq.pending_reg[12]``                          ``u_ctrl.u_irq.claim_id_reg[0]``
-====================  ==========  =====  ========================================================  =======================================
+====================  ==========  =====  ======================================  =============================================
+Unit                  Slack (ps)  Depth  Start                                   End
+====================  ==========  =====  ======================================  =============================================
+``u_core.u_divsqrt``  -284        30     ``u_issue.ex1_syl[98]``                 ``u_divsqrt.divisor_reg[27]``
+``u_core.u_issue``    -187        49     ``u_issue.ex1_areg_op[128]``            ``u_issue.ex1_areg_op[40]``
+``u_core.u_fetch``    -120        38     ``u_issue.ex1_syl[111]``                ``u_fetch.u_l1i.tag0_reg[30][0]``
+``u_dma``             -94         44     ``u_dma.job_chan_reg[3]``               ``u_dma.cur_ptr2_reg[9][30]``
+``u_core.g_mac``      -60         48     ``u_issue.ex1_op[81]``                  ``g_mac[1].u_mac_alu.ex2_pp_hl_reg[32]``
+``u_l2``              96          37     ``u_l2.c_line_reg[2]``                  ``u_l2.u_cmdq.entry_reg[2][27]``
+``u_dmem``            200         36     ``u_dmem.u_scrub_evq.rd_ptr_reg``       ``u_dmem.u_csr.corr_count_reg[29]``
+``u_core.u_lsu``      230         40     ``u_issue.ex1_syl[98]``                 ``u_lsu.g_slot[1].u_slot.ex2_mmio_reg``
+``u_axi``             451         7      ``m_axi_wready``                        ``u_axi.u_w_slice.main_data_reg[65]``
+``u_ctrl``            652         42     ``u_ctrl.u_irq.pending_reg[15]``        ``u_ctrl.u_irq.claim_id_reg[0]``
+``u_core.u_regfile``  716         29     ``u_lsu.g_slot[0].u_slot.ex2_ea_reg``   ``u_regfile.ex3_base_reg[0]``
+``g_tdm``             1185        18     ``u_ctrl.addr_reg[6]``                  ``g_tdm[1].u_tdm.u_core.rb_rdata[6]``
+====================  ==========  =====  ======================================  =============================================
 
 Failing paths
 -------------
 
-Every failing path is in the core clock domain. The failing paths are
-listed below by start and end register, worst first, with the number of
-failing endpoints in each group.
+Every failing path is in the core clock domain. The groups that fail, and
+the cuts that would remove them, are listed below.
 
-===================================  ================================================  ==========  =========
-Start                                End                                               Slack (ps)  Endpoints
-===================================  ================================================  ==========  =========
-``u_fetch.u_align.cur_ptr_reg``      ``u_issue.is_*`` (decode result)                  -357        58
-``u_fetch.u_align.cur_ptr_reg``      ``u_fetch.u_l1i.tag0_reg``, ``tag1_reg``,         -322        3,199
-                                     ``valid_reg``, ``fill_lock_reg``
-``u_issue.ex1_syl``                  ``g_mac[*].u_mac_alu.ex2_aext_reg``               -274        22
-``u_issue.ex1_op``                   ``g_mac[*].u_mac_alu.ex2_pp_hl_reg``,             -196        13
-                                     ``ex2_pp_hh_reg``
-``u_issue.rf_ex3_acc_fwd``           ``u_issue.wb_acc_data``                           -169        127
-``u_issue.ex1_areg_op``              ``u_issue.ex1_areg_op``, ``ex2_areg_data``        -166        262
-``u_issue.ex1_cause``, ``ex1_syl``   ``u_fetch.u_align.loop_state_reg``                -155        5
-``u_issue.ex1_op``                   ``u_issue.ex1_op``, ``ex2_gpr_data``              -154        254
-``g_mac[*].u_mac_alu.ex2_dual_reg``  ``u_issue.ex1_op``                                -94         6
-``u_fetch.u_align.cur_ptr_reg``      ``u_fetch.u_align.pin_valid_reg``,                -93         8
-                                     ``left_pred_index_reg``, ``left_pred_valid_reg``
-``u_divsqrt.sum_reg``                ``u_divsqrt.magnitude_reg``                       -19         9
-``u_dma.job_chan_reg``               ``u_dma.cur_left_reg``                            -13         1
-===================================  ================================================  ==========  =========
+====================================  =================================================================
+Path                                  Cut
+====================================  =================================================================
+EX1 operands into the divider start   form the divisor normalization from the IS-stage operands, or
+(``ex1_syl`` to ``divisor_reg``)      register the leading-zero count; the 20-cycle limit has no spare
+                                      cycle for an extra register in front of the unit
+address-register loop through the     replace the serial priority bypass over stages and ports with a
+IS bypass (``ex1_areg_op``)           one-hot select built from registered indices
+EX1 redirect into the L1 tag and      take the same-cycle flush out of the L1 demand miss and cancel
+valid writes                          the request one cycle later
+DMA scheduler pick into the channel   register the scheduler's pick one cycle ahead
+pointers
+MAC partial products                  a private copy of the operand register for the MAC slots
+====================================  =================================================================

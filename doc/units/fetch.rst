@@ -254,6 +254,16 @@ is taken, the repaired bundle leaves fetch 13 to 19 cycles after the error is
 found in F2 (over 40 seeds, with the bundle waiting for the packet), against a
 limit of 40.
 
+No repair is made when the way has already been given to another line, by a
+fill in flight or by a request made in the same cycle (a lock preload that
+chose the way as its victim). A refetch into that way would install the old
+line under the new tag. The fetch is sent back as usual, misses, and requests
+the line as a demand miss once the other fill has finished. A locked way is
+never given to another line, so a locked line is always repaired in its own
+way. With the L2 at six cycles, the packet of a line handled this way is back
+in F2 at most 24 cycles after the error, and its bundle can leave fetch from
+F3 in the next cycle.
+
 A tag error in a valid or locked way of the set read in F2 sends F1 back the
 same way. A single-bit error is corrected in the flop array. A double-bit
 error makes the way invalid and unlocks it, because its line is unknown, and
@@ -335,7 +345,32 @@ It fails, because ``rdn_loop_func.vh`` lets loop 1 branch back on the last pass
 of loop 0, while the instruction set applies the rule for loop 1 only when the
 rule for loop 0 does not match.
 
-Both testbenches run in the simulator and the four-state simulator, also from
+``dv/fetch/tb_l1_race`` drives ``rdn_l1i`` alone, with the lock checker
+``rdn_l1i_props_sva.sv`` bound in and an L2 model that answers six cycles
+after each request. Line X is locked in way 0 of set 5, and line Y is filled
+into way 1 with one parity bit of its first packet flipped. A lock preload of
+line Z of the same set is then sent, and Y is looked up 0 to 5 cycles after
+the command. Every case checks that Y, Z and X read back their own packets,
+that X stays locked in way 0, that the error is reported at most once, and
+that Y is back in F2 within 39 cycles of the error, one cycle less than the
+repair limit because the bundle leaves fetch from F3. Each offset is run a
+second time with Y looked up once and not again, as after a redirect, and Z
+must then read back as Z 40 cycles after the preload has finished. The test
+fails unless the error is found in the first request cycle of the preload in
+at least one case.
+
+The cases and their results are listed below.
+
+======  ===============================  ======================================
+Offset  Parity error found in F2         Y back in F2 after the error
+======  ===============================  ======================================
+0       before the preload request       13 cycles, repaired in way 1
+1       in the preload request cycle     24 cycles, fetched again after a miss
+2       during the preload fill          23 cycles, fetched again after a miss
+3 to 5  not found, way 1 already taken   (lookup misses)
+======  ===============================  ======================================
+
+Every testbench runs in the simulator and the four-state simulator, also from
 a random initial state.
 
 Known limitations

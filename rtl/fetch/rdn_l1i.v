@@ -463,6 +463,20 @@ module rdn_l1i #(
   );
 
   // ===========================================================================
+  // Repair way check
+  // ===========================================================================
+  // No repair is made for a way that a fill in flight, or a request issued
+  // in this cycle, has given to another line, because the refetch would
+  // install the old line under the new tag. The fetch is sent back, misses
+  // and asks for the line as a demand miss. Locked ways are never given away.
+  wire repair_way_taken;
+
+  assign repair_way_taken = (fill_active_reg && (fill_set_reg == f2_set_reg) &&
+                             (fill_way_reg == f2_way_reg)) ||
+                            (issue && !issue_repair && (issue_set == f2_set_reg) &&
+                             (issue_way == f2_way_reg));
+
+  // ===========================================================================
   // Tags, valid, lock and LRU
   // ===========================================================================
   // Later statements win: F2 checks, then a new request, then the fill, then
@@ -616,8 +630,7 @@ module rdn_l1i #(
 
       // parity repair into the same way
       if (issue_repair) repair_valid_reg <= 1'b0;
-      if (f2_par_err && !f2_tag_err && !repair_valid_reg &&
-          !(fill_active_reg && (fill_set_reg == f2_set_reg) && (fill_way_reg == f2_way_reg))) begin
+      if (f2_par_err && !f2_tag_err && !repair_valid_reg && !repair_way_taken) begin
         repair_valid_reg <= 1'b1;
         repair_way_reg   <= f2_way_reg;
         repair_line_reg  <= f2_addr_reg[26:1];

@@ -340,10 +340,9 @@ resets                 soft reset and ``rst_n`` in mid-traffic, a command in the
                        first cycle after reset
 =====================  ==========================================================
 
-``dv/fetch/tb_fetch_loop_end`` runs nested loops that share one end address.
-It fails, because ``rdn_loop_func.vh`` lets loop 1 branch back on the last pass
-of loop 0, while the instruction set applies the rule for loop 1 only when the
-rule for loop 0 does not match.
+``dv/fetch/tb_fetch_loop_end`` runs nested loops that share one end address
+and checks that the last pass of loop 0 is also a pass of loop 1, as the
+loop end rule of the instruction set says. It passes.
 
 ``dv/fetch/tb_l1_race`` drives ``rdn_l1i`` alone, with the lock checker
 ``rdn_l1i_props_sva.sv`` bound in and an L2 model that answers six cycles

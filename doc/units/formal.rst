@@ -154,7 +154,11 @@ preload request takes the way that the preload has just chosen.
   without writing its tag. Way 1 ends valid with tag Z and the data of Y, so
   a lookup of Z returns Y's packet with good parity.
 
-The design is unchanged, and the case stays open against ``rdn_l1i``.
+The repair now yields to a request issued to its way in the same cycle, and
+the fetch replays as an ordinary miss. The directed test
+``dv/fetch/tb_l1_race`` reproduces the case, fails on the earlier design and
+passes on the current one. The bounded proof does not reach the case, so the
+simulation checker covers it.
 
 L2 fill delivery
 ================

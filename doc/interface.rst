@@ -299,6 +299,10 @@ below.
        is not installed. A later request for the line waits until that fill
        is gone and then misses. L1 installs the refetch of a locked way that
        meets a non-forced invalidate.
+   * - L1 parity repair and a fill request to the same way
+     - A request issued to the way in the cycle the parity error is found
+       keeps the way; no repair is made, and the fetch of the damaged line
+       is replayed as an ordinary miss.
    * - Non-forced invalidate and a locked or pinned line
      - The line is skipped, also while it is being refetched. A forced
        invalidate unlocks it and cancels its refetch.

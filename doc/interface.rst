@@ -116,7 +116,14 @@ The effect of each reset, applied alone, is listed below.
        the channel is in flight, and the channel state, counters and status
        are then cleared. Other channels are not touched.
    * - converter channel reset
-     - Not built, because the converter is not part of the design yet.
+     - The channel stops processing events, its queued events are dropped,
+       and both of its sample FIFOs are emptied. Its input positions of the
+       group endpoint discard their samples and its output positions carry
+       zero. When ``CH_CTRL.RESET`` is cleared, the channel clears its 64
+       sample buffer entries (64 cycles) and its counts, and enters WAIT if
+       it is enabled. ``CH_CTRL.RESET`` reads 1 until the clearing ends. The
+       configuration (``IN_SRC``, ``OUT_SRC``, ``ENABLE``) is kept. Other
+       channels are not touched.
 
 Accesses after a reset
 ----------------------
@@ -168,8 +175,7 @@ Window  APB offset          Core address               Contents
 3       0x0_3000            0x4000_3000                data memory control and scrubber
 4 to 7  0x0_4000-0x0_7FFF   0x4000_4000-0x4000_7FFF    TDM ports 0 to 3, 4 KiB each
 8       0x0_8000            0x4000_8000                audio DMA
-9       0x0_9000            0x4000_9000                converter (absent, answers with an
-                                                       error)
+9       0x0_9000            0x4000_9000                sample-rate converter
 none    0x4_0000-0x7_FFFF   not mapped                 data memory, little-endian
 ======  ==================  =========================  =====================================
 
@@ -378,7 +384,8 @@ audio DMA                       ``CH_DESC``, ``CH_STATUS``, ``CH_SUBST`` or
                                 ``CH_FRAMES`` of a channel whose reset is in
                                 progress, a write to ``CH_RING`` while
                                 ``CH_CTRL.ENABLE`` is set
-converter                       every access
+converter                       a channel register other than ``CH_CTRL`` of a
+                                channel that is in reset or clearing
 ==============================  ==================================================
 
 An access to the CTRL or ERR window is answered in the third cycle of the
@@ -435,7 +442,7 @@ Source    Event
 ========  ==================================================
 0 to 15   DMA channel 0 to 15
 16 to 19  TDM port 0 to 3
-20        converter (not built, never raised)
+20        converter
 21        watchdog timeout
 22        correctable error logged
 23        uncorrectable error logged
@@ -488,7 +495,10 @@ Source    Name            Syndrome                     Address
 8 to 11   TDM0 to TDM3    section `TDM port windows`_  core cycle counter
 12        DMA             ``0x01`` data error,         destination address, or the
                           ``0x02`` AXI error           channel number
-13        ASRC            not built, never raised
+13        ASRC            ``0x01`` sample buffer,      channel x 256 + entry
+                          ``0x02`` input FIFO,
+                          ``0x03`` output FIFO
+                          parity (uncorrectable)
 14        CORE            never raised
 15        LOCK            ``0x01`` lock or pin lost    line byte address
                           (uncorrectable), ``0x02``
@@ -668,8 +678,10 @@ Offset  Name       Access  Reset  Fields
 ======  =========  ======  =====  ===============================================
 
 Endpoints 0 to 3 (``EP``) are the RX sources and TX sinks of TDM ports 0
-to 3. Endpoints 4 to 7 belong to the converter, which is not built, so
-their sources are never valid and their sinks never ready. Setting ENABLE
+to 3. Endpoints 4 to 7 are the input sinks and output sources of converter
+groups 0 to 3, whose frames hold four samples, one for each channel of the
+group (Sample-Rate Converter, section Sample FIFOs and group endpoints).
+Setting ENABLE
 starts a descriptor fetch at ``CH_RING``. Writing ``CH_CTRL.RESET`` resets
 the channel as given in section `Effect of each reset`_. An AXI error
 response stops the channel until it is reset. Channel ``c`` drives interrupt
@@ -680,8 +692,57 @@ operation.
 Converter window
 ----------------
 
-Window 9 is reserved for the converter, which is not part of the design yet.
-Every access to it is answered with an error.
+The converter window (window 9) holds the global registers listed below.
+The design of the converter, with the arithmetic that these registers
+steer, is given in the Sample-Rate Converter document.
+
+=============  ============  ======  ==========  ==============================================
+Offset         Name          Access  Reset       Fields
+=============  ============  ======  ==========  ==============================================
+0x000          ASRC_CTRL     RW      0x0         3:0 GEN_EN, rate generator enables
+0x004          LOCK_CFG      RW      0x0004_0A40 7:0 LOCK_COUNT (1 to 255), 12:8 LOCK_SH,
+                                                 20:16 UNLOCK_SH
+0x008          GAIN_CFG      RW      0x1007_0602 4:0 KP_ACQ, 12:8 KI_ACQ, 20:16 KP_TRK,
+                                                 28:24 KI_TRK (each 1 to 31)
+0x00C          RAMP_CFG      RW      0x100       16:0 STEP (1 to 32768)
+0x010 + 4g     GEN_PERIOD    RW      0x0         31:0 period of rate generator g in core
+                                                 cycles, eight fractional bits
+0x020          LANE_BUSY0    WC      0x0         31:0 cycles in which lane 0 started a
+                                                 multiplication, wrapping
+0x024          LANE_BUSY1    WC      0x0         31:0 the same for lane 1
+0x028          CYCLES        WC      0x0         31:0 core cycles, wrapping
+0x02C          IRQ_SUMMARY   RO      0x0         15:0 channel has a pending event bit that
+                                                 is enabled
+0x030          PAR_CNT       WC      0x0         15:0 parity errors, saturating
+=============  ============  ======  ==========  ==============================================
+
+A write of any value to a WC register clears it. The registers of channel
+``c`` are at ``0x100 + 0x20c`` and are listed below.
+
+======  ============  ======  =====  ==================================================
+Offset  Name          Access  Reset  Fields
+======  ============  ======  =====  ==================================================
+0x00    CH_CTRL       RW      0x0    0 ENABLE, 1 RESET (reads 1 while in reset or
+                                     clearing), 6:4 IN_SRC, 10:8 OUT_SRC (0 to 3
+                                     port frame events, 4 to 7 rate generators)
+0x04    CH_STATUS     W1C     0x0    0 LOCKED (RO), 1 FORM (RO, 1 transposed),
+                                     2 MUTED (RO, gain zero), 6:4 STATE (RO),
+                                     8 LOCK, 9 UNLOCK, 10 PAR_ERR, 11 IN_UNF,
+                                     12 OUT_OVF, 13 EVT_OVF, 14 RANGE, 15 LOSS
+0x08    CH_IRQ_EN     RW      0x0    interrupt enables at the bit positions of
+                                     CH_STATUS 15:8
+0x0C    CH_RATIO      RO      0x0    31:0 step ``S`` bits 33:2 (two integer bits)
+0x10    CH_PHASE      RO      0x0    31:0 last phase error ``e`` bits 47:16
+0x14    CH_GAIN       RO      0x0    16:0 gain
+0x18    CH_COUNT      WC      0x0    15:0 unlocks, 31:16 slips (IN_UNF, OUT_OVF
+                                     and EVT_OVF events), each saturating
+0x1C    CH_SAMPLES    WC      0x0    31:0 output samples pushed, wrapping
+======  ============  ======  =====  ==================================================
+
+Fields not listed read as zero and ignore writes. A channel's ``CH_CTRL``
+can be written at any time. ``IN_SRC`` and ``OUT_SRC`` should be changed
+only while the channel is disabled or in reset. The step, phase and gain
+registers read the values left by the last event processed.
 
 DMA descriptors
 ===============

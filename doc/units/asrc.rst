@@ -1,41 +1,451 @@
 .. ===========================================================================
-.. asrc.rst : sample-rate converter rules (unit not yet built)
+.. asrc.rst : sample-rate converter specification
 .. ===========================================================================
 
 Sample-Rate Converter
 =====================
 
-The converter (``rdn_asrc``, register window 9) is not part of the design
-yet. Its window answers every access with an error. The rules below bind the
-design when it is built, because verification plans around them.
+.. sectnum::
 
-Filter form
+Design
+------
+
+``rdn_asrc`` (register window 9) converts sixteen channels of 24-bit audio
+between two sample clocks that are asynchronous to each other. Each channel
+has an input event source and an output event source. An event marks the
+instant of one sample and carries a timestamp in core cycles. For every
+output event the channel produces exactly one output sample, and for every
+input event it takes exactly one input sample.
+
+A channel tracks the ratio of its two event rates with a second-order
+digital loop and from it places each output sample on the time axis of the
+input samples (or, for downsampling, each input sample on the time axis of
+the output samples). A degree-five Farrow interpolator with eight taps per
+polynomial branch computes the samples. Two pipelined MAC lanes, shared by
+all channels, do every multiplication of the interpolator. On loss of lock a
+channel ramps its output to zero, acquires the new ratio and ramps back up.
+
+The unit has these parts:
+
+* sixteen input and output sample FIFOs of four entries, reached by the DMA
+  through four group endpoints;
+* the event capture, with four rate generators and the frame events of the
+  four TDM ports, and a queue of two events per channel;
+* the event processor, which runs the tracking loops and a shared divider
+  and issues interpolation jobs;
+* the job scheduler and the two MAC lanes;
+* the sample buffer, one RAM behind the RAM wrapper holding 64 entries of
+  41 bits per channel (40 data bits and even parity), used as input history
+  by the direct form and as partial sums by the transposed form;
+* the register window, the error source and the interrupt.
+
+The arithmetic below is normative, because the converter is checked bit for
+bit against a model written from this document. ``>>>`` is an arithmetic
+(flooring) right shift of a signed value, ``mod`` wraps to the stated width,
+and every product and sum is exact unless a width is stated.
+
+Constants and formats
+---------------------
+
+The fixed design constants are listed below.
+
+==============  =====  ======================================================
+Name            Value  Meaning
+==============  =====  ======================================================
+``TAPS``        8      taps per polynomial branch
+``DEGREE``      5      polynomial degree, six branches ``m`` = 0 to 5
+``DELAY``       5      delay of the direct form, in input samples
+``LAG``         10     emission lag of the transposed form, in output samples
+``DEPTH``       64     sample buffer entries per channel
+``FIFO``        4      entries of each input and output sample FIFO
+``S_MIN``       2^30   smallest step (a ratio of 1/4)
+``S_MAX``       0x1_0147_AE14   largest step, floor(1.005 x 2^32)
+``UNITY``       32768  gain of one
+==============  =====  ======================================================
+
+The number formats are listed below.
+
+===========  ===============  ==============================================
+Quantity     Format           Meaning
+===========  ===============  ==============================================
+``x``        signed 24        sample, bits 31:8 of the endpoint word
+``C[m][s]``  signed 28        coefficient, value ``C`` / 2^24
+``pos``      unsigned 48      position, integer part in bits 47:32
+``S``        unsigned 34      step, value ``S`` / 2^32
+``e``        signed 48        phase error, units of 2^-32 sample
+``gain``     unsigned 16      0 to ``UNITY``
+timestamps   unsigned 32      core cycles, differences taken mod 2^32
+counts       unsigned 16      event counts, mod 2^16
+===========  ===============  ==============================================
+
+The output word of a sample ``y`` is ``{y, 8'h00}`` with even parity.
+
+Interpolation filter
+--------------------
+
+The filter is a continuous impulse response ``h(t)`` on ``-4 <= t < 4``
+input samples, symmetric (``h(t) = h(-t)``), made of eight quintic pieces.
+Piece ``s`` covers ``s - 4 <= t < s - 3`` and is
+
+``h(s - 4 + mu) = sum over m of C[m][s] x mu^m``, for ``0 <= mu < 1``.
+
+The 48 coefficients are a generated constant table, ``rdn_asrc_coef``,
+written by ``scripts/asrc_coef.py`` together with its design report. The
+pieces sum to one at every ``mu`` (a constant input passes unchanged) and
+the response is designed for a THD+N below -115 dB on a 1 kHz tone
+converted from 44.1 kHz to 48 kHz. Every ``|C|`` is below 2^27 and, for
+every branch ``m``, the sum of ``|C[m][s]|`` over ``s`` is below 2^31.
+
+Filter forms
+------------
+
+A channel uses one of two forms, chosen when it acquires.
+
+* The direct form (``FORM`` = 0) serves output/input ratios of one and
+  above (upsampling). Input events are the reference events and output
+  events the driving events. The loop gives, for each output sample, its
+  position on the input sample axis, and the output is interpolated from
+  the input history.
+* The transposed form (``FORM`` = 1) serves ratios below one
+  (downsampling). Output events are the reference events and input events
+  the driving events. The loop gives, for each input sample, its position
+  on the output sample axis. Each input sample is spread into the partial
+  sums of the eight output samples around it, so the cutoff follows the
+  output rate.
+
+The step ``S`` is the reference samples per driving sample, so it lies
+between 1/4 and 1 in both forms while the ratio is inside the rated range.
+
+The form is chosen only while a channel is muted for acquisition. A locked
+channel keeps its form for any step up to ``S_MAX`` (1.005), which covers
+the tolerance of two nominally equal crystals, so a ratio that drifts
+through one never switches the form of a playing channel. A step above
+``S_MAX`` or below ``S_MIN`` is handled as a rate change: the channel ramps
+to mute, acquires again, chooses its form and ramps back up. The
+transposed form must not be switched while playing, because it holds
+partial sums from earlier inputs and would start empty.
+
+Channel states
+--------------
+
+A channel is in one of the states below. ``CH_STATUS.STATE`` reads the
+code.
+
+====  =======  ==============================================================
+Code  State    Behaviour
+====  =======  ==============================================================
+0     WAIT     measuring the two event periods; output samples are zero
+1     ACQ      loop at acquisition gains; output samples are zero
+2     LOCKED   loop at tracking gains; gain ramps up to ``UNITY``
+3     MUTE     loop at acquisition gains; gain ramps down, then WAIT
+4     HOLD     input events lost; position held; gain ramps down, then WAIT
+====  =======  ==============================================================
+
+A disabled channel, or one in reset, processes no event. Enabling a channel,
+and leaving channel reset while enabled, clears its sample buffer entries,
+its counts ``in_cnt`` and ``out_cnt``, its FIFOs and its gain, and enters
+WAIT. Every entry into WAIT clears the channel's 64 sample buffer entries
+to zero with good parity, sets ``gain`` to zero, and forgets the events seen
+so far for period measurement. An event of a channel whose clearing has not
+finished waits for it.
+
+Events
+------
+
+Sources
+~~~~~~~
+
+``CH_CTRL.IN_SRC`` and ``CH_CTRL.OUT_SRC`` select the event source of a
+channel: 0 to 3 are the frame events of TDM ports 0 to 3, and 4 to 7 are
+rate generators 0 to 3. A port's event carries the port's frame timestamp.
+Rate generator ``g`` runs while ``ASRC_CTRL.GEN_EN[g]`` is set. On enable it
+sets its next event time to the current core cycle count plus
+``GEN_PERIOD[g]`` / 256, kept with eight fractional bits, and each time the
+cycle count equals the integer part it sends an event stamped with that
+count and adds ``GEN_PERIOD[g]`` / 256 to the next time. The cycle count
+starts at zero on ``rst_n``, like the ports' timestamps. Periods below 1,024
+cycles are not supported.
+
+Order and queue
+~~~~~~~~~~~~~~~
+
+Each channel queues up to two events in the order they reach the
+converter. An input event and an output event that reach it in the same
+cycle are queued input first. An event that finds the queue full is
+dropped and sets ``EVT_OVF``. Events of one channel are processed in queue
+order, each completely before the next. Timestamps enter only the
+arithmetic, never the order.
+
+Processing an event
+~~~~~~~~~~~~~~~~~~~
+
+Each channel keeps the timestamps of its last two input events (``in_t0``,
+``in_t1``) and output events (``out_t0``, ``out_t1``), and the counts
+``in_cnt`` and ``out_cnt``.
+
+An input event with timestamp ``t`` takes these steps in order:
+
+#. pop one sample ``x`` from the channel's input FIFO (zero, with
+   ``IN_UNF`` set, if the FIFO is empty; zero, with a parity error logged,
+   if the popped entry fails parity);
+#. set ``k = in_cnt``, shift ``t`` into ``in_t0``/``in_t1`` and add one to
+   ``in_cnt``;
+#. in ACQ, LOCKED, MUTE and HOLD, check for lost output events (section
+   `Loss of events`_), which can enter WAIT;
+#. in the direct form, or in WAIT, write ``x`` sign-extended to 40 bits into
+   buffer entry ``k mod 64``;
+#. in the transposed form in ACQ, LOCKED and MUTE, run the loop (section
+   `Loop`_) and spread ``x`` (section `Transposed form`_);
+#. in WAIT, count the event and try the form choice (section
+   `Acquisition`_).
+
+An output event with timestamp ``t`` takes these steps in order:
+
+#. set ``c = out_cnt``, shift ``t`` into ``out_t0``/``out_t1`` and add one to
+   ``out_cnt``;
+#. in ACQ, LOCKED and MUTE, check for lost input events, which can enter
+   HOLD;
+#. in the direct form in ACQ, LOCKED and MUTE, run the loop and its lock
+   detection, which can change the state;
+#. find the sample ``y``: zero in WAIT; otherwise, in the direct form, the
+   interpolation at ``pos`` (section `Direct form`_), and in the transposed
+   form the emission of entry ``c - LAG``;
+#. step the gain (section `Gain ramp`_) and push ``(y x gain) >>> 15`` into
+   the output FIFO (dropped, with ``OUT_OVF`` set, if the FIFO is full);
+#. in WAIT, count the event and try the form choice.
+
+Acquisition
 -----------
 
-Each channel interpolates with a degree-five Farrow structure for
-output/input ratios of one and above, and with the transposed Farrow form
-for ratios below one, so that the cutoff follows the output rate. The form
-is chosen only while the channel is muted for acquisition. Once the channel
-is locked, its form is kept while the ratio estimate stays inside a band of
-plus or minus 0.5 % around one, which covers the clock tolerance of two
-nominally equal crystals. An estimate that leaves the band is handled as a
-rate change: the channel ramps to mute, re-acquires, chooses its form and
-ramps back up. A ratio that drifts through one therefore never switches the
-form of a playing channel, because the transposed form holds partial sums
-from earlier inputs and would start empty.
+In WAIT a channel counts the input and output events it has seen since it
+entered WAIT. Once it has seen at least two of each, at the end of every
+event it computes ``Tin = in_t1 - in_t0`` and ``Tout = out_t1 - out_t0``
+and chooses:
+
+* ``FORM`` = 0 and ``S0 = floor(Tout x 2^24 / Tin)`` when ``Tout <= Tin``;
+* ``FORM`` = 1 and ``S0 = floor(Tin x 2^24 / Tout)`` otherwise.
+
+If ``S0 < 2^22`` the ratio is outside the rated range: ``RANGE`` is set and
+the channel stays in WAIT. Otherwise it sets ``S = S0 x 2^8``, clears its
+lock count, marks the position as not yet valid and enters ACQ. A channel
+that enters ACQ in the transposed form clears its sample buffer entries
+first (they held input history) and sets ``last_emit = (out_cnt - LAG -
+1) mod 2^16``.
+
+Loop
+----
+
+Phase detector
+~~~~~~~~~~~~~~
+
+At a driving event with timestamp ``t``, let ``r0``, ``r1`` be the last two
+reference timestamps and ``rc`` the reference count. Then
+
+* ``period = r1 - r0`` and ``dt = t - r1``;
+* ``frac = floor(dt x 2^24 / period)``, below 2^25;
+* ``m = (((rc - 1) mod 2^16) x 2^32 + frac x 2^8) mod 2^48``, the measured
+  position of the event on the reference axis;
+* ``target = (m - DELAY x 2^32) mod 2^48``.
+
+Update
+~~~~~~
+
+At the first driving event in ACQ the loop sets ``pos = target`` and ``e =
+0``. At every later driving event in ACQ, LOCKED and MUTE it runs, with the
+gains ``kp`` and ``ki`` of ``GAIN_CFG`` (the acquisition pair in ACQ and
+MUTE, the tracking pair in LOCKED):
+
+#. ``pred = (pos + S) mod 2^48``;
+#. ``e = target - pred``, as a signed 48-bit value;
+#. ``S = (S + (e >>> ki)) mod 2^34``;
+#. ``pos = (pred + (e >>> kp)) mod 2^48``.
+
+In HOLD the loop does not run and ``pos`` is kept.
+
+Lock detection
+~~~~~~~~~~~~~~
+
+After an update (not after the first event of ACQ), with ``|e|`` the
+magnitude of ``e``:
+
+* in ACQ, a step outside ``S_MIN`` to ``S_MAX`` sets ``RANGE`` and returns to
+  WAIT; otherwise ``|e| < 2^(32 - LOCK_SH)`` adds one to the lock count and
+  any other error clears it, and the count reaching ``LOCK_COUNT`` enters
+  LOCKED and sets ``LOCK``;
+* in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)`` or a step outside ``S_MIN`` to
+  ``S_MAX`` enters MUTE, sets ``UNLOCK`` and counts an unlock.
+
+Loss of events
+~~~~~~~~~~~~~~
+
+At an output event with timestamp ``t``, ``t - in_t1 >= 2 x (in_t1 -
+in_t0)`` means the input events are lost: the channel enters HOLD and sets
+``LOSS``, and the event goes on as in HOLD. At an input event, ``t - out_t1
+>= 2 x (out_t1 - out_t0)`` means the output events are lost: the channel
+enters WAIT at once (clearing its buffer) and sets ``LOSS``, and the event
+goes on as in WAIT, so its sample becomes the first of the new history.
+With these checks made first, the phase detector never finds ``dt >= 2 x
+period``.
+
+Direct form
+-----------
+
+At an output event in ACQ, LOCKED, MUTE and HOLD, after the loop, the
+output is interpolated at ``pos``. With ``n = pos[47:32]`` and ``M = pos[31:8]``, tap ``i`` (0 to 7)
+reads buffer entry ``(n - 3 + i) mod 64`` as ``x_i`` and uses piece
+``s = 7 - i``:
+
+#. ``A_m = sum over i of C[m][7 - i] x x_i``, for ``m`` = 0 to 5;
+#. ``v_m = A_m >>> 18``, a signed 40-bit value;
+#. ``t = v_5``, then ``t = v_m + ((t x M) >>> 24)`` for ``m`` = 4 down to 0,
+   each ``t`` a signed 40-bit value;
+#. ``y = sat24((t + 32) >>> 6)``, saturated to the signed 24-bit range.
+
+If any of the eight entries fails parity, ``y`` is zero and a parity error
+is logged. At a reference (input) event the direct form only writes the
+history.
+
+Transposed form
+---------------
+
+At a driving (input) event in ACQ, LOCKED and MUTE, after the loop, the
+input ``x`` is spread at ``q = pos``. With ``J = q[47:32]`` and ``N =
+q[31:8]``:
+
+#. ``u_0 = x x 2^6``, then ``u_m = (u_(m-1) x N) >>> 24`` for ``m`` = 1 to 5;
+#. for each ``i`` from 0 to 7, with ``j = (J - 3 + i) mod 2^16`` and
+   ``B_i = sum over m of C[m][7 - i] x u_m``, the value ``B_i >>> 24`` is
+   added (mod 2^40) to buffer entry ``j mod 64`` when ``(j - last_emit) mod
+   2^16`` is between 1 and 63, and is discarded otherwise.
+
+An entry that failed parity when read for the addition is written back with
+its parity still wrong, so the error reaches the output.
+
+At a reference (output) event with index ``c`` in ACQ, LOCKED, MUTE and
+HOLD, entry ``j = (c - LAG) mod 2^16`` is emitted: the channel reads entry
+``j mod 64`` as ``P``, writes zero back to it, sets ``last_emit = j`` and
+computes
+
+``y = sat24((((P x (S >>> 8)) >>> 24) + 32) >>> 6)``.
+
+If ``P`` fails parity, ``y`` is zero and a parity error is logged.
+
+Gain ramp
+---------
+
+At every output event the gain is stepped by ``RAMP_CFG.STEP``: set to zero
+in WAIT and ACQ, raised towards ``UNITY`` in LOCKED, and lowered towards
+zero in MUTE and HOLD, where a gain that reaches zero enters WAIT after the
+sample is pushed. The sample pushed uses the gain after the step. A ramp
+from ``UNITY`` to zero therefore lasts ``ceil(32768 / STEP)`` output
+samples, 128 with the reset value.
+
+Sample FIFOs and group endpoints
+--------------------------------
+
+Channels are served by the DMA in groups of four. Group ``g`` (0 to 3) holds
+channels ``4g`` to ``4g + 3`` and is DMA endpoint ``4 + g`` in both
+directions. A group frame has four samples, channel ``4g + i`` at position
+``i``, with ``last`` on the fourth. A channel is active when it is enabled
+and not in reset.
+
+* Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when the
+  group has an active channel and every active channel of the group has a
+  free entry in its input FIFO. Each sample is pushed with its parity into
+  the FIFO of an active channel and is discarded for any other channel, so
+  a channel in reset accepts no sample.
+* Output (DMA source ``4 + g``): a frame is offered when the group has an
+  active channel and every active channel of the group has a sample in its
+  output FIFO. Each active channel pops one sample. Positions of channels
+  that are not active carry zero. A popped entry that fails parity is sent
+  as zero with good parity, and a parity error is logged.
+
+Disabling a channel or putting it in reset empties its FIFOs.
+
+Errors and interrupt
+--------------------
+
+A parity error is logged on error source 13 (``ASRC``) as uncorrectable,
+with the syndrome below and the address ``channel x 256 + entry``, and sets
+``CH_STATUS.PAR_ERR``.
+
+========  ====================================================
+Syndrome  Where
+========  ====================================================
+0x01      sample buffer entry (history or partial sum)
+0x02      input FIFO entry
+0x03      output FIFO entry
+========  ====================================================
+
+The converter interrupt (source 20) pulses whenever a channel sets a
+``CH_STATUS`` event bit that is enabled in its ``CH_IRQ_EN``.
+
+MAC lanes and load
+------------------
+
+Each MAC lane multiplies a signed 40-bit operand by a signed 28-bit
+operand and accumulates into 72 bits, one multiplication a cycle, with a
+pipeline of fixed depth. The jobs and their multiplications are listed
+below.
+
+=============================  ===============  ============================
+Job                            Multiplications  Event
+=============================  ===============  ============================
+direct output                  54               output event, direct form
+transposed input               53               input event, transposed
+transposed output              2                output event, transposed
+=============================  ===============  ============================
+
+The multiplications count the 48 branch products, the five Horner or
+power steps, the scale by ``S`` and the gain. A job runs on one lane from
+start to end. Jobs of one channel run in event order, and a channel's job
+that uses the sample buffer does not start before the previous job of that
+channel has written its results. At 16 channels with 96 kHz events on both
+sides the direct form needs 16 x 96,000 x 54 multiplications a second,
+about 11.5 % of the two lanes at 360 MHz. ``LANE_BUSY0``, ``LANE_BUSY1``
+and ``CYCLES`` measure the load.
+
+Latency
+-------
+
+An event is processed, and the sample of an output event pushed into the
+output FIFO, within 1,000 core cycles after the event reaches the
+converter, as long as no channel receives events closer than 2,000 cycles
+apart and the lanes are loaded below one half.
+
+Registers
+---------
+
+The registers of window 9 are listed in the Redondo-DSP Interface
+Specification, section Converter window. The reset values give the loop
+below.
+
+==============  =====  ==========================================
+Setting         Reset  Effect
+==============  =====  ==========================================
+``KP_ACQ``      2      acquisition bandwidth, about 32 samples
+``KI_ACQ``      6
+``KP_TRK``      7      tracking bandwidth, about 1,000 samples
+``KI_TRK``      16
+``LOCK_SH``     10     lock when ``|e|`` is below 2^-10 sample
+``LOCK_COUNT``  64     consecutive driving events inside
+``UNLOCK_SH``   4      unlock when ``|e|`` reaches 1/16 sample
+``STEP``        256    ramp of 128 output samples
+==============  =====  ==========================================
 
 Targets
 -------
 
 The converter is measured on its own testbench, because the subsystem runs
-too slowly for the thousands of samples a measurement needs.
+too slowly for the thousands of samples a measurement needs. The targets
+are listed below.
 
 ==============================================  ==========================
 Figure                                          Requirement
 ==============================================  ==========================
 THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,        below -115 dB
 20 Hz to 20 kHz
-Relock after a source-rate change               within 4,096 output
-                                                samples
+Relock after a source-rate change, from the     within 4,096 output
+first input at the new rate to lock declared    samples
 MAC lane load, 16 channels at 96 kHz            at most half of two lanes
 ==============================================  ==========================

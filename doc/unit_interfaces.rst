@@ -29,6 +29,7 @@ Instance             Contents
 ``u_dmem``           ``rdn_dmem``: banks, arbiter, scrubber, APB window
 ``u_tdm[0..3]``      ``rdn_tdm_port``
 ``u_dma``            ``rdn_dma``
+``u_asrc``           ``rdn_asrc``: sample-rate converter
 ===================  =========================================================
 
 Every handshake named valid/ready follows the AXI rule: valid never waits for
@@ -288,6 +289,38 @@ DMA port: ``dma_req_valid``, ``dma_req_ready``, ``dma_req_write``,
 ``dma_req_addr`` (15), ``dma_req_wdata`` (64), ``dma_req_mask`` (8); reads
 return ``dma_rsp_valid``, ``dma_rsp_data`` (64) and ``dma_rsp_err`` (2) in
 request order.
+
+Converter
+=========
+
+``rdn_asrc`` takes the frame events of the four ports and serves DMA
+endpoints 4 to 7 as four group endpoints in each direction. Its ports,
+besides ``clk``, ``rst_n``, the register bus (``rb_*``) and the error
+event (``err_*``), are listed below. Group ``g`` uses bit ``g`` or bits
+``32g + 31`` to ``32g``.
+
+================  =====  ======  ===========================================
+Signal            Width  Dir     Meaning
+================  =====  ======  ===========================================
+frame_event       4      >       port ``p`` frame event, one cycle
+frame_time        4x32   >       timestamp of that event, core cycles
+s_in_valid        4      >       DMA offers an input sample to group ``g``
+s_in_ready        4      <       group ``g`` takes it (high for whole frames)
+s_in_data         4x32   >       sample, left-aligned
+s_in_par          4      >       even parity of the sample
+s_in_last         4      >       fourth sample of the frame
+m_out_valid       4      <       group ``g`` offers an output sample
+m_out_ready       4      >       DMA takes it
+m_out_data        4x32   <       sample, left-aligned
+m_out_par         4      <       even parity of the sample
+m_out_last        4      <       fourth sample of the frame
+irq               1      <       converter interrupt pulse (source 20)
+================  =====  ======  ===========================================
+
+The stream rules are those of the DMA endpoints (Audio DMA, section Stream
+endpoints). Because the DMA drives one sink payload for all sinks, the top
+level connects the same ``data``, ``par`` and ``last`` to every group, and
+a group reads them only while its ``s_in_valid`` is high.
 
 Commit trace
 ============

@@ -40,7 +40,7 @@ Running
 
 ``make -C dv/formal`` runs every proof, and ``make -C dv/formal l1_lock`` (or
 ``l2_fill``, ``fifo``) runs one. Results go to ``build/formal/<proof>_<task>``.
-Each task is stopped after 180 seconds, and a make target fails unless every
+Each task is stopped after 600 seconds, and a make target fails unless every
 task passes, so an undecided proof or a time-out fails the run. The
 ``l1_lock`` and ``l2_fill`` targets took 2 minutes 12 seconds together on
 two cores. The ``fifo`` target runs every ``.sby`` file in its folder.

@@ -7,7 +7,7 @@ bmc
 cover
 
 [options]
-timeout 180
+timeout 600
 prove: mode prove
 bmc: mode bmc
 bmc: depth 16

@@ -56,6 +56,7 @@ module rdn_regfile (
   localparam integer GSRC = `RDN_CORE_GPR_SRC;
   localparam integer GW = `RDN_GPR_W;
   localparam integer GI = `RDN_GPR_IDX_W;
+  localparam integer CW = `RDN_CLS_W;
   localparam integer AW = `RDN_ACC_W;
   localparam integer AI = `RDN_ACC_IDX_W;
   localparam integer AWP = `RDN_CORE_ACC_WP;
@@ -113,13 +114,16 @@ module rdn_regfile (
   // ===========================================================================
   // GPR bypass
   // ===========================================================================
-  // The youngest stage with a matching write wins; a legal bundle has at most
-  // one write per register, so the ports of one stage are combined by OR.
+  // Each source takes its data as an AND-OR over one-hot selects, which are
+  // built from registered indices only, so the EX1 result passes a single
+  // select level. The youngest stage with a matching write wins, and a legal
+  // bundle has at most one write per register, so the ports of one stage
+  // are combined by OR.
   reg     [STAGES*GWP-1:0] match;
+  reg     [STAGES*GWP-1:0] gpr_sel;
   reg     [    STAGES-1:0] stage_hit;
-  reg     [    STAGES-1:0] stage_sel;
-  reg     [        GW-1:0] stage_data  [0:STAGES-1];
-  reg     [    STAGES-1:0] stage_ready;
+  reg     [    STAGES-1:0] younger_hit;
+  reg     [        GW-1:0] gpr_base;
   reg     [        GI-1:0] idx;
   integer                  j;
   integer                  s;
@@ -129,34 +133,32 @@ module rdn_regfile (
     for (j = 0; j < GSRC; j = j + 1) begin
       idx = rd_gpr_idx[j*GI+:GI];
       for (s = 0; s < STAGES; s = s + 1) begin
-        stage_data[s]  = {GW{1'b0}};
-        stage_ready[s] = 1'b0;
         for (p = 0; p < GWP; p = p + 1) begin
           match[s*GWP+p] = byp_gpr_we[s*GWP+p] && (byp_gpr_idx[(s*GWP+p)*GI+:GI] == idx);
-          if (match[s*GWP+p]) begin
-            stage_data[s] = stage_data[s] | byp_gpr_data[(s*GWP+p)*GW+:GW];
-            stage_ready[s] = stage_ready[s] |
-                (byp_gpr_cls[(s*GWP+p)*2+:2] <= ((s < 2) ? s[1:0] : `RDN_CLS_EX3));
-          end
         end
         stage_hit[s] = |match[s*GWP+:GWP];
       end
 
-      stage_sel[0] = stage_hit[0];
-      stage_sel[1] = stage_hit[1] && !stage_hit[0];
-      stage_sel[2] = stage_hit[2] && !(|stage_hit[1:0]);
-      stage_sel[3] = stage_hit[3] && !(|stage_hit[2:0]);
+      younger_hit[0] = 1'b0;
+      for (s = 1; s < STAGES; s = s + 1) younger_hit[s] = younger_hit[s-1] || stage_hit[s-1];
+      for (s = 0; s < STAGES; s = s + 1) begin
+        for (p = 0; p < GWP; p = p + 1) gpr_sel[s*GWP+p] = match[s*GWP+p] && !younger_hit[s];
+      end
 
       // A pending divide blocks every younger writer of its destination, so its
       // result never competes with an in-flight stage.
-      if (|stage_hit) rd_gpr_data[j*GW+:GW] = {GW{1'b0}};
-      else if (div_we && (div_idx == idx)) rd_gpr_data[j*GW+:GW] = div_data;
-      else rd_gpr_data[j*GW+:GW] = gpr_reg[idx];
+      if (div_we && (div_idx == idx)) gpr_base = div_data;
+      else gpr_base = gpr_reg[idx];
+
+      rd_gpr_data[j*GW+:GW] = gpr_base & {GW{!(|stage_hit)}};
       rd_gpr_ready[j] = 1'b1;
       for (s = 0; s < STAGES; s = s + 1) begin
-        if (stage_sel[s]) begin
-          rd_gpr_data[j*GW+:GW] = rd_gpr_data[j*GW+:GW] | stage_data[s];
-          rd_gpr_ready[j] = stage_ready[s];
+        for (p = 0; p < GWP; p = p + 1) begin
+          rd_gpr_data[j*GW+:GW] = rd_gpr_data[j*GW+:GW] |
+              (byp_gpr_data[(s*GWP+p)*GW+:GW] & {GW{gpr_sel[s*GWP+p]}});
+          if (gpr_sel[s*GWP+p] &&
+              (byp_gpr_cls[(s*GWP+p)*CW+:CW] > ((s < 2) ? s[1:0] : `RDN_CLS_EX3)))
+            rd_gpr_ready[j] = 1'b0;
         end
       end
     end
@@ -227,24 +229,39 @@ module rdn_regfile (
   // Address-register bypass
   // ===========================================================================
   // Every address-register result is ready after EX1, so this path never
-  // interlocks. Stages are searched oldest first so the youngest write wins.
-  reg [RI-1:0] ridx;
-  reg [31:0] rval;
-  integer k;
-  integer kind;
-  integer t;
-  integer u;
+  // interlocks. The selects are one-hot and come from registered indices, so
+  // the post-modified value of EX1 passes one AND-OR level on its way back
+  // to IS. The youngest stage wins, and port 1 wins within a stage.
+  reg     [        RI-1:0] ridx;
+  reg     [STAGES*RWP-1:0] areg_match;
+  reg     [STAGES*RWP-1:0] areg_sel;
+  reg     [  STAGES*RWP:0] areg_younger;
+  reg     [          31:0] rval;
+  integer                  k;
+  integer                  kind;
+  integer                  t;
+  integer                  u;
 
   always @* begin
     for (k = 0; k < `RDN_CORE_LS_SLOTS; k = k + 1) begin
       for (kind = 0; kind < AREG_KINDS; kind = kind + 1) begin
         ridx = {kind[1:0], rd_areg_n[k*3+:3]};
-        rval = areg_reg[ridx];
-        for (t = STAGES - 1; t >= 0; t = t - 1) begin
-          for (u = 0; u < RWP; u = u + 1) begin
-            if (byp_areg_we[t*RWP+u] && (byp_areg_idx[(t*RWP+u)*RI+:RI] == ridx))
-              rval = byp_areg_data[(t*RWP+u)*32+:32];
+        for (t = 0; t < STAGES * RWP; t = t + 1) begin
+          areg_match[t] = byp_areg_we[t] && (byp_areg_idx[t*RI+:RI] == ridx);
+        end
+
+        // entries ordered youngest first: EX1 port 1, EX1 port 0, EX2 port 1
+        areg_younger[0] = 1'b0;
+        for (t = 0; t < STAGES; t = t + 1) begin
+          for (u = RWP - 1; u >= 0; u = u - 1) begin
+            areg_sel[t*RWP+u] = areg_match[t*RWP+u] && !areg_younger[t*RWP+(RWP-1-u)];
+            areg_younger[t*RWP+(RWP-u)] = areg_younger[t*RWP+(RWP-1-u)] || areg_match[t*RWP+u];
           end
+        end
+
+        rval = areg_reg[ridx] & {32{!areg_younger[STAGES*RWP]}};
+        for (t = 0; t < STAGES * RWP; t = t + 1) begin
+          rval = rval | (byp_areg_data[t*32+:32] & {32{areg_sel[t]}});
         end
         rd_areg_data[(k*4+kind)*32+:32] = rval;
       end

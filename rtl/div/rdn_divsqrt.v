@@ -25,7 +25,6 @@ module rdn_divsqrt (
   localparam SHIFT_W = 5;
   localparam COUNT_W = 4;
   localparam DEST_W = 5;
-  localparam WIDE_W = DATA_W + 1;
 
   localparam [COUNT_W-1:0] LAST_DOUBLE_STEP = 4'd15;
 
@@ -35,17 +34,15 @@ module rdn_divsqrt (
   localparam [QUOTIENT_W-1:0] ONE = 33'h1_0000_0000;
   localparam [DATA_W-1:0] ALL_ONES = 32'hFFFF_FFFF;
   localparam [DATA_W-1:0] FIRST_DIGIT_MASK = 32'h8000_0000;
-  localparam [WIDE_W-1:0] WIDE_TWO = 33'd2;
-  localparam [WIDE_W-1:0] WIDE_THREE = 33'd3;
 
   // ===========================================================================
   // States
   // ===========================================================================
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
-  localparam [STATE_W-1:0] STATE_NORM = 2'd1;
-  localparam [STATE_W-1:0] STATE_STEP = 2'd2;
-  localparam [STATE_W-1:0] STATE_FINISH = 2'd3;
+  localparam [STATE_W-1:0] STATE_STEP = 2'd1;
+  localparam [STATE_W-1:0] STATE_FIX = 2'd2;
+  localparam [STATE_W-1:0] STATE_SIGN = 2'd3;
 
   reg  [   STATE_W-1:0] state_reg;
   reg  [   STATE_W-1:0] state_next;
@@ -60,7 +57,6 @@ module rdn_divsqrt (
   reg                   remainder_reg;
   reg                   zero_reg;
   reg                   negate_reg;
-  reg  [   SHIFT_W-1:0] norm_shift_reg;
   reg  [   SHIFT_W-1:0] shift_reg;
   reg  [    DEST_W-1:0] dest_reg;
 
@@ -71,6 +67,7 @@ module rdn_divsqrt (
   reg  [QUOTIENT_W-1:0] quotient_minus_reg;
   reg  [    DATA_W-1:0] dividend_low_reg;
   reg  [    DATA_W-1:0] divisor_reg;
+  reg  [    DATA_W-1:0] magnitude_reg;
 
   wire                  accept = start && !kill;
 
@@ -109,7 +106,8 @@ module rdn_divsqrt (
     end
   endfunction
 
-  // Sign removal and count (start cycle)
+  // ===========================================================================
+  // Normalization (start cycle)
   // ===========================================================================
   // Codes 5 to 7 are never issued and run as SQRT.
   wire start_signed = (func == `RDN_DIV_DIV) || (func == `RDN_DIV_REM);
@@ -121,32 +119,39 @@ module rdn_divsqrt (
   wire [DATA_W-1:0] abs_a = sign_a ? (~a + 1'b1) : a;
   wire [DATA_W-1:0] abs_b = sign_b ? (~b + 1'b1) : b;
 
-  wire [DATA_W-1:0] count_input = start_sqrt ? abs_a : abs_b;
+  // The count is taken from the operand itself, beside the sign removal, so
+  // that only the negation and the shift are in series. A negative operand
+  // is counted in its complement, which has the leading zeros of its
+  // magnitude unless the magnitude is a power of two. Its complement is then
+  // a run of low ones, and the magnitude has one leading zero less.
+  wire count_sign = start_sqrt ? sign_a : sign_b;
+  wire [DATA_W-1:0] count_operand = start_sqrt ? a : b;
+  wire [DATA_W-1:0] count_input = count_operand ^ {DATA_W{count_sign}};
   wire [SHIFT_W:0] count_result = leading_zeros(count_input);
-  wire count_zero = count_result[SHIFT_W];
-  wire [SHIFT_W-1:0] count_value = count_result[SHIFT_W-1:0];
+  wire count_input_zero = count_result[SHIFT_W];
+  wire count_low_ones = (count_input & (count_input >> 1)) == (count_input >> 1);
+  wire count_power = count_sign && count_low_ones;
+
+  wire count_zero = count_input_zero && !count_sign;
+  wire [SHIFT_W-1:0] count_value = count_input_zero ? count_result[SHIFT_W-1:0] :
+                                   count_result[SHIFT_W-1:0] - {{(SHIFT_W - 1) {1'b0}}, count_power};
 
   // The radicand moves by an even amount, so its root moves by half.
   wire [   SHIFT_W-1:0] norm_shift = count_zero ? {SHIFT_W{1'b0}} :
                                       start_sqrt ? {count_value[SHIFT_W-1:1], 1'b0} : count_value;
+
+  wire [2*DATA_W-1:0] dividend_wide = {{DATA_W{1'b0}}, abs_a} << norm_shift;
+  wire [DATA_W-1:0] divisor_norm = abs_b << norm_shift;
+
+  // A square root starts from S = 1 with residual x - 1.
+  wire [RESIDUAL_W-1:0] start_residual = start_sqrt ? {4'hF, dividend_wide[DATA_W-1:0]} :
+                                                      {4'h0, dividend_wide[2*DATA_W-1:DATA_W]};
 
   wire [   SHIFT_W-1:0] start_final_shift = start_sqrt      ? {1'b0, count_value[SHIFT_W-1:1]} :
                                             start_remainder ? norm_shift : {SHIFT_W{1'b0}};
 
   // The ISA gives all ones for any quotient by zero, unsigned or not.
   wire start_negate = start_remainder ? sign_a : (!start_sqrt && !count_zero && (sign_a ^ sign_b));
-
-  // ===========================================================================
-  // Normalizing shift (cycle 1)
-  // ===========================================================================
-  // The start cycle leaves the magnitudes in dividend_low_reg and divisor_reg,
-  // which are shifted in place here.
-  wire [2*DATA_W-1:0] dividend_wide = {{DATA_W{1'b0}}, dividend_low_reg} << norm_shift_reg;
-  wire [DATA_W-1:0] divisor_norm = divisor_reg << norm_shift_reg;
-
-  // A square root starts from S = 1 with residual x - 1.
-  wire [RESIDUAL_W-1:0] norm_residual = sqrt_reg ? {4'hF, dividend_wide[DATA_W-1:0]} :
-                                                   {4'h0, dividend_wide[2*DATA_W-1:DATA_W]};
 
   // ===========================================================================
   // Double step
@@ -194,68 +199,32 @@ module rdn_divsqrt (
   );
 
   // ===========================================================================
-  // Correction, scaling and sign (last cycle)
+  // Remainder and quotient correction
   // ===========================================================================
-  // Every signed and corrected candidate is formed beside the residual sign,
-  // which then only selects. Negation comes before the right shift, which is
-  // exact because a normalized remainder has s low zero bits.
   wire [RESIDUAL_W-1:0] residual = sum_reg + carry_reg;
+  wire [DATA_W-1:0] residual_restored = sum_reg[DATA_W-1:0] + carry_reg[DATA_W-1:0] + divisor_reg;
   wire residual_negative = residual[RESIDUAL_W-1];
 
-  wire [WIDE_W-1:0] sum_low = sum_reg[WIDE_W-1:0];
-  wire [WIDE_W-1:0] carry_low = carry_reg[WIDE_W-1:0];
-  wire [WIDE_W-1:0] divisor_low = {1'b0, divisor_reg};
-
-  wire [WIDE_W-1:0] remainder_plain = sum_low + carry_low;
-  wire [WIDE_W-1:0] remainder_restored = sum_low + carry_low + divisor_low;
-  wire [WIDE_W-1:0] remainder_plain_negated = ~sum_low + ~carry_low + WIDE_TWO;
-  wire [WIDE_W-1:0] remainder_restored_negated = ~sum_low + ~carry_low + ~divisor_low + WIDE_THREE;
-
-  reg [WIDE_W-1:0] remainder_signed;
-
-  always @(*) begin
-    case ({negate_reg, residual_negative})
-      2'b00:   remainder_signed = remainder_plain;
-      2'b01:   remainder_signed = remainder_restored;
-      2'b10:   remainder_signed = remainder_plain_negated;
-      default: remainder_signed = remainder_restored_negated;
-    endcase
-  end
-
-  // Q - 1 is QM, so -Q is the complement of QM and -QM is that plus one.
-  wire [DATA_W-1:0] quotient_plain = quotient_reg[DATA_W-1:0];
-  wire [DATA_W-1:0] quotient_minus_plain = quotient_minus_reg[DATA_W-1:0];
-  wire [DATA_W-1:0] quotient_negated = ~quotient_minus_plain;
-  wire [DATA_W-1:0] quotient_minus_negated = ~quotient_minus_plain + 1'b1;
-
-  reg [DATA_W-1:0] quotient_signed;
-
-  always @(*) begin
-    case ({negate_reg, residual_negative})
-      2'b00:   quotient_signed = quotient_plain;
-      2'b01:   quotient_signed = quotient_minus_plain;
-      2'b10:   quotient_signed = quotient_negated;
-      default: quotient_signed = quotient_minus_negated;
-    endcase
-  end
-
-  // The remainder and the root are scaled back. The quotient is not.
-  wire [WIDE_W-1:0] scale_input = remainder_reg ? remainder_signed : {1'b0, quotient_signed};
-  wire signed [WIDE_W-1:0] scale_signed = scale_input;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the sign bit only fills from the left
-  wire [WIDE_W-1:0] scale_output = scale_signed >>> shift_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    DATA_W-1:0] quotient_final = residual_negative ? quotient_minus_reg[DATA_W-1:0] :
+                                                             quotient_reg[DATA_W-1:0];
+  wire [DATA_W-1:0] remainder_final = residual_negative ? residual_restored : residual[DATA_W-1:0];
 
   // A zero divisor leaves the residual a plain shift of the dividend, so the
   // remainder comes out as the dividend and only the quotient is forced.
-  reg [DATA_W-1:0] result_next;
+  reg [DATA_W-1:0] magnitude_next;
 
   always @(*) begin
-    if (remainder_reg || sqrt_reg) result_next = scale_output[DATA_W-1:0];
-    else result_next = quotient_signed;
-    if (zero_reg && !remainder_reg) result_next = sqrt_reg ? {DATA_W{1'b0}} : ALL_ONES;
+    if (remainder_reg) magnitude_next = remainder_final;
+    else if (!zero_reg) magnitude_next = quotient_final;
+    else if (sqrt_reg) magnitude_next = {DATA_W{1'b0}};
+    else magnitude_next = ALL_ONES;
   end
+
+  // ===========================================================================
+  // Scaling and sign
+  // ===========================================================================
+  wire [DATA_W-1:0] magnitude_scaled = magnitude_reg >> shift_reg;
+  wire [DATA_W-1:0] result_next = negate_reg ? (~magnitude_scaled + 1'b1) : magnitude_scaled;
 
   // ===========================================================================
   // Control
@@ -264,15 +233,16 @@ module rdn_divsqrt (
     state_next = state_reg;
     count_next = count_reg;
     case (state_reg)
-      STATE_NORM: state_next = STATE_STEP;
       STATE_STEP: begin
         count_next = count_reg + 1'b1;
-        if (count_reg == LAST_DOUBLE_STEP) state_next = STATE_FINISH;
+        if (count_reg == LAST_DOUBLE_STEP) state_next = STATE_FIX;
       end
-      default: state_next = STATE_IDLE;
+      STATE_FIX:  state_next = STATE_SIGN;
+      STATE_SIGN: state_next = STATE_IDLE;
+      default:    state_next = STATE_IDLE;
     endcase
     if (accept) begin
-      state_next = STATE_NORM;
+      state_next = STATE_STEP;
       count_next = {COUNT_W{1'b0}};
     end else if (kill) begin
       state_next = STATE_IDLE;
@@ -289,8 +259,8 @@ module rdn_divsqrt (
     end else begin
       state_reg <= state_next;
       count_reg <= count_next;
-      done_reg  <= (state_reg == STATE_FINISH) && !kill;
-      if (state_reg == STATE_FINISH) begin
+      done_reg  <= (state_reg == STATE_SIGN) && !kill;
+      if (state_reg == STATE_SIGN) begin
         done_dest_reg <= dest_reg;
         result_reg    <= result_next;
       end
@@ -300,27 +270,20 @@ module rdn_divsqrt (
   // ===========================================================================
   // Datapath registers
   // ===========================================================================
-  // The residual starts at zero so that it stays inside its bound in the
-  // normalizing cycle as well.
   always @(posedge clk) begin
     if (start) begin
       sqrt_reg           <= start_sqrt;
       remainder_reg      <= start_remainder;
       zero_reg           <= count_zero;
       negate_reg         <= start_negate;
-      norm_shift_reg     <= norm_shift;
       shift_reg          <= start_final_shift;
       dest_reg           <= dest;
-      sum_reg            <= {RESIDUAL_W{1'b0}};
+      sum_reg            <= start_residual;
       carry_reg          <= {RESIDUAL_W{1'b0}};
       quotient_reg       <= start_sqrt ? ONE : {QUOTIENT_W{1'b0}};
       quotient_minus_reg <= {QUOTIENT_W{1'b0}};
-      dividend_low_reg   <= abs_a;
-      divisor_reg        <= abs_b;
-    end else if (state_reg == STATE_NORM) begin
-      sum_reg          <= norm_residual;
-      dividend_low_reg <= sqrt_reg ? {DATA_W{1'b0}} : dividend_wide[DATA_W-1:0];
-      divisor_reg      <= divisor_norm;
+      dividend_low_reg   <= start_sqrt ? {DATA_W{1'b0}} : dividend_wide[DATA_W-1:0];
+      divisor_reg        <= divisor_norm;
     end else if (state_reg == STATE_STEP) begin
       sum_reg            <= step_sum;
       carry_reg          <= step_carry;
@@ -328,6 +291,8 @@ module rdn_divsqrt (
       quotient_minus_reg <= step_quotient_minus;
       dividend_low_reg   <= {dividend_low_reg[DATA_W-3:0], 2'b00};
     end
+
+    if (state_reg == STATE_FIX) magnitude_reg <= magnitude_next;
   end
 
   assign busy      = (state_reg != STATE_IDLE);

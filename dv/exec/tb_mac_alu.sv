@@ -41,6 +41,7 @@ module tb_mac_alu;
   reg     [WORD_W-1:0] ex1_a = '0;
   reg     [WORD_W-1:0] ex1_b = '0;
   reg     [ ACC_W-1:0] ex1_acc = '0;
+  reg     [2*WORD_W+3:0] ex1_mul_op = '0;
   reg     [ ACC_W-1:0] ex3_acc = '0;
   wire    [WORD_W-1:0] ex1_result;
   wire    [WORD_W-1:0] ex2_result;
@@ -61,6 +62,25 @@ module tb_mac_alu;
   bit                  chain_mode = 0;
 
   // ===========================================================================
+  // Multiplier operands as the issue stage forms them
+  // ===========================================================================
+  function automatic logic [2*WORD_W+3:0] mul_operands(input logic [WORD_W-1:0] syl,
+                                                       input logic [WORD_W-1:0] a,
+                                                       input logic [WORD_W-1:0] b);
+    logic is_mul;
+    logic is_mac;
+    logic dual;
+    logic uns;
+    is_mul = (syl[`RDN_SYL_OP] == `RDN_OP_MUL);
+    is_mac = (syl[`RDN_SYL_OP] == `RDN_OP_MAC);
+    dual = is_mac && syl[`RDN_MAC_DUAL];
+    uns = (is_mac && syl[`RDN_MAC_UNS]) || (is_mul && (syl[`RDN_SYL_FUNC] == `RDN_MUL_MULHU));
+    if (!is_mul && !is_mac) return '0;
+    return {!uns && b[31], b[31:16], dual && !uns && b[15], b[15:0],
+            !uns && a[31], a[31:16], dual && !uns && a[15], a[15:0]};
+  endfunction
+
+  // ===========================================================================
   // Design under test
   // ===========================================================================
   rdn_mac_alu dut (
@@ -71,6 +91,7 @@ module tb_mac_alu;
       .ex1_syl       (ex1_syl),
       .ex1_a         (ex1_a),
       .ex1_b         (ex1_b),
+      .ex1_mul_op    (ex1_mul_op),
       .ex1_acc       (ex1_acc),
       .ex3_acc       (ex3_acc),
       .ex1_result    (ex1_result),
@@ -542,6 +563,7 @@ module tb_mac_alu;
     ex1_a   = stage1.a;
     ex1_b   = stage1.b;
     ex1_acc = stage1.valid ? stage1.acc_in : {$urandom, $urandom, $urandom};
+    ex1_mul_op = mul_operands(ex1_syl, ex1_a, ex1_b);
     ex3_acc = stage3.valid ? acc_model[stage3.acc_index] : {$urandom, $urandom, $urandom};
 
     action  = allow_stall ? $urandom_range(0, 9) : 0;

@@ -87,6 +87,7 @@ module rdn_issue (
     output wire [                                                      63:0] mac_ex1_syl,
     output wire [                                                      63:0] mac_ex1_a,
     output wire [                                                      63:0] mac_ex1_b,
+    output wire [                                                     135:0] mac_ex1_mul_op,
     output wire [                                                     143:0] mac_ex1_acc,
     input  wire [                                                      63:0] mac_ex1_result,
     input  wire [                                                      63:0] mac_ex2_result,
@@ -175,6 +176,8 @@ module rdn_issue (
   localparam integer XW = `RDN_CAUSE_W;
   localparam integer GPR_N = 32;
   localparam integer SLOT3 = 3;
+  localparam integer MUL_HALF_W = GW / 2 + 1;
+  localparam integer MUL_OP_W = 4 * MUL_HALF_W;
 
   genvar g;
   integer i;
@@ -318,6 +321,35 @@ module rdn_issue (
   wire [31:0] is_br_target = is_pc + is_br_off;
   wire [31:0] is_loop_end = is_pc + {18'd0, is_imm26[11:0], 2'b00};
 
+  // multiplier operands of slots 0 and 1, {b_hi, b_lo, a_hi, a_lo}
+  wire [2*MUL_OP_W-1:0] is_mul_op;
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_mul_op
+      wire [4:0] mul_opcode = is_syl[g*32+26+:5];
+      wire [5:0] mul_func = is_syl[g*32+:6];
+      wire [GW-1:0] mul_a = rf_rd_gpr_data[(2*g)*GW+:GW];
+      wire [GW-1:0] mul_b = rf_rd_gpr_data[(2*g+1)*GW+:GW];
+      wire mul_op = (mul_opcode == `RDN_OP_MUL);
+      wire mac_op = (mul_opcode == `RDN_OP_MAC);
+      wire mul_used = is_slot_valid[g] && (mul_op || mac_op);
+      wire mul_dual = mac_op && mul_func[`RDN_MAC_DUAL];
+      wire mul_unsigned = (mac_op && mul_func[`RDN_MAC_UNS]) ||
+                          (mul_op && (mul_func == `RDN_MUL_MULHU));
+      wire [MUL_OP_W-1:0] mul_fields = {
+        !mul_unsigned && mul_b[GW-1],
+        mul_b[GW-1:GW/2],
+        mul_dual && !mul_unsigned && mul_b[GW/2-1],
+        mul_b[GW/2-1:0],
+        !mul_unsigned && mul_a[GW-1],
+        mul_a[GW-1:GW/2],
+        mul_dual && !mul_unsigned && mul_a[GW/2-1],
+        mul_a[GW/2-1:0]
+      };
+      assign is_mul_op[g*MUL_OP_W+:MUL_OP_W] = mul_fields & {MUL_OP_W{mul_used}};
+    end
+  endgenerate
+
   // ===========================================================================
   // EX1 stage
   // ===========================================================================
@@ -328,6 +360,7 @@ module rdn_issue (
   reg [1:0] ex1_ls;
   reg ex1_ctrl;
   reg [GSRC*GW-1:0] ex1_op;
+  reg [2*MUL_OP_W-1:0] ex1_mul_op;
   reg [AWP*AW-1:0] ex1_acc_op;
   reg [2*128-1:0] ex1_areg_op;
   reg [GWP-1:0] ex1_gpr_we;
@@ -369,6 +402,7 @@ module rdn_issue (
       ex1_ls          <= is_ls;
       ex1_ctrl        <= is_ctrl;
       ex1_op          <= rf_rd_gpr_data;
+      ex1_mul_op      <= is_mul_op;
       ex1_acc_op      <= rf_rd_acc_data;
       ex1_areg_op     <= rf_rd_areg_data;
       ex1_gpr_we      <= is_gpr_we;
@@ -414,6 +448,7 @@ module rdn_issue (
       assign mac_ex1_syl[g*32+:32] = ex1_syl[g*32+:32];
       assign mac_ex1_a[g*32+:32]   = ex1_op[(2*g)*GW+:GW];
       assign mac_ex1_b[g*32+:32]   = ex1_op[(2*g+1)*GW+:GW];
+      assign mac_ex1_mul_op[g*MUL_OP_W+:MUL_OP_W] = ex1_mul_op[g*MUL_OP_W+:MUL_OP_W];
       assign mac_ex1_acc[g*AW+:AW] = ex1_acc_op[g*AW+:AW];
     end
     for (g = 0; g < 2; g = g + 1) begin : g_lsu_ops

@@ -15,6 +15,7 @@ module rdn_mac_alu #(
     input  wire [WORD_W-1:0] ex1_syl,
     input  wire [WORD_W-1:0] ex1_a,
     input  wire [WORD_W-1:0] ex1_b,
+    input  wire [2*WORD_W+3:0] ex1_mul_op,
     input  wire [ ACC_W-1:0] ex1_acc,
     input  wire [ ACC_W-1:0] ex3_acc,
     output reg  [WORD_W-1:0] ex1_result,
@@ -68,9 +69,6 @@ module rdn_mac_alu #(
   wire is_mac = (opcode == `RDN_OP_MAC);
   wire is_acc = (opcode == `RDN_OP_ACC);
   wire mac_dual = is_mac && ex1_syl[`RDN_MAC_DUAL];
-  wire mac_uns = is_mac && ex1_syl[`RDN_MAC_UNS];
-  wire mul_uns = is_mul && (func == `RDN_MUL_MULHU);
-  wire operands_unsigned = mac_uns || mul_uns;
 
   reg [2:0] ex2_kind_d;
   always @* begin
@@ -135,17 +133,15 @@ module rdn_mac_alu #(
   // ===========================================================================
   // EX1 partial products
   // ===========================================================================
-  // The low halves are unsigned digits of a 32x32 product, but signed
-  // operands in their own right for a signed dual MAC.
-  wire a_lo_sign = mac_dual && !operands_unsigned && ex1_a[HALF_W-1];
-  wire b_lo_sign = mac_dual && !operands_unsigned && ex1_b[HALF_W-1];
-  wire a_hi_sign = !operands_unsigned && ex1_a[WORD_W-1];
-  wire b_hi_sign = !operands_unsigned && ex1_b[WORD_W-1];
-
-  wire signed [PP_IN_W-1:0] a_lo = {a_lo_sign, ex1_a[HALF_W-1:0]};
-  wire signed [PP_IN_W-1:0] b_lo = {b_lo_sign, ex1_b[HALF_W-1:0]};
-  wire signed [PP_IN_W-1:0] a_hi = {a_hi_sign, ex1_a[WORD_W-1:HALF_W]};
-  wire signed [PP_IN_W-1:0] b_hi = {b_hi_sign, ex1_b[WORD_W-1:HALF_W]};
+  // The issue stage forms the four 17-bit operands from its own copy of the
+  // operand registers, zero unless the syllable multiplies, so that the
+  // array starts from registers. The low halves are unsigned digits of a
+  // 32x32 product, but signed operands in their own right for a signed
+  // dual MAC.
+  wire signed [PP_IN_W-1:0] a_lo = ex1_mul_op[0*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] a_hi = ex1_mul_op[1*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] b_lo = ex1_mul_op[2*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] b_hi = ex1_mul_op[3*PP_IN_W+:PP_IN_W];
 
   wire signed [PP_W-1:0] pp_ll = a_lo * b_lo;
   wire signed [PP_W-1:0] pp_lh = a_lo * b_hi;

@@ -56,6 +56,12 @@ set_design_rules -same_polarity
 set_keep_hierarchy -in_place rdn_clk_mux
 
 read_sdc $sdc
+
+# Build for 90% of each period. The reports time large nets without the
+# buffers that the layout estimate counts on, and left at the full period
+# the build trades every spare picosecond for area, so those reports read
+# up to some 250 ps late on the core clock.
+set_layout_estimate -figures {aim 0.9}
 synthesize
 
 # -----------------------------------------------------------------------------

@@ -41,7 +41,7 @@ module tb_mac_alu;
   reg     [WORD_W-1:0] ex1_a = '0;
   reg     [WORD_W-1:0] ex1_b = '0;
   reg     [ ACC_W-1:0] ex1_acc = '0;
-  reg     [2*WORD_W+3:0] ex1_mul_op = '0;
+  reg     [4*WORD_W+7:0] ex1_mul_op = '0;
   reg     [ ACC_W-1:0] ex3_acc = '0;
   wire    [WORD_W-1:0] ex1_result;
   wire    [WORD_W-1:0] ex2_result;
@@ -64,20 +64,28 @@ module tb_mac_alu;
   // ===========================================================================
   // Multiplier operands as the issue stage forms them
   // ===========================================================================
-  function automatic logic [2*WORD_W+3:0] mul_operands(input logic [WORD_W-1:0] syl,
+  function automatic logic [4*WORD_W+7:0] mul_operands(input logic [WORD_W-1:0] syl,
                                                        input logic [WORD_W-1:0] a,
                                                        input logic [WORD_W-1:0] b);
     logic is_mul;
     logic is_mac;
     logic dual;
     logic uns;
+    logic [16:0] a_lo;
+    logic [16:0] a_hi;
+    logic [16:0] b_lo;
+    logic [16:0] b_hi;
     is_mul = (syl[`RDN_SYL_OP] == `RDN_OP_MUL);
     is_mac = (syl[`RDN_SYL_OP] == `RDN_OP_MAC);
     dual = is_mac && syl[`RDN_MAC_DUAL];
     uns = (is_mac && syl[`RDN_MAC_UNS]) || (is_mul && (syl[`RDN_SYL_FUNC] == `RDN_MUL_MULHU));
     if (!is_mul && !is_mac) return '0;
-    return {!uns && b[31], b[31:16], dual && !uns && b[15], b[15:0],
-            !uns && a[31], a[31:16], dual && !uns && a[15], a[15:0]};
+    a_lo = {dual && !uns && a[15], a[15:0]};
+    a_hi = {!uns && a[31], a[31:16]};
+    b_lo = {dual && !uns && b[15], b[15:0]};
+    b_hi = {!uns && b[31], b[31:16]};
+    if (dual) return {68'd0, b_hi, b_lo, a_hi, a_lo};
+    return {b_lo, a_hi, b_hi, a_lo, b_hi, b_lo, a_hi, a_lo};
   endfunction
 
   // ===========================================================================

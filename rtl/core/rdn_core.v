@@ -256,7 +256,7 @@ module rdn_core (
   wire [ 63:0] mac_ex1_syl;
   wire [ 63:0] mac_ex1_a;
   wire [ 63:0] mac_ex1_b;
-  wire [135:0] mac_ex1_mul_op;
+  wire [271:0] mac_ex1_mul_op;
   wire [143:0] mac_ex1_acc;
   wire [ 63:0] mac_ex1_result;
   wire [ 63:0] mac_ex2_result;
@@ -499,7 +499,7 @@ module rdn_core (
           .ex1_syl       (mac_ex1_syl[g*32+:32]),
           .ex1_a         (mac_ex1_a[g*32+:32]),
           .ex1_b         (mac_ex1_b[g*32+:32]),
-          .ex1_mul_op    (mac_ex1_mul_op[g*68+:68]),
+          .ex1_mul_op    (mac_ex1_mul_op[g*136+:136]),
           .ex1_acc       (mac_ex1_acc[g*72+:72]),
           .ex3_acc       (rf_ex3_acc_data[g*72+:72]),
           .ex1_result    (mac_ex1_result[g*32+:32]),

@@ -87,7 +87,7 @@ module rdn_issue (
     output wire [                                                      63:0] mac_ex1_syl,
     output wire [                                                      63:0] mac_ex1_a,
     output wire [                                                      63:0] mac_ex1_b,
-    output wire [                                                     135:0] mac_ex1_mul_op,
+    output wire [                                                     271:0] mac_ex1_mul_op,
     output wire [                                                     143:0] mac_ex1_acc,
     input  wire [                                                      63:0] mac_ex1_result,
     input  wire [                                                      63:0] mac_ex2_result,
@@ -177,7 +177,7 @@ module rdn_issue (
   localparam integer GPR_N = 32;
   localparam integer SLOT3 = 3;
   localparam integer MUL_HALF_W = GW / 2 + 1;
-  localparam integer MUL_OP_W = 4 * MUL_HALF_W;
+  localparam integer MUL_OP_W = 8 * MUL_HALF_W;
 
   genvar g;
   integer i;
@@ -321,7 +321,9 @@ module rdn_issue (
   wire [31:0] is_br_target = is_pc + is_br_off;
   wire [31:0] is_loop_end = is_pc + {18'd0, is_imm26[11:0], 2'b00};
 
-  // multiplier operands of slots 0 and 1, {b_hi, b_lo, a_hi, a_lo}
+  // Multiplier operands of slots 0 and 1, one copy for each of the four
+  // products: {b_lo, a_hi, b_hi, a_lo} of the cross products, then
+  // {b_hi, b_lo, a_hi, a_lo}. A dual MAC leaves the cross products unused.
   wire [2*MUL_OP_W-1:0] is_mul_op;
 
   generate
@@ -336,7 +338,7 @@ module rdn_issue (
       wire mul_dual = mac_op && mul_func[`RDN_MAC_DUAL];
       wire mul_unsigned = (mac_op && mul_func[`RDN_MAC_UNS]) ||
                           (mul_op && (mul_func == `RDN_MUL_MULHU));
-      wire [MUL_OP_W-1:0] mul_fields = {
+      wire [MUL_OP_W/2-1:0] mul_fields = {
         !mul_unsigned && mul_b[GW-1],
         mul_b[GW-1:GW/2],
         mul_dual && !mul_unsigned && mul_b[GW/2-1],
@@ -346,7 +348,16 @@ module rdn_issue (
         mul_dual && !mul_unsigned && mul_a[GW/2-1],
         mul_a[GW/2-1:0]
       };
-      assign is_mul_op[g*MUL_OP_W+:MUL_OP_W] = mul_fields & {MUL_OP_W{mul_used}};
+      wire [MUL_OP_W/2-1:0] cross_fields = {
+        mul_fields[2*MUL_HALF_W+:MUL_HALF_W],
+        mul_fields[1*MUL_HALF_W+:MUL_HALF_W],
+        mul_fields[3*MUL_HALF_W+:MUL_HALF_W],
+        mul_fields[0*MUL_HALF_W+:MUL_HALF_W]
+      };
+      assign is_mul_op[g*MUL_OP_W+:MUL_OP_W] = {
+        cross_fields & {(MUL_OP_W / 2) {mul_used && !mul_dual}},
+        mul_fields & {(MUL_OP_W / 2) {mul_used}}
+      };
     end
   endgenerate
 

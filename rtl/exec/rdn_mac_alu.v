@@ -15,7 +15,7 @@ module rdn_mac_alu #(
     input  wire [WORD_W-1:0] ex1_syl,
     input  wire [WORD_W-1:0] ex1_a,
     input  wire [WORD_W-1:0] ex1_b,
-    input  wire [2*WORD_W+3:0] ex1_mul_op,
+    input  wire [4*WORD_W+7:0] ex1_mul_op,
     input  wire [ ACC_W-1:0] ex1_acc,
     input  wire [ ACC_W-1:0] ex3_acc,
     output reg  [WORD_W-1:0] ex1_result,
@@ -133,19 +133,24 @@ module rdn_mac_alu #(
   // ===========================================================================
   // EX1 partial products
   // ===========================================================================
-  // The issue stage forms the four 17-bit operands from its own copy of the
-  // operand registers, zero unless the syllable multiplies, so that the
-  // array starts from registers. The low halves are unsigned digits of a
-  // 32x32 product, but signed operands in their own right for a signed
-  // dual MAC.
+  // The issue stage forms the 17-bit operands at IS and keeps them in a
+  // register of its own, one copy for each product, so that every operand
+  // bit drives a single array. The copies are zero unless the syllable
+  // multiplies, and those of the cross products are zero for a dual MAC. The
+  // low halves are unsigned digits of a 32x32 product, but signed operands
+  // in their own right for a signed dual MAC.
   wire signed [PP_IN_W-1:0] a_lo = ex1_mul_op[0*PP_IN_W+:PP_IN_W];
   wire signed [PP_IN_W-1:0] a_hi = ex1_mul_op[1*PP_IN_W+:PP_IN_W];
   wire signed [PP_IN_W-1:0] b_lo = ex1_mul_op[2*PP_IN_W+:PP_IN_W];
   wire signed [PP_IN_W-1:0] b_hi = ex1_mul_op[3*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] cross_a_lo = ex1_mul_op[4*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] cross_b_hi = ex1_mul_op[5*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] cross_a_hi = ex1_mul_op[6*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] cross_b_lo = ex1_mul_op[7*PP_IN_W+:PP_IN_W];
 
   wire signed [PP_W-1:0] pp_ll = a_lo * b_lo;
-  wire signed [PP_W-1:0] pp_lh = a_lo * b_hi;
-  wire signed [PP_W-1:0] pp_hl = a_hi * b_lo;
+  wire signed [PP_W-1:0] pp_lh = cross_a_lo * cross_b_hi;
+  wire signed [PP_W-1:0] pp_hl = cross_a_hi * cross_b_lo;
   wire signed [PP_W-1:0] pp_hh = a_hi * b_hi;
 
   // ===========================================================================

@@ -140,8 +140,15 @@ module rdn_divsqrt (
   wire [   SHIFT_W-1:0] norm_shift = count_zero ? {SHIFT_W{1'b0}} :
                                       start_sqrt ? {count_value[SHIFT_W-1:1], 1'b0} : count_value;
 
-  wire [2*DATA_W-1:0] dividend_wide = {{DATA_W{1'b0}}, abs_a} << norm_shift;
-  wire [DATA_W-1:0] divisor_norm = abs_b << norm_shift;
+  // Each shifter takes its amount from its own net, so that no amount bit
+  // drives all 96 multiplexers. The upper dividend word is a shifted right
+  // by 32 - s, taken as a shift of a/2 by the complement of s. The divisor
+  // is shifted by the raw count, which differs from s only where the
+  // divisor is zero or unused.
+  wire [DATA_W-1:0] dividend_high = (abs_a >> 1) >> (~norm_shift);
+  wire [DATA_W-1:0] dividend_low = abs_a << norm_shift;
+  wire [2*DATA_W-1:0] dividend_wide = {dividend_high, dividend_low};
+  wire [DATA_W-1:0] divisor_norm = abs_b << count_value;
 
   // A square root starts from S = 1 with residual x - 1.
   wire [RESIDUAL_W-1:0] start_residual = start_sqrt ? {4'hF, dividend_wide[DATA_W-1:0]} :

@@ -194,8 +194,8 @@ Budgets
 =======
 
 The budgets of the design and what it delivers are listed below. Timing
-figures come from synthesis of single units at the ASAP7 slow corner. No
-placement and routing has been run.
+figures come from synthesis of the whole design at the ASAP7 slow corner,
+as given in Redondo-DSP Synthesis. No placement and routing has been run.
 
 .. list-table::
    :header-rows: 1
@@ -207,13 +207,13 @@ placement and routing has been run.
      - Measured by
    * - Core clock
      - 360 MHz (2.78 ns), slow corner
-     - ``rdn_core`` meets the clock by the synthesis layout estimate with
-       4 ps to spare, and its static path report shows paths up to 379 ps
-       short without margin. Control, fetch, L2, AXI master, data memory
-       and divider meet it by estimate, with 21 ps (``rdn_l2``) to 1.4 ns
-       (``rdn_axi_master``) to spare. No figure is given for the TDM ports
-       and the DMA.
-     - unit synthesis runs, as given in each unit document
+     - missed by 68 ps in the path report of the whole design (108
+       endpoints, EX1 redirect into the L1 tags and DMA scheduler). Decode,
+       issue, register file, MAC/ALU, divider and load-store unit meet it
+       with 68 ps or more to spare. The layout estimate misses by 68 ps on
+       a serial clock path of the TDM ports and gives no separate figure
+       for the core clock.
+     - ``make synth``
    * - FIR kernel
      - 64 taps from locked L1 lines, at least 95 % of peak MAC issue
      - 98.1 % (4,096 MAC syllables in 2,087 cycles), also without locking

@@ -203,7 +203,12 @@ zero by ``rst_n`` and by ``core_soft_reset``. It reads eight GPR sources,
 two accumulators and the p, m, b and l registers of both LS slots at IS, and
 the accumulators of both MAC slots at EX3. The GPR bypass takes the youngest
 matching write of EX1, EX2, EX3 and WB and reports whether its class has
-reached its bypass point.
+reached its bypass point. The address-register bypass does the same over
+the two address-register ports of each stage, where port 1 wins within a
+stage. Both bypasses select with one-hot terms built from registered
+indices only and combine the data with a single AND-OR level, so a result
+formed in EX1 (an ALU result or a post-modified p register) passes one
+select on its way back into the EX1 operand registers.
 
 Verification
 ============

@@ -49,8 +49,8 @@ which ``start`` is presented.
 =====  ===========  ========================================================
 Cycle  State        Work
 =====  ===========  ========================================================
-0      idle         sign removal, leading-zero count, normalizing shift,
-                    operands loaded
+0      idle         sign removal and leading-zero count side by side,
+                    normalizing shift, operands loaded
 1-16   ``STEP``     two radix-2 steps each, digits 1 to 32
 17     ``FIX``      residual added, negative residual corrected
 18     ``SIGN``     right shift by the normalization, sign applied
@@ -72,6 +72,17 @@ half enters the residual one bit per step at its free low bit. After 32
 steps the quotient is Q, or QM when the residual is negative. The remainder
 is the residual (plus the divisor when negative) shifted right by s. The
 signs of the quotient and remainder are applied last.
+
+The leading zeros are counted on the operand itself rather than on its
+magnitude, so that the count runs beside the negation and only the negation
+and the shift are in series in the start cycle. A negative operand is
+counted in its one's complement, which has the leading zeros of the
+magnitude, except when the magnitude is a power of two. The complement is
+then a run of low ones (zero for -1), which is detected without a carry
+chain, and the count is reduced by one. The upper dividend word is formed
+as a/2 shifted right by the complement of s, and the divisor is shifted by
+the raw count, which differs from s only for a zero divisor or a square
+root. Each shifter then has its own amount.
 
 For a square root, a is shifted left by an even amount 2k, the largest not
 above its leading-zero count, so the radicand x lies in [1/4, 1). The

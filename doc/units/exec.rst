@@ -34,7 +34,25 @@ EX3    72-bit accumulate with the SUB carry and saturation, which also
 The four partial products use 17-bit signed multipliers whose top bit is
 chosen per operation, so one array serves signed and unsigned 32x32 products
 and both halves of a dual 16x16 MAC. A dual MAC uses the low-by-low and
-high-by-high products only.
+high-by-high products only. The issue unit forms the 17-bit operands at
+IS and holds them in an EX1 register of its own, apart from the operand
+register that the ALU, the load-store unit and the branch unit read. The
+register keeps one copy of the operands for each product, so every bit
+drives one array only. The fields of ``ex1_mul_op`` are listed below, from
+bit 0 upwards, in 17-bit steps.
+
+=====  ===========  ====================================================
+Field  Operand      Zero when
+=====  ===========  ====================================================
+0, 1   a_lo, a_hi   the syllable is not MUL or MAC
+2, 3   b_lo, b_hi   the syllable is not MUL or MAC
+4, 5   a_lo, b_hi   the syllable is not MUL or MAC, or is a dual MAC
+6, 7   a_hi, b_lo   the syllable is not MUL or MAC, or is a dual MAC
+=====  ===========  ====================================================
+
+Fields 0 to 3 feed the low-by-low and high-by-high products, and fields 4
+to 7 the two cross products. The arrays therefore start from registers
+and stay still for syllables that leave them unused.
 
 AEXT shifts the accumulator by sh in EX1 and keeps the last bit shifted out.
 With round set, EX2 adds that bit to the shifted value, so the carry chain of

@@ -33,40 +33,39 @@ module tb_mac_alu;
     logic [WORD_W-1:0] expect_word;
   } op_t;
 
-  reg                  clk = 1'b0;
-  reg                  rst_n = 1'b0;
-  reg                  ex1_en = 1'b0;
-  reg                  ex2_en = 1'b0;
-  reg     [WORD_W-1:0] ex1_syl = '0;
-  reg     [WORD_W-1:0] ex1_a = '0;
-  reg     [WORD_W-1:0] ex1_b = '0;
-  reg     [ ACC_W-1:0] ex1_acc = '0;
+  reg                    clk = 1'b0;
+  reg                    rst_n = 1'b0;
+  reg                    ex1_en = 1'b0;
+  reg                    ex2_en = 1'b0;
+  reg     [  WORD_W-1:0] ex1_syl = '0;
+  reg     [  WORD_W-1:0] ex1_a = '0;
+  reg     [  WORD_W-1:0] ex1_b = '0;
+  reg     [   ACC_W-1:0] ex1_acc = '0;
   reg     [4*WORD_W+7:0] ex1_mul_op = '0;
-  reg     [ ACC_W-1:0] ex3_acc = '0;
-  wire    [WORD_W-1:0] ex1_result;
-  wire    [WORD_W-1:0] ex2_result;
-  wire    [ ACC_W-1:0] ex3_acc_result;
+  reg     [   ACC_W-1:0] ex3_acc = '0;
+  wire    [  WORD_W-1:0] ex1_result;
+  wire    [  WORD_W-1:0] ex2_result;
+  wire    [   ACC_W-1:0] ex3_acc_result;
 
-  integer              seed = 1;
-  integer              errors = 0;
-  integer              cycles = 0;
-  integer              checks_ex1 = 0;
-  integer              checks_ex2 = 0;
-  integer              checks_ex3 = 0;
-  integer              sat_hits = 0;
-  logic   [ ACC_W-1:0] acc_model      [ACC_N];
-  op_t                 stage1;
-  op_t                 stage2;
-  op_t                 stage3;
-  op_t                 queue          [    $];
-  bit                  chain_mode = 0;
+  integer                seed = 1;
+  integer                errors = 0;
+  integer                cycles = 0;
+  integer                checks_ex1 = 0;
+  integer                checks_ex2 = 0;
+  integer                checks_ex3 = 0;
+  integer                sat_hits = 0;
+  logic   [   ACC_W-1:0] acc_model       [ACC_N];
+  op_t                   stage1;
+  op_t                   stage2;
+  op_t                   stage3;
+  op_t                   queue           [    $];
+  bit                    chain_mode = 0;
 
   // ===========================================================================
   // Multiplier operands as the issue stage forms them
   // ===========================================================================
-  function automatic logic [4*WORD_W+7:0] mul_operands(input logic [WORD_W-1:0] syl,
-                                                       input logic [WORD_W-1:0] a,
-                                                       input logic [WORD_W-1:0] b);
+  function automatic logic [4*WORD_W+7:0] mul_operands(
+      input logic [WORD_W-1:0] syl, input logic [WORD_W-1:0] a, input logic [WORD_W-1:0] b);
     logic is_mul;
     logic is_mac;
     logic dual;
@@ -568,13 +567,13 @@ module tb_mac_alu;
     if (!stage1.valid && queue.size() > 0) stage1 = queue.pop_front();
 
     ex1_syl = stage1.valid ? stage1.syl : $urandom;
-    ex1_a   = stage1.a;
-    ex1_b   = stage1.b;
+    ex1_a = stage1.a;
+    ex1_b = stage1.b;
     ex1_acc = stage1.valid ? stage1.acc_in : {$urandom, $urandom, $urandom};
     ex1_mul_op = mul_operands(ex1_syl, ex1_a, ex1_b);
     ex3_acc = stage3.valid ? acc_model[stage3.acc_index] : {$urandom, $urandom, $urandom};
 
-    action  = allow_stall ? $urandom_range(0, 9) : 0;
+    action = allow_stall ? $urandom_range(0, 9) : 0;
     if (action < 7) begin
       ex1_en = 1'b1;
       ex2_en = 1'b1;

@@ -457,8 +457,8 @@ module rdn_issue (
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_mac_ops
       assign mac_ex1_syl[g*32+:32] = ex1_syl[g*32+:32];
-      assign mac_ex1_a[g*32+:32]   = ex1_op[(2*g)*GW+:GW];
-      assign mac_ex1_b[g*32+:32]   = ex1_op[(2*g+1)*GW+:GW];
+      assign mac_ex1_a[g*32+:32] = ex1_op[(2*g)*GW+:GW];
+      assign mac_ex1_b[g*32+:32] = ex1_op[(2*g+1)*GW+:GW];
       assign mac_ex1_mul_op[g*MUL_OP_W+:MUL_OP_W] = ex1_mul_op[g*MUL_OP_W+:MUL_OP_W];
       assign mac_ex1_acc[g*AW+:AW] = ex1_acc_op[g*AW+:AW];
     end

@@ -8,19 +8,19 @@ module rdn_mac_alu #(
     parameter integer WORD_W = 32,
     parameter integer ACC_W  = 72
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              ex1_en,
-    input  wire              ex2_en,
-    input  wire [WORD_W-1:0] ex1_syl,
-    input  wire [WORD_W-1:0] ex1_a,
-    input  wire [WORD_W-1:0] ex1_b,
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                ex1_en,
+    input  wire                ex2_en,
+    input  wire [  WORD_W-1:0] ex1_syl,
+    input  wire [  WORD_W-1:0] ex1_a,
+    input  wire [  WORD_W-1:0] ex1_b,
     input  wire [4*WORD_W+7:0] ex1_mul_op,
-    input  wire [ ACC_W-1:0] ex1_acc,
-    input  wire [ ACC_W-1:0] ex3_acc,
-    output reg  [WORD_W-1:0] ex1_result,
-    output reg  [WORD_W-1:0] ex2_result,
-    output reg  [ ACC_W-1:0] ex3_acc_result
+    input  wire [   ACC_W-1:0] ex1_acc,
+    input  wire [   ACC_W-1:0] ex3_acc,
+    output reg  [  WORD_W-1:0] ex1_result,
+    output reg  [  WORD_W-1:0] ex2_result,
+    output reg  [   ACC_W-1:0] ex3_acc_result
 );
 
   // ===========================================================================

@@ -173,7 +173,8 @@ The testbench ``tb_divsqrt`` compares every result and ``done_dest`` with a
 model written from the instruction set definitions in 64-bit arithmetic. It
 checks the latency of every operation against 20 cycles and fails above
 it. The stimulus covers every pair of 24 edge operands under every
-function, powers of two and their neighbours, 400 perfect squares with
+function, powers of two and their neighbours, negative divisors at and
+beside every power of two, 400 perfect squares with
 their neighbours, the unused function codes and 1,500 random operand pairs
 per function drawn from mixed magnitude classes. It kills an operation in
 each of its busy cycles and in its ``done`` cycle, and starts another in the

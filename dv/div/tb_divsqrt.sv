@@ -349,6 +349,16 @@ module tb_divsqrt;
       issue(`RDN_DIV_SQRT, (32'd1 << first) - 1, 32'd0);
     end
 
+    // negative divisors at and beside every power of two, where the count
+    // of the complement needs its correction
+    for (first = 0; first < 32; first = first + 1) begin
+      for (second = -1; second <= 1; second = second + 1) begin
+        issue(`RDN_DIV_DIV, 32'h7FFF_FFFF, -(32'd1 << first) + second);
+        issue(`RDN_DIV_REM, 32'h8000_0001, -(32'd1 << first) + second);
+        issue(`RDN_DIV_DIV, draw(0), -(32'd1 << first) + second);
+      end
+    end
+
     // perfect squares and their neighbours
     for (round = 0; round < 400; round = round + 1) begin
       value = (round < 200) ? round : (draw(0) & 32'h0000_FFFF);

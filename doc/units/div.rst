@@ -80,9 +80,9 @@ counted in its one's complement, which has the leading zeros of the
 magnitude, except when the magnitude is a power of two. The complement is
 then a run of low ones (zero for -1), which is detected without a carry
 chain, and the count is reduced by one. The upper dividend word is formed
-as a/2 shifted right by the complement of s, and the divisor is shifted by
-the raw count, which differs from s only for a zero divisor or a square
-root. Each shifter then has its own amount.
+as half the magnitude of a shifted right by 31 - s (the complement of s),
+and the divisor is shifted by the raw count, which differs from s only for
+a zero divisor or a square root. Each shifter then has its own amount.
 
 For a square root, a is shifted left by an even amount 2k, the largest not
 above its leading-zero count, so the radicand x lies in [1/4, 1). The

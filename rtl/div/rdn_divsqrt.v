@@ -119,17 +119,36 @@ module rdn_divsqrt (
   wire [DATA_W-1:0] abs_a = sign_a ? (~a + 1'b1) : a;
   wire [DATA_W-1:0] abs_b = sign_b ? (~b + 1'b1) : b;
 
-  wire [DATA_W-1:0] count_input = start_sqrt ? abs_a : abs_b;
+  // The count is taken from the operand itself, beside the sign removal, so
+  // that only the negation and the shift are in series. A negative operand
+  // is counted in its complement, which has the leading zeros of its
+  // magnitude unless the magnitude is a power of two. Its complement is then
+  // a run of low ones, and the magnitude has one leading zero less.
+  wire count_sign = start_sqrt ? sign_a : sign_b;
+  wire [DATA_W-1:0] count_operand = start_sqrt ? a : b;
+  wire [DATA_W-1:0] count_input = count_operand ^ {DATA_W{count_sign}};
   wire [SHIFT_W:0] count_result = leading_zeros(count_input);
-  wire count_zero = count_result[SHIFT_W];
-  wire [SHIFT_W-1:0] count_value = count_result[SHIFT_W-1:0];
+  wire count_input_zero = count_result[SHIFT_W];
+  wire count_low_ones = (count_input & (count_input >> 1)) == (count_input >> 1);
+  wire count_power = count_sign && count_low_ones;
+
+  wire count_zero = count_input_zero && !count_sign;
+  wire [SHIFT_W-1:0] count_value = count_input_zero ? count_result[SHIFT_W-1:0] :
+                                   count_result[SHIFT_W-1:0] - {{(SHIFT_W - 1) {1'b0}}, count_power};
 
   // The radicand moves by an even amount, so its root moves by half.
   wire [   SHIFT_W-1:0] norm_shift = count_zero ? {SHIFT_W{1'b0}} :
                                       start_sqrt ? {count_value[SHIFT_W-1:1], 1'b0} : count_value;
 
-  wire [2*DATA_W-1:0] dividend_wide = {{DATA_W{1'b0}}, abs_a} << norm_shift;
-  wire [DATA_W-1:0] divisor_norm = abs_b << norm_shift;
+  // Each shifter takes its amount from its own net, so that no amount bit
+  // drives all 96 multiplexers. The upper dividend word is a shifted right
+  // by 32 - s, taken as a shift of a/2 by the complement of s. The divisor
+  // is shifted by the raw count, which differs from s only where the
+  // divisor is zero or unused.
+  wire [DATA_W-1:0] dividend_high = (abs_a >> 1) >> (~norm_shift);
+  wire [DATA_W-1:0] dividend_low = abs_a << norm_shift;
+  wire [2*DATA_W-1:0] dividend_wide = {dividend_high, dividend_low};
+  wire [DATA_W-1:0] divisor_norm = abs_b << count_value;
 
   // A square root starts from S = 1 with residual x - 1.
   wire [RESIDUAL_W-1:0] start_residual = start_sqrt ? {4'hF, dividend_wide[DATA_W-1:0]} :

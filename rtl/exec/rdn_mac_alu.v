@@ -8,18 +8,19 @@ module rdn_mac_alu #(
     parameter integer WORD_W = 32,
     parameter integer ACC_W  = 72
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              ex1_en,
-    input  wire              ex2_en,
-    input  wire [WORD_W-1:0] ex1_syl,
-    input  wire [WORD_W-1:0] ex1_a,
-    input  wire [WORD_W-1:0] ex1_b,
-    input  wire [ ACC_W-1:0] ex1_acc,
-    input  wire [ ACC_W-1:0] ex3_acc,
-    output reg  [WORD_W-1:0] ex1_result,
-    output reg  [WORD_W-1:0] ex2_result,
-    output reg  [ ACC_W-1:0] ex3_acc_result
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                ex1_en,
+    input  wire                ex2_en,
+    input  wire [  WORD_W-1:0] ex1_syl,
+    input  wire [  WORD_W-1:0] ex1_a,
+    input  wire [  WORD_W-1:0] ex1_b,
+    input  wire [4*WORD_W+7:0] ex1_mul_op,
+    input  wire [   ACC_W-1:0] ex1_acc,
+    input  wire [   ACC_W-1:0] ex3_acc,
+    output reg  [  WORD_W-1:0] ex1_result,
+    output reg  [  WORD_W-1:0] ex2_result,
+    output reg  [   ACC_W-1:0] ex3_acc_result
 );
 
   // ===========================================================================
@@ -68,9 +69,6 @@ module rdn_mac_alu #(
   wire is_mac = (opcode == `RDN_OP_MAC);
   wire is_acc = (opcode == `RDN_OP_ACC);
   wire mac_dual = is_mac && ex1_syl[`RDN_MAC_DUAL];
-  wire mac_uns = is_mac && ex1_syl[`RDN_MAC_UNS];
-  wire mul_uns = is_mul && (func == `RDN_MUL_MULHU);
-  wire operands_unsigned = mac_uns || mul_uns;
 
   reg [2:0] ex2_kind_d;
   always @* begin
@@ -135,21 +133,24 @@ module rdn_mac_alu #(
   // ===========================================================================
   // EX1 partial products
   // ===========================================================================
-  // The low halves are unsigned digits of a 32x32 product, but signed
-  // operands in their own right for a signed dual MAC.
-  wire a_lo_sign = mac_dual && !operands_unsigned && ex1_a[HALF_W-1];
-  wire b_lo_sign = mac_dual && !operands_unsigned && ex1_b[HALF_W-1];
-  wire a_hi_sign = !operands_unsigned && ex1_a[WORD_W-1];
-  wire b_hi_sign = !operands_unsigned && ex1_b[WORD_W-1];
-
-  wire signed [PP_IN_W-1:0] a_lo = {a_lo_sign, ex1_a[HALF_W-1:0]};
-  wire signed [PP_IN_W-1:0] b_lo = {b_lo_sign, ex1_b[HALF_W-1:0]};
-  wire signed [PP_IN_W-1:0] a_hi = {a_hi_sign, ex1_a[WORD_W-1:HALF_W]};
-  wire signed [PP_IN_W-1:0] b_hi = {b_hi_sign, ex1_b[WORD_W-1:HALF_W]};
+  // The issue stage forms the 17-bit operands at IS and keeps them in a
+  // register of its own, one copy for each product, so that every operand
+  // bit drives a single array. The copies are zero unless the syllable
+  // multiplies, and those of the cross products are zero for a dual MAC. The
+  // low halves are unsigned digits of a 32x32 product, but signed operands
+  // in their own right for a signed dual MAC.
+  wire signed [PP_IN_W-1:0] a_lo = ex1_mul_op[0*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] a_hi = ex1_mul_op[1*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] b_lo = ex1_mul_op[2*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] b_hi = ex1_mul_op[3*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] cross_a_lo = ex1_mul_op[4*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] cross_b_hi = ex1_mul_op[5*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] cross_a_hi = ex1_mul_op[6*PP_IN_W+:PP_IN_W];
+  wire signed [PP_IN_W-1:0] cross_b_lo = ex1_mul_op[7*PP_IN_W+:PP_IN_W];
 
   wire signed [PP_W-1:0] pp_ll = a_lo * b_lo;
-  wire signed [PP_W-1:0] pp_lh = a_lo * b_hi;
-  wire signed [PP_W-1:0] pp_hl = a_hi * b_lo;
+  wire signed [PP_W-1:0] pp_lh = cross_a_lo * cross_b_hi;
+  wire signed [PP_W-1:0] pp_hl = cross_a_hi * cross_b_lo;
   wire signed [PP_W-1:0] pp_hh = a_hi * b_hi;
 
   // ===========================================================================

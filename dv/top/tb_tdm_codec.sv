@@ -4,7 +4,9 @@
 `timescale 1ps / 1ps
 
 module tb_tdm_codec #(
-    parameter int PORT = 0
+    parameter int PORT      = 0,
+    parameter int SLOTS     = 16,
+    parameter int SLOT_BITS = 32
 ) (
     input  logic enable,
     input  logic bclk_o,
@@ -21,8 +23,6 @@ module tb_tdm_codec #(
   // ===========================================================================
   // Settings
   // ===========================================================================
-  localparam int SLOTS     = 16;
-  localparam int SLOT_BITS = 32;
   localparam int FRAME_BITS = SLOTS * SLOT_BITS;
 
   int unsigned half_period_ps = 20345;  // 24.576 MHz
@@ -33,6 +33,10 @@ module tb_tdm_codec #(
   bit late_fsync;
   bit early_fsync;
   bit stop_bclk;
+
+  // frame of the last FSYNC fault taken, for the frame-level model
+  int unsigned fault_frame;
+  int unsigned faults_taken;
 
   // statistics
   int unsigned frames;
@@ -104,12 +108,29 @@ module tb_tdm_codec #(
       if (late_fsync) begin
         frame_bits_now = FRAME_BITS + SLOT_BITS;
         late_fsync     = 0;
+        fault_frame    = frames;
+        faults_taken++;
       end else if (early_fsync) begin
         frame_bits_now = FRAME_BITS - SLOT_BITS;
         early_fsync    = 0;
+        fault_frame    = frames;
+        faults_taken++;
       end
     end
   end
+
+  // A codec that runs on while its bit clock is held off the port: the
+  // frame position moves on by the given number of bits.
+  task automatic skip_bits(input int count);
+    for (int i = 0; i < count; i++) begin
+      bit_count++;
+      if (bit_count >= frame_bits_now) begin
+        bit_count      = 0;
+        frames++;
+        frame_bits_now = FRAME_BITS;
+      end
+    end
+  endtask
 
   always @(posedge serial_clock) begin
     int slot;

@@ -4,8 +4,8 @@
 
 TOP_CASE_DIR  := dv/tests/cases
 TOP_PROG_DIR  := $(BUILD)/progs
-# audio_* programs belong to the end-to-end audio testbench
-TOP_CASES     := $(filter-out audio_%,$(sort $(basename $(notdir $(wildcard $(TOP_CASE_DIR)/*.s)))))
+# audio_* and system_* programs belong to their own testbenches
+TOP_CASES     := $(filter-out audio_% system_%,$(sort $(basename $(notdir $(wildcard $(TOP_CASE_DIR)/*.s)))))
 RANDPROG_SEEDS ?= 1 2 3 4 5 6 7 8
 RANDDIV_SEEDS  ?= 101 102
 RANDEXT_SEEDS  ?= 201 202 203 204

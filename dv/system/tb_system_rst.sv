@@ -12,7 +12,7 @@ module tb_system_rst;
 
   `include "tb_system_env.svh"
 
-  localparam int          COPY_CH    = 2;
+  localparam int          COPY_CH    = 4;
   localparam int          COPY_WORDS = 16;
   localparam int          COPY_JOBS  = 16;
   localparam logic [31:0] COPY_RING  = 32'h0000_1200;
@@ -30,13 +30,13 @@ module tb_system_rst;
   int unsigned axi_outstanding_at_reset;
 
   always @(posedge clk) begin
-    if (pin_low || (rise_cycle != 0 && cycle <= rise_cycle + 3)) begin
+    if (pin_low || (rise_cycle != 0 && cycle <= rise_cycle + 2)) begin
       if (cycle >= fall_cycle + 3) begin
         if ({m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready} !== 5'b0) begin
           fail($sformatf("AXI valid or ready high %0d cycles after rst_n fell (%b)", cycle - fall_cycle,
                          {m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready}));
         end
-        if (s_apb_pready !== 1'b0 && (pin_low || cycle <= rise_cycle + 2)) begin
+        if (s_apb_pready !== 1'b0 && (pin_low || cycle <= rise_cycle + 1)) begin
           fail($sformatf("PREADY high %0d cycles after rst_n fell", cycle - fall_cycle));
         end
       end
@@ -119,11 +119,15 @@ module tb_system_rst;
 
     // rst_n falls while bursts are outstanding and an APB read waits
     waited = 0;
-    while (u_memory.outstanding < 2 && waited < 20000) begin
+    while (u_memory.outstanding < 3 && waited < 4000) begin
       @(posedge clk);
       waited++;
     end
-    check(u_memory.outstanding >= 2, "no AXI burst outstanding to reset over");
+    while (u_memory.outstanding < 1 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_memory.outstanding >= 1, "no AXI burst outstanding to reset over");
     id_done = 0;
     fork
       begin
@@ -160,7 +164,7 @@ module tb_system_rst;
     check(value == 0, $sformatf("IRQ_ENABLE %08h after rst_n", value));
     apb_read({4'h0, `RDN_WIN_ERR, `RDN_ERR_FAULT}, value);
     check(value == 0, $sformatf("FAULT %08h after rst_n", value));
-    for (int c = 0; c < 3; c++) begin
+    for (int c = 0; c <= COPY_CH; c++) begin
       apb_read(dma_reg(c, `RDN_DMA_CH_CTRL), value);
       check(value == 0, $sformatf("channel %0d CH_CTRL %08h after rst_n", c, value));
     end

@@ -41,18 +41,23 @@ module tb_system_soft;
   logic [31:0] last_timeout_write;
   bit          timeout_written;
   bit          req_at_reset;
+  logic [31:0] inflight_wdata;
+  logic [31:0] mmio_wdata_q;
   bit          ack_after_reset;
   logic        core_reset_q;
+  logic        mmio_req_q;
 
   always @(posedge clk) begin
     core_reset_q <= core_reset;
+    mmio_req_q   <= mmio_req;
+    mmio_wdata_q <= mmio_wdata;
     if (rst_n && trace_valid === 1'b1) begin
       if (!first_commit_seen) begin
         first_commit_seen = 1;
         first_commit_pc   = trace_pc;
       end
       for (int i = 0; i < 2; i++) begin
-        if (trace_st_we[i]) begin
+        if (trace_st_we[i] && trace_st_addr[32*i+30] == 1'b0) begin
           check(trace_st_size[3*i+:3] == `RDN_LS_W, "program stored other than words");
           committed[trace_st_addr[32*i+:32]] = trace_st_data[64*i+:32];
           stores_committed++;
@@ -67,7 +72,8 @@ module tb_system_soft;
       if (core_reset === 1'b1) ack_after_reset = 1;
     end
     if (core_reset === 1'b1 && core_reset_q !== 1'b1) begin
-      req_at_reset    = mmio_req === 1'b1;
+      req_at_reset    = mmio_req === 1'b1 || mmio_req_q === 1'b1;
+      inflight_wdata  = mmio_req === 1'b1 ? mmio_wdata : mmio_wdata_q;
       ack_after_reset = 0;
     end
   end
@@ -97,6 +103,19 @@ module tb_system_soft;
     stores_before = stores_committed;
     while (stores_committed < stores_before + 200 + 37 * trial) @(posedge clk);
     wait_cycles($urandom_range(30));
+
+    // odd trials aim the soft reset at the next register-space write, so
+    // that it waits on the register bus behind the APB write
+    if (trial % 2 == 1) begin
+      longint first_rise;
+      longint second_rise;
+      while (mmio_req !== 1'b1) @(posedge clk);
+      first_rise = cycle;
+      while (mmio_req === 1'b1) @(posedge clk);
+      while (mmio_req !== 1'b1) @(posedge clk);
+      second_rise = cycle;
+      while (cycle < 2 * second_rise - first_rise - 1 - trial) @(posedge clk);
+    end
     silent_before = tx_silent;
     rx_before     = rx_frames_muted + rx_frames_dropped;
     apb_write(ctrl_reg(`RDN_CTRL_CORE_CTRL), 32'h1 << `RDN_CTRL_CORE_SOFT_RESET);
@@ -110,10 +129,13 @@ module tb_system_soft;
       check(value === committed[addr], $sformatf("trial %0d: committed store to %05h lost (%08h, expected %08h)",
                                                  trial, addr, value, committed[addr]));
     end
-    check(!req_at_reset || ack_after_reset,
-          $sformatf("trial %0d: register-space access in flight at the soft reset never answered", trial));
-    if (timeout_written) begin
-      apb_read(TDM3_TIMEOUT, value);
+    // an access in flight completes or is answered
+    apb_read(TDM3_TIMEOUT, value);
+    if (req_at_reset) begin
+      check(ack_after_reset || value == inflight_wdata,
+            $sformatf("trial %0d: register-space write of %08h in flight at the soft reset neither made nor answered",
+                      trial, inflight_wdata));
+    end else if (timeout_written) begin
       check(value == last_timeout_write, $sformatf("trial %0d: TDM3 TIMEOUT %08h, last acknowledged write %08h",
                                                    trial, value, last_timeout_write));
     end

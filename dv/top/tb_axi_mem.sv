@@ -289,7 +289,9 @@ module tb_axi_mem #(
           end
         end
       end
-      s_axi_wready <= ($urandom_range(99) < ready_percent);
+      // data is taken only behind an accepted address, as a slave may
+      // choose; a master that sends W first waits for AWREADY
+      s_axi_wready <= ($urandom_range(99) < ready_percent) && write_queue.size() != 0;
 
       if (s_axi_bvalid && s_axi_bready) begin
         s_axi_bvalid <= 1'b0;

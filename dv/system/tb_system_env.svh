@@ -289,7 +289,8 @@
   // ===========================================================================
   // APB driver
   // ===========================================================================
-  bit apb_busy;
+  bit     apb_busy;
+  longint last_ready_cycle;
 
   task automatic apb_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
@@ -315,6 +316,7 @@
       ready = s_apb_pready;
       rdata = s_apb_prdata;
       err   = s_apb_pslverr;
+      if (ready === 1'b1) last_ready_cycle = cycle;
       @(posedge clk);
       waited++;
     end while (ready !== 1'b1 && waited < 2000);

@@ -17,11 +17,6 @@ module tb_system_reset;
   // ===========================================================================
   // APB access with the cycle of its PREADY
   // ===========================================================================
-  longint last_ready_cycle;
-
-  always @(posedge clk) begin
-    if (s_apb_psel === 1'b1 && s_apb_penable === 1'b1 && s_apb_pready === 1'b1) last_ready_cycle <= cycle;
-  end
 
   task automatic apb_try(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
                          output logic [31:0] rdata, output bit err);
@@ -129,6 +124,19 @@ module tb_system_reset;
   // DMA channel reset of the TX channel while it feeds the port
   // ===========================================================================
   int unsigned tx_resets_mid_frame;
+  longint      tx_reset_cycle;
+
+  // sink offers around a TX channel reset, for the log
+  always @(posedge clk) begin
+    if (tx_reset_cycle != 0 && cycle < tx_reset_cycle + 60 && ep_tx_valid === 1'b1 && ep_tx_ready !== 1'b1) begin
+      $display("tb_system_reset: TX sample %08h offered and waiting %0d cycles after the reset write began",
+               dut.u_dma.m_ep_data[31:0], cycle - tx_reset_cycle);
+    end
+    if (tx_reset_cycle != 0 && cycle < tx_reset_cycle + 60 && ep_tx_valid === 1'b1 && ep_tx_ready === 1'b1) begin
+      $display("tb_system_reset: TX sample %08h last %0d taken %0d cycles after the reset write began",
+               dut.u_dma.m_ep_data[31:0], dut.u_dma.m_ep_last[TX_PORT], cycle - tx_reset_cycle);
+    end
+  end
 
   task automatic reset_tx_channel(input int offset);
     logic [31:0] value;
@@ -139,6 +147,8 @@ module tb_system_reset;
     int unsigned partial_before;
     bit          mid_frame;
     longint      push_cycle;
+    logic [31:0] unf_before;
+    logic [31:0] unf_after;
 
     // The channel pushes one frame a frame period, a few cycles after the
     // port frees a FIFO entry. The request is aimed at the next push, offset
@@ -150,6 +160,7 @@ module tb_system_reset;
     push_cycle = cycle;
     while (cycle < push_cycle + FRAME_CYCLES + offset) @(posedge clk);
     mid_frame = 0;
+    tx_reset_cycle = cycle;
     fork
       begin
         apb_write(dma_reg(TX_CH, `RDN_DMA_CH_CTRL), channel_ctrl(TX_CH) | (32'h1 << `RDN_DMA_CTRL_RESET));
@@ -162,6 +173,11 @@ module tb_system_reset;
       end
     join
     if (mid_frame) tx_resets_mid_frame++;
+    $display("tb_system_reset: TX channel reset request answered %0d cycles after the write began",
+             last_ready_cycle - tx_reset_cycle);
+    silent_before  = tx_silent;
+    partial_before = tx_partial;
+    apb_read(tdm_reg(TX_PORT, `RDN_TDM_UNF_CNT), unf_before);
 
     tries = 0;
     do begin
@@ -185,9 +201,106 @@ module tb_system_reset;
     for (int d = 0; d < DESCS; d++) fill_tx(d);
     start_channel(TX_CH);
     wait_frames_flowing("after the TX channel reset");
+    apb_read(tdm_reg(TX_PORT, `RDN_TDM_UNF_CNT), unf_after);
+    $display("tb_system_reset: TX channel reset at offset %0d: sink busy %0d, %0d frames cut, %0d silent, %0d underflows",
+             offset, mid_frame, tx_partial - partial_before, tx_silent - silent_before, unf_after - unf_before);
+
+    // every silent frame on the wire is a counted underflow; a frame of the
+    // channel not started before the reset must not reach the sink
+    check(tx_silent - silent_before == unf_after - unf_before,
+          $sformatf("TX channel reset at offset %0d: %0d silent frames, %0d underflows", offset,
+                    tx_silent - silent_before, unf_after - unf_before));
     tx_partial_ok = 0;
     tx_skip_ok    = 0;
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
+  endtask
+
+  // ===========================================================================
+  // DMA channel reset of a copy channel with AXI reads in flight
+  // ===========================================================================
+  localparam int          COPY_CH    = 4;
+  localparam int          COPY_WORDS = 16;
+  localparam int          COPY_JOBS  = 16;
+  localparam logic [31:0] COPY_RING  = 32'h0000_1200;
+  localparam logic [31:0] COPY_SRC   = 32'h2000_0000;
+  localparam logic [31:0] COPY_DST   = 32'h0000_9000;
+
+  int unsigned copy_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && dma_req_valid === 1'b1 && dma_req_ready === 1'b1 && dma_req_write === 1'b1 &&
+        {dma_req_addr, 3'b000} >= COPY_DST && {dma_req_addr, 3'b000} < COPY_DST + 4 * COPY_WORDS * COPY_JOBS) begin
+      copy_writes++;
+    end
+  end
+
+  task automatic reset_copy_channel();
+    logic [31:0] ctrl;
+    logic [31:0] value;
+    bit          err;
+    int unsigned errors_seen;
+    int unsigned writes_at_request;
+    int          tries;
+    int          waited;
+
+    for (int i = 0; i < COPY_WORDS * COPY_JOBS; i++) u_memory.write_word(COPY_SRC + 4 * i, 32'h7700_0000 + i);
+    u_memory.latency_min = 60;
+    u_memory.latency_max = 100;
+    dmem_write(COPY_RING, COPY_SRC);
+    dmem_write(COPY_RING + 8, COPY_DST);
+    dmem_write(COPY_RING + 12, 32'h0);
+    dmem_write(COPY_RING + 4, COPY_JOBS | (32'(COPY_WORDS - 1) << 16) | (32'h1 << `RDN_DMA_DESC_WRAP) |
+                              (32'h1 << `RDN_DMA_DESC_OWN));
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_RING), COPY_RING);
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_M2M) << 2) |
+                                                    (32'(COPY_WORDS - 1) << 8) | (32'h1 << `RDN_DMA_CTRL_SRC_AXI));
+
+    // reset once some jobs have landed and reads are outstanding
+    waited = 0;
+    while ((copy_writes < 2 * COPY_WORDS || u_memory.outstanding == 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(u_memory.outstanding != 0, "copy channel had no AXI read outstanding");
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h1 << `RDN_DMA_CTRL_RESET);
+    writes_at_request = copy_writes;
+
+    errors_seen = 0;
+    tries       = 0;
+    do begin
+      apb_read(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), ctrl);
+      if (ctrl[`RDN_DMA_CTRL_RESET]) begin
+        apb_access(1'b0, dma_reg(COPY_CH, `RDN_DMA_CH_STATUS), 32'h0, value, err);
+        if (err) errors_seen++;
+        apb_access(1'b0, dma_reg(COPY_CH, `RDN_DMA_CH_FRAMES), 32'h0, value, err);
+        if (err) errors_seen++;
+      end
+      tries++;
+    end while (ctrl[`RDN_DMA_CTRL_RESET] && tries < 400);
+    check(!ctrl[`RDN_DMA_CTRL_RESET] && !ctrl[`RDN_DMA_CTRL_ENABLE],
+          $sformatf("copy CH_CTRL %08h after the channel reset", ctrl));
+    check(errors_seen > 0, "no PSLVERR seen while the copy channel reset waited on AXI reads");
+    apb_access(1'b0, dma_reg(COPY_CH, `RDN_DMA_CH_STATUS), 32'h0, value, err);
+    check(!err && value == 0, $sformatf("copy CH_STATUS first read after the reset: %08h, error %0d", value, err));
+    apb_access(1'b0, dma_reg(COPY_CH, `RDN_DMA_CH_FRAMES), 32'h0, value, err);
+    check(!err && value == 0, $sformatf("copy CH_FRAMES after the reset: %08h, error %0d", value, err));
+
+    // nothing of the channel is left on the bus or lands later
+    check(u_memory.outstanding == 0, $sformatf("%0d AXI transactions left after the copy channel reset",
+                                               u_memory.outstanding));
+    wait_cycles(2000);
+    check(copy_writes - writes_at_request <= 1, $sformatf("%0d copy writes after the reset request",
+                                                          copy_writes - writes_at_request));
+    for (int i = 0; i < copy_writes / 2 && i < COPY_WORDS * COPY_JOBS; i++) begin
+      if (i % 7 == 0) begin
+        dmem_read(COPY_DST + 4 * i, value);
+        check(value == 32'h7700_0000 + i, $sformatf("copied word %0d reads %08h", i, value));
+      end
+    end
+    $display("tb_system_reset: copy channel reset: %0d PSLVERR while resetting, %0d writes after the request",
+             errors_seen, copy_writes - writes_at_request);
+    u_memory.latency_min = 4;
+    u_memory.latency_max = 40;
   endtask
 
   // ===========================================================================
@@ -331,9 +444,10 @@ module tb_system_reset;
     wait_frames_flowing("at start");
 
     reset_rx_channel();
-    for (int t = 0; t < 8; t++) reset_tx_channel(2 * t - 14);
+    reset_copy_channel();
     reset_port();
     reset_mclk();
+    for (int t = 0; t < 8; t++) reset_tx_channel(2 * t - 14);
     wait_frames_flowing("at the end");
 
     check(rx_samples_checked > 0 && tx_samples_checked > 0, "no sample was checked");

@@ -555,3 +555,198 @@ leave reset, so the design is at fault. The default runs of ``make test``
 The expected samples come from the ISS running the same program, so the
 test does not check the filter arithmetic against a model of its own. The
 lockstep comparison of every MAC and AEXT result covers it instead.
+
+System tests under faults and resets
+====================================
+
+Four testbenches in ``dv/system`` run audio through the top level with no
+program on the core, except for the soft reset test. The host side of the
+testbench acts as software over APB. The audio path is checked frame by
+frame against a model written from the TDM Serial Ports and Audio DMA
+specifications, while bits of the storage arrays are flipped, frames are
+disturbed on the serial side and each reset is applied alone in the middle
+of traffic.
+
+Audio path
+----------
+
+The ports and channels are listed below. Both ports carry four slots of 32
+bits with a one-bit FSYNC one bit early, so a frame lasts 1,875 core
+cycles. The codec model (``dv/top/tb_tdm_codec``) drives port 0 with a bit
+clock of 24.576 MHz and 500 ps of jitter, and the sink model of the
+end-to-end audio test captures port 1. Sample ``s`` of codec frame ``n``
+holds the port, ``n`` modulo 256, ``s`` and a marker, and sample ``s`` of TX
+frame ``t`` holds ``t`` and ``s``, so every sample names its frame.
+
+=======  ===============================  ===================================
+Channel  Endpoint and memory              Use
+=======  ===============================  ===================================
+0        RX from port 0 (slave)           ring of four descriptors of four
+                                          frames in DMEM
+1        TX to port 1 (master)            ring of four descriptors of four
+                                          frames in DMEM
+2        RX from port 1, no descriptor    drains the unused RX side of port 1
+3        TX to port 0, no descriptor      feeds the unused TX side of port 0
+4        copy                             AXI traffic for the resets
+=======  ===============================  ===================================
+
+Channels 2 and 3 are needed because a port whose RX side is not read logs
+``RX_OVF`` on every frame and a port whose TX side is not fed logs
+``TX_UNF``, which would hold ``fault_correctable`` high for good. A channel
+without a descriptor drops and substitutes frames without an error event.
+
+The testbench re-arms every descriptor that the DMA writes back, refilling
+TX buffers with the next frames, unless a case holds it back. Its pads loop
+an enabled bit clock or FSYNC output back to the input, as a bidirectional
+pad does.
+
+Frame model
+-----------
+
+The model checks every frame at three points, by the rules below. A frame
+that the rules do not allow fails the test, as does a sample that differs
+from its frame's pattern.
+
+===================  ========================================================
+Point                Rule
+===================  ========================================================
+RX endpoint          the next codec frame in order; a frame marked muted
+(``u_dma.s_ep_*``)   arrives as zeros in its place; frames marked dropped
+                     (three after a disturbed FSYNC) never arrive; after a
+                     port reset or ``mclk_rst_n`` the first frame must lie
+                     in the window that the reset handshake allows
+RX memory            each frame written by the DMA (``u_dma.dma_req_*``) is
+                     the next endpoint frame in the next ring slot, or a
+                     later one when the channel had no owned descriptor; a
+                     frame muted in the DMA lands as zeros
+TX sink              the next frame handed to the DMA; a frame marked muted
+                     comes out as zeros in its place; any other silent frame
+                     is a substitution or an underflow, and their number
+                     must equal ``SUBST`` plus ``UNF_CNT``
+===================  ========================================================
+
+Injection
+---------
+
+Bits are flipped by the testbench only, through ``flip_bit`` of the DMEM
+bank wrappers and by hierarchical writes to the frame FIFO and mover
+arrays. A double-bit error in a parity-protected array is made as one bit
+in each of two samples of the frame, because two bits in one 33-bit word
+cancel in the parity. After each injection the testbench waits for the
+expected logs, checks that no other log is valid, checks both fault pins,
+the interrupt pending bits and the unit's counters and status, clears them,
+and checks that two quiet frames follow. The cases are listed below.
+
+================================  ========================================================
+Array and where the bit goes      Expected
+================================  ========================================================
+TDM RX FIFO, frame being written  frame delivered as zeros, ``PAR_CNT`` 1, ``RX_PAR``,
+                                  log TDM0 uncorrectable syndrome 0x01, source 16 and 23
+                                  pending
+TDM TX FIFO, frame queued behind  frame sent as zeros, ``PAR_CNT`` 1, ``TX_PAR``, log TDM1
+the one on the wire               uncorrectable syndrome 0x02
+DMA mover entry while an RX       frame written as zeros, log DMA uncorrectable syndrome
+frame fills it                    0x01 at the frame's DMEM address, ``DATA_ERR`` in
+                                  ``CH_STATUS`` and in the descriptor
+DMA mover entry while a TX frame  frame sent as zeros, log DMA syndrome 0x01, ``DATA_ERR``
+fills it
+DMEM word under a TX frame,       single: frame correct, log DMEM_DMA correctable with the
+read by the DMA                   Hsiao syndrome of the bit and the word address,
+                                  ``CORR_COUNT`` equal to the log count,
+                                  ``FIXED_COUNT`` + 1; double: frame muted, DMEM_DMA and
+                                  DMA logs uncorrectable, no write-back
+DMEM word in an idle area, found  single: log DMEM_SCRUB correctable, ``FIXED_COUNT`` + 1,
+by the scrubber walk              ``LAST_INFO`` source 2, the word reads back clean; double:
+                                  log uncorrectable, word left, window read answered with
+                                  PSLVERR and zero
+================================  ========================================================
+
+Corner cases
+------------
+
+The corner cases of the audio path are listed below.
+
+=====================================  =================================================
+Case                                   Check
+=====================================  =================================================
+FSYNC one slot late (codec             frames X to X + 2 dropped, X + 3 delivered,
+``late_fsync``)                        ``SYNC_ERR``, ``SYNC_CNT`` 1, log syndrome 0x20
+BCLK stopped mid-frame while the       FSYNC comes early, frames X to X + 2 dropped,
+codec moves on by 40 bits              X + 3 delivered, ``SYNC_CNT`` 1
+BCLK stopped for 16,000 cycles with    ``SYNC_LOST`` and ``CLK_LOST``, log syndrome 0x21
+``TIMEOUT`` 5,000, no bit lost         with count 2 (sync loss first), frames resume in
+                                       order
+scrubber walk over an RX buffer word   six trials with the walk started 0 to 14 cycles
+with a single-bit error while the DMA  after the frame arrives: one or two correctable
+writes it                              events, no uncorrectable one, the word reads back
+                                       as the DMA wrote it and clean
+RX and TX rings not re-armed for       ``STARVED`` and ``SLIP``, channel interrupts, RX
+about six frames                       frames dropped equal to ``SUBST`` in the
+                                       descriptors and to ``CH_SUBST``, silent TX frames
+                                       equal to ``SUBST`` plus ``UNF_CNT``, both streams
+                                       resume in order at a frame boundary
+=====================================  =================================================
+
+The specification does not say whether a frame across a BCLK gap longer
+than ``TIMEOUT`` is kept, so that case accepts frames X to X + 3 as the
+first one after the gap. The design keeps the frame.
+
+Resets
+------
+
+Each reset is applied alone with audio flowing, and an access is made in
+the first cycle after it ends. The cases are listed below.
+
+==================  ===================  ============================================
+Reset               Testbench            Check
+==================  ===================  ============================================
+RX channel reset    ``tb_system_reset``  requested during a frame's DMEM writes: at
+                                         most one write after the request, none
+                                         later; ``CH_STATUS``, ``CH_FRAMES`` and
+                                         ``CH_SUBST`` read zero in the first access
+                                         after ``RESET`` reads 0; the port's missing
+                                         frames equal ``OVF_CNT``; the ring restarts
+                                         at descriptor 0
+copy channel reset  ``tb_system_reset``  AXI reads in flight with 60 to 100 cycles of
+                                         latency: PSLVERR on ``CH_STATUS`` and
+                                         ``CH_FRAMES`` while resetting, no AXI
+                                         transaction left, at most one DMEM write
+TX channel reset    ``tb_system_reset``  eight requests swept over the frame push: a
+                                         frame started on the sink is completed with
+                                         zeros, every other silent frame is an
+                                         underflow, the new ring plays in order
+port reset          ``tb_system_reset``  data-path registers answer PSLVERR, no RX
+                                         endpoint valid while in reset, first
+                                         ``STATUS`` read after ``IN_RESET`` clears is
+                                         served and zero, first frame delivered is
+                                         the third after the serial side leaves
+                                         reset, port 1 undisturbed
+``mclk_rst_n``      ``tb_system_reset``  registers kept and reachable, master BCLK
+                                         stopped, master stream unbroken, slave
+                                         resynchronizes with ``SYNC_ERR`` and no
+                                         ``SYNC_LOST``, APB read in the cycle the
+                                         reset ends
+``rst_n``           ``tb_system_rst``    AXI writes outstanding and an APB read in
+                                         its access phase: AXI valid and ready low
+                                         during reset and in the first cycle after,
+                                         PREADY low, the read served after the reset,
+                                         registers at reset values, port
+                                         configuration answered with PSLVERR; the
+                                         data memory walk starts from ``rst_n``,
+                                         every word reads zero after it; audio and a
+                                         copy run again
+core soft reset     ``tb_system_soft``   four trials during a store stream, two aimed
+                                         at a register-space write: every committed
+                                         store reaches memory, a register-space
+                                         access in flight is made or answered, audio
+                                         undisturbed, one write that clears
+                                         SOFT_RESET and sets RUN restarts the core at
+                                         ``BOOT_ADDR``
+==================  ===================  ============================================
+
+The ``rst_n`` and core soft reset checks follow the reset behaviour in
+which ``rst_n`` starts the initialization walk and a soft reset keeps
+committed stores and completes or answers a register-space access. Where
+section Effect of each reset of the Redondo-DSP Interface Specification
+still gives the older behaviour, these two tests fail on the design and are
+listed in ``dv/known_failures.txt``.

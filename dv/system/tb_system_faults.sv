@@ -195,6 +195,14 @@ module tb_system_faults;
   // DMA frame buffer: flip bits of an entry while it fills
   // ===========================================================================
   // The entry is found by the sample it holds, so no mover state is read.
+  // It is searched only after a cycle in which a source handed the DMA a
+  // sample or the data memory returned one.
+  bit mover_filling;
+
+  always @(posedge clk) begin
+    mover_filling <= (ep_rx_valid === 1'b1 && ep_rx_ready === 1'b1) || dut.u_dma.dma_rsp_valid === 1'b1;
+  end
+
   task automatic flip_mover(input logic [31:0] samples[WIDTH], input int bits, output bit done);
     int entry;
     int waited;
@@ -204,6 +212,7 @@ module tb_system_faults;
     while (entry < 0 && waited < 40 * FRAME_CYCLES) begin
       @(negedge clk);
       waited++;
+      if (!mover_filling) continue;
       for (int i = 0; i + WIDTH <= 4 * 16; i++) begin
         if (dut.u_dma.u_mover.buf_reg[i][31:0] == samples[0] &&
             dut.u_dma.u_mover.buf_reg[i+WIDTH-1][31:0] != samples[WIDTH-1]) begin

@@ -50,19 +50,29 @@ module tb_system_rst;
     return {8'(pass), 8'h3C, 16'(index)};
   endfunction
 
+  // The first pass only makes AXI traffic: its source is not filled, and it
+  // runs on four channels, because a channel has one job in flight.
   task automatic start_copy(input int pass);
     logic [31:0] word1;
-    for (int i = 0; i < COPY_WORDS * COPY_JOBS; i++) dmem_write(COPY_SRC + 4 * i, copy_word(pass, i));
-    word1 = COPY_JOBS | (32'(COPY_WORDS - 1) << 16) | (32'h1 << `RDN_DMA_DESC_OWN);
-    for (int d = 0; d < 2; d++) begin
-      dmem_write(COPY_RING + 16 * d, COPY_SRC);
-      dmem_write(COPY_RING + 16 * d + 8, COPY_DST + 32'h1000 * d);
-      dmem_write(COPY_RING + 16 * d + 12, 32'h0);
-      dmem_write(COPY_RING + 16 * d + 4, word1 | (d == 1 ? 32'h1 << `RDN_DMA_DESC_WRAP : 32'h0));
+    int          channels;
+    if (pass > 1) begin
+      for (int i = 0; i < COPY_WORDS * COPY_JOBS; i++) dmem_write(COPY_SRC + 4 * i, copy_word(pass, i));
     end
-    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_RING), COPY_RING);
-    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_M2M) << 2) |
-                                                    (32'(COPY_WORDS - 1) << 8));
+    channels = pass > 1 ? 1 : 4;
+    word1    = (pass > 1 ? COPY_JOBS : 4 * COPY_JOBS) | (32'(COPY_WORDS - 1) << 16) | (32'h1 << `RDN_DMA_DESC_OWN);
+    for (int c = 0; c < channels; c++) begin
+      logic [31:0] ring;
+      ring = COPY_RING + 32'h40 * c;
+      for (int d = 0; d < 2; d++) begin
+        dmem_write(ring + 16 * d, COPY_SRC);
+        dmem_write(ring + 16 * d + 8, COPY_DST + 32'h1000 * d + 32'h1_0000 * c);
+        dmem_write(ring + 16 * d + 12, 32'h0);
+        dmem_write(ring + 16 * d + 4, word1 | (d == 1 ? 32'h1 << `RDN_DMA_DESC_WRAP : 32'h0));
+      end
+      apb_write(dma_reg(COPY_CH + c, `RDN_DMA_CH_RING), ring);
+      apb_write(dma_reg(COPY_CH + c, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_M2M) << 2) |
+                                                          (32'(COPY_WORDS - 1) << 8));
+    end
   endtask
 
   task automatic check_copy(input int pass);
@@ -164,7 +174,7 @@ module tb_system_rst;
     check(value == 0, $sformatf("IRQ_ENABLE %08h after rst_n", value));
     apb_read({4'h0, `RDN_WIN_ERR, `RDN_ERR_FAULT}, value);
     check(value == 0, $sformatf("FAULT %08h after rst_n", value));
-    for (int c = 0; c <= COPY_CH; c++) begin
+    for (int c = 0; c < COPY_CH + 4; c++) begin
       apb_read(dma_reg(c, `RDN_DMA_CH_CTRL), value);
       check(value == 0, $sformatf("channel %0d CH_CTRL %08h after rst_n", c, value));
     end
@@ -194,8 +204,8 @@ module tb_system_rst;
     for (int i = 0; i < 8; i++) begin
       apb_access(1'b0, DMEM_WINDOW + 20'(RX_BUF + 4 * i), 32'h0, value, err);
       check(!err && value == 0, $sformatf("RX buffer word %0d after rst_n: %08h, error %0d", i, value, err));
-      apb_access(1'b0, DMEM_WINDOW + 20'(COPY_SRC + 4 * i), 32'h0, value, err);
-      check(!err && value == 0, $sformatf("copy source word %0d after rst_n: %08h, error %0d", i, value, err));
+      apb_access(1'b0, DMEM_WINDOW + 20'(TX_BUF + 4 * i), 32'h0, value, err);
+      check(!err && value == 0, $sformatf("TX buffer word %0d after rst_n: %08h, error %0d", i, value, err));
     end
     check(m_axi_arvalid === 1'b0 && m_axi_awvalid === 1'b0, "AXI request after rst_n with nothing enabled");
 

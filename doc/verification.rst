@@ -676,10 +676,10 @@ codec moves on by 40 bits              X + 3 delivered, ``SYNC_CNT`` 1
 BCLK stopped for 16,000 cycles with    ``SYNC_LOST`` and ``CLK_LOST``, log syndrome 0x21
 ``TIMEOUT`` 5,000, no bit lost         with count 2 (sync loss first), frames resume in
                                        order
-scrubber walk over an RX buffer word   six trials with the walk started 0 to 14 cycles
-with a single-bit error while the DMA  after the frame arrives: one or two correctable
-writes it                              events, no uncorrectable one, the word reads back
-                                       as the DMA wrote it and clean
+scrubber walk over an RX buffer word   eight trials with the walk started from 18 cycles
+with a single-bit error while the DMA  before the frame is due to 3 cycles after: one
+writes it                              or two correctable events, no uncorrectable one,
+                                       the word reads back as the DMA wrote it and clean
 RX and TX rings not re-armed for       ``STARVED`` and ``SLIP``, channel interrupts, RX
 about six frames                       frames dropped equal to ``SUBST`` in the
                                        descriptors and to ``CH_SUBST``, silent TX frames

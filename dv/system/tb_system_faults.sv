@@ -497,6 +497,7 @@ module tb_system_faults;
   // ===========================================================================
   int unsigned race_trials;
   int unsigned race_events;
+  int unsigned race_walk_first;
 
   task automatic race_scrub_dma(input int trials);
     for (int t = 0; t < trials; t++) begin
@@ -507,24 +508,28 @@ module tb_system_faults;
       logic [31:0] count7;
       logic [15:0] valid;
       int          delay;
+      longint      due;
       int unsigned frames_before;
 
-      // the frame after the next one lands on this word
-      slot  = (rx_next_slot + 1) % (DESCS * DESC_LEN);
-      addr  = RX_BUF + slot / DESC_LEN * BUF_STRIDE + (slot % DESC_LEN) * WIDTH * 4;
+      // right after a frame lands, the frame after the next one is aimed at
       frames_before = rx_dma_frames;
       while (rx_dma_frames == frames_before) @(posedge clk);
+      slot  = (rx_next_slot + 1) % (DESCS * DESC_LEN);
+      addr  = RX_BUF + slot / DESC_LEN * BUF_STRIDE + (slot % DESC_LEN) * WIDTH * 4;
       dmem_flip(addr, $urandom_range(71));
       apb_write(dmem_csr(`RDN_DMEM_REG_SCRUB_INTERVAL), 32'd0);
       apb_write(dmem_csr(`RDN_DMEM_REG_SCRUB_POS), 32'(addr[17:3]));
 
-      // the walk reads the word around the cycles the DMA writes it
+      // The walk is started at offsets from 18 cycles before the frame is
+      // due at the endpoint to 3 after, one frame period after the previous
+      // frame, so that its read and correction meet the DMA writes.
       while (ep_rx_valid !== 1'b1) @(posedge clk);
-      delay = $urandom_range(14);
-      wait_cycles(delay);
+      due   = cycle + FRAME_CYCLES;
+      delay = 3 * t - 18;
+      while (cycle < due + delay) @(posedge clk);
       apb_write(dmem_csr(`RDN_DMEM_REG_SCRUB_CTRL), 32'h1);
+      while (rx_dma_frames < frames_before + 3) @(posedge clk);
       apb_write(dmem_csr(`RDN_DMEM_REG_SCRUB_CTRL), 32'h0);
-      while (rx_dma_frames < frames_before + 2) @(posedge clk);
       wait_cycles(100);
 
       read_valid(valid);
@@ -535,6 +540,7 @@ module tb_system_faults;
       check(!count6[`RDN_ERR_LOG_UNCORR] && !count7[`RDN_ERR_LOG_UNCORR],
             $sformatf("race trial %0d: an uncorrectable event", t));
       race_events += count6[`RDN_ERR_LOG_COUNT_F] + count7[`RDN_ERR_LOG_COUNT_F];
+      if (count7[`RDN_ERR_LOG_VALID]) race_walk_first++;
       clear_errors();
 
       // memory holds what the DMA wrote, and reads clean
@@ -748,7 +754,7 @@ module tb_system_faults;
 
     // corner cases
     $display("tb_system_faults: scrubber race from cycle %0d", cycle);
-    race_scrub_dma(6);
+    race_scrub_dma(8);
     $display("tb_system_faults: late FSYNC from cycle %0d", cycle);
     late_fsync();
     $display("tb_system_faults: BCLK held with bits missed from cycle %0d", cycle);
@@ -782,8 +788,8 @@ module tb_system_faults;
                         injected[a][c]));
       end
     end
-    $display("tb_system_faults: scrubber race: %0d trials, %0d correctable events, data kept in every trial",
-             race_trials, race_events);
+    $display("tb_system_faults: scrubber race: %0d trials, %0d correctable events, %0d found by the walk, data kept",
+             race_trials, race_events, race_walk_first);
     $display("tb_system_faults: RX: %0d frames at the endpoint, %0d samples checked, %0d muted, %0d dropped by resync",
              rx_frames_seen, rx_samples_checked, rx_frames_muted, rx_frames_dropped);
     $display("tb_system_faults: RX DMA: %0d frames written, %0d muted, %0d dropped (descriptors %0d, CH_SUBST %0d)",

@@ -291,19 +291,19 @@ The items below are not yet covered.
   errors in the L2 and DMEM arrays. The testbench has no injection port into
   them yet, so ``c_fetch_mc`` and ``c_data_mc`` are not hit.
 * In ``tb_top`` the codec models run only when ``+codecs`` is given and
-  nothing sets their FSYNC and BCLK fault flags. Audio moves through the
-  ports and the DMA in the end-to-end audio test below; FSYNC and BCLK
-  faults are covered by the port's own testbench only.
+  nothing sets their FSYNC and BCLK fault flags. FSYNC and BCLK faults with
+  audio flowing are covered by the system tests below.
 * The converter is not built. Its plan holds the case of a locked channel
   whose ratio drifts through one: with two ports at a nominal 48 kHz from
   separate crystals, a ratio moving from 1.00001 to 0.99999 must keep the
   filter form and give continuous output with no mute and no report, and a
   ratio that leaves the band around one must be handled as a rate change
   (Sample-Rate Converter document, section Filter form).
-* ``mclk_rst_n`` is driven alone while the core runs, but with no audio
-  traffic, and no program makes an access in the first cycle after the core
-  soft reset ends. The first APB access after ``rst_n`` is made in its first
-  cycle.
+* In ``tb_top`` ``mclk_rst_n`` is driven alone while the core runs, but
+  with no audio traffic. The system tests below apply it with audio
+  flowing, and restart the core with one write in the first cycle after
+  the core soft reset ends. The first APB access after ``rst_n`` is made in
+  its first cycle.
 * Random programs do not yet generate MTSR to loop registers, register-space
   writes or interrupts; those are covered by the directed programs only.
 * The interrupt program clears IRQ_PENDING by writing ones, as the control

@@ -750,3 +750,64 @@ committed stores and completes or answers a register-space access. Where
 section Effect of each reset of the Redondo-DSP Interface Specification
 still gives the older behaviour, these two tests fail on the design and are
 listed in ``dv/known_failures.txt``.
+
+Results
+-------
+
+The injections of one run of ``make sim TB=system/tb_system_faults``
+(seed 1, 448,555 cycles, 3,140 checks) are listed below. The four-state
+simulator gives the same counts. A frame muted by a parity error is
+contained, not recovered, and a double-bit error found by the scrubber is
+reported and left in the word.
+
+=====================  =====  ========  ======  =========  ===========
+Array                  Class  Injected  Logged  Corrected  Frames muted
+=====================  =====  ========  ======  =========  ===========
+TDM RX FIFO            1 bit  2         2       0          2
+TDM RX FIFO            2 bit  1         1       0          1
+TDM TX FIFO            1 bit  1         1       0          1
+TDM TX FIFO            2 bit  2         2       0          2
+DMA buffer, RX frame   1 bit  1         1       0          1
+DMA buffer, RX frame   2 bit  1         1       0          1
+DMA buffer, TX frame   1 bit  1         1       0          1
+DMA buffer, TX frame   2 bit  1         1       0          1
+DMEM read by the DMA   1 bit  2         2       2          0
+DMEM read by the DMA   2 bit  2         2       0          2
+DMEM, scrubber walk    1 bit  2         2       2          0
+DMEM, scrubber walk    2 bit  2         2       0          0
+=====================  =====  ========  ======  =========  ===========
+
+In the same run 864 RX samples and 864 TX samples were checked. The
+scrubber walk found the error first in all eight race trials, and in one
+of them the DMA's merge read found it as well before the correction, so
+nine correctable events were logged and every word held the DMA's data.
+The starved channels dropped 12 RX frames and substituted 11 TX frames,
+each equal to the descriptors' ``SUBST`` and ``CH_SUBST``. Each of the
+three frame faults dropped exactly the three frames the rule gives, and
+the frame across the long BCLK gap was kept. The run takes about 20 s in
+the four-state simulator and 36 s in Verilator on one core.
+
+The state of the four tests at seed 1 is listed below.
+
+======================  ==============================================================
+Test                    State
+======================  ==============================================================
+``tb_system_faults``    passes in Verilator, in the four-state simulator and from a
+                        random start
+``tb_system_reset``     fails: a TX channel reset that lands as a frame is about to be
+                        offered sends that frame as four zero samples to the port, a
+                        silent frame counted neither as an underflow nor in
+                        ``SUBST``; every other check passes
+``tb_system_rst``       fails: ``rst_n`` does not start the initialization walk and
+                        the data memory keeps its words; the AXI and APB checks
+                        across the reset, the register values and the restart pass
+``tb_system_soft``      fails: a committed store still in the store buffer is lost,
+                        and a register-space write waiting on the register bus at
+                        the reset is neither made nor answered
+======================  ==============================================================
+
+The three failing tests are listed in ``dv/known_failures.txt``. Two bits
+flipped in one word of a frame FIFO or of a mover entry cancel in its
+parity and pass unnoticed, because those arrays carry one parity bit a
+sample. The TX mover case does not check the logged address, because the
+destination of a TX frame is an endpoint.

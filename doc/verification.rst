@@ -754,9 +754,9 @@ listed in ``dv/known_failures.txt``.
 Results
 -------
 
-The injections of one run of ``make sim TB=system/tb_system_faults``
-(seed 1, 448,555 cycles, 3,140 checks) are listed below. The four-state
-simulator gives the same counts. A frame muted by a parity error is
+The injections of one run of ``make sim4 TB=system/tb_system_faults``
+(seed 1, 471,055 cycles, 3,311 checks in the four-state simulator) are
+listed below. The run from a random start gives the same counts. A frame muted by a parity error is
 contained, not recovered, and a double-bit error found by the scrubber is
 reported and left in the word.
 
@@ -777,15 +777,15 @@ DMEM, scrubber walk    1 bit  2         2       2          0
 DMEM, scrubber walk    2 bit  2         2       0          0
 =====================  =====  ========  ======  =========  ===========
 
-In the same run 864 RX samples and 864 TX samples were checked. The
+In the same run 912 RX samples and 912 TX samples were checked. The
 scrubber walk found the error first in all eight race trials, and in one
 of them the DMA's merge read found it as well before the correction, so
 nine correctable events were logged and every word held the DMA's data.
-The starved channels dropped 12 RX frames and substituted 11 TX frames,
+The starved channels dropped 11 RX frames and substituted 11 TX frames,
 each equal to the descriptors' ``SUBST`` and ``CH_SUBST``. Each of the
 three frame faults dropped exactly the three frames the rule gives, and
-the frame across the long BCLK gap was kept. The run takes about 20 s in
-the four-state simulator and 36 s in Verilator on one core.
+the frame across the long BCLK gap was kept. The simulation takes about
+20 s of processor time in the four-state simulator and 36 s in Verilator.
 
 The state of the four tests at seed 1 is listed below.
 

@@ -50,7 +50,6 @@ module tb_system_reset;
     int unsigned errors_seen;
     int unsigned overflows;
     int          tries;
-    longint      request_cycle;
     int unsigned gap_before;
 
     apb_write(tdm_reg(RX_PORT, `RDN_TDM_OVF_CNT), 32'h0);
@@ -61,7 +60,6 @@ module tb_system_reset;
              {dma_req_addr, 3'b000} >= RX_BUF && {dma_req_addr, 3'b000} < RX_BUF + DESCS * BUF_STRIDE &&
              dma_req_mask == 8'hF0 && (({dma_req_addr, 3'b000} - RX_BUF) % (4 * WIDTH)) == 0));
     apb_write(dma_reg(RX_CH, `RDN_DMA_CH_CTRL), channel_ctrl(RX_CH) | (32'h1 << `RDN_DMA_CTRL_RESET));
-    request_cycle     = last_ready_cycle;
     writes_at_request = rx_channel_writes;
     rx_dma_checking   = 0;
 

@@ -785,7 +785,7 @@ The starved channels dropped 11 RX frames and substituted 11 TX frames,
 each equal to the descriptors' ``SUBST`` and ``CH_SUBST``. Each of the
 three frame faults dropped exactly the three frames the rule gives, and
 the frame across the long BCLK gap was kept. The simulation takes about
-20 s of processor time in the four-state simulator and 36 s in Verilator.
+20 s of processor time in the four-state simulator and 32 s in Verilator.
 
 The state of the four tests at seed 1 is listed below.
 

@@ -8,6 +8,7 @@ module rdn_lsu_sva #(
 ) (
     input wire               clk,
     input wire               rst_n,
+    input wire               soft_reset,
     input wire               adv_ex2,
     input wire               adv_ex3,
     input wire               flush_all,
@@ -46,7 +47,7 @@ module rdn_lsu_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (sb_count == SB_DEPTH) |-> sb_req_urgent);
 
   a_sb_commit_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_commit |-> !wb_stall);
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset) wb_commit |-> !wb_stall);
 
   a_drain_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -78,7 +79,7 @@ module rdn_lsu_sva #(
   endgenerate
 
   a_stall_holds_ex2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || soft_reset)
       stall_ex2 && !flush_all |-> !adv_ex2 && !adv_ex3);
 
   // ===========================================================================
@@ -146,6 +147,7 @@ bind rdn_lsu rdn_lsu_sva #(
 ) u_lsu_sva (
     .clk          (clk),
     .rst_n        (rst_n),
+    .soft_reset   (soft_reset),
     .adv_ex2      (adv_ex2),
     .adv_ex3      (adv_ex3),
     .flush_all    (flush_all),

@@ -65,6 +65,7 @@ module tb_lsu;
   // ===========================================================================
   reg                      clk = 1'b0;
   reg                      rst_n = 1'b0;
+  reg                      soft_reset = 1'b0;
   reg  [              1:0] ex1_valid = '0;
   reg  [     2*WORD_W-1:0] ex1_syl = '0;
   reg  [     2*WORD_W-1:0] ex1_p = '0;
@@ -120,6 +121,7 @@ module tb_lsu;
   rdn_lsu dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .soft_reset   (soft_reset),
       .ex1_valid    (ex1_valid),
       .ex1_syl      (ex1_syl),
       .ex1_p        (ex1_p),
@@ -238,6 +240,7 @@ module tb_lsu;
   integer               cover_loads = 0;
   integer               cover_circ_wrap = 0;
   integer               cover_space_stall = 0;
+  integer               cover_soft_orphan = 0;
 
   always @(posedge clk) begin
     cycles = cycles + 1;
@@ -673,6 +676,10 @@ module tb_lsu;
     mmio_ack   = 0;
     mmio_rdata = $urandom;
     mmio_err   = $urandom;
+    if (rst_n && !mmio_req && mmio_delay > 0) begin
+      errors++;
+      $error("register-space request withdrawn before its acknowledge");
+    end
     if (!mmio_req || !rst_n) begin
       mmio_delay = -1;
       return;
@@ -856,7 +863,7 @@ module tb_lsu;
   endfunction
 
   task automatic drive_ex1();
-    if (!stage_ex1.valid && rst_n && ($urandom_range(0, 99) >= bubble_percent)) begin
+    if (!stage_ex1.valid && rst_n && !soft_reset && ($urandom_range(0, 99) >= bubble_percent)) begin
       if (issue_queue.size() == 0 && random_issue) push_random_bundle();
       if (issue_queue.size() > 0) stage_ex1 = issue_queue.pop_front();
     end
@@ -915,13 +922,13 @@ module tb_lsu;
         commit = 1;
       end
     end
-    if (!rst_n) begin
+    if (!rst_n || soft_reset) begin
       commit = 0;
       flush = 0;
       go = 0;
     end
     hold = (stage_wb.valid && !commit && !flush) || ($urandom_range(0, 99) < hold_percent) ||
-        !rst_n;
+        !rst_n || soft_reset;
     if (wb_stall && !mmio_req && sb_space_stall_seen()) cover_space_stall++;
     if (stall_ex2 && !hold) stall_run++;
     else stall_run = 0;
@@ -961,7 +968,7 @@ module tb_lsu;
 
     @(posedge clk);
     dmem_edge();
-    if (flush) begin
+    if (flush || soft_reset) begin
       cover_flushes++;
       stage_ex1 = no_bundle();
       stage_ex2 = no_bundle();
@@ -1049,6 +1056,18 @@ module tb_lsu;
       arch_mem[i] = phys_mem[i];
       arch_bad[i] = phys_bad[i];
     end
+  endtask
+
+  // The core soft reset empties the pipeline and keeps the committed stores,
+  // which must still reach memory.
+  task automatic soft_reset_dut(input integer length);
+    soft_reset = 1;
+    repeat (length) cycle();
+    soft_reset = 0;
+    stage_ex1 = no_bundle();
+    stage_ex2 = no_bundle();
+    stage_ex3 = no_bundle();
+    stage_wb = no_bundle();
   endtask
 
   // ===========================================================================
@@ -1304,6 +1323,99 @@ module tb_lsu;
     run_until_drained(1000);
   endtask
 
+  task automatic check_stores_landed(input string name);
+    run_until_drained(2000);
+    skip_noop_stores();
+    if (pending_stores.size() != 0) begin
+      errors++;
+      $error("%s: %0d committed stores never reached memory", name, pending_stores.size());
+    end
+    for (int i = 0; i < MEM_WORDS; i++) begin
+      if (phys_mem[i] !== arch_mem[i]) begin
+        errors++;
+        $error("%s: word %h holds %h, committed %h", name, i, phys_mem[i], arch_mem[i]);
+        break;
+      end
+    end
+  endtask
+
+  // soft reset with committed stores buffered and loads in flight
+  task automatic directed_soft_reset_stores();
+    logic [WORD_W-1:0] x;
+    x = WINDOW_BASE + 32'h40;
+    run_until_drained(1000);
+
+    // held in the buffer through the whole reset
+    drain_percent = 0;
+    bubble_percent = 0;
+    push_bundle(store_at(x, `RDN_LS_D), store_at(x + 8, `RDN_LS_W));
+    push_bundle(store_at(x + 17, `RDN_LS_B), store_at(x + 24, `RDN_LS_H));
+    push_bundle(store_at(x + 32, `RDN_LS_D), empty_syl());
+    run_until_idle(200);
+    push_bundle(load_at(x, `RDN_LS_W), store_at(x + 40, `RDN_LS_D));
+    push_bundle(load_at(x + 8, `RDN_LS_D), load_at(x + 16, `RDN_LS_W));
+    repeat (3) cycle();
+    soft_reset_dut(4);
+    drain_percent = 50;
+    check_stores_landed("soft reset with the drain blocked");
+
+    // draining while the reset is held, then a bundle in its first cycle
+    drain_percent = 0;
+    for (int i = 0; i < 4; i++)
+      push_bundle(store_at(x + 8 * i, `RDN_LS_W), store_at(x + 8 * i + 64, `RDN_LS_B));
+    run_until_idle(200);
+    drain_percent = 50;
+    soft_reset_dut(8);
+    push_bundle(load_at(x + 8, `RDN_LS_W), store_at(x + 72, `RDN_LS_D));
+    cycle();
+    bubble_percent = 15;
+    check_stores_landed("soft reset while draining");
+  endtask
+
+  // soft reset with a register-space request outstanding
+  task automatic directed_soft_reset_mmio();
+    integer count;
+    integer delays[3] = '{12, 3, 6};
+    integer lengths[3] = '{3, 8, 2};
+    run_until_drained(1000);
+    count = mmio_seen_count;
+    foreach (delays[i]) begin
+      mmio_fixed_delay = delays[i];
+      push_bundle(load_at(`RDN_MMIO_BASE + 32'h50 + 4 * i, `RDN_LS_W), empty_syl());
+      for (int n = 0; n < 200 && !mmio_req; n++) cycle();
+      if (!mmio_req) begin
+        errors++;
+        $error("soft reset test: the register-space request never started");
+      end
+      cycle();
+      soft_reset_dut(lengths[i]);
+      if (mmio_req) cover_soft_orphan++;
+
+      // the next access waits for the old acknowledge and gets its own answer
+      push_alone(store_at(`RDN_MMIO_BASE + 32'h60, `RDN_LS_W), empty_syl());
+      push_alone(load_at(`RDN_MMIO_BASE + 32'h60, `RDN_LS_W), empty_syl());
+    end
+    mmio_fixed_delay = 0;
+
+    // an access waiting at WB for the buffer to drain is never made
+    drain_percent = 0;
+    push_bundle(store_at(WINDOW_BASE, `RDN_LS_D), empty_syl());
+    push_bundle(store_at(`RDN_MMIO_BASE + 32'h64, `RDN_LS_W), empty_syl());
+    repeat (20) cycle();
+    soft_reset_dut(3);
+    drain_percent = 50;
+    run_until_drained(1000);
+    if (mmio_seen_count - count != 9) begin
+      errors++;
+      $error("soft reset test: %0d register-space accesses, expected 9", mmio_seen_count - count);
+    end
+    if (cover_soft_orphan == 0) begin
+      errors++;
+      $error("soft reset test: no request outlived the soft reset");
+    end
+    check_stores_landed("soft reset with a register-space access");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1349,12 +1461,17 @@ module tb_lsu;
     directed_faults();
     $display("cycle %0d: directed_mmio_orphan", cycles);
     directed_mmio_orphan();
+    $display("cycle %0d: directed_soft_reset_stores", cycles);
+    directed_soft_reset_stores();
+    $display("cycle %0d: directed_soft_reset_mmio", cycles);
+    directed_soft_reset_mmio();
 
     // random traffic with backpressure, interrupts and a reset in mid-traffic
     random_issue = 1;
     irq_percent  = 1;
     for (int i = 0; i < random_cycles; i++) begin
       cycle();
+      if (i == random_cycles / 4) soft_reset_dut($urandom_range(1, 8));
       if (i == random_cycles / 2) begin
         reset_dut(2);
         push_bundle(load_at(WINDOW_BASE + 8, `RDN_LS_D), store_at(WINDOW_BASE + 16, `RDN_LS_H));

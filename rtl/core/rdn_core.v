@@ -535,7 +535,8 @@ module rdn_core (
   // ===========================================================================
   rdn_lsu u_lsu (
       .clk          (clk),
-      .rst_n        (pipe_rst_n),
+      .rst_n        (rst_n),
+      .soft_reset   (core_soft_reset),
       .ex1_valid    (lsu_ex1_valid),
       .ex1_syl      (lsu_ex1_syl),
       .ex1_p        (lsu_ex1_p),

@@ -13,6 +13,7 @@ module rdn_lsu #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire soft_reset,
 
     // EX1
     input  wire [         1:0] ex1_valid,
@@ -88,6 +89,15 @@ module rdn_lsu #(
   localparam integer MMIO_OFFSET_W = 16;
   localparam integer BYTE_ADDR_W = WORD_ADDR_W + 3;
   localparam [COUNT_W-1:0] SB_FULL = SB_DEPTH[COUNT_W-1:0];
+
+  // ===========================================================================
+  // Soft reset
+  // ===========================================================================
+  // The soft reset clears the slot pipelines only. Committed stores keep
+  // draining and a raised register-space request is held until its
+  // acknowledge, so both are left to the full reset.
+  wire pipe_rst_n = rst_n && !soft_reset;
+  wire pipe_flush = flush_all || soft_reset;
 
   // ===========================================================================
   // EX1 address generation
@@ -173,7 +183,7 @@ module rdn_lsu #(
   ) u_sb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_valid   (wb_store_valid & {2{wb_commit}}),
+      .wr_valid   (wb_store_valid & {2{wb_commit && pipe_rst_n}}),
       .wr_word    (wb_store_word),
       .wr_mask    (wb_store_mask),
       .wr_data    (wb_store_data),
@@ -229,7 +239,7 @@ module rdn_lsu #(
           .BYTE_ADDR_W  (BYTE_ADDR_W)
       ) u_slot (
           .clk            (clk),
-          .rst_n          (rst_n),
+          .rst_n          (pipe_rst_n),
           .adv_ex2        (adv_ex2),
           .adv_ex3        (adv_ex3),
           .adv_wb         (adv_wb),
@@ -277,9 +287,9 @@ module rdn_lsu #(
   // ===========================================================================
   // Register-space access at WB
   // ===========================================================================
-  // A request whose bundle is flushed before the acknowledge is kept until
-  // the acknowledge, because the register bus cannot withdraw it. Its result
-  // is dropped.
+  // A request whose bundle is flushed, or whose core is soft reset, before
+  // the acknowledge is kept until the acknowledge, because the register bus
+  // cannot withdraw it. Its result is dropped.
   reg mmio_req_reg;
   reg mmio_done_reg;
   reg mmio_orphan_reg;
@@ -289,7 +299,7 @@ module rdn_lsu #(
   wire wb_mmio_any = |wb_mmio_valid;
   wire mmio_slot = wb_mmio_valid[1];
   wire mmio_start = wb_mmio_any && wb_mmio_go && !mmio_done_reg && !mmio_req_reg && sb_empty &&
-                    !flush_all;
+                    !pipe_flush;
   wire [MMIO_OFFSET_W-1:0] mmio_offset = mmio_slot ? wb_mmio_offset[MMIO_OFFSET_W+:MMIO_OFFSET_W] :
                                                     wb_mmio_offset[0+:MMIO_OFFSET_W];
 
@@ -311,14 +321,14 @@ module rdn_lsu #(
         mmio_orphan_reg <= 1'b0;
       end
 
-      if (mmio_req_reg && mmio_ack && !mmio_orphan_reg && !flush_all) begin
+      if (mmio_req_reg && mmio_ack && !mmio_orphan_reg && !pipe_flush) begin
         mmio_done_reg <= 1'b1;
         mmio_err_reg  <= mmio_err;
-      end else if (flush_all || wb_commit) begin
+      end else if (pipe_flush || wb_commit) begin
         mmio_done_reg <= 1'b0;
       end
 
-      if (flush_all && mmio_req_reg && !mmio_ack) mmio_orphan_reg <= 1'b1;
+      if (pipe_flush && mmio_req_reg && !mmio_ack) mmio_orphan_reg <= 1'b1;
     end
   end
 

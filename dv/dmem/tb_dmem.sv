@@ -548,7 +548,7 @@ module tb_dmem;
         race_count++;
 
       // DMA service bound, while the data window leaves the port alone
-      if (dma_req_valid && !dma_req_ready && !rb_req) begin
+      if (dma_req_valid && !dma_req_ready && !rb_req && !dut.u_init.busy) begin
         dma_wait++;
         if (dma_wait > dma_wait_max) dma_wait_max = dma_wait;
         if (dma_wait >= 8)
@@ -1094,7 +1094,17 @@ module tb_dmem;
     @(posedge clk);
   endtask
 
-  // Reset lands in mid-traffic, and every requester asks in its first cycle.
+  // waits for the walk that reset starts, which zeroes every word
+  task automatic wait_init_walk();
+    do @(negedge clk); while (dut.u_init.busy);
+    for (int word = 0; word < WORDS; word++) begin
+      ref_data[word]  = 64'd0;
+      ref_state[word] = ST_CLEAN;
+    end
+  endtask
+
+  // Reset lands in mid-traffic, and every requester asks in its first cycle
+  // after the walk that reset starts.
   task automatic reset_under_traffic();
     start_traffic(1'b1);
     idle(300 + rand32() % 50);
@@ -1117,10 +1127,10 @@ module tb_dmem;
     dir_dma_addr  <= 15'd19;
     @(posedge clk);
     rst_n <= 1'b1;
-    @(negedge clk);
+    wait_init_walk();
     if (ld_gnt != 2'b11 || !sb_req_ready || !dma_req_ready)
-      fail($sformatf("first cycle after reset: grants %b %b %b", ld_gnt, sb_req_ready, dma_req_ready
-           ));
+      fail($sformatf("first cycle after the walk: grants %b %b %b", ld_gnt, sb_req_ready,
+                     dma_req_ready));
     @(posedge clk);
     dir_ld_valid  <= 2'b00;
     dir_sb_valid  <= 1'b0;
@@ -1146,7 +1156,7 @@ module tb_dmem;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    wait_init_walk();
 
     init_memory();
     idle(4);

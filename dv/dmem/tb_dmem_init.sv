@@ -515,10 +515,97 @@ module tb_dmem_init;
   // ===========================================================================
   // Phases
   // ===========================================================================
+  // Every port is refused while the walk that reset started runs.
+  // both are called between edges
+  task automatic check_refused(string what);
+    if (ld_gnt != 2'b00 || sb_req_ready || dma_req_ready)
+      fail($sformatf("%s: grants %b %b %b during the walk", what, ld_gnt, sb_req_ready,
+                     dma_req_ready));
+    if (rb_ack && !rb_err) fail($sformatf("%s: window access answered during the walk", what));
+  endtask
+
+  task automatic check_granted(string what);
+    if (ld_gnt != 2'b11 || !sb_req_ready || !dma_req_ready)
+      fail($sformatf("%s: grants %b %b %b in the first cycle after the walk", what, ld_gnt,
+                     sb_req_ready, dma_req_ready));
+    @(posedge clk);
+    dir_ld_valid  <= 2'b00;
+    dir_sb_valid  <= 1'b0;
+    dir_dma_valid <= 1'b0;
+  endtask
+
+  // requests on every port, presented from reset on
+  task automatic present_all();
+    dir_ld_valid  <= 2'b11;
+    dir_ld_addr   <= {15'd9, 15'd8};
+    dir_sb_valid  <= 1'b1;
+    dir_sb_addr   <= 15'd18;
+    dir_sb_data   <= 64'h0F0F_0F0F_F0F0_F0F0;
+    dir_sb_mask   <= 8'h3C;
+    dir_dma_valid <= 1'b1;
+    dir_dma_write <= 1'b0;
+    dir_dma_addr  <= 15'd27;
+    dir_rb_req    <= 1'b1;
+    dir_rb_write  <= 1'b0;
+    dir_rb_addr   <= window_addr(36, 1'b1);
+  endtask
+
+  // Reset starts the walk over random contents. Every port waits for it, the
+  // window answers with an error, and nothing then reads an error.
+  task automatic reset_walk();
+    logic [31:0] value;
+    int window_errors = 0;
+    bit acked_last;
+    events_on = 1'b1;
+    @(negedge clk);
+    if (!dut.u_init.busy) fail("the walk did not start from reset");
+    while (dut.u_init.busy) begin
+      bit acked;
+      check_refused("walk from reset");
+      acked = rb_ack;
+      if (acked) window_errors++;
+      @(posedge clk);
+      dir_rb_req <= !acked;
+      @(negedge clk);
+    end
+
+    // a window request still open is answered from the memory
+    acked_last = rb_ack;
+    check_granted("walk from reset");
+    if (dir_rb_req && !acked_last) begin
+      do @(negedge clk); while (!rb_ack);
+      @(posedge clk);
+    end
+    dir_rb_req <= 1'b0;
+    $display("tb_dmem_init: walk from reset done, BUSY set for %0d cycles", busy_cycles);
+    if (busy_cycles != IDLE_INIT_CYCLES)
+      fail($sformatf("walk from reset took %0d cycles", busy_cycles));
+    if (window_errors < 2) fail($sformatf("%0d window answers during the walk", window_errors));
+    idle(4);
+    csr_read(INIT_CTRL, value);
+    if (value != DONE) fail($sformatf("INIT_CTRL reads %h after the walk from reset", value));
+    scan_all("after the walk from reset");
+
+    // part of a scrubber pass and DMA reads find no error either
+    csr_write(`RDN_DMEM_REG_SCRUB_INTERVAL, 32'd0);
+    csr_write(`RDN_DMEM_REG_SCRUB_CTRL, 32'd1);
+    for (int i = 0; i < 256; i++) dma_access(1'b0, rand32() % WORDS, 64'd0, 8'h00);
+    idle(2000);
+    csr_write(`RDN_DMEM_REG_SCRUB_CTRL, 32'd0);
+    idle(4);
+    csr_read(`RDN_DMEM_REG_SCRUB_POS, value);
+    if (value < 32'd1000) fail($sformatf("scrubber stopped at word %0d", value));
+    csr_read(`RDN_DMEM_REG_ECC_STATUS, value);
+    if (value != 32'd0) fail($sformatf("ECC_STATUS %h after the walk from reset", value));
+    csr_write(`RDN_DMEM_REG_SCRUB_POS, 32'd0);
+    events_on = 1'b0;
+  endtask
+
   // Random contents give errors, so the initialization is needed at all.
   task automatic random_state();
     int uncorr = 0;
     fill_random();
+    for (int word = 0; word < WORDS; word++) ref_known[word] = 1'b0;
     for (int i = 0; i < 64; i++) begin
       dma_access(1'b0, rand32() % WORDS, 64'd0, 8'h00);
       @(negedge clk);
@@ -538,7 +625,7 @@ module tb_dmem_init;
     bit err;
     idle(8);
     csr_read(INIT_CTRL, value);
-    if (value != 32'd0) fail($sformatf("INIT_CTRL reads %h after reset", value));
+    if (value != DONE) fail($sformatf("INIT_CTRL reads %h before the second walk", value));
     csr_write(`RDN_DMEM_REG_ECC_STATUS, 32'h1F);
     csr_write(INIT_CTRL, START);
     started   = cycle;
@@ -685,9 +772,9 @@ module tb_dmem_init;
       fail($sformatf("walk beside a busy bank took %0d cycles", busy_cycles));
   endtask
 
-  // Reset stops the walk; the first cycle after it serves every requester,
-  // and the data window answers normally. The walk then runs again over new
-  // random contents with the scrubber enabled.
+  // Reset in a walk starts it again from row 0, and every requester waits
+  // for the new walk. The walk then runs again over new random contents with
+  // the scrubber enabled.
   task automatic reset_in_walk();
     logic [31:0] value;
     longint started;
@@ -697,39 +784,24 @@ module tb_dmem_init;
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     @(negedge clk);
-    dir_ld_valid  <= 2'b11;
-    dir_ld_addr   <= {15'd9, 15'd8};
-    dir_sb_valid  <= 1'b1;
-    dir_sb_addr   <= 15'd18;
-    dir_sb_data   <= 64'h0F0F_0F0F_F0F0_F0F0;
-    dir_sb_mask   <= 8'h3C;
-    dir_dma_valid <= 1'b1;
-    dir_dma_write <= 1'b0;
-    dir_dma_addr  <= 15'd27;
-    dir_rb_req    <= 1'b1;
-    dir_rb_write  <= 1'b0;
-    dir_rb_addr   <= window_addr(36, 1'b1);
+    present_all();
+    dir_rb_req <= 1'b0;
     @(posedge clk);
     rst_n <= 1'b1;
-    @(negedge clk);
-    if (ld_gnt != 2'b11 || !sb_req_ready || !dma_req_ready)
-      fail($sformatf("first cycle after reset: grants %b %b %b", ld_gnt, sb_req_ready, dma_req_ready
-           ));
     @(posedge clk);
-    dir_ld_valid  <= 2'b00;
-    dir_sb_valid  <= 1'b0;
-    dir_dma_valid <= 1'b0;
-    do begin
+    @(negedge clk);
+    if (!dut.u_init.busy || dut.u_init.row > 1) fail("reset did not restart the walk");
+    while (dut.u_init.busy) begin
+      check_refused("reset in a walk");
       @(negedge clk);
-      if (rb_ack && (rb_err || rb_rdata != 32'd0))
-        fail($sformatf("window read after reset: error %b data %h", rb_err, rb_rdata));
-      @(posedge clk);
-    end while (!rb_ack);
-    dir_rb_req <= 1'b0;
+    end
+    check_granted("reset in a walk");
+    if (busy_cycles != IDLE_INIT_CYCLES)
+      fail($sformatf("walk after reset in a walk took %0d cycles", busy_cycles));
     idle(4);
     if (stop_row < 100) fail($sformatf("reset stopped the walk at row %0d", stop_row));
     csr_read(INIT_CTRL, value);
-    if (value != 32'd0) fail($sformatf("INIT_CTRL reads %h after reset in the walk", value));
+    if (value != DONE) fail($sformatf("INIT_CTRL reads %h after reset in the walk", value));
 
     // the scrubber waits for the walk too, so it finds no error in the new
     // random contents
@@ -760,9 +832,12 @@ module tb_dmem_init;
 
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
+    fill_random();
+    present_all();
     rst_n <= 1'b1;
     @(posedge clk);
 
+    reset_walk();
     random_state();
     idle_walk();
     half_word_writes();

@@ -147,10 +147,12 @@ module rdn_dmem #(
   // ===========================================================================
   // While the walk runs, a request to a row it has not reached is not
   // presented to the banks, so it waits and never sees the old contents.
+  // During the walk started by reset no request is presented at all.
   wire [BANKS-1:0] init_want;
   wire [BANKS-1:0] gnt_init;
   wire [ROW_W-1:0] init_row;
   wire             init_raise;
+  wire             init_hold;
   wire [SLOTS-1:0] ld_reached;
   wire             sb_reached;
   wire             win_ask;
@@ -164,6 +166,7 @@ module rdn_dmem #(
       .gnt  (gnt_init),
       .busy (init_busy),
       .done (init_done),
+      .hold (init_hold),
       .row  (init_row),
       .want (init_want),
       .raise(init_raise)
@@ -171,19 +174,24 @@ module rdn_dmem #(
 
   function row_reached;
     input busy;
+    input hold;
     input [ROW_W-1:0] walk_row;
     input [ROW_W-1:0] row;
     begin
-      row_reached = !busy || (row < walk_row);
+      row_reached = !busy || (!hold && (row < walk_row));
     end
   endfunction
 
-  assign ld_reached[0] = row_reached(init_busy, init_row, ld_req_addr[BANK_W+:ROW_W]);
-  assign ld_reached[1] = row_reached(init_busy, init_row, ld_req_addr[WORD_W+BANK_W+:ROW_W]);
-  assign sb_reached = row_reached(init_busy, init_row, sb_req_addr[WORD_W-1:BANK_W]);
-  assign walk_reached = row_reached(init_busy, init_row, walk_addr[WORD_W-1:BANK_W]);
-  assign win_ask = win_req && row_reached(init_busy, init_row, win_addr[WORD_W-1:BANK_W]);
-  assign dma_ask = dma_req_valid && row_reached(init_busy, init_row, dma_req_addr[WORD_W-1:BANK_W]);
+  assign ld_reached[0] = row_reached(init_busy, init_hold, init_row, ld_req_addr[BANK_W+:ROW_W]);
+  assign ld_reached[1] = row_reached(
+      init_busy, init_hold, init_row, ld_req_addr[WORD_W+BANK_W+:ROW_W]
+  );
+  assign sb_reached = row_reached(init_busy, init_hold, init_row, sb_req_addr[WORD_W-1:BANK_W]);
+  assign walk_reached = row_reached(init_busy, init_hold, init_row, walk_addr[WORD_W-1:BANK_W]);
+  assign win_ask = win_req &&
+      row_reached(init_busy, init_hold, init_row, win_addr[WORD_W-1:BANK_W]);
+  assign dma_ask = dma_req_valid &&
+      row_reached(init_busy, init_hold, init_row, dma_req_addr[WORD_W-1:BANK_W]);
 
   // ===========================================================================
   // DMA port sources

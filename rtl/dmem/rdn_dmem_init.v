@@ -15,6 +15,7 @@ module rdn_dmem_init #(
     input  [BANKS-1:0] gnt,
     output             busy,
     output             done,
+    output             hold,
     output [ROW_W-1:0] row,
     output [BANKS-1:0] want,
     output             raise
@@ -26,6 +27,7 @@ module rdn_dmem_init #(
 
   reg               busy_reg;
   reg               done_reg;
+  reg               hold_reg;
   reg  [ ROW_W-1:0] row_reg;
   reg  [ BANKS-1:0] written_reg;
   reg  [WAIT_W-1:0] wait_reg;
@@ -40,11 +42,13 @@ module rdn_dmem_init #(
   // ===========================================================================
   // The row moves on only when every bank has written it, so all rows below
   // row_reg hold zero in every bank. The wait count restarts with each row
-  // and raises the walk once a row has taken seven cycles.
+  // and raises the walk once a row has taken seven cycles. Reset starts a
+  // walk that holds every other requester off the banks until it ends.
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg    <= 1'b0;
+      busy_reg    <= 1'b1;
       done_reg    <= 1'b0;
+      hold_reg    <= 1'b1;
       row_reg     <= {ROW_W{1'b0}};
       written_reg <= {BANKS{1'b0}};
       wait_reg    <= {WAIT_W{1'b0}};
@@ -63,6 +67,7 @@ module rdn_dmem_init #(
       if (row_reg == LAST_ROW) begin
         busy_reg <= 1'b0;
         done_reg <= 1'b1;
+        hold_reg <= 1'b0;
       end
     end else begin
       written_reg <= written_next;
@@ -72,6 +77,7 @@ module rdn_dmem_init #(
 
   assign busy  = busy_reg;
   assign done  = done_reg;
+  assign hold  = hold_reg;
   assign row   = row_reg;
   assign want  = busy_reg ? ~written_reg : {BANKS{1'b0}};
   assign raise = busy_reg && (wait_reg == RAISE_WAIT);

@@ -6,6 +6,7 @@
 `include "rdn_ctrl_regs.vh"
 `include "rdn_tdm_regs.vh"
 `include "rdn_dma_regs.vh"
+`include "rdn_dmem_regs.vh"
 
 module tb_audio;
 
@@ -1125,6 +1126,10 @@ module tb_audio;
         tries++;
       end while (err && tries < 16);
       if (err || id[`RDN_CTRL_ID_BLOCK_F] !== `RDN_CTRL_ID_BLOCK) fail($sformatf("ID read gave %08h", id));
+
+      // the data memory takes no access until the walk that rst_n starts is done
+      do apb_access(1'b0, {`RDN_WIN_DMEM_CSR, `RDN_DMEM_REG_INIT_CTRL}, 32'h0, id, err);
+      while (err || !id[`RDN_DMEM_INIT_CTRL_DONE]);
     end
     apb_write({`RDN_WIN_CTRL, `RDN_CTRL_BOOT_ADDR}, 32'h0);
     lockstep_on       = 1;

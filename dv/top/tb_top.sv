@@ -3,6 +3,7 @@
 // =============================================================================
 `timescale 1ps / 1ps
 `include "rdn_defs.vh"
+`include "rdn_dmem_regs.vh"
 `include "tb_top_regs.svh"
 
 `define TB_CORE dut.u_core
@@ -821,6 +822,14 @@ module tb_top;
     end
   endtask
 
+  // The data memory takes no access until the walk that rst_n starts is done.
+  task automatic wait_dmem_init();
+    logic [31:0] value;
+    bit          err;
+    do apb_access(1'b0, {4'h0, `RDN_WIN_DMEM_CSR, `RDN_DMEM_REG_INIT_CTRL}, 32'h0, value, err);
+    while (err || !value[`RDN_DMEM_INIT_CTRL_DONE]);
+  endtask
+
   // The first access follows the release of rst_n at once; an error answer
   // is allowed while the reset synchronizer runs, a wrong ID is not.
   task automatic boot(input bit with_data);
@@ -839,6 +848,7 @@ module tb_top;
       test_failed = 1;
     end
 
+    wait_dmem_init();
     if (with_data && data_path != "") load_dmem(data_path);
     apb_write(`TB_CTRL_REG(`RDN_CTRL_BOOT_ADDR), boot_addr);
     lockstep_on = 1;

@@ -69,10 +69,12 @@ The effect of each reset, applied alone, is listed below.
    * - ``rst_n``
      - Every unit on ``clk`` returns to its reset state and every register
        to its reset value. The core is stopped. The caches lose every line,
-       lock and pin, and their arrays are not cleared. The data memory keeps
-       its contents. Its queues and the store buffer are emptied, so stores
-       that the data memory has not accepted are lost, and a write that it
-       has accepted completes. Every TDM port enters port reset and every
+       lock and pin, and their arrays are not cleared. The queues of the
+       data memory and the store buffer are emptied, so stores that the data
+       memory has not accepted are lost, and a write that it has accepted
+       completes. The data memory is then cleared to zero by the
+       initialization walk that starts at the release (section
+       `Initialization`_). Every TDM port enters port reset and every
        DMA channel is disabled. AXI transactions that were outstanding are
        forgotten, so the interconnect and its slaves must be reset together
        with ``rst_n``, and ``rst_n`` must not be released before the
@@ -88,13 +90,19 @@ The effect of each reset, applied alone, is listed below.
        reset can't complete while ``mclk_rst_n`` is held, because it runs on
        the divider clock.
    * - core soft reset
-     - The pipeline, the register files, the system registers, the store
-       buffer and the divider return to reset, and the core stops. Stores
-       still in the store buffer are lost. The L1 and L2 contents, the BTB,
-       fills in flight, the data memory and every other unit are kept. A
-       register-space access of the core that the register bus has already
-       granted completes, and one not yet granted is not made. The second
-       watchdog timeout applies the same reset for 8 cycles.
+     - The pipeline, the register files, the system registers and the
+       divider return to reset, and the core stops. A bundle that is at WB
+       when the soft reset is applied does not commit. The stores of every
+       bundle committed before it stay in the store buffer, which drains
+       them into the data memory while the soft reset is held and after it,
+       so the DMA, the host and the restarted program see them. A
+       register-space request that the core has raised is held until the
+       register bus answers it, and the answer is dropped. The unit
+       addressed therefore sees an ordinary access, and a register write
+       takes effect. A register-space access whose request has not been
+       raised is not made. The L1 and L2 contents, the BTB, fills in flight,
+       the data memory and every other unit are kept. The second watchdog
+       timeout applies the same reset for 8 cycles.
    * - port reset
      - The core side of the port, both of its FIFOs and its data-path
        registers (``STATUS``, the counters, ``PERIOD`` and ``RX_FRAMES``) are
@@ -137,7 +145,10 @@ normally, except in the cases listed below.
        at least 1,023 core cycles a write to its configuration registers is
        answered with PSLVERR, and its data-path registers answer with
        PSLVERR until the port leaves reset. Software waits for
-       ``SERIAL_RESET`` before it configures a port.
+       ``SERIAL_RESET`` before it configures a port. The data memory accepts
+       no access until its initialization walk is done, 4,096 cycles after
+       the release, and the APB data window answers with PSLVERR until then.
+       Software waits for ``INIT_CTRL.DONE`` before it uses the data memory.
    * - port reset request
      - The configuration registers accept writes only once
        ``CTRL.SERIAL_RESET`` reads 1.
@@ -148,7 +159,9 @@ normally, except in the cases listed below.
    * - core soft reset
      - RUN can't be set while ``CORE_CTRL.SOFT_RESET`` is set. A single
        write that clears SOFT_RESET and sets RUN starts the core at
-       ``BOOT_ADDR``.
+       ``BOOT_ADDR``. The first register-space access of the restarted
+       program waits until a request held through the soft reset has been
+       answered.
 
 Address maps
 ============
@@ -196,23 +209,28 @@ the half of the word chosen by address bit 2. A write uses PSTRB as its byte
 mask. The window answers within 32 cycles, because the data memory serves
 it within 16 cycles even behind a waiting DMA request.
 
-Words never written
--------------------
+Initialization
+--------------
 
-No reset initializes the data memory, and a word that has never been
-written holds random data and check bits. A read of such a word may return
-its data as clean or corrected, or report an uncorrectable error, and a
-partial write that finds an uncorrectable error writes the merged word back
-poisoned. Software therefore starts the initialization walk once after the
-first release of ``rst_n``, before it uses the data memory or enables the
-scrubber, by writing START in ``INIT_CTRL``. The walk writes zero with
-correct check bits to every word in 4,096 cycles when the memory is
-otherwise idle (45,056 cycles at most under any traffic). Requests to rows
-that the walk has not reached yet wait, so reads see zero and partial
-writes merge into zero, and the APB data window answers every access with
-PSLVERR while BUSY is set. A reset during the walk stops it, and software
-must start it again. A program on the core may instead write each word with
-a full 64-bit store (``STD``) before any other use.
+The arrays hold random data and check bits after power-up, and a read of
+such a word could report an uncorrectable error. The data memory therefore
+runs an initialization walk each time ``rst_n`` is released. The walk
+writes zero with correct check bits to every word, in all eight banks at
+once, and takes exactly 4,096 cycles from the first cycle after the
+release. Until it is done the data memory accepts no access. Core loads
+and the store-buffer drain are not granted, the DMA port is not ready, and
+the APB data window answers every access with PSLVERR. ``INIT_CTRL`` reads
+BUSY from the first cycle after the release and DONE once the walk is done.
+A reset during the walk starts it again from the first word, so every
+release of ``rst_n`` leaves the whole data memory zero. Software waits for
+DONE before it uses the data memory over APB or starts a DMA channel. A
+program on the core may start at once, because its accesses wait.
+
+Software may run the walk again by writing START in ``INIT_CTRL``. Such a
+walk takes 4,096 cycles when the memory is otherwise idle (45,056 cycles at
+most under any traffic). Requests to rows that it has not reached yet wait,
+so reads see zero and partial writes merge into zero, and the APB data
+window answers every access with PSLVERR while BUSY is set.
 
 Read errors
 -----------
@@ -327,8 +345,9 @@ below.
      - At most the one write already offered to the data memory lands after
        the reset request.
    * - Core soft reset and a core register-space access
-     - An access already granted by the register bus completes, and one not
-       yet granted is not made.
+     - A request that the core has raised completes on the register bus and
+       its answer is dropped. An access whose request has not been raised is
+       not made.
 
 Registers
 =========
@@ -562,8 +581,9 @@ Offset  Name             Access  Reset  Fields
 0x024   LAST_INFO        RO      0x0    7:0 syndrome, 8 uncorrectable, 9 poison,
                                         11:10 source (0 load, 1 DMA port,
                                         2 scrubber)
-0x028   INIT_CTRL        RW      0x0    0 START (write 1, reads 0), 1 BUSY (RO),
-                                        2 DONE (RO, cleared by START and reset)
+0x028   INIT_CTRL        RW      0x2    0 START (write 1, reads 0), 1 BUSY (RO,
+                                        set by reset and START), 2 DONE (RO,
+                                        cleared by START and reset)
 ======  ===============  ======  =====  ============================================
 
 The walk reads one word, then waits ``SCRUB_INTERVAL`` cycles before it asks

@@ -177,6 +177,12 @@ watchdog's core reset. RUN is cleared whenever ``core_soft_reset`` is high
 and can't be set then, so the core always leaves a soft reset stopped, and a
 write of RUN and SOFT_RESET together leaves RUN clear.
 
+The soft reset does not touch ``rdn_ctrl``. A core register-space request
+that is raised when ``core_soft_reset`` rises stays on ``mmio_req`` until it
+is acknowledged, so the register bus serves it like any other request. This
+holds for the core's own write of SOFT_RESET, which is acknowledged in the
+cycle the reset takes effect.
+
 Interrupt controller
 ====================
 

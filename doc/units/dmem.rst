@@ -141,14 +141,15 @@ correction queue is served whether the walk is enabled or not.
 Initialization
 --------------
 
-The arrays are not cleared by any reset, so after power-up every word holds
-random data and check bits, and a 32-bit write of the DMA or the data window
-would merge into an uncorrectable word and write it back poisoned. Software
-must therefore run the initialization walk once after the first release of
-``rst_n``, before the data memory is used and before the scrubber is
-enabled. Writing 1 to ``INIT_CTRL.START`` starts it. ``BUSY`` reads 1 from
-the cycle after the write is accepted until the last row is written, and
-``DONE`` is then set. A start written while ``BUSY`` is set is ignored.
+After power-up every word holds random data and check bits, and a 32-bit
+write of the DMA or the data window would merge into an uncorrectable word
+and write it back poisoned. The initialization walk therefore starts by
+itself from ``rst_n``. While ``rst_n`` is low it is held at row 0 with
+``BUSY`` set, and it writes the first row in the first cycle after the
+release. Writing 1 to ``INIT_CTRL.START`` runs it again. ``BUSY`` then
+reads 1 from the cycle after the write is accepted. In both cases ``BUSY``
+stays set until the last row is written, and ``DONE`` is then set. A start
+written while ``BUSY`` is set is ignored.
 
 The walk writes zero data with zero check bits, which is the Hsiao code word
 of zero, row by row from row 0 to row 4095. In each row it writes every bank
@@ -160,11 +161,19 @@ it is raised on every bank still to be written. A raised walk yields only to
 a hold cycle and a raised DMA request, so every row is finished within 11
 cycles and ``BUSY`` is set for at most 45,056 cycles under any traffic.
 
-While the walk runs, a request to a row that it has not finished waits. This
-holds for loads, store-buffer drains, DMA reads and writes (full or partial)
-and scrubber walk reads. Such a request is not presented to the bank, does
-not count towards its raise and is granted once the walk has moved past its
-row. A read therefore never sees the old contents, a partial write merges
+The walk started by reset is part of the reset of the data memory, so no
+other request is presented to a bank until it is done. No load is granted,
+``sb_req_ready`` and ``dma_req_ready`` stay low, the scrubber walk does not
+read, and the data window answers with ``rb_err``. With the banks
+otherwise idle it writes one row a cycle in all eight banks, and ``BUSY`` is
+set for exactly 4096 cycles. Every request presented during that time is
+served by the arbitration from the first cycle after ``BUSY`` falls.
+
+While a walk started by ``START`` runs, a request to a row that it has not
+finished waits. This holds for loads, store-buffer drains, DMA reads and
+writes (full or partial) and scrubber walk reads. Such a request is not
+presented to the bank, does not count towards its raise and is granted once
+the walk has moved past its row. A read therefore never sees the old contents, a partial write merges
 into zero, and no write lands ahead of the walk, so the walk never
 overwrites one. Requests to finished rows are served as usual, and the
 bounds of the arbitration apply from the cycle the row is finished. A write
@@ -173,12 +182,10 @@ set, every data-window access is answered with ``rb_err`` without reaching
 the memory, because the window must answer within 32 cycles. The control
 window is served as usual.
 
-The walk does not start by itself after ``rst_n``, because a reset keeps the
-data memory contents. A reset while ``BUSY`` is set stops the walk and
-clears ``BUSY`` and ``DONE``. The rows that the walk had finished hold zero
-or what was written to them since, the others keep their contents, and every
-requester is served from the first cycle after the reset. Software must then
-start the walk again.
+A reset while ``BUSY`` is set stops the walk and starts it again from row 0,
+so every release of ``rst_n`` leaves the whole memory zero. A write of an
+atomic sequence accepted before the reset lands before the walk reaches its
+row, because the walk starts at least four cycles later.
 
 Registers
 ---------
@@ -206,8 +213,9 @@ Offset  Name             Access  Contents
                                  9 poison, 11:10 source (0 load, 1 DMA
                                  port, 2 scrubber)
 0x028   INIT_CTRL        RW      bit 0 START (write 1 to start, reads 0),
-                                 1 BUSY (RO), 2 DONE (RO, set when a walk
-                                 completes, cleared by START and by reset)
+                                 1 BUSY (RO, set by reset and by START),
+                                 2 DONE (RO, set when a walk completes,
+                                 cleared by START and by reset)
 ======  ===============  ======  ============================================
 
 In the data window a 32-bit access reaches the half of the word given by
@@ -290,19 +298,32 @@ errors                                             granted together
 walk started three words before the end            one pass counted, position
                                                    wraps
 reset in mid-traffic, twice                        every requester granted in
-                                                   the first cycle after it
+                                                   the first cycle after the
+                                                   walk that reset starts
 each bank under full load, store, scrub and DMA    DMA port served within
 pressure, 600 cycles                               eight cycles
 =================================================  ===========================
 
-The testbench ``tb_dmem_init`` fills every macro cell with random data and
-check bits, checks that DMA reads then find uncorrectable words, and runs
-the cases in the table below against a reference memory that is cleared
-when ``BUSY`` rises. Any error event after the first walk fails the test.
+Both testbenches wait for the walk that reset starts before they use the
+memory. The testbench ``tb_dmem_init`` fills every macro cell with random
+data and check bits, runs the cases in the table below against a reference
+memory that is cleared when ``BUSY`` rises, and fails on any error event
+after a walk where the table says so.
 
 =================================================  ===========================
 Case                                               Check
 =================================================  ===========================
+random contents at reset, requests on every port   ``BUSY`` for exactly 4096
+and the data window presented through the walk     cycles, nothing granted
+                                                   and the window answered
+                                                   with ``rb_err`` until it
+                                                   ends, every port granted
+                                                   in the next cycle, every
+                                                   word loads as zero, 256
+                                                   DMA reads and a scrubber
+                                                   run find no error
+new random contents by backdoor                    DMA reads find
+                                                   uncorrectable words
 walk on an idle memory, second start while         ``BUSY`` for 4096 cycles,
 ``BUSY``, data-window read and write while         both window accesses
 ``BUSY``                                           answered with ``rb_err``,
@@ -322,10 +343,12 @@ walk with load slot 0 on one bank in every cycle   the walk is raised on that
                                                    bank, ``BUSY`` for exactly
                                                    32,761 cycles (eight a row
                                                    after row 0)
-reset after 1000 to 1500 cycles of a walk          every requester granted in
-                                                   the first cycle after it,
-                                                   window read returns zero,
-                                                   ``INIT_CTRL`` reads zero
+reset after 1000 to 1500 cycles of a walk          the walk starts again at
+                                                   row 0, nothing granted
+                                                   for 4096 cycles, then
+                                                   every requester granted,
+                                                   ``INIT_CTRL`` reads
+                                                   ``DONE``
 new random contents, walk with the scrubber        no error event, every word
 enabled from word 100                              loads as zero
 =================================================  ===========================

@@ -175,10 +175,24 @@ Flush and reset
 
 ``flush_all`` clears the EX2, EX3 and WB copies of both slots and drops any
 load response still due. It is obeyed whatever the ``adv_*`` inputs and
-``wb_stall`` are. Committed stores in the buffer are kept. Reset clears the
-pipeline, the buffer and the register-space request, so buffered stores are
-lost. The DMEM and register-space requests are withdrawn while ``rst_n``
-is low.
+``wb_stall`` are. Committed stores in the buffer are kept.
+
+The core soft reset reaches the unit on ``soft_reset``, and ``rst_n`` is
+the reset of the whole block. The soft reset holds both slot pipelines in
+reset, which clears the EX2, EX3 and WB copies and drops any load response
+still due, and the load ports are withdrawn. A bundle at WB while
+``soft_reset`` is high never commits, because its stores are not taken
+into the buffer even when ``wb_commit`` is high. The store buffer keeps
+every committed store and drains it while the soft reset is held and
+after it. A register-space request already raised on ``mmio_req`` is held
+until ``mmio_ack`` and its answer is dropped, as for a flush, and an
+access whose request has not been raised is not made. A register-space
+access of the restarted program starts only once the held request has
+been answered, so every acknowledge reaches the request it belongs to.
+
+``rst_n`` clears the pipeline, the buffer and the register-space request,
+so buffered stores are lost. The DMEM and register-space requests are
+withdrawn while ``rst_n`` is low.
 
 Interface additions
 ===================
@@ -198,6 +212,10 @@ Signal                 Addition
                        buffer to empty
 ``wb_mmio_go``         once asserted, the bundle must commit or take the
                        MMIO exception, never an interrupt
+``soft_reset``         input, the core soft reset level from the control
+                       unit; it clears the slot pipelines and leaves the
+                       store buffer and a raised register-space request to
+                       finish, as given in section Flush and reset
 =====================  ====================================================
 
 Verification
@@ -223,9 +241,13 @@ Testbench        Checks
                  against every committed prefix of memory, a full buffer,
                  partial-store checks on poisoned words, register-space
                  ordering behind buffered stores and its error response, an
-                 orphaned request, alignment and access faults, and random
-                 traffic with grant denial, drain backpressure, interrupts,
-                 injected double-bit errors and a reset in mid-traffic
+                 orphaned request, alignment and access faults, soft resets
+                 with committed stores behind a blocked drain and during a
+                 drain, soft resets with a register-space request
+                 answered after, during and right after the reset, and
+                 random traffic with grant denial, drain backpressure,
+                 interrupts, injected double-bit errors, a soft reset and
+                 a reset in mid-traffic
 ===============  ==========================================================
 
 The orphaned request is produced by breaking the ``wb_mmio_go`` rule on

@@ -3,7 +3,9 @@
 # mutants.py : draws one-line RTL faults and runs them against their tests
 # =============================================================================
 """draw: pick lines with shuf, half in control logic, and append rows to the
-table. run: apply each row of the named units to a copy and run its test."""
+table. run: apply each row of the named units to a copy and run its test; a
+fault that survives and has a proof file dv/mutants/m<id>.sby is decided by
+that proof instead of its written waiver."""
 
 import argparse
 import concurrent.futures
@@ -14,6 +16,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+PROOF = "dv/mutants/m{}.sby"
+PROOF_SECONDS = 3600
 KNOWN = "dv/mutants/known_survivors.txt"
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
@@ -179,11 +183,13 @@ def run_row(row, build):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line moved: take its text where it now stands, if only once
-        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(places) != 1:
+        # the line moved: take the nearest line with its text, unless two
+        # are equally near
+        places = sorted((abs(i - index), i) for i, text in enumerate(lines)
+                        if text.strip() == row["old"])
+        if not places or (len(places) > 1 and places[0][0] == places[1][0]):
             return row, "line gone"
-        index = places[0]
+        index = places[0][1]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
@@ -196,7 +202,33 @@ def run_row(row, build):
     binary = os.path.join(work, "build", "vl", tb, "V" + tb)
     if not os.path.exists(binary):
         return row, "does not build"
-    return row, "killed" if result.returncode != 0 else "survived"
+    if result.returncode != 0:
+        return row, "killed"
+    if os.path.exists(PROOF.format(row["id"])):
+        return row, prove(row, work)
+    return row, "survived"
+
+
+def prove(row, work):
+    """Runs the equivalence proof of a surviving fault on its copy. The proof
+    reads the unchanged file from gold/ and the faulty one from rtl/."""
+    gold = os.path.join(work, "gold", row["file"])
+    os.makedirs(os.path.dirname(gold), exist_ok=True)
+    shutil.copyfile(row["file"], gold)
+    proof_dir = os.path.join("build", "proof")
+    try:
+        result = subprocess.run(["sby", "-f", PROOF.format(row["id"]), "-d", proof_dir],
+                                cwd=work, capture_output=True, text=True,
+                                timeout=PROOF_SECONDS, check=False)
+    except FileNotFoundError:
+        return "proof not run"
+    except subprocess.TimeoutExpired:
+        return "proof timed out"
+    status_file = os.path.join(work, proof_dir, "status")
+    status = open(status_file).read().split()[0] if os.path.exists(status_file) else ""
+    if result.returncode == 0 and status == "PASS":
+        return "proved"
+    return "proof " + (status.lower() if status else "error")
 
 
 def run(args):
@@ -219,7 +251,7 @@ def run(args):
                 known.add(word)
     killed = failed = listed = 0
     for row, status in results:
-        ok = status == "killed" or (status == "survived" and bool(row["waiver"]))
+        ok = status in ("killed", "proved") or (status == "survived" and bool(row["waiver"]))
         note = ""
         if not ok and ("m" + row["id"]) in known:
             listed += 1

@@ -589,7 +589,10 @@ module tb_dmem_init;
     // part of a scrubber pass and DMA reads find no error either
     csr_write(`RDN_DMEM_REG_SCRUB_INTERVAL, 32'd0);
     csr_write(`RDN_DMEM_REG_SCRUB_CTRL, 32'd1);
-    for (int i = 0; i < 256; i++) dma_access(1'b0, rand32() % WORDS, 64'd0, 8'h00);
+    for (int i = 0; i < 256; i++) begin
+      dma_access(1'b0, rand32() % WORDS, 64'd0, 8'h00);
+      idle(1);
+    end
     idle(2000);
     csr_write(`RDN_DMEM_REG_SCRUB_CTRL, 32'd0);
     idle(4);

@@ -357,8 +357,9 @@ The bound checkers also hold every grant during a walk to a finished row,
 keep the data window off the banks while ``BUSY`` is set and bound each row
 of the walk to 11 cycles.
 
-Both tests pass in both simulators, also from a random initial state, on
-seeds 1 to 4, 9 and 11 to 13. Together they reach every line of the unit's
-own modules. In ``tb_dmem``, data window results are checked only on words
+Both tests pass in both simulators and from a random initial state at seed
+1, and were also run at seeds 2, 3 and 9 in one or two of those modes. Their
+line coverage was last measured before the walk started from reset, when
+together they reached every line of the unit's own modules. In ``tb_dmem``, data window results are checked only on words
 that no other requester writes, because the testbench can't see when the
 window is granted.

@@ -72,6 +72,10 @@ struct rdn_iss {
 
   int      forced_cause;
   uint32_t forced_badaddr;
+
+  /* injected faults, as the testbench placed them */
+  rdn_code_fault_t code_faults[RDN_CODE_FAULTS];
+  uint8_t         *dmem_poison;
 };
 
 /* =============================================================================
@@ -164,7 +168,8 @@ rdn_iss_t *rdn_iss_new(int instance_id) {
   if (!iss) return NULL;
   iss->imem = (uint32_t **)calloc(IMEM_PAGES, sizeof(uint32_t *));
   iss->dmem = (uint8_t *)calloc(RDN_DMEM_BYTES, 1);
-  if (!iss->imem || !iss->dmem) {
+  iss->dmem_poison = (uint8_t *)calloc(RDN_DMEM_BYTES / 8, 1);
+  if (!iss->imem || !iss->dmem || !iss->dmem_poison) {
     rdn_iss_free(iss);
     return NULL;
   }
@@ -181,6 +186,7 @@ void rdn_iss_free(rdn_iss_t *iss) {
     free(iss->imem);
   }
   free(iss->dmem);
+  free(iss->dmem_poison);
   free(iss);
 }
 
@@ -676,6 +682,50 @@ typedef struct {
   uint32_t rdata;
 } access_t;
 
+/* the first fault region with a count left that the bundle's syllables touch */
+static rdn_code_fault_t *code_fault_hit(rdn_iss_t *iss, uint32_t pc, uint32_t next_pc) {
+  int i;
+  for (i = 0; i < RDN_CODE_FAULTS; i++) {
+    rdn_code_fault_t *fault = &iss->code_faults[i];
+    if (fault->count > 0 && pc < fault->base + fault->bytes && fault->base < next_pc) return fault;
+  }
+  return NULL;
+}
+
+int rdn_iss_code_fault(rdn_iss_t *iss, uint32_t base, uint32_t bytes, int cause, int count) {
+  int i;
+  for (i = 0; i < RDN_CODE_FAULTS; i++) {
+    rdn_code_fault_t *fault = &iss->code_faults[i];
+    if (fault->count <= 0) {
+      fault->base = base;
+      fault->bytes = bytes;
+      fault->cause = cause;
+      fault->count = count;
+      return 0;
+    }
+  }
+  return 1;
+}
+
+int rdn_iss_code_faults_left(const rdn_iss_t *iss) {
+  int i;
+  int left = 0;
+  for (i = 0; i < RDN_CODE_FAULTS; i++) {
+    if (iss->code_faults[i].count > 0) left += iss->code_faults[i].count;
+  }
+  return left;
+}
+
+void rdn_iss_poison(rdn_iss_t *iss, uint32_t addr, int poisoned) {
+  if (addr >= RDN_DMEM_BYTES) return;
+  iss->dmem_poison[addr >> 3] = poisoned ? 1 : 0;
+}
+
+int rdn_iss_poisoned(const rdn_iss_t *iss, uint32_t addr) {
+  if (addr >= RDN_DMEM_BYTES) return 0;
+  return iss->dmem_poison[addr >> 3];
+}
+
 void rdn_iss_force_exception(rdn_iss_t *iss, int cause, uint32_t badaddr) {
   iss->forced_cause = cause;
   iss->forced_badaddr = badaddr;
@@ -705,6 +755,7 @@ void rdn_iss_step(rdn_iss_t *iss, rdn_commit_t *rec) {
   int        best_slot = 100;
   int        mmio_seen = 0;
   int        i;
+  rdn_code_fault_t *code_fault;
 
   /* gather the bundle */
   while (count < MAX_SYLLABLES) {
@@ -731,6 +782,8 @@ void rdn_iss_step(rdn_iss_t *iss, rdn_commit_t *rec) {
 
   if (iss->forced_cause == RDN_CAUSE_FETCH_BUS) RAISE(1, RDN_CAUSE_FETCH_BUS, pc, 0);
   if (iss->forced_cause == RDN_CAUSE_FETCH_MC) RAISE(2, RDN_CAUSE_FETCH_MC, pc, 0);
+  code_fault = code_fault_hit(iss, pc, next_pc);
+  if (code_fault) RAISE(code_fault->cause == RDN_CAUSE_FETCH_BUS ? 1 : 2, code_fault->cause, pc, 0);
   if (bundle_illegal(syl, count, nostop)) RAISE(3, RDN_CAUSE_BUNDLE, pc, 0);
   for (i = 0; i < count; i++) {
     if (!syl[i].legal) RAISE(4, RDN_CAUSE_ILLEGAL, pc, syl[i].slot);
@@ -764,6 +817,9 @@ void rdn_iss_step(rdn_iss_t *iss, rdn_commit_t *rec) {
         RAISE(7, RDN_CAUSE_ACCESS, acc->ea, acc->slot);
       } else if (!acc->store && iss->forced_cause == RDN_CAUSE_DATA_MC) {
         RAISE(8, RDN_CAUSE_DATA_MC, acc->ea, acc->slot);
+      } else if (iss->dmem_poison[acc->ea >> 3] && (!acc->store || acc->size != LS_D)) {
+        /* loads and partial stores read the word first */
+        RAISE(8, RDN_CAUSE_DATA_MC, acc->ea, acc->slot);
       }
     }
   }
@@ -771,6 +827,8 @@ void rdn_iss_step(rdn_iss_t *iss, rdn_commit_t *rec) {
   iss->forced_cause = 0;
 
   if (cause) {
+    /* a fetch fault is used up by the bundle that takes it */
+    if (code_fault && cause == code_fault->cause) code_fault->count--;
     take_exception(iss, rec, cause, badaddr);
     return;
   }
@@ -1035,6 +1093,7 @@ void rdn_iss_step(rdn_iss_t *iss, rdn_commit_t *rec) {
           int k;
           if (access[i].slot != slot || !access[i].active || !access[i].store || access[i].mmio) continue;
           for (k = 0; k < store_len[i]; k++) iss->dmem[access[i].ea + (uint32_t)k] = store_bytes[i][k];
+          if (store_len[i] == 8) iss->dmem_poison[access[i].ea >> 3] = 0;
         }
       }
     }

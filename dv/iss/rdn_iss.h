@@ -114,6 +114,19 @@ typedef struct {
 } rdn_commit_t;
 
 /* =============================================================================
+ * Injected faults
+ * ============================================================================= */
+/* code bytes whose next count fetches end in cause (bus error or poison) */
+#define RDN_CODE_FAULTS      16
+
+typedef struct {
+  uint32_t base;
+  uint32_t bytes;
+  int      cause;
+  int      count;
+} rdn_code_fault_t;
+
+/* =============================================================================
  * Simulator
  * ============================================================================= */
 typedef struct rdn_iss rdn_iss_t;
@@ -136,6 +149,14 @@ void       rdn_iss_step(rdn_iss_t *iss, rdn_commit_t *rec);
 int        rdn_iss_interrupt(rdn_iss_t *iss, rdn_commit_t *rec);
 /* make the next bundle raise an externally detected fault */
 void       rdn_iss_force_exception(rdn_iss_t *iss, int cause, uint32_t badaddr);
+
+/* injected faults: a bundle that uses a code fault region raises its cause
+   and uses up one count; a load or partial store to a poisoned DMEM word
+   raises the data machine check, and a 64-bit store clears the poison */
+int        rdn_iss_code_fault(rdn_iss_t *iss, uint32_t base, uint32_t bytes, int cause, int count);
+int        rdn_iss_code_faults_left(const rdn_iss_t *iss);
+void       rdn_iss_poison(rdn_iss_t *iss, uint32_t addr, int poisoned);
+int        rdn_iss_poisoned(const rdn_iss_t *iss, uint32_t addr);
 
 /* state access */
 uint32_t   rdn_iss_pc(const rdn_iss_t *iss);

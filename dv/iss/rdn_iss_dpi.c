@@ -123,6 +123,22 @@ void iss_force(int cause, int badaddr) {
   rdn_iss_force_exception(model, cause, (uint32_t)badaddr);
 }
 
+int iss_code_fault(int base, int bytes, int cause, int count) {
+  return rdn_iss_code_fault(model, (uint32_t)base, (uint32_t)bytes, cause, count);
+}
+
+int iss_code_faults_left(void) {
+  return rdn_iss_code_faults_left(model);
+}
+
+void iss_poison(int addr, int poisoned) {
+  rdn_iss_poison(model, (uint32_t)addr, poisoned);
+}
+
+int iss_poisoned(int addr) {
+  return rdn_iss_poisoned(model, (uint32_t)addr);
+}
+
 void iss_mmio_push(int write, int addr, int wdata, int rdata, int err) {
   mmio_entry_t *entry;
   if (queue_count == MMIO_QUEUE) {

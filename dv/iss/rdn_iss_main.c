@@ -68,7 +68,8 @@ static void dump_state(rdn_iss_t *iss) {
 
 static void usage(void) {
   fprintf(stderr, "usage: rdn_iss [--data HEX] [--boot ADDR] [--id N] [--max N] [--trace] [--dump] "
-                  "[--dmem ADDR,WORDS] [--irq-at N] [--force N,CAUSE] CODE_HEX\n");
+                  "[--dmem ADDR,WORDS] [--irq-at N] [--force N,CAUSE] [--code-fault ADDR,BYTES,CAUSE,COUNT] "
+                  "[--poison ADDR] CODE_HEX\n");
 }
 
 int main(int argc, char **argv) {
@@ -85,6 +86,10 @@ int main(int argc, char **argv) {
   uint32_t dmem_addr[MAX_DUMPS];
   uint32_t dmem_words[MAX_DUMPS];
   int dumps = 0;
+  uint32_t code_fault[MAX_DUMPS][4];
+  int code_faults = 0;
+  uint32_t poison[MAX_DUMPS];
+  int poisons = 0;
   int j;
   long steps;
   int result = 2;
@@ -105,6 +110,20 @@ int main(int argc, char **argv) {
       char *comma;
       force_at = strtol(argv[++i], &comma, 0);
       force_cause = *comma == ',' ? atoi(comma + 1) : RDN_CAUSE_DATA_MC;
+    } else if (!strcmp(argv[i], "--code-fault") && i + 1 < argc && code_faults < MAX_DUMPS) {
+      unsigned long fields[4] = {0, 64, RDN_CAUSE_FETCH_MC, 1};
+      char *text = argv[++i];
+      for (j = 0; j < 4 && *text; j++) {
+        fields[j] = strtoul(text, &text, 0);
+        if (*text == ',') text++;
+      }
+      code_fault[code_faults][0] = (uint32_t)fields[0];
+      code_fault[code_faults][1] = (uint32_t)fields[1];
+      code_fault[code_faults][2] = (uint32_t)fields[2];
+      code_fault[code_faults][3] = (uint32_t)fields[3];
+      code_faults++;
+    } else if (!strcmp(argv[i], "--poison") && i + 1 < argc && poisons < MAX_DUMPS) {
+      poison[poisons++] = (uint32_t)strtoul(argv[++i], NULL, 0);
     } else if (!strcmp(argv[i], "--irq-at") && i + 1 < argc) {
       irq_at = atol(argv[++i]);
     } else if (!strcmp(argv[i], "--dmem") && i + 1 < argc && dumps < MAX_DUMPS) {
@@ -137,6 +156,10 @@ int main(int argc, char **argv) {
   space.verbose = trace;
   rdn_iss_set_mmio(iss, mmio_access, &space);
   rdn_iss_reset(iss, boot);
+  for (j = 0; j < code_faults; j++) {
+    rdn_iss_code_fault(iss, code_fault[j][0], code_fault[j][1], (int)code_fault[j][2], (int)code_fault[j][3]);
+  }
+  for (j = 0; j < poisons; j++) rdn_iss_poison(iss, poison[j], 1);
 
   /* run to the end trap */
   for (steps = 0; steps < max_bundles; steps++) {

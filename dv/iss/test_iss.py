@@ -667,6 +667,70 @@ class Programs(unittest.TestCase):
         result, state, symbols = run_program(source, {}, ["--force", "4,7"])
         self.assertEqual((state["r20"], state["r3"]), (0, 1))
 
+    def test_code_faults(self):
+        # the first two uses of the region end in a bus error, the third runs
+        source = """
+            li r30, retry
+            mtsr evec, r30
+            addi r2, r0, 5
+        fault:
+            addi r3, r2, 1 || addi r4, r0, 7
+            addi r5, r3, 1
+            j done
+        retry:
+            addi r6, r6, 1
+            mfsr r20, cause
+            mfsr r22, badaddr
+            reti
+        done:
+        """
+        result, state, symbols = run_program(source, {}, [])
+        region = "%d,4,3,2" % (symbols["fault"] + 4)
+        result, state, symbols = run_program(source, {}, ["--code-fault", region])
+        self.assertIn("end pass", result.stdout)
+        self.assertEqual((state["r6"], state["r20"], state["r5"]), (2, 3, 7))
+        # the bundle whose second syllable lies in the region reports its own PC
+        self.assertEqual(state["r22"], symbols["fault"])
+        # a poisoned region raises cause 4 once
+        region = "%d,8,4,1" % symbols["fault"]
+        result, state, symbols = run_program(source, {}, ["--code-fault", region])
+        self.assertEqual((state["r6"], state["r20"], state["r5"]), (1, 4, 7))
+
+    def test_poisoned_data(self):
+        # a load and a partial store raise cause 7 at the EA; a 64-bit store
+        # heals the word and the retried load then reads it
+        source = """
+            li r30, heal
+            mtsr evec, r30
+            addi r1, r0, 0x100
+            movar p0, r1
+            addi r8, r0, 0x55
+            ldw r2, [p0+4]
+            sth r8, [p0+2]
+            ldw r3, [p0+12]
+            j done
+        heal:
+            addi r6, r6, 1
+            mfsr r20, cause
+            mfsr r22, badaddr
+            mfsr r21, epc
+            movar p1, r22
+            aaddi p1, -4
+            add r10, r6, r0 || addi r11, r0, 0
+            std r10, [p1]
+            reti
+        done:
+            ldw r12, [p0]
+        """
+        result, state, symbols = run_program(source, {}, ["--poison", "0x100", "--poison", "0x108"])
+        self.assertIn("end pass", result.stdout)
+        # the load at 0x104 faults first, then nothing; the partial store hits
+        # the healed word; the load at 0x10C faults once
+        self.assertEqual((state["r6"], state["r20"], state["r22"]), (2, 7, 0x10C))
+        self.assertEqual(state["r2"], 0)
+        self.assertEqual(state["r3"], 0)
+        self.assertEqual(state["r12"], 0x00550001)
+
     def test_interrupt(self):
         source = """
             ei

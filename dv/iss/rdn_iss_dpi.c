@@ -123,6 +123,10 @@ void iss_force(int cause, int badaddr) {
   rdn_iss_force_exception(model, cause, (uint32_t)badaddr);
 }
 
+int iss_imem(int addr) {
+  return (int)rdn_iss_imem_read(model, (uint32_t)addr);
+}
+
 int iss_code_fault(int base, int bytes, int cause, int count) {
   return rdn_iss_code_fault(model, (uint32_t)base, (uint32_t)bytes, cause, count);
 }

@@ -383,8 +383,6 @@ module tb_top;
   int unsigned interrupts;
   int unsigned divides;
   int unsigned resets;
-  int unsigned fetch_fault_budget;
-  int unsigned data_fault_budget;
   int          timeout_cycles;
   int          hang_cycles;
 
@@ -579,21 +577,12 @@ module tb_top;
   endfunction
 
   function automatic void commit_one();
-    bit fault_cause;
 
-    // step the ISS the same way the core went
-    fault_cause = trace_exc && (trace_cause == `RDN_CAUSE_FETCH_BUS || trace_cause == `RDN_CAUSE_FETCH_MC);
+    // step the ISS; injected faults reach it from the injection code only
     if (trace_exc && trace_cause == `RDN_CAUSE_IRQ) begin
       if (iss_interrupt() != 0) mismatch("interrupt taken with STATUS.IE clear", 1, 0);
       interrupts++;
     end else begin
-      if (fault_cause && fetch_fault_budget != 0) begin
-        iss_force(trace_cause, trace_pc);
-        fetch_fault_budget--;
-      end else if (trace_exc && trace_cause == `RDN_CAUSE_DATA_MC && data_fault_budget != 0) begin
-        iss_force(trace_cause, 0);
-        data_fault_budget--;
-      end
       iss_step();
     end
     bundles++;
@@ -640,6 +629,7 @@ module tb_top;
       $error("lockstep mismatch at PC %08h: register-space access not made by the program", trace_pc);
       test_failed = 1;
     end
+    inject_commit_hook();
     check_end();
   endfunction
 
@@ -720,6 +710,11 @@ module tb_top;
     end
   end
 
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+`include "tb_inject.svh"
+
   // control outputs must be known once reset is over
   a_outputs_known : assert property (@(posedge clk) disable iff (!rst_n)
                                      !$isunknown({irq_host, fault_correctable, fault_uncorrectable,
@@ -767,6 +762,7 @@ module tb_top;
   int          error_addr;
   int          strap;
   int          error_count;
+  bit          error_addr_given;
   longint      host_irq_cycle;
   longint      reset_cycle;
   longint      mclk_reset_cycle;
@@ -897,9 +893,7 @@ module tb_top;
     if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 400000;
     if (!$value$plusargs("hang=%d", hang_cycles)) hang_cycles = 20000;
     if (!$value$plusargs("mac_rate_min=%d", mac_rate_min)) mac_rate_min = 0;
-    if (!$value$plusargs("fetch_faults=%d", fetch_fault_budget)) fetch_fault_budget = 0;
-    if (!$value$plusargs("data_faults=%d", data_fault_budget)) data_fault_budget = 0;
-    faults_allowed = $test$plusargs("faults_allowed") || fetch_fault_budget != 0 || data_fault_budget != 0;
+    faults_allowed = $test$plusargs("faults_allowed");
     if (!$value$plusargs("instance_id=%d", strap)) strap = 1;
     instance_id = strap[1:0];
 
@@ -932,7 +926,8 @@ module tb_top;
       u_memory.bvalid_percent = percent;
     end
     if ($value$plusargs("axi_latency_max=%d", percent)) u_memory.latency_max = percent;
-    if ($value$plusargs("axi_error=%h", error_addr)) begin
+    error_addr_given = $value$plusargs("axi_error=%h", error_addr);
+    if (error_addr_given) begin
       u_memory.error_addr = error_addr;
       if (!$value$plusargs("axi_error_count=%d", error_count)) error_count = 1;
       u_memory.error_count = error_count;
@@ -943,6 +938,15 @@ module tb_top;
       $finish;
     end
     iss_reset(boot_addr);
+
+    // the model learns which line answers bus errors, and how often
+    if (error_addr_given) begin
+      faults_allowed = 1;
+      if (iss_code_fault(error_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS, error_count) != 0) begin
+        $error("ISS has no room for the bus-error line");
+        $finish;
+      end
+    end
 
     // resets, then boot over APB
     repeat (20) @(posedge clk);
@@ -1011,6 +1015,7 @@ module tb_top;
       test_failed = 1;
     end
     if (mac_rate_min > 0 && !test_failed) report_mac_rate();
+    inject_final();
     if ($value$plusargs("timing_checks=%d", percent)) report_timing(percent);
 
     $display("tb_top: %0d bundles, %0d exceptions, %0d interrupts, %0d divides, %0d resets, %0d cycles",

@@ -1,22 +1,29 @@
 // =============================================================================
 // fetch_error.s : bus error on an instruction fill, retried by the handler
 // =============================================================================
-// plusargs: +axi_error=4040 +axi_error_count=2 +fetch_faults=2 +faults_allowed
+// plusargs: +axi_error=4040 +axi_error_count=2
 .include "rdn_test.inc"
 
 .org 0
     li r1, retry
     mtsr evec, r1
+    // Without next-line prefetch every fill of the far line is a demand
+    // fill, so each SLVERR reaches a bundle.
+    li r1, MMIO_CACHE
+    movar p0, r1
+    stw r0, [p0]
     addi r2, r0, 5
     call far
     addi r4, r3, 1
     addi r5, r0, 3
     bne r20, r5, fail
+    addi r5, r0, 2
+    bne r24, r5, fail
     trap TEST_PASS
 fail:
     trap TEST_FAIL
 
-// Retries the faulting bundle; the testbench answers one fill with SLVERR.
+// Retries the faulting bundle; the testbench answers two fills with SLVERR.
 retry:
     mfsr r20, cause
     mfsr r21, epc

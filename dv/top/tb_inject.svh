@@ -1,0 +1,749 @@
+// =============================================================================
+// tb_inject.svh : error injection, expected error events and ISS faults
+// =============================================================================
+// Included inside tb_top after the APB driver and the ISS imports.
+
+`include "tb_inject_paths.svh"
+
+  import "DPI-C" function int iss_code_fault(input int base, input int bytes, input int cause,
+                                             input int count);
+  import "DPI-C" function int iss_code_faults_left();
+  import "DPI-C" function void iss_poison(input int addr, input int poisoned);
+  import "DPI-C" function int iss_poisoned(input int addr);
+  import "DPI-C" function int iss_imem(input int addr);
+
+  // ===========================================================================
+  // Mark protocol
+  // ===========================================================================
+  // A program asks for an injection with one bundle of two word stores to
+  // the mailbox: the kind word, then the target address. The kind word
+  // holds MARK_MAGIC in bits 31:24, the pass number in 23:16, an option in
+  // 15:8 and the kind in 7:0.
+  localparam logic [31:0] MAILBOX        = 32'h0003_FF80;
+  localparam logic [7:0]  MARK_MAGIC     = 8'hA5;
+  localparam logic [31:0] TABLE_ADDR     = 32'h0000_7F00;
+  localparam logic [31:0] TABLE_MAGIC    = 32'h5441_424C;
+
+  localparam int KIND_RANDOM       = 0;
+  localparam int KIND_L1_DATA      = 1;
+  localparam int KIND_L1_PARITY    = 2;
+  localparam int KIND_L1_DOUBLE    = 3;
+  localparam int KIND_L1_TAG       = 4;
+  localparam int KIND_L1_TAG2      = 5;
+  localparam int KIND_L2_DATA      = 6;
+  localparam int KIND_L2_DATA2     = 7;
+  localparam int KIND_L2_TAG       = 8;
+  localparam int KIND_L2_TAG2      = 9;
+  localparam int KIND_DMEM         = 10;
+  localparam int KIND_DMEM2        = 11;
+  localparam int KIND_LOCKED_PAIR  = 12;
+  localparam int KIND_LOCK_CHECK   = 13;
+  localparam int KINDS             = 14;
+
+  // arrays and classes of the report
+  localparam int ARRAY_L1_DATA   = 0;
+  localparam int ARRAY_L1_PARITY = 1;
+  localparam int ARRAY_L1_TAG    = 2;
+  localparam int ARRAY_L2_DATA   = 3;
+  localparam int ARRAY_L2_TAG    = 4;
+  localparam int ARRAY_DMEM      = 5;
+  localparam int ARRAYS          = 6;
+  localparam int CLASS_SINGLE    = 0;
+  localparam int CLASS_DOUBLE    = 1;
+
+  // target groups of the table in a campaign program
+  localparam int GROUP_L1_PACKET = 0;
+  localparam int GROUP_L2_LINE   = 1;
+  localparam int GROUP_LOAD_WORD = 2;
+  localparam int GROUP_STORE_WORD = 3;
+  localparam int GROUPS          = 4;
+
+  typedef struct {
+    int          source;
+    bit          uncorr;
+    logic [7:0]  synd;
+    bit          check_synd;
+    logic [31:0] addr;
+    logic [31:0] addr_mask;
+    int          owner;
+    bit          seen;
+  } inj_event_t;
+
+  typedef struct {
+    int          kind;
+    int          array;
+    int          class_index;
+    int          bank;
+    logic [31:0] addr;
+    bit          expect_mc;
+    bit          mc_taken;
+    int          events_left;
+    bit          events_ok;
+    longint      cycle;
+  } inj_record_t;
+
+  typedef struct {
+    logic [31:0] kind_word;
+    logic [31:0] addr;
+  } inj_mark_t;
+
+  inj_mark_t   mark_queue[$];
+  inj_record_t inj_records[$];
+  inj_event_t  inj_expected[$];
+  inj_event_t  inj_done[$];
+  logic [31:0] inj_poisoned_words[$];
+  logic [31:0] inj_targets[GROUPS][$];
+  int          inj_passes;
+  bit          inj_table_read;
+  bit          inj_active;
+  int          inj_marks;
+  int          inj_repeats;
+  int          inj_skipped;
+  int          inj_bank_hits[8];
+  int          inj_percent;
+  int          inj_event_limit;
+  logic [63:0] inj_rng_state;
+
+  // the locked line of the last locked pair, for the lock check
+  int          lock_way;
+  int          lock_set;
+  logic [31:0] lock_addr;
+
+  // ===========================================================================
+  // Random numbers of their own, so both simulators make the same choices
+  // ===========================================================================
+  function automatic int unsigned inj_random(input int unsigned range);
+    inj_rng_state ^= inj_rng_state << 13;
+    inj_rng_state ^= inj_rng_state >> 7;
+    inj_rng_state ^= inj_rng_state << 17;
+    return range == 0 ? 0 : int'(inj_rng_state[47:16] % range);
+  endfunction
+
+  // ===========================================================================
+  // Hsiao (72,64) code, from the common cells' code table
+  // ===========================================================================
+  function automatic logic [7:0] hsiao_column(input int index);
+    int count;
+    if (index >= 64) return 8'(1 << (index - 64));
+    if (index >= 56) return 8'((16'h1F1F << (index - 56)) >> 8);
+    count = 0;
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(value) == 3) begin
+        if (count == index) return 8'(value);
+        count++;
+      end
+    end
+    return 8'h00;
+  endfunction
+
+  function automatic logic [7:0] hsiao_check(input logic [63:0] data);
+    logic [7:0] check;
+    check = 8'h00;
+    for (int i = 0; i < 64; i++) if (data[i]) check ^= hsiao_column(i);
+    return check;
+  endfunction
+
+  // a stored entry of width data_bits + 8, data in the low bits
+  function automatic logic [7:0] entry_column(input int bit_index, input int data_bits);
+    return bit_index < data_bits ? hsiao_column(bit_index) : hsiao_column(64 + bit_index - data_bits);
+  endfunction
+
+  // ===========================================================================
+  // Expected values
+  // ===========================================================================
+  function automatic logic [31:0] code_word(input logic [31:0] addr);
+    return iss_imem(addr);
+  endfunction
+
+  function automatic logic [63:0] dmem_word(input logic [31:0] addr);
+    return {32'(iss_dmem(addr + 4)), 32'(iss_dmem(addr))};
+  endfunction
+
+  function automatic void expect_event(input int source, input bit uncorr, input logic [7:0] synd,
+                                       input bit check_synd, input logic [31:0] addr,
+                                       input logic [31:0] addr_mask);
+    inj_event_t event_entry;
+    event_entry.source     = source;
+    event_entry.uncorr     = uncorr;
+    event_entry.synd       = synd;
+    event_entry.check_synd = check_synd;
+    event_entry.addr       = addr & addr_mask;
+    event_entry.addr_mask  = addr_mask;
+    event_entry.owner      = inj_records.size() - 1;
+    event_entry.seen       = 0;
+    inj_expected.push_back(event_entry);
+    inj_records[inj_records.size() - 1].events_left++;
+  endfunction
+
+  function automatic void new_record(input int kind, input int array, input int class_index,
+                                     input logic [31:0] addr, input bit expect_mc);
+    inj_record_t record;
+    record.kind        = kind;
+    record.array       = array;
+    record.class_index = class_index;
+    record.bank        = -1;
+    record.addr        = addr;
+    record.expect_mc   = expect_mc;
+    record.mc_taken    = 0;
+    record.events_left = 0;
+    record.events_ok   = 1;
+    record.cycle       = cycle;
+    inj_records.push_back(record);
+    faults_allowed = 1;
+  endfunction
+
+  function automatic void layout_error(input string what, input logic [31:0] addr);
+    $error("inject: %s at %08h does not hold the expected contents (backdoor path or layout)", what, addr);
+    test_failed = 1;
+  endfunction
+
+  // ===========================================================================
+  // Locating a target
+  // ===========================================================================
+  // L1: set is address bits 12:6, a data row holds one 32-byte packet at
+  // {set, packet}, a tag entry holds address bits 31:13 and its check bits.
+  function automatic int l1_way_of(input logic [31:0] addr);
+    int set;
+    int row;
+    int found;
+    set   = addr[12:6];
+    row   = {set, addr[5]};
+    found = -1;
+    for (int way = 0; way < 2; way++) begin
+      logic [26:0]  tag;
+      logic [255:0] data;
+      bit           same;
+      tag  = inj_l1_tag_read(way, set);
+      data = inj_l1_data_read(way, row);
+      same = tag[18:0] === addr[31:13] && tag[26:19] === hsiao_check(64'(tag[18:0]));
+      for (int syl = 0; syl < 8; syl++) begin
+        if (data[32*syl+:32] !== code_word({addr[31:5], 5'b0} + 4 * syl)) same = 0;
+      end
+      if (same) found = found < 0 ? way : -2;
+    end
+    return found;
+  endfunction
+
+  // L2: set is address bits 14:6, a tag entry holds address bits 31:15, and
+  // bank b holds bytes 8b to 8b+7 of the line at row {set, way}.
+  function automatic int l2_way_of(input logic [31:0] addr);
+    int set;
+    int found;
+    set   = addr[14:6];
+    found = -1;
+    for (int way = 0; way < 4; way++) begin
+      logic [24:0] tag;
+      bit          same;
+      tag  = inj_l2_tag_read(way, set);
+      same = tag[16:0] === addr[31:15] && tag[24:17] === hsiao_check(64'(tag[16:0]));
+      if (same) begin
+        for (int bank = 0; bank < 8; bank++) begin
+          logic [71:0] entry;
+          logic [63:0] expected;
+          entry    = inj_l2_data_read(bank, {set, 2'(way)});
+          expected = {code_word({addr[31:6], 6'b0} + 8 * bank + 4), code_word({addr[31:6], 6'b0} + 8 * bank)};
+          if (entry[63:0] !== expected || entry[71:64] !== hsiao_check(expected)) same = 0;
+        end
+      end
+      if (same) found = found < 0 ? way : -2;
+    end
+    return found;
+  endfunction
+
+  // DMEM: bank is address bits 5:3 and row bits 17:6.
+  function automatic bit dmem_matches(input logic [31:0] addr);
+    logic [71:0] entry;
+    entry = inj_dmem_read(addr[5:3], addr[17:6]);
+    return entry[63:0] === dmem_word({addr[31:3], 3'b0}) && entry[71:64] === hsiao_check(entry[63:0]);
+  endfunction
+
+  // ===========================================================================
+  // Injections; each returns 0 when the target is not where it should be
+  // ===========================================================================
+  task automatic inject_l1_packet(input int kind, input logic [31:0] addr, input int option, output bit ok);
+    int          way;
+    int          row;
+    int          syllable;
+    int          second;
+    logic [7:0]  synd;
+    logic [31:0] packet;
+    packet = {addr[31:5], 5'b0};
+    way    = l1_way_of(packet);
+    ok     = way >= 0;
+    if (!ok) return;
+    row      = {packet[12:6], packet[5]};
+    syllable = option != 0 ? (option - 1) % 8 : inj_random(8);
+    synd     = 8'(1 << syllable);
+    case (kind)
+      KIND_L1_DATA: begin
+        new_record(kind, ARRAY_L1_DATA, CLASS_SINGLE, packet, 0);
+        inj_l1_data_flip(way, row, 32 * syllable + inj_random(32));
+      end
+      KIND_L1_PARITY: begin
+        new_record(kind, ARRAY_L1_PARITY, CLASS_SINGLE, packet, 0);
+        inj_l1_parity_flip(way, row, syllable);
+      end
+      default: begin
+        // two flips in one syllable keep its parity, so a double goes into
+        // two syllables, each in its data or its parity bit
+        second = (syllable + 1 + inj_random(7)) % 8;
+        synd |= 8'(1 << second);
+        new_record(kind, ARRAY_L1_DATA, CLASS_DOUBLE, packet, 0);
+        if (inj_random(2) == 0) inj_l1_data_flip(way, row, 32 * syllable + inj_random(32));
+        else inj_l1_parity_flip(way, row, syllable);
+        if (inj_random(2) == 0) inj_l1_data_flip(way, row, 32 * second + inj_random(32));
+        else inj_l1_parity_flip(way, row, second);
+      end
+    endcase
+    expect_event(`RDN_ERR_L1I_DATA, 0, synd, 1, packet, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic inject_l1_tag(input int kind, input logic [31:0] addr, output bit ok);
+    int          way;
+    int          set;
+    int          first;
+    int          second;
+    logic [31:0] line;
+    line = {addr[31:6], 6'b0};
+    way  = l1_way_of(line);
+    ok   = way >= 0;
+    if (!ok) return;
+    set   = line[12:6];
+    first = inj_random(27);
+    if (kind == KIND_L1_TAG) begin
+      new_record(kind, ARRAY_L1_TAG, CLASS_SINGLE, line, 0);
+      inj_l1_tag_flip(way, set, first);
+      expect_event(`RDN_ERR_L1I_TAG, 0, entry_column(first, 19), 1, line, 32'hFFFF_FFFF);
+    end else begin
+      second = (first + 1 + inj_random(26)) % 27;
+      new_record(kind, ARRAY_L1_TAG, CLASS_DOUBLE, line, 0);
+      inj_l1_tag_flip(way, set, first);
+      inj_l1_tag_flip(way, set, second);
+      expect_event(`RDN_ERR_L1I_TAG, 1, entry_column(first, 19) ^ entry_column(second, 19), 1,
+                   {19'b0, 7'(set), 6'b0}, 32'hFFFF_FFFF);
+    end
+  endtask
+
+  // An L2 copy is read only when L1 misses, so these targets are lines that
+  // the program keeps out of L1.
+  task automatic inject_l2(input int kind, input logic [31:0] addr, input bit also_l1, output bit ok);
+    int          way;
+    int          set;
+    int          bank;
+    int          first;
+    int          second;
+    logic [31:0] line;
+    line = {addr[31:6], 6'b0};
+    way  = l2_way_of(line);
+    ok   = way >= 0;
+    if (!ok) return;
+    set = line[14:6];
+    if (also_l1) begin
+      // the locked pair: a parity error in the L1 copy sends the repair to
+      // the poisoned L2 copy
+      bit l1_ok;
+      lock_way = l1_way_of({addr[31:5], 5'b0});
+      inject_l1_packet(KIND_L1_PARITY, addr, 0, l1_ok);
+      if (!l1_ok) begin
+        ok = 0;
+        return;
+      end
+      lock_addr = line;
+      lock_set  = line[12:6];
+    end
+    case (kind)
+      KIND_L2_DATA, KIND_L2_DATA2: begin
+        bank  = inj_random(8);
+        first = inj_random(72);
+        if (kind == KIND_L2_DATA) begin
+          new_record(kind, ARRAY_L2_DATA, CLASS_SINGLE, line, 0);
+          inj_l2_data_flip(bank, {set, 2'(way)}, first);
+          expect_event(`RDN_ERR_L2_DATA, 0, entry_column(first, 64), 1, line, 32'hFFFF_FFFF);
+        end else begin
+          second = (first + 1 + inj_random(71)) % 72;
+          new_record(kind, ARRAY_L2_DATA, CLASS_DOUBLE, line, 1);
+          inj_l2_data_flip(bank, {set, 2'(way)}, first);
+          inj_l2_data_flip(bank, {set, 2'(way)}, second);
+          expect_event(`RDN_ERR_L2_DATA, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, line,
+                       32'hFFFF_FFFF);
+          // the model faults the first bundle that uses the line
+          if (iss_code_fault(line, 64, `RDN_CAUSE_FETCH_MC, 1) != 0) begin
+            $error("inject: ISS has no room for another code fault");
+            test_failed = 1;
+          end
+        end
+      end
+      default: begin
+        // the event carries the address of the request that read the set
+        first = inj_random(25);
+        if (kind == KIND_L2_TAG) begin
+          new_record(kind, ARRAY_L2_TAG, CLASS_SINGLE, line, 0);
+          inj_l2_tag_flip(way, set, first);
+          expect_event(`RDN_ERR_L2_TAG, 0, entry_column(first, 17), 1, line, 32'h0000_7FC0);
+        end else begin
+          second = (first + 1 + inj_random(24)) % 25;
+          new_record(kind, ARRAY_L2_TAG, CLASS_DOUBLE, line, 0);
+          inj_l2_tag_flip(way, set, first);
+          inj_l2_tag_flip(way, set, second);
+          expect_event(`RDN_ERR_L2_TAG, 1, entry_column(first, 17) ^ entry_column(second, 17), 1, line,
+                       32'h0000_7FC0);
+        end
+      end
+    endcase
+  endtask
+
+  task automatic inject_dmem(input int kind, input logic [31:0] addr, output bit ok);
+    int          first;
+    int          second;
+    logic [31:0] word;
+    word = {addr[31:3], 3'b0};
+    ok   = 0;
+    // a store of the word may still wait in the store buffer
+    for (int tries = 0; tries < 64 && !ok; tries++) begin
+      ok = dmem_matches(word);
+      if (!ok) @(negedge clk);
+    end
+    if (!ok) return;
+    first = inj_random(72);
+    if (kind == KIND_DMEM) begin
+      new_record(kind, ARRAY_DMEM, CLASS_SINGLE, word, 0);
+      inj_dmem_flip(word[5:3], word[17:6], first);
+      expect_event(`RDN_ERR_DMEM_LOAD, 0, entry_column(first, 64), 1, word, 32'hFFFF_FFF8);
+    end else begin
+      second = (first + 1 + inj_random(71)) % 72;
+      new_record(kind, ARRAY_DMEM, CLASS_DOUBLE, word, 1);
+      inj_dmem_flip(word[5:3], word[17:6], first);
+      inj_dmem_flip(word[5:3], word[17:6], second);
+      expect_event(`RDN_ERR_DMEM_LOAD, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, word,
+                   32'hFFFF_FFF8);
+      iss_poison(word, 1);
+      inj_poisoned_words.push_back(word);
+    end
+    inj_records[inj_records.size() - 1].bank = word[5:3];
+    inj_bank_hits[word[5:3]]++;
+  endtask
+
+  task automatic inject_kind(input int kind, input logic [31:0] addr, input int option, output bit ok);
+    case (kind)
+      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE: inject_l1_packet(kind, addr, option, ok);
+      KIND_L1_TAG, KIND_L1_TAG2:                    inject_l1_tag(kind, addr, ok);
+      KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2: inject_l2(kind, addr, 0, ok);
+      KIND_DMEM, KIND_DMEM2:                        inject_dmem(kind, addr, ok);
+      KIND_LOCKED_PAIR:                             inject_l2(KIND_L2_DATA2, addr, 1, ok);
+      default:                                      ok = 0;
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Campaign table: written into the code image, never fetched
+  // ===========================================================================
+  // Words from TABLE_ADDR: magic, passes, then per group a count followed
+  // by that many addresses.
+  function automatic void read_table();
+    logic [31:0] at;
+    inj_table_read = 1;
+    if (code_word(TABLE_ADDR) !== TABLE_MAGIC) return;
+    inj_passes = code_word(TABLE_ADDR + 4);
+    at = TABLE_ADDR + 8;
+    for (int group = 0; group < GROUPS; group++) begin
+      int count;
+      count = code_word(at);
+      at += 4;
+      for (int i = 0; i < count; i++) begin
+        inj_targets[group].push_back(code_word(at));
+        at += 4;
+      end
+    end
+  endfunction
+
+  function automatic int group_of(input int kind);
+    case (kind)
+      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_TAG, KIND_L1_TAG2: return GROUP_L1_PACKET;
+      KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2: return GROUP_L2_LINE;
+      default: return inj_random(2) == 0 ? GROUP_LOAD_WORD : GROUP_STORE_WORD;
+    endcase
+  endfunction
+
+  // A random mark injects when nothing is outstanding, and not in the last
+  // two passes, so every target is read again before the program ends.
+  task automatic random_mark(input int pass);
+    int          kind;
+    int          group;
+    bit          ok;
+    logic [31:0] target;
+    if (!inj_table_read) read_table();
+    if (inj_passes == 0 || pass < 1 || pass > inj_passes - 3 || inj_active) return;
+    if (inj_random(100) >= inj_percent) return;
+    kind  = KIND_L1_DATA + inj_random(KIND_DMEM2);
+    group = group_of(kind);
+    ok    = 0;
+    for (int tries = 0; tries < 4 && !ok; tries++) begin
+      if (inj_targets[group].size() == 0) break;
+      target = inj_targets[group][inj_random(inj_targets[group].size())];
+      inject_kind(kind, target, 0, ok);
+    end
+    if (!ok) inj_skipped++;
+  endtask
+
+  // ===========================================================================
+  // Marks, from the commit of the mailbox bundle
+  // ===========================================================================
+  function automatic void inject_commit_hook();
+    inj_mark_t mark;
+    if (iss_rec(REC_EXC, 0) != 0) begin
+      // a machine check belongs to the outstanding injection
+      if (trace_cause == `RDN_CAUSE_FETCH_MC || trace_cause == `RDN_CAUSE_DATA_MC) begin
+        for (int i = inj_records.size() - 1; i >= 0; i--) begin
+          if (inj_records[i].expect_mc && !inj_records[i].mc_taken) begin
+            inj_records[i].mc_taken = 1;
+            break;
+          end
+        end
+      end
+      return;
+    end
+    if (iss_rec(REC_ST_N, 0) != 2 || iss_rec(REC_ST_ADDR, 0) != MAILBOX || iss_rec(REC_ST_ADDR, 1) != MAILBOX + 4) return;
+    mark.kind_word = iss_rec(REC_ST_DATA_LO, 0);
+    mark.addr      = iss_rec(REC_ST_DATA_LO, 1);
+    if (mark.kind_word[31:24] != MARK_MAGIC) return;
+    mark_queue.push_back(mark);
+    inj_marks++;
+  endfunction
+
+  task automatic handle_mark(input inj_mark_t mark);
+    int kind;
+    bit ok;
+    kind = mark.kind_word[7:0];
+    if (kind == KIND_RANDOM) begin
+      random_mark(mark.kind_word[23:16]);
+    end else if (kind == KIND_LOCK_CHECK) begin
+      logic [26:0] tag;
+      tag = inj_l1_tag_read(lock_way, lock_set);
+      if (lock_addr === 'x || tag[18:0] !== lock_addr[31:13]) begin
+        $error("inject: locked line %08h is not in its L1 way %0d after the machine check (tag %07h)",
+               lock_addr, lock_way, tag);
+        test_failed = 1;
+      end else begin
+        $display("inject: locked line %08h back in L1 way %0d", lock_addr, lock_way);
+      end
+    end else if (kind < KINDS) begin
+      inject_kind(kind, mark.addr, mark.kind_word[15:8], ok);
+      if (!ok) begin
+        $error("inject: kind %0d target %08h is not resident where expected", kind, mark.addr);
+        test_failed = 1;
+      end
+    end else begin
+      $error("inject: unknown mark kind %0d", kind);
+      test_failed = 1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Error window checks over APB
+  // ===========================================================================
+  function automatic logic [19:0] err_reg(input logic [11:0] offset);
+    return {4'h0, `RDN_WIN_ERR, offset};
+  endfunction
+
+  function automatic logic [11:0] log_status_reg(input int source);
+    return `RDN_ERR_LOG_BASE + 12'(source) * `RDN_ERR_LOG_STRIDE + `RDN_ERR_LOG_STATUS;
+  endfunction
+
+  // an event of an injection already checked, reported again by a later read
+  function automatic bit is_repeat(input int source, input logic [31:0] addr);
+    foreach (inj_done[i]) begin
+      if (inj_done[i].source == source && (addr & inj_done[i].addr_mask) == inj_done[i].addr) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic check_logs();
+    bit any_seen;
+    any_seen = 0;
+    for (int i = 0; i < inj_expected.size(); i++) begin
+      logic [31:0] status;
+      logic [31:0] addr;
+      logic [31:0] fault;
+      logic        pin;
+      inj_event_t  expected;
+      expected = inj_expected[i];
+      apb_read(err_reg(log_status_reg(expected.source)), status);
+      if (!status[`RDN_ERR_LOG_VALID]) continue;
+      any_seen = 1;
+      apb_read(err_reg(log_status_reg(expected.source) + `RDN_ERR_LOG_ADDR), addr);
+      apb_read(err_reg(`RDN_ERR_FAULT), fault);
+      pin = expected.uncorr ? fault_uncorrectable : fault_correctable;
+      if ((addr & expected.addr_mask) != expected.addr || status[`RDN_ERR_LOG_UNCORR] != expected.uncorr ||
+          (expected.check_synd && status[`RDN_ERR_LOG_SYND_F] != expected.synd)) begin
+        if (is_repeat(expected.source, addr)) begin
+          inj_repeats++;
+        end else begin
+          $error("inject: source %0d logged syndrome %02h address %08h uncorrectable %0d, expected %02h %08h %0d",
+                 expected.source, status[`RDN_ERR_LOG_SYND_F], addr, status[`RDN_ERR_LOG_UNCORR], expected.synd,
+                 expected.addr, expected.uncorr);
+          test_failed = 1;
+          inj_records[expected.owner].events_ok = 0;
+        end
+        apb_write(err_reg(log_status_reg(expected.source)), 32'h1 << `RDN_ERR_LOG_VALID);
+        continue;
+      end
+      if (!fault[expected.uncorr ? `RDN_ERR_FAULT_UNCORR : `RDN_ERR_FAULT_CORR] || pin !== 1'b1) begin
+        $error("inject: source %0d event logged but FAULT is %0h and the %s pin is %b", expected.source, fault,
+               expected.uncorr ? "uncorrectable" : "correctable", pin);
+        test_failed = 1;
+        inj_records[expected.owner].events_ok = 0;
+      end
+      apb_write(err_reg(log_status_reg(expected.source)), 32'h1 << `RDN_ERR_LOG_VALID);
+      inj_records[expected.owner].events_left--;
+      inj_done.push_back(expected);
+      inj_expected.delete(i);
+      i--;
+    end
+
+    // fault bits are cleared once no event of their class is awaited
+    if (!any_seen) return;
+    for (int class_bit = 0; class_bit < 2; class_bit++) begin
+      bit waiting;
+      waiting = 0;
+      foreach (inj_expected[i]) if (inj_expected[i].uncorr == class_bit) waiting = 1;
+      if (!waiting) apb_write(err_reg(`RDN_ERR_FAULT), 32'h1 << class_bit);
+    end
+  endtask
+
+  // the outstanding injection is settled once its events are checked and any
+  // machine check it owes has been taken
+  function automatic bit injection_settled();
+    if (inj_records.size() == 0) return 1;
+    return inj_records[inj_records.size() - 1].events_left == 0 &&
+           (!inj_records[inj_records.size() - 1].expect_mc || inj_records[inj_records.size() - 1].mc_taken);
+  endfunction
+
+  task automatic inject_checker();
+    longint waited;
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      while (mark_queue.size() != 0) begin
+        inj_mark_t mark;
+        mark = mark_queue.pop_front();
+        handle_mark(mark);
+      end
+      inj_active = !injection_settled();
+      if (inj_expected.size() != 0 && !test_done && !test_failed) begin
+        waited++;
+        if (waited % 32 == 0) check_logs();
+        if (waited > inj_event_limit) begin
+          $error("inject: no event on source %0d for %0d cycles after the injection at cycle %0d",
+                 inj_expected[0].source, inj_event_limit, inj_records[inj_expected[0].owner].cycle);
+          test_failed = 1;
+        end
+      end else begin
+        waited = 0;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // End of run
+  // ===========================================================================
+  task automatic inject_final();
+    logic [31:0] valid;
+    int          counts[ARRAYS][2];
+    int          events_ok[ARRAYS][2];
+    int          recovered[ARRAYS][2];
+    string       names[ARRAYS];
+    if (inj_records.size() == 0 && inj_marks == 0) return;
+    names = '{"l1_data", "l1_parity", "l1_tag", "l2_data", "l2_tag", "dmem"};
+
+    // events still awaited get one more look
+    if (inj_expected.size() != 0) begin
+      repeat (200) @(negedge clk);
+      check_logs();
+    end
+    foreach (inj_expected[i]) begin
+      $error("inject: expected event on source %0d (address %08h) never came", inj_expected[i].source,
+             inj_expected[i].addr);
+      test_failed = 1;
+    end
+    if (iss_code_faults_left() != 0) begin
+      $error("inject: %0d poisoned code fetches expected by the model never happened", iss_code_faults_left());
+      test_failed = 1;
+    end
+    foreach (inj_poisoned_words[i]) begin
+      if (iss_poisoned(inj_poisoned_words[i]) != 0) begin
+        $error("inject: poisoned DMEM word %08h was never read by the program", inj_poisoned_words[i]);
+        test_failed = 1;
+      end
+    end
+
+    // any other event left in the error window
+    apb_read(err_reg(`RDN_ERR_VALID), valid);
+    for (int source = 0; source < `RDN_ERR_SRC_N; source++) begin
+      logic [31:0] addr;
+      if (!valid[source]) continue;
+      apb_read(err_reg(log_status_reg(source) + `RDN_ERR_LOG_ADDR), addr);
+      if (is_repeat(source, addr)) begin
+        inj_repeats++;
+      end else begin
+        $error("inject: unexpected event on source %0d, address %08h", source, addr);
+        test_failed = 1;
+      end
+    end
+
+    for (int array = 0; array < ARRAYS; array++) begin
+      for (int class_index = 0; class_index < 2; class_index++) begin
+        counts[array][class_index]    = 0;
+        events_ok[array][class_index] = 0;
+        recovered[array][class_index] = 0;
+      end
+    end
+    foreach (inj_records[i]) begin
+      inj_record_t record;
+      bit          checked;
+      record  = inj_records[i];
+      checked = record.events_ok && record.events_left == 0;
+      counts[record.array][record.class_index]++;
+      if (checked) events_ok[record.array][record.class_index]++;
+      if (checked && (!record.expect_mc || record.mc_taken) && !test_failed)
+        recovered[record.array][record.class_index]++;
+      if (record.expect_mc && !record.mc_taken) begin
+        $error("inject: no machine check for the injection at cycle %0d (%08h)", record.cycle, record.addr);
+        test_failed = 1;
+      end
+    end
+    for (int array = 0; array < ARRAYS; array++) begin
+      for (int class_index = 0; class_index < 2; class_index++) begin
+        if (counts[array][class_index] != 0)
+          $display("inject: %-10s %-6s injected %0d, events checked %0d, recovered %0d", names[array],
+                   class_index == CLASS_SINGLE ? "single" : "double", counts[array][class_index],
+                   events_ok[array][class_index], recovered[array][class_index]);
+      end
+    end
+    $display("inject: %0d marks, %0d injections, %0d skipped, %0d repeated events, DMEM banks %0d %0d %0d %0d %0d %0d %0d %0d",
+             inj_marks, inj_records.size(), inj_skipped, inj_repeats, inj_bank_hits[0], inj_bank_hits[1],
+             inj_bank_hits[2], inj_bank_hits[3], inj_bank_hits[4], inj_bank_hits[5], inj_bank_hits[6],
+             inj_bank_hits[7]);
+    if (inj_marks != 0 && inj_records.size() == 0) begin
+      $error("inject: the program asked for injections and none was made");
+      test_failed = 1;
+    end
+  endtask
+
+  initial begin
+    int seed_value;
+    if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
+    inj_rng_state   = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed_value);
+    if (!$value$plusargs("inject_percent=%d", inj_percent)) inj_percent = 60;
+    if (!$value$plusargs("inject_event_limit=%d", inj_event_limit)) inj_event_limit = 40000;
+    inj_passes      = 0;
+    inj_table_read  = 0;
+    inj_active      = 0;
+    inj_marks       = 0;
+    inj_repeats     = 0;
+    inj_skipped     = 0;
+    lock_way        = 0;
+    lock_set        = 0;
+    lock_addr       = 'x;
+    foreach (inj_bank_hits[i]) inj_bank_hits[i] = 0;
+    inject_checker();
+  end

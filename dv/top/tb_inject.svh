@@ -47,7 +47,8 @@
   localparam int ARRAY_L2_DATA   = 3;
   localparam int ARRAY_L2_TAG    = 4;
   localparam int ARRAY_DMEM      = 5;
-  localparam int ARRAYS          = 6;
+  localparam int ARRAY_AXI       = 6;
+  localparam int ARRAYS          = 7;
   localparam int CLASS_SINGLE    = 0;
   localparam int CLASS_DOUBLE    = 1;
 
@@ -94,6 +95,7 @@
   logic [31:0] inj_poisoned_words[$];
   logic [31:0] inj_targets[GROUPS][$];
   int          inj_passes;
+  int          inj_functions;
   bit          inj_table_read;
   bit          inj_active;
   int          inj_marks;
@@ -366,8 +368,9 @@
           inj_l2_data_flip(bank, {set, 2'(way)}, second);
           expect_event(`RDN_ERR_L2_DATA, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, line,
                        32'hFFFF_FFFF);
-          // the model faults the first bundle that uses the line
-          if (iss_code_fault(line, 64, `RDN_CAUSE_FETCH_MC, 1) != 0) begin
+          // The model faults the first bundle that uses the line, or with an
+          // L1 copy the packet whose parity error sends the repair to L2.
+          if (iss_code_fault(also_l1 ? {addr[31:5], 5'b0} : line, also_l1 ? 32 : 64, `RDN_CAUSE_FETCH_MC, 1) != 0) begin
             $error("inject: ISS has no room for another code fault");
             test_failed = 1;
           end
@@ -396,13 +399,9 @@
     int          first;
     int          second;
     logic [31:0] word;
+    // a word whose store still waits in the store buffer is not taken
     word = {addr[31:3], 3'b0};
-    ok   = 0;
-    // a store of the word may still wait in the store buffer
-    for (int tries = 0; tries < 64 && !ok; tries++) begin
-      ok = dmem_matches(word);
-      if (!ok) @(negedge clk);
-    end
+    ok   = dmem_matches(word);
     if (!ok) return;
     first = inj_random(72);
     if (kind == KIND_DMEM) begin
@@ -434,17 +433,27 @@
     endcase
   endtask
 
+  // An AXI read error on an instruction fill is logged by L2 once per burst.
+  function automatic void expect_bus_errors(input logic [31:0] addr, input int count);
+    for (int i = 0; i < count; i++) begin
+      new_record(0, ARRAY_AXI, CLASS_DOUBLE, {addr[31:6], 6'b0}, 1);
+      expect_event(`RDN_ERR_L2_BUS, 1, 8'h00, 1, {addr[31:6], 6'b0}, 32'hFFFF_FFFF);
+    end
+  endfunction
+
   // ===========================================================================
   // Campaign table: written into the code image, never fetched
   // ===========================================================================
-  // Words from TABLE_ADDR: magic, passes, then per group a count followed
-  // by that many addresses.
+  // Words from TABLE_ADDR: magic, passes, functions, then per group a
+  // count followed by that many entries. An entry is an address with the
+  // number of the function that reads it in bits 2:0.
   function automatic void read_table();
     logic [31:0] at;
     inj_table_read = 1;
     if (code_word(TABLE_ADDR) !== TABLE_MAGIC) return;
-    inj_passes = code_word(TABLE_ADDR + 4);
-    at = TABLE_ADDR + 8;
+    inj_passes    = code_word(TABLE_ADDR + 4);
+    inj_functions = code_word(TABLE_ADDR + 8);
+    at = TABLE_ADDR + 12;
     for (int group = 0; group < GROUPS; group++) begin
       int count;
       count = code_word(at);
@@ -465,22 +474,31 @@
   endfunction
 
   // A random mark injects when nothing is outstanding, and not in the last
-  // two passes, so every target is read again before the program ends.
-  task automatic random_mark(input int pass);
+  // two passes, so every target is read again before the program ends. The
+  // option names the next function called (plus one); its targets and those
+  // of the one after it are left alone, because fetch and the load pipe may
+  // already be reading them.
+  task automatic random_mark(input int pass, input int option);
     int          kind;
     int          group;
+    int          next;
     bit          ok;
-    logic [31:0] target;
+    logic [31:0] eligible[$];
     if (!inj_table_read) read_table();
     if (inj_passes == 0 || pass < 1 || pass > inj_passes - 3 || inj_active) return;
     if (inj_random(100) >= inj_percent) return;
     kind  = KIND_L1_DATA + inj_random(KIND_DMEM2);
     group = group_of(kind);
-    ok    = 0;
-    for (int tries = 0; tries < 4 && !ok; tries++) begin
-      if (inj_targets[group].size() == 0) break;
-      target = inj_targets[group][inj_random(inj_targets[group].size())];
-      inject_kind(kind, target, 0, ok);
+    next  = option - 1;
+    foreach (inj_targets[group][i]) begin
+      int owner;
+      owner = inj_targets[group][i][2:0];
+      if (option == 0 || (owner != next && owner != (next + 1) % inj_functions))
+        eligible.push_back({inj_targets[group][i][31:3], 3'b0});
+    end
+    ok = 0;
+    for (int tries = 0; tries < 4 && !ok && eligible.size() != 0; tries++) begin
+      inject_kind(kind, eligible[inj_random(eligible.size())], 0, ok);
     end
     if (!ok) inj_skipped++;
   endtask
@@ -492,9 +510,11 @@
     inj_mark_t mark;
     if (iss_rec(REC_EXC, 0) != 0) begin
       // a machine check belongs to the outstanding injection
-      if (trace_cause == `RDN_CAUSE_FETCH_MC || trace_cause == `RDN_CAUSE_DATA_MC) begin
-        for (int i = inj_records.size() - 1; i >= 0; i--) begin
-          if (inj_records[i].expect_mc && !inj_records[i].mc_taken) begin
+      if (trace_cause == `RDN_CAUSE_FETCH_MC || trace_cause == `RDN_CAUSE_DATA_MC ||
+          trace_cause == `RDN_CAUSE_FETCH_BUS) begin
+        for (int i = 0; i < inj_records.size(); i++) begin
+          if (inj_records[i].expect_mc && !inj_records[i].mc_taken &&
+              (inj_records[i].array == ARRAY_AXI) == (trace_cause == `RDN_CAUSE_FETCH_BUS)) begin
             inj_records[i].mc_taken = 1;
             break;
           end
@@ -515,7 +535,7 @@
     bit ok;
     kind = mark.kind_word[7:0];
     if (kind == KIND_RANDOM) begin
-      random_mark(mark.kind_word[23:16]);
+      random_mark(mark.kind_word[23:16], mark.kind_word[15:8]);
     end else if (kind == KIND_LOCK_CHECK) begin
       logic [26:0] tag;
       tag = inj_l1_tag_read(lock_way, lock_set);
@@ -597,7 +617,19 @@
       inj_records[expected.owner].events_left--;
       inj_done.push_back(expected);
       inj_expected.delete(i);
-      i--;
+
+      // later events of the same kind were counted in this log
+      for (int later = 1; later < status[`RDN_ERR_LOG_COUNT_F]; later++) begin
+        for (int j = 0; j < inj_expected.size(); j++) begin
+          if (inj_expected[j].source == expected.source && inj_expected[j].addr == expected.addr &&
+              inj_expected[j].uncorr == expected.uncorr && inj_expected[j].synd == expected.synd) begin
+            inj_records[inj_expected[j].owner].events_left--;
+            inj_expected.delete(j);
+            break;
+          end
+        end
+      end
+      i = -1;
     end
 
     // fault bits are cleared once no event of their class is awaited
@@ -629,9 +661,10 @@
         handle_mark(mark);
       end
       inj_active = !injection_settled();
-      if (inj_expected.size() != 0 && !test_done && !test_failed) begin
+      // the APB port is the boot sequence's until the first commit
+      if (inj_expected.size() != 0 && bundles != 0 && !test_done && !test_failed) begin
         waited++;
-        if (waited % 32 == 0) check_logs();
+        if (waited % 8 == 0) check_logs();
         if (waited > inj_event_limit) begin
           $error("inject: no event on source %0d for %0d cycles after the injection at cycle %0d",
                  inj_expected[0].source, inj_event_limit, inj_records[inj_expected[0].owner].cycle);
@@ -653,7 +686,7 @@
     int          recovered[ARRAYS][2];
     string       names[ARRAYS];
     if (inj_records.size() == 0 && inj_marks == 0) return;
-    names = '{"l1_data", "l1_parity", "l1_tag", "l2_data", "l2_tag", "dmem"};
+    names = '{"l1_data", "l1_parity", "l1_tag", "l2_data", "l2_tag", "dmem", "axi_read"};
 
     // events still awaited get one more look
     if (inj_expected.size() != 0) begin
@@ -715,7 +748,8 @@
       for (int class_index = 0; class_index < 2; class_index++) begin
         if (counts[array][class_index] != 0)
           $display("inject: %-10s %-6s injected %0d, events checked %0d, recovered %0d", names[array],
-                   class_index == CLASS_SINGLE ? "single" : "double", counts[array][class_index],
+                   array == ARRAY_AXI ? "slverr" : class_index == CLASS_SINGLE ? "single" : "double",
+                   counts[array][class_index],
                    events_ok[array][class_index], recovered[array][class_index]);
       end
     end
@@ -736,6 +770,7 @@
     if (!$value$plusargs("inject_percent=%d", inj_percent)) inj_percent = 60;
     if (!$value$plusargs("inject_event_limit=%d", inj_event_limit)) inj_event_limit = 40000;
     inj_passes      = 0;
+    inj_functions   = 1;
     inj_table_read  = 0;
     inj_active      = 0;
     inj_marks       = 0;

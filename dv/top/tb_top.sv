@@ -946,6 +946,7 @@ module tb_top;
         $error("ISS has no room for the bus-error line");
         $finish;
       end
+      expect_bus_errors(error_addr, error_count);
     end
 
     // resets, then boot over APB

@@ -1,0 +1,88 @@
+// =============================================================================
+// inject_straddle.s : a loop end bundle that straddles a missing line
+// =============================================================================
+// plusargs: +axi_error=2400 +axi_error_count=1
+.include "rdn_test.inc"
+.include "rdn_inject.inc"
+
+.org 0
+    li r1, inject_handler
+    mtsr evec, r1
+    li r1, MAILBOX
+    movar p3, r1
+    // Without next-line prefetch the first fill of the line after the loop
+    // body is the demand fill of its last bundle.
+    li r1, MMIO_CACHE
+    movar p4, r1
+    stw r0, [p4+L2_CTRL]
+
+// cold line: the bus error lands on the loop end bundle, which is retried
+    call looper
+    addi r5, r0, 1
+    bne r24, r5, fail
+    li r5, straddle
+    bne r21, r5, fail
+
+// parity error in the line's first packet and a poisoned L2 copy: the
+// loop end bundle takes the machine check on the first pass
+    li r4, MARK + INJ_LOCKED_PAIR
+    li r5, 0x2400
+    stw r4, [p3] || stw r5, [p3+4]
+    call gap
+    call looper
+    call inject_settle
+    addi r5, r0, 2
+    bne r24, r5, fail
+    addi r5, r0, 4
+    bne r20, r5, fail
+
+// double-bit tag error: the line goes missing and is fetched again
+    li r4, MARK + INJ_L1_TAG2
+    li r5, 0x2400
+    stw r4, [p3] || stw r5, [p3+4]
+    call gap
+    call looper
+    call inject_settle
+    addi r5, r0, 2
+    bne r24, r5, fail
+    trap TEST_PASS
+fail:
+    trap TEST_FAIL
+
+gap:
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    nop
+    jr r31
+
+.org 0x600
+.include "rdn_inject_handler.inc"
+
+// The body ends with a two-syllable bundle whose second syllable is the
+// first word of line 0x2400.
+.org 0x23B8
+looper:
+    addi r9, r0, 0 || addi r10, r0, 0
+    loop 0, 5, looper_end
+    addi r10, r10, 3 || xor r11, r11, r10
+    addi r10, r10, 3 || xor r11, r11, r10
+    addi r10, r10, 3 || xor r11, r11, r10
+    addi r10, r10, 3 || xor r11, r11, r10
+    addi r10, r10, 3 || xor r11, r11, r10
+    addi r10, r10, 3 || xor r11, r11, r10
+    addi r10, r10, 3 || xor r11, r11, r10
+straddle:
+    addi r9, r9, 1 || sub r12, r11, r9
+looper_end:
+    jr r31

@@ -21,7 +21,7 @@
   // 15:8 and the kind in 7:0.
   localparam logic [31:0] MAILBOX        = 32'h0003_FF80;
   localparam logic [7:0]  MARK_MAGIC     = 8'hA5;
-  localparam logic [31:0] TABLE_ADDR     = 32'h0000_7F00;
+  localparam logic [31:0] TABLE_ADDR     = 32'h0000_7C00;
   localparam logic [31:0] TABLE_MAGIC    = 32'h5441_424C;
 
   localparam int KIND_RANDOM       = 0;
@@ -217,7 +217,7 @@
       bit           same;
       tag  = inj_l1_tag_read(way, set);
       data = inj_l1_data_read(way, row);
-      same = tag[18:0] === addr[31:13] && tag[26:19] === hsiao_check(64'(tag[18:0]));
+      same = inj_l1_valid(way, set) && tag[18:0] === addr[31:13] && tag[26:19] === hsiao_check(64'(tag[18:0]));
       for (int syl = 0; syl < 8; syl++) begin
         if (data[32*syl+:32] !== code_word({addr[31:5], 5'b0} + 4 * syl)) same = 0;
       end
@@ -237,7 +237,7 @@
       logic [24:0] tag;
       bit          same;
       tag  = inj_l2_tag_read(way, set);
-      same = tag[16:0] === addr[31:15] && tag[24:17] === hsiao_check(64'(tag[16:0]));
+      same = inj_l2_valid(way, set) && tag[16:0] === addr[31:15] && tag[24:17] === hsiao_check(64'(tag[16:0]));
       if (same) begin
         for (int bank = 0; bank < 8; bank++) begin
           logic [71:0] entry;
@@ -431,6 +431,7 @@
       KIND_LOCKED_PAIR:                             inject_l2(KIND_L2_DATA2, addr, 1, ok);
       default:                                      ok = 0;
     endcase
+    if (ok) $display("inject: cycle %0d kind %0d at %08h", cycle, kind, addr);
   endtask
 
   // An AXI read error on an instruction fill is logged by L2 once per burst.
@@ -539,12 +540,13 @@
     end else if (kind == KIND_LOCK_CHECK) begin
       logic [26:0] tag;
       tag = inj_l1_tag_read(lock_way, lock_set);
-      if (lock_addr === 'x || tag[18:0] !== lock_addr[31:13]) begin
-        $error("inject: locked line %08h is not in its L1 way %0d after the machine check (tag %07h)",
+      if (lock_addr === 'x || tag[18:0] !== lock_addr[31:13] || !inj_l1_valid(lock_way, lock_set) ||
+          !inj_l1_locked(lock_way, lock_set)) begin
+        $error("inject: locked line %08h is not valid and locked in its L1 way %0d after the machine check (tag %07h)",
                lock_addr, lock_way, tag);
         test_failed = 1;
       end else begin
-        $display("inject: locked line %08h back in L1 way %0d", lock_addr, lock_way);
+        $display("inject: locked line %08h valid and locked in L1 way %0d", lock_addr, lock_way);
       end
     end else if (kind < KINDS) begin
       inject_kind(kind, mark.addr, mark.kind_word[15:8], ok);

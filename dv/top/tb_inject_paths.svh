@@ -40,6 +40,15 @@ function automatic logic [26:0] inj_l1_tag_read(input int way, input int set);
   return `INJ_L1I.tag1_reg[set];
 endfunction
 
+// valid and lock flops, [way][set]
+function automatic bit inj_l1_valid(input int way, input int set);
+  return `INJ_L1I.valid_reg[way][set] === 1'b1;
+endfunction
+
+function automatic bit inj_l1_locked(input int way, input int set);
+  return `INJ_L1I.lock_reg[way][set] === 1'b1;
+endfunction
+
 task automatic inj_l1_tag_flip(input int way, input int set, input int bit_index);
   if (way == 0) `INJ_L1I.tag0_reg[set][bit_index] = ~`INJ_L1I.tag0_reg[set][bit_index];
   else `INJ_L1I.tag1_reg[set][bit_index] = ~`INJ_L1I.tag1_reg[set][bit_index];
@@ -77,6 +86,11 @@ task automatic inj_l2_data_flip(input int bank, input int row, input int bit_ind
     default: `INJ_L2.u_data.g_bank[7].u_ram.flip_bit(row, bit_index);
   endcase
 endtask
+
+// valid flops, [set][way]
+function automatic bit inj_l2_valid(input int way, input int set);
+  return `INJ_L2.valid_reg[set][way] === 1'b1;
+endfunction
 
 `define INJ_L2_TAG(way, tile) `INJ_TILE(`INJ_L2.u_tags.g_way[way].u_ram, tile, 0)[set % 256][24:0]
 

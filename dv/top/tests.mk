@@ -9,6 +9,10 @@ TOP_CASES     := $(filter-out audio_%,$(sort $(basename $(notdir $(wildcard $(TO
 RANDPROG_SEEDS ?= 1 2 3 4 5 6 7 8
 RANDDIV_SEEDS  ?= 101 102
 RANDEXT_SEEDS  ?= 201 202 203 204
+# error injection programs: a few seeds here, the rest in the campaign
+INJECT_SEEDS   ?= 1 2
+INJECT_PASSES  ?= 30
+CAMPAIGN_SEEDS ?= $(shell seq 1 40)
 TOP_SIM       ?= sim
 
 # each case runs in tb_top with its own image; extra plusargs sit on a
@@ -36,13 +40,20 @@ $(TOP_PROG_DIR)/rand_ext_%.s: dv/asm/rdn_randprog.py
 	@mkdir -p $(TOP_PROG_DIR)
 	$(PYTHON) dv/asm/rdn_randprog.py --extended --divides --seed $* -o $@
 
+$(TOP_PROG_DIR)/inj_%.s: dv/asm/rdn_injprog.py dv/asm/rdn_randprog.py
+	@mkdir -p $(TOP_PROG_DIR)
+	$(PYTHON) dv/asm/rdn_injprog.py --seed $* --passes $(INJECT_PASSES) -o $@
+
+$(TOP_PROG_DIR)/inj_%.hex: $(TOP_PROG_DIR)/inj_%.s dv/asm/rdn_asm.py
+	$(PYTHON) dv/asm/rdn_asm.py -I $(TOP_CASE_DIR) $< -o $@ -d $(TOP_PROG_DIR)/inj_$*.data.hex -l $(TOP_PROG_DIR)/inj_$*.lst
+
 $(TOP_PROG_DIR)/rand%.hex: $(TOP_PROG_DIR)/rand%.s dv/asm/rdn_asm.py
 	$(PYTHON) dv/asm/rdn_asm.py -I $(TOP_CASE_DIR) $< -o $@ -d $(TOP_PROG_DIR)/rand$*.data.hex -l $(TOP_PROG_DIR)/rand$*.lst
 
-.PRECIOUS: $(TOP_PROG_DIR)/rand_%.s $(TOP_PROG_DIR)/rand_div_%.s $(TOP_PROG_DIR)/rand_ext_%.s
+.PRECIOUS: $(TOP_PROG_DIR)/rand_%.s $(TOP_PROG_DIR)/rand_div_%.s $(TOP_PROG_DIR)/rand_ext_%.s $(TOP_PROG_DIR)/inj_%.s
 
 TOP_ALL       := $(TOP_CASES) $(addprefix rand_,$(RANDPROG_SEEDS)) $(addprefix rand_div_,$(RANDDIV_SEEDS)) \
-                 $(addprefix rand_ext_,$(RANDEXT_SEEDS))
+                 $(addprefix rand_ext_,$(RANDEXT_SEEDS)) $(addprefix inj_,$(INJECT_SEEDS))
 
 # one word per program, for a runner that maps top/tb_top:<case> to sim-top
 TOP_TESTS     := $(addprefix top/tb_top:,$(TOP_ALL))

@@ -4,10 +4,11 @@
 # =============================================================================
 """Writes one error injection program for tb_top from a seed.
 
-The program calls seven straight-line functions in a fixed order, pass
+The program calls eight straight-line functions in a fixed order, pass
 after pass, with a mark before each call that lets the testbench inject a
-random error. Four functions stay in L1; three share their L1 sets, so
-they miss in L1 on every call and read their L2 copies. Every function
+random error. Four functions stay in L1. The other four share their L1
+sets, two ways, so the two called next are never in L1 and read their L2
+copies. Every function
 loads its own DMEM words and writes its own words in part. A table in the
 code image lists the targets of each kind with the function that reads
 them.
@@ -22,9 +23,9 @@ MAIN_BASE = 0x0000
 HANDLER_BASE = 0x0600
 TABLE_BASE = 0x7C00
 TABLE_MAGIC = 0x5441424C
-# L1 sets 32 to 61: resident; L1 sets 64 to 70: shared by the three others
+# L1 sets 32 to 61: resident; L1 sets 64 to 70: shared by the four others
 RESIDENT_BASES = [0x0800, 0x0A00, 0x0C00, 0x0E00]
-THRASH_BASES = [0x1000, 0x3000, 0x5000]
+THRASH_BASES = [0x1000, 0x3000, 0x5000, 0x7000]
 LOAD_BASE = 0x10000
 STORE_BASE = 0x10400
 LOAD_WORDS = 6
@@ -37,6 +38,7 @@ PARTIAL_STORES = [("stb", 1), ("sth", 2), ("stw", 4)]
 
 class InjectionProgram:
     def __init__(self, seed, passes):
+        self.seed = seed
         self.rng = random.Random(seed)
         self.random_code = Generator(seed, 0, False, False)
         self.random_code.rng = self.rng
@@ -188,7 +190,7 @@ class InjectionProgram:
             self.targets["store"] += [word | index for word in stores]
 
         # target table, never fetched
-        table = [TABLE_MAGIC, self.passes, len(order)]
+        table = [TABLE_MAGIC, self.seed, self.passes, len(order)]
         for group in ("packet", "line", "load", "store"):
             table.append(len(self.targets[group]))
             table += self.targets[group]

@@ -114,6 +114,13 @@
   // ===========================================================================
   // Random numbers of their own, so both simulators make the same choices
   // ===========================================================================
+  function automatic logic [63:0] mix64(input logic [63:0] value);
+    value += 64'h9E37_79B9_7F4A_7C15;
+    value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return value ^ (value >> 31);
+  endfunction
+
   function automatic int unsigned inj_random(input int unsigned range);
     inj_rng_state ^= inj_rng_state << 13;
     inj_rng_state ^= inj_rng_state >> 7;
@@ -224,6 +231,16 @@
       if (same) found = found < 0 ? way : -2;
     end
     return found;
+  endfunction
+
+  // an L2 copy is read on the next fetch only when no valid L1 way holds it
+  function automatic bit l1_holds(input logic [31:0] line);
+    for (int way = 0; way < 2; way++) begin
+      logic [26:0] tag;
+      tag = inj_l1_tag_read(way, line[12:6]);
+      if (inj_l1_valid(way, line[12:6]) && tag[18:0] === line[31:13]) return 1;
+    end
+    return 0;
   endfunction
 
   // L2: set is address bits 14:6, a tag entry holds address bits 31:15, and
@@ -337,7 +354,7 @@
     logic [31:0] line;
     line = {addr[31:6], 6'b0};
     way  = l2_way_of(line);
-    ok   = way >= 0;
+    ok   = way >= 0 && (also_l1 || !l1_holds(line));
     if (!ok) return;
     set = line[14:6];
     if (also_l1) begin
@@ -445,16 +462,17 @@
   // ===========================================================================
   // Campaign table: written into the code image, never fetched
   // ===========================================================================
-  // Words from TABLE_ADDR: magic, passes, functions, then per group a
-  // count followed by that many entries. An entry is an address with the
-  // number of the function that reads it in bits 2:0.
+  // Words from TABLE_ADDR: magic, program seed, passes, functions, then per
+  // group a count followed by that many entries. An entry is an address
+  // with the number of the function that reads it in bits 2:0.
   function automatic void read_table();
     logic [31:0] at;
     inj_table_read = 1;
     if (code_word(TABLE_ADDR) !== TABLE_MAGIC) return;
-    inj_passes    = code_word(TABLE_ADDR + 4);
-    inj_functions = code_word(TABLE_ADDR + 8);
-    at = TABLE_ADDR + 12;
+    inj_rng_state = mix64(inj_rng_state ^ {code_word(TABLE_ADDR + 4), 32'h0});
+    inj_passes    = code_word(TABLE_ADDR + 8);
+    inj_functions = code_word(TABLE_ADDR + 12);
+    at = TABLE_ADDR + 16;
     for (int group = 0; group < GROUPS; group++) begin
       int count;
       count = code_word(at);
@@ -768,7 +786,7 @@
   initial begin
     int seed_value;
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
-    inj_rng_state   = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed_value);
+    inj_rng_state   = mix64(64'(seed_value));
     if (!$value$plusargs("inject_percent=%d", inj_percent)) inj_percent = 60;
     if (!$value$plusargs("inject_event_limit=%d", inj_event_limit)) inj_event_limit = 40000;
     inj_passes      = 0;

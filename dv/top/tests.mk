@@ -89,3 +89,12 @@ iss-test:
 	ISS_BUILD=$(CURDIR)/$(BUILD)/iss $(PYTHON) dv/iss/test_iss.py
 
 dv-selftest: asm-test iss-test
+
+# ------------------------------------------------------------------------------
+# error injection campaign: directed programs and CAMPAIGN_SEEDS random ones,
+# in Verilator and in the four-state simulator
+# ------------------------------------------------------------------------------
+.PHONY: campaign
+campaign:
+	$(PYTHON) scripts/campaign.py --build $(BUILD) --jobs $(JOBS) --seeds "$(CAMPAIGN_SEEDS)" \
+	  --output $(BUILD)/campaign/summary.txt

@@ -1,0 +1,102 @@
+#!/usr/bin/env python3
+# =============================================================================
+# campaign.py : error injection campaign over fixed seeds
+# =============================================================================
+"""Runs the injection programs (directed and random seeds) in tb_top in
+Verilator and in the four-state simulator, then sums the injection report
+lines of every run per array and class. Exits non-zero when a run fails or
+a report line is missing."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+
+DIRECTED = ["inject_dmem", "inject_lock", "inject_straddle", "fetch_error"]
+SIMS = {"verilator": "sim-run", "four-state": "sim4"}
+REPORT = re.compile(r"^inject: (\S+)\s+(\S+)\s+injected (\d+), events checked (\d+), recovered (\d+)$")
+SUMMARY = re.compile(r"^inject: (\d+) marks, (\d+) injections, (\d+) skipped, (\d+) repeated events, "
+                     r"DMEM banks ((?:\d+ ?){8})$")
+
+
+def make(args, log):
+    with open(log, "w") as handle:
+        result = subprocess.run(["make", "--no-print-directory", *args], stdout=handle,
+                                stderr=subprocess.STDOUT, check=False)
+    return result.returncode == 0
+
+
+def run_one(case, sim, build):
+    folder = os.path.join(build, "campaign", "%s_%s" % (case, sim.replace("-", "_")))
+    os.makedirs(folder, exist_ok=True)
+    args = ["sim-top", "CASE=" + case, "TOP_SIM=" + SIMS[sim], "BUILD=" + build]
+    args += ["RUNDIR=" + folder] if sim == "verilator" else ["SIM4_DIR=" + folder]
+    passed = make(args, os.path.join(folder, "make.log"))
+    log = os.path.join(folder, "run.log")
+    lines = open(log).read().splitlines() if os.path.exists(log) else []
+    passed = passed and "TEST PASSED" in lines
+    return case, sim, passed, lines, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seeds", default="1")
+    parser.add_argument("--output", default="")
+    args = parser.parse_args()
+
+    build = os.path.relpath(args.build)
+    cases = DIRECTED + ["inj_%s" % seed for seed in args.seeds.split()]
+    os.makedirs(os.path.join(build, "campaign"), exist_ok=True)
+    if not make(["sim-build", "TB=top/tb_top", "BUILD=" + build], os.path.join(build, "campaign", "build.log")):
+        print("campaign: the Verilator build of tb_top failed")
+        return 1
+    # programs first, so that parallel runs do not assemble the same file
+    progs = [os.path.join(build, "progs", case + ".hex") for case in cases]
+    if not make(["BUILD=" + build, *progs], os.path.join(build, "campaign", "progs.log")):
+        print("campaign: a program did not assemble")
+        return 1
+
+    totals = {}
+    banks = {sim: [0] * 8 for sim in SIMS}
+    failures = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        jobs = [pool.submit(run_one, case, sim, build) for sim in SIMS for case in cases]
+        for job in jobs:
+            case, sim, passed, lines, log = job.result()
+            reports = [REPORT.match(line) for line in lines]
+            summary = [SUMMARY.match(line) for line in lines]
+            reports = [match for match in reports if match]
+            summary = [match for match in summary if match]
+            if not passed or not reports or not summary:
+                failures.append("%s (%s): %s" % (case, sim, os.path.relpath(log)))
+            for match in reports:
+                key = (sim, match.group(1), match.group(2))
+                counts = totals.setdefault(key, [0, 0, 0])
+                for index in range(3):
+                    counts[index] += int(match.group(3 + index))
+            for match in summary:
+                for bank, hits in enumerate(match.group(5).split()):
+                    banks[sim][bank] += int(hits)
+
+    lines = ["%-12s %-10s %-7s %9s %9s %9s" % ("simulator", "array", "class", "injected", "checked",
+                                                 "recovered")]
+    for key in sorted(totals):
+        lines.append("%-12s %-10s %-7s %9d %9d %9d" % (key + tuple(totals[key])))
+    for sim in SIMS:
+        lines.append("%-12s DMEM injections per bank: %s" % (sim, " ".join(str(hits) for hits in banks[sim])))
+    lines.append("%d runs, %d failed" % (len(cases) * len(SIMS), len(failures)))
+    lines += ["FAIL " + failure for failure in failures]
+    text = "\n".join(lines) + "\n"
+    print(text, end="")
+    if args.output:
+        with open(args.output, "w") as handle:
+            handle.write(text)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

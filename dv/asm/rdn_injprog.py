@@ -151,6 +151,8 @@ class InjectionProgram:
         self.emit("    movar p1, r1")
         self.emit("    li r1, MAILBOX")
         self.emit("    movar p3, r1")
+        self.emit("    addi r4, r0, 0 || addi r5, r0, 0")
+        self.emit("    std r4, [p3]")
         self.emit("    li r2, 0x%X" % self.rng.getrandbits(32))
         self.emit("    li r3, 0x%X" % self.rng.getrandbits(32))
         self.emit("    li r4, 0x%X" % (self.rng.getrandbits(32) | 1))

@@ -16,6 +16,9 @@
     movar p0, r1
     li r1, MAILBOX
     movar p3, r1
+    // the mailbox is written in halves, so it needs its check bits first
+    addi r4, r0, 0 || addi r5, r0, 0
+    std r4, [p3]
     li r2, 0x11223344
     li r3, 0x55667788
     std r2, [p0+0x00]

@@ -9,6 +9,9 @@
     mtsr evec, r1
     li r1, MAILBOX
     movar p3, r1
+    // the mailbox is written in halves, so it needs its check bits first
+    addi r4, r0, 0 || addi r5, r0, 0
+    std r4, [p3]
 
 // preload and lock the line in L1, pinned in L2
     li r1, MMIO_CACHE

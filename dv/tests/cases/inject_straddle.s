@@ -10,6 +10,9 @@
     mtsr evec, r1
     li r1, MAILBOX
     movar p3, r1
+    // the mailbox is written in halves, so it needs its check bits first
+    addi r4, r0, 0 || addi r5, r0, 0
+    std r4, [p3]
     // Without next-line prefetch the first fill of the line after the loop
     // body is the demand fill of its last bundle.
     li r1, MMIO_CACHE

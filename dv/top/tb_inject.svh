@@ -788,7 +788,7 @@
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     inj_rng_state   = mix64(64'(seed_value));
     if (!$value$plusargs("inject_percent=%d", inj_percent)) inj_percent = 60;
-    if (!$value$plusargs("inject_event_limit=%d", inj_event_limit)) inj_event_limit = 40000;
+    if (!$value$plusargs("event_limit=%d", inj_event_limit)) inj_event_limit = 40000;
     inj_passes      = 0;
     inj_functions   = 1;
     inj_table_read  = 0;

@@ -72,7 +72,7 @@ The table below lists the findings.
      - Locked ways keep tag and lock as refetch-pending; a matching fill
        goes into that way; a failed refetch is requested again; only a
        forced invalidate unlocks; L1 tags carry SECDED.
-     - ``fetch/tb_fetch`` (parity error on a locked line whose refetch comes back poisoned: the fault reaches the bundle and the line returns to its locked way) and ``l2/tb_l2`` (refetch of a poisoned locked line); both pass.
+     - ``fetch/tb_fetch`` (parity error on a locked line whose refetch comes back poisoned: the fault reaches the bundle and the line returns to its locked way) and ``l2/tb_l2`` (refetch of a poisoned locked line); both pass. At the top level, ``top/tb_top:inject_lock`` (``make test``, in Verilator, the four-state simulator and from a random start, and in ``make campaign``) locks a line into L1, flips one parity bit of its second packet and two bits of its L2 copy, and checks the instruction machine check at the first bundle of that packet (cause, EPC and BADADDR against the ISS), the two logged events, the return of the handler, and that the line is valid and locked in its own way after two other lines of its set have been fetched twice; passes.
    * - DR-6
      - L1 hits never touch L2, so L2 aged out locked L1 lines and their
        parity repair went to AXI, far beyond 40 cycles.
@@ -146,7 +146,7 @@ The table below lists the findings.
      - A partial store reads and checks its word in EX2 like a load, and the
        machine check is taken at WB; the poisoned merge remains for errors
        that appear later.
-     - ``exec/tb_lsu`` (partial store to a poisoned word raises the data machine check at WB; an older full store hiding the error); passes. Not run at the top level, because the top-level testbench cannot yet inject DMEM errors.
+     - ``exec/tb_lsu`` (partial store to a poisoned word raises the data machine check at WB; an older full store hiding the error); passes. At the top level, ``top/tb_top:inject_dmem`` (``make test``, three ways, and ``make campaign``) puts a double-bit error under a halfword store and under a word store to the other half of the word: each takes the data machine check with BADADDR equal to the store's address, the logged event is uncorrectable with the word's syndrome, and the store commits after the handler has rewritten the word; passes. The older full store hiding the error was not run at the top level.
    * - SR-5
      - An unlocked hot L1 line aged out of L2; its parity repair then went to
        AXI and missed 40 cycles.

@@ -496,6 +496,13 @@ Source    Name            Syndrome                     Address
                           (correctable)
 ========  ==============  ===========================  ============================
 
+The L1 instruction cache protects each 32-bit syllable with one even parity
+bit. An odd number of flipped bits in a syllable is found and repaired from
+L2, and is logged as correctable on ``L1I_DATA`` with one syndrome bit per
+failing syllable, so two flips in two syllables of a packet set two bits.
+Two flips in one syllable leave its parity intact and are not detected. The
+syllable is then executed as it reads.
+
 Cache control window
 --------------------
 

@@ -72,9 +72,10 @@ interrupts            a trace entry with cause 16 makes the ISS take the
 late divide writes    each divide queues its expected result at commit;
                       ``trace_div_*`` writes are matched in order and
                       none may be left over at the end
-injected faults       causes 3, 4 and 7 are accepted only while a fault
-                      budget given by plusarg remains; the ISS then
-                      raises the same cause on that bundle
+injected faults       the testbench tells the ISS what it injected (a
+                      poisoned code range, a poisoned DMEM word, a line
+                      that answers SLVERR), and the ISS raises causes 3,
+                      4 and 7 from that alone (section `Error injection`_)
 ====================  ===================================================
 
 Test conventions
@@ -138,9 +139,11 @@ Plusarg                   Meaning
 ``+axi_error=<hex>``      read or write bursts that cover this address answer
                           SLVERR
 ``+axi_error_count=<n>``  number of such bursts (default 1)
-``+fetch_faults=<n>``     instruction bus errors or machine checks accepted
-``+data_faults=<n>``      data machine checks accepted
-``+faults_allowed``       ``fault_uncorrectable`` may rise
+``+faults_allowed``       ``fault_uncorrectable`` may rise; set by any
+                          injection and by ``+axi_error``
+``+inject_percent=<n>``   share of random marks that inject (default 60)
+``+event_limit=<n>``      cycles an expected error event may take
+                          (default 40,000)
 ``+host_irq_at=<n>``      host doorbell written over APB at this cycle
 ``+mac_rate_min=<n>``     report the MAC issue rate, fail below n percent
 ``+soft_reset_at=<n>``    core soft reset over APB at this cycle, then RUN
@@ -198,8 +201,19 @@ Program               What it shows
 ``interrupts``        core doorbell taken, masked until EI, WAIT with
                       interrupts disabled, a doorbell inside a loop, the host
                       doorbell over APB during the run
-``fetch_error``       SLVERR on an instruction fill gives a precise bus error
-                      and the retry succeeds
+``fetch_error``       with next-line prefetch off, two SLVERR answers on an
+                      instruction fill give two precise bus errors, each
+                      logged on ``L2_BUS``, and the third fetch succeeds
+``inject_dmem``       DMEM single-bit errors under a load and a byte store,
+                      double-bit errors under a load, a 64-bit load, the
+                      second load of a bundle, a halfword store and a word
+                      store to the other half (design review SR-4)
+``inject_lock``       parity error on a locked L1 line whose L2 copy has a
+                      double-bit error (design review DR-5)
+``inject_straddle``   a loop end bundle that straddles into a line which is
+                      missing (SLVERR on its first fill), poisoned in L2
+                      behind an L1 parity error, and dropped from L1 by a
+                      double-bit tag error
 ``fir64``             64-tap FIR kernel, two outputs a pass, in a zero-overhead
                       loop; MAC issue rate measured with CYCLE and MACS against
                       the 95% target, after a warm-up pass
@@ -228,6 +242,8 @@ Program               What it shows
 ``rand_ext_<seed>``   the same with register-space reads and branches back to
                       the loop start from a loop's last bundle; seeds 201 to
                       204
+``inj_<seed>``        random injection program (section `Error injection`_);
+                      seeds 1 and 2 here, 1 to 40 in ``make campaign``
 ====================  =========================================================
 
 The assembler and the ISS have their own self-tests. ``dv/asm/test_asm.py``
@@ -244,7 +260,8 @@ The cover points are ``cover property`` statements in ``tb_top`` on the
 commit trace, the core's register-space port and the AXI model. They are
 listed below with the programs that hit them. In a Verilator run of every
 program with user coverage (seed 1), all were hit except ``c_fetch_mc`` and
-``c_data_mc``.
+``c_data_mc``, which the injection programs hit; that coverage run was made
+before they were added and has not been repeated.
 
 ========================  =========================================
 Cover point               Hit by
@@ -252,10 +269,10 @@ Cover point               Hit by
 ``c_illegal_instr``       exceptions, rand
 ``c_illegal_bundle``      exceptions, rand
 ``c_fetch_bus``           fetch_error
-``c_fetch_mc``            none yet
+``c_fetch_mc``            inject_lock, inject_straddle, inj
 ``c_misalign``            exceptions, rand
 ``c_access``              exceptions, rand
-``c_data_mc``             none yet
+``c_data_mc``             inject_dmem, inj
 ``c_mmio_err``            exceptions, mmio
 ``c_trap``                every program
 ``c_interrupt``           interrupts
@@ -273,6 +290,206 @@ Cover point               Hit by
 ``c_axi_reorder``         any program with several misses in flight
 ========================  =========================================
 
+Error injection
+===============
+
+Injection
+---------
+
+The testbench flips stored bits in the simulation models of the protected
+arrays, through the ``flip_bit`` task of the RAM wrappers, and inverts bits
+of the L1 tag flops directly. The design has no port, switch or mode for it.
+Every hierarchical path is kept in ``dv/top/tb_inject_paths.svh`` and the
+injection code in ``dv/top/tb_inject.svh``. Before a flip the testbench
+finds the entry that holds the target and checks it against the ISS (valid
+bit, stored tag and its check bits, stored data), so a moved path or a
+changed layout fails the run instead of damaging the wrong entry.
+
+The arrays and the errors injected into them are listed below. Syndromes
+are computed from the (72,64) Hsiao code table (Common Cells, section
+SECDED code).
+
+================  ===================  ====================  =======================  ==========================================
+Array             Entry                Single                Double                   Expected outcome
+================  ===================  ====================  =======================  ==========================================
+L1 data, parity   256-bit packet and   one bit of a          one bit in each of two   correctable ``L1I_DATA`` event, one
+                  8 parity bits, per   syllable, in data     syllables                syndrome bit per damaged syllable, packet
+                  way                  or parity                                      address; line repaired from L2
+L1 tags           19-bit tag and 8     one bit               two bits                 single: correctable ``L1I_TAG``, line
+                  check bits, flops                                                   address; double: uncorrectable, set
+                                                                                      index in bits 12:6, line fetched again
+L2 data           72-bit word of one   one bit               two bits of one word     single: correctable ``L2_DATA``; double:
+                  of eight banks                                                      uncorrectable ``L2_DATA`` and the
+                                                                                      instruction machine check (cause 4) at
+                                                                                      the first bundle that uses the line
+L2 tags           25-bit entry per     one bit               two bits                 correctable or uncorrectable ``L2_TAG``,
+                  way                                                                 line fetched again after a double
+DMEM              72-bit word, every   one bit               two bits                 single: correctable ``DMEM_LOAD``,
+                  bank                                                                corrected data; double: uncorrectable
+                                                                                      ``DMEM_LOAD`` and the data machine check
+                                                                                      (cause 7) at the load or partial store
+================  ===================  ====================  =======================  ==========================================
+
+The L1 parity bit of a syllable cannot see two flips in that syllable
+(Redondo-DSP Interface Specification, section Error window), so an L1
+double is always placed in two syllables of one packet and is logged as
+correctable.
+
+Marks
+-----
+
+A program asks for an injection with a mark: one bundle that stores a kind
+word and a target address to the mailbox words at ``0x3FF80`` and
+``0x3FF84``. The kind word holds ``0xA5`` in bits 31:24, the pass number in
+23:16, an option in 15:8 and the kind in 7:0. The testbench sees the mark
+in the commit record and injects at the next falling clock edge. The kinds
+are listed below.
+
+====  ===================  ====================================================
+Kind  Name                 Injection
+====  ===================  ====================================================
+0     random               chosen by the testbench (section `Random programs`_)
+1     ``INJ_L1_DATA``      one data bit of a random syllable of the packet
+2     ``INJ_L1_PARITY``    the parity bit of a random syllable
+3     ``INJ_L1_DOUBLE``    two syllables, one flip each in data or parity
+4, 5  ``INJ_L1_TAG(2)``    one or two bits of the line's L1 tag entry
+6, 7  ``INJ_L2_DATA(2)``   one or two bits of one word of the line's L2 copy
+8, 9  ``INJ_L2_TAG(2)``    one or two bits of the line's L2 tag entry
+10    ``INJ_DMEM``         one bit of the DMEM word
+11    ``INJ_DMEM2``        two bits of the DMEM word
+12    ``INJ_LOCKED_PAIR``  parity bit in the L1 packet and two bits of the
+                           L2 copy of its line
+13    ``INJ_LOCK_CHECK``   no injection; the line of the last pair must be
+                           valid and locked in the L1 way it was locked in
+====  ===================  ====================================================
+
+The directed programs ``inject_dmem``, ``inject_lock`` and
+``inject_straddle`` name the kind and the target, and call
+``inject_settle`` after each access, which waits until the testbench has
+cleared every log, so that each log holds one event.
+
+Random programs
+---------------
+
+``dv/asm/rdn_injprog.py`` writes ``inj_<seed>`` from a seed. The program
+calls eight straight-line functions of random ALU, MAC, load and partial
+store bundles in a fixed order, for ``INJECT_PASSES`` passes (30). Four
+functions stay in L1. The other four share their L1 sets, so the two called
+next are never in L1 and fetch their lines from L2. Each function loads six
+DMEM words of its own and writes two more in part, and the 64 words cover
+every bank. A table in the code image lists the targets (L1 packets, L2
+lines, load words, store words) with the function that reads each one.
+
+A random mark is placed before every call. When no injection is
+outstanding and the pass is not one of the last two, the testbench
+injects at 60 % of the marks (``+inject_percent``). It chooses one of the
+kinds 1 to 11 and a target with a generator of its own, seeded from
+``+seed`` and the program seed, so both simulators make the same choices.
+The targets of the next function and of the one after it are left out,
+because fetch and the load pipe may already be reading them, and an L2
+target must not be held in L1. An injection is outstanding until its
+events are checked and the machine check it causes has been taken.
+
+Reference model
+---------------
+
+The testbench tells the ISS what was injected and never what the design
+reported. The cause, EPC, BADADDR and the faulting bundle then come from
+the ISS alone, as listed below.
+
+=========================  ===================================================
+Told to the ISS            Effect in the ISS
+=========================  ===================================================
+L2 double-bit error        the first bundle whose syllables touch the line
+                           raises cause 4 with BADADDR = PC, once; with an L1
+                           parity error in front of it, the damaged packet
+                           instead of the line
+DMEM double-bit error      a load of the word, or a store narrower than 64
+                           bits, raises cause 7 with BADADDR = EA until a
+                           64-bit store rewrites the word
+``+axi_error``             the next n bundles that touch the line raise
+                           cause 3 with BADADDR = PC
+=========================  ===================================================
+
+The handler of the injection programs (``rdn_inject_handler.inc``) reads
+CAUSE, EPC and BADADDR into r20 to r22, where lockstep compares them. After
+cause 3 or 4 it returns to the faulting bundle, which fetches the line
+again. After cause 7 it first writes zero to the whole word with a 64-bit
+store.
+
+Checks
+------
+
+The checks of an injection run are listed below. A run fails on the first
+one that is not met.
+
+* Every committed bundle equals the ISS record, machine checks included.
+* Every injection gives its expected events. The testbench reads the log of
+  the source over APB every 8 cycles, compares the syndrome, the address
+  and the class, requires the ``FAULT`` bit and the matching fault output
+  to be set, and then clears the log and the bit. For ``L2_TAG`` only
+  address bits 14:6 are compared, because the event carries the address of
+  whichever request read the set. An event not seen within 40,000 cycles
+  (``+event_limit``), or by the end of the run, fails it.
+* Every poisoned code range and DMEM word told to the ISS has been used by
+  the end of the run, and every machine check it expects has been taken.
+* At the end the error window holds no other event, except a second report
+  of an error already checked at the same address.
+* A program that places marks and receives no injection fails.
+
+Campaign
+--------
+
+``make campaign`` runs ``inject_dmem``, ``inject_lock``,
+``inject_straddle``, ``fetch_error`` and ``inj_1`` to ``inj_40``
+(``CAMPAIGN_SEEDS``) in Verilator and in the four-state simulator, and
+writes the sums of the runs to ``campaign/summary.txt`` in the build
+folder. ``make test`` runs the directed programs and ``inj_1`` and
+``inj_2`` in all three ways. A run takes about 1 s in Verilator and 5 s in
+the four-state simulator, without the builds.
+
+The counts of ``make campaign`` (44 programs in each simulator, all
+passing) are listed below. They are the same in Verilator and in the
+four-state simulator, because the choices do not depend on timing. An
+injection counts as recovered when its events were checked, the machine
+check it caused was taken at the bundle the ISS gave, the handler
+returned and the run passed. The locked pairs of ``inject_lock`` and
+``inject_straddle`` count once under L1 parity and once under L2 data.
+
+==========  ======  ========  ===============  =========  ===============
+Array       Class   Injected  Events checked   Recovered  Machine checks
+==========  ======  ========  ===============  =========  ===============
+L1 data     single  127       127              127        none expected
+L1 data     double  132       132              132        none expected
+L1 parity   single  123       123              123        none expected
+L1 tags     single  139       139              139        none expected
+L1 tags     double  121       121              121        none expected
+L2 data     single  129       129              129        none expected
+L2 data     double  132       132              132        132 (cause 4)
+L2 tags     single  126       126              126        none expected
+L2 tags     double  103       103              103        none expected
+DMEM        single  138       138              138        none expected
+DMEM        double  142       142              142        142 (cause 7)
+AXI read    SLVERR  3         3                3          3 (cause 3)
+==========  ======  ========  ===============  =========  ===============
+
+The 280 DMEM injections fell on banks 0 to 7 as 37, 32, 34, 36, 32, 39, 33
+and 37. No run found a fault in the design.
+
+Limits
+------
+
+* Injections are made at marks, not at arbitrary cycles. At an arbitrary
+  cycle the pipeline may already have read the damaged entry, and the
+  expected result would no longer follow from the program.
+* A double-bit error is injected only where the program reads it. A DMEM
+  word rewritten by a 64-bit store before any read, and a line dropped from
+  L2 before it is fetched, give no event and are not injected.
+* An error hidden by an older full store to the same word (design review
+  SR-4) is covered by ``exec/tb_lsu`` only.
+* The L1 and L2 valid, lock and replacement flops carry no protection and
+  are not injected.
+
 Open items
 ==========
 
@@ -287,9 +504,9 @@ body decrementing LC0; it passes since the core was changed.
 
 The items below are not yet covered.
 
-* Instruction and data machine checks (causes 4 and 7) need double-bit
-  errors in the L2 and DMEM arrays. The testbench has no injection port into
-  them yet, so ``c_fetch_mc`` and ``c_data_mc`` are not hit.
+* Injection covers the instruction and data side only. The TDM FIFOs, the
+  DMA frame buffers and DMEM errors met by the DMA or the scrubber are left
+  to their own testbenches and are not injected in ``tb_top``.
 * In ``tb_top`` the codec models run only when ``+codecs`` is given and
   nothing sets their FSYNC and BCLK fault flags. Audio moves through the
   ports and the DMA in the end-to-end audio test below; FSYNC and BCLK

@@ -489,6 +489,13 @@ Limits
   SR-4) is covered by ``exec/tb_lsu`` only.
 * The L1 and L2 valid, lock and replacement flops carry no protection and
   are not injected.
+* With next-line prefetch on, a prefetch of the failing line can take one
+  of the SLVERR answers, and the number of bus errors that reach bundles
+  then depends on timing. ``fetch_error`` and ``inject_straddle`` turn the
+  prefetch off.
+* The testbench finds entries through the L1 and L2 valid and lock flops
+  and the L1 tag flops by name, besides the RAM models. A change of their
+  names or hierarchy needs the paths file updated.
 
 Open items
 ==========

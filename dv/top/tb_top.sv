@@ -17,7 +17,6 @@ module tb_top;
   import "DPI-C" function void iss_reset(input int boot_pc);
   import "DPI-C" function void iss_step();
   import "DPI-C" function int iss_interrupt();
-  import "DPI-C" function void iss_force(input int cause, input int badaddr);
   import "DPI-C" function void iss_mmio_push(input int write, input int addr, input int wdata,
                                              input int rdata, input int err);
   import "DPI-C" function int iss_mmio_pending();
@@ -577,7 +576,6 @@ module tb_top;
   endfunction
 
   function automatic void commit_one();
-
     // step the ISS; injected faults reach it from the injection code only
     if (trace_exc && trace_cause == `RDN_CAUSE_IRQ) begin
       if (iss_interrupt() != 0) mismatch("interrupt taken with STATUS.IE clear", 1, 0);

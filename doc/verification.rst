@@ -476,6 +476,13 @@ AXI read    SLVERR  3         3                3          3 (cause 3)
 The 280 DMEM injections fell on banks 0 to 7 as 37, 32, 34, 36, 32, 39, 33
 and 37. No run found a fault in the design.
 
+Further Verilator runs were made with ``make sim-top CASE=inj_<seed>
+SEED=<seed>`` and the plusargs named below, and all passed: seeds 41 to
+140 as in the campaign (3,570 injections), seeds 1 to 60 with AXI ready
+25 %, data valid 35 % and latency up to 120 cycles, seeds 1 to 60 from a
+random start (``RANDINIT=1``), and seeds 1 to 60 with
+``+inject_percent=100``.
+
 Limits
 ------
 

@@ -146,7 +146,7 @@ The table below lists the findings.
      - A partial store reads and checks its word in EX2 like a load, and the
        machine check is taken at WB; the poisoned merge remains for errors
        that appear later.
-     - ``exec/tb_lsu`` (partial store to a poisoned word raises the data machine check at WB; an older full store hiding the error); passes. At the top level, ``top/tb_top:inject_dmem`` (``make test``, three ways, and ``make campaign``) puts a double-bit error under a halfword store and under a word store to the other half of the word: each takes the data machine check with BADADDR equal to the store's address, the logged event is uncorrectable with the word's syndrome, and the store commits after the handler has rewritten the word; passes. The older full store hiding the error was not run at the top level.
+     - ``exec/tb_lsu`` (partial store to a poisoned word raises the data machine check at WB; an older full store hiding the error); passes. At the top level, ``top/tb_top:inject_dmem`` (``make test``, three ways, and ``make campaign``) puts a double-bit error under a halfword store and under a word store to the other half of the word: each takes the data machine check with BADADDR equal to the store's address, the logged event is uncorrectable with the word's syndrome, and the store commits after the handler has rewritten the word. A third halfword store follows a 64-bit store to the damaged word and takes no machine check; passes.
    * - SR-5
      - An unlocked hot L1 line aged out of L2; its parity repair then went to
        AXI and missed 40 cycles.

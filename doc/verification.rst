@@ -206,8 +206,10 @@ Program               What it shows
                       logged on ``L2_BUS``, and the third fetch succeeds
 ``inject_dmem``       DMEM single-bit errors under a load and a byte store,
                       double-bit errors under a load, a 64-bit load, the
-                      second load of a bundle, a halfword store and a word
-                      store to the other half (design review SR-4)
+                      second load of a bundle, a halfword store, a word
+                      store to the other half, and a halfword store behind
+                      an older 64-bit store that hides the error (design
+                      review SR-4)
 ``inject_lock``       parity error on a locked L1 line whose L2 copy has a
                       double-bit error (design review DR-5)
 ``inject_straddle``   a loop end bundle that straddles into a line which is
@@ -489,11 +491,13 @@ Limits
 * Injections are made at marks, not at arbitrary cycles. At an arbitrary
   cycle the pipeline may already have read the damaged entry, and the
   expected result would no longer follow from the program.
-* A double-bit error is injected only where the program reads it. A DMEM
-  word rewritten by a 64-bit store before any read, and a line dropped from
-  L2 before it is fetched, give no event and are not injected.
-* An error hidden by an older full store to the same word (design review
-  SR-4) is covered by ``exec/tb_lsu`` only.
+* A double-bit error is injected only where the program reads it, apart
+  from the hidden case below. A line dropped from L2 before it is fetched
+  gives no event and is not injected.
+* An error hidden by an older full store to the same word is injected with
+  option 1 of ``INJ_DMEM2``, which makes its event optional, because
+  whether the hidden word is read is not specified. The run then checks
+  only that no machine check is taken.
 * The L1 and L2 valid, lock and replacement flops carry no protection and
   are not injected.
 * With next-line prefetch on, a prefetch of the failing line can take one

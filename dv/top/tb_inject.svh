@@ -68,6 +68,7 @@
     logic [31:0] addr_mask;
     int          owner;
     bit          seen;
+    bit          optional;
   } inj_event_t;
 
   typedef struct {
@@ -104,6 +105,9 @@
   int          inj_bank_hits[8];
   int          inj_percent;
   int          inj_event_limit;
+  // the program rewrites the target with a 64-bit store before it reads it,
+  // so its event may or may not come
+  bit          inj_optional;
   logic [63:0] inj_rng_state;
 
   // the locked line of the last locked pair, for the lock check
@@ -180,8 +184,9 @@
     event_entry.addr_mask  = addr_mask;
     event_entry.owner      = inj_records.size() - 1;
     event_entry.seen       = 0;
+    event_entry.optional   = inj_optional;
     inj_expected.push_back(event_entry);
-    inj_records[inj_records.size() - 1].events_left++;
+    if (!inj_optional) inj_records[inj_records.size() - 1].events_left++;
   endfunction
 
   function automatic void new_record(input int kind, input int array, input int class_index,
@@ -427,7 +432,7 @@
       expect_event(`RDN_ERR_DMEM_LOAD, 0, entry_column(first, 64), 1, word, 32'hFFFF_FFF8);
     end else begin
       second = (first + 1 + inj_random(71)) % 72;
-      new_record(kind, ARRAY_DMEM, CLASS_DOUBLE, word, 1);
+      new_record(kind, ARRAY_DMEM, CLASS_DOUBLE, word, !inj_optional);
       inj_dmem_flip(word[5:3], word[17:6], first);
       inj_dmem_flip(word[5:3], word[17:6], second);
       expect_event(`RDN_ERR_DMEM_LOAD, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, word,
@@ -567,7 +572,9 @@
         $display("inject: locked line %08h valid and locked in L1 way %0d", lock_addr, lock_way);
       end
     end else if (kind < KINDS) begin
+      inj_optional = kind == KIND_DMEM2 && mark.kind_word[15:8] == 8'd1;
       inject_kind(kind, mark.addr, mark.kind_word[15:8], ok);
+      inj_optional = 0;
       if (!ok) begin
         $error("inject: kind %0d target %08h is not resident where expected", kind, mark.addr);
         test_failed = 1;
@@ -593,6 +600,10 @@
   function automatic bit is_repeat(input int source, input logic [31:0] addr);
     foreach (inj_done[i]) begin
       if (inj_done[i].source == source && (addr & inj_done[i].addr_mask) == inj_done[i].addr) return 1;
+    end
+    foreach (inj_expected[i]) begin
+      if (inj_expected[i].optional && inj_expected[i].source == source &&
+          (addr & inj_expected[i].addr_mask) == inj_expected[i].addr) return 1;
     end
     return 0;
   endfunction
@@ -634,7 +645,7 @@
         inj_records[expected.owner].events_ok = 0;
       end
       apb_write(err_reg(log_status_reg(expected.source)), 32'h1 << `RDN_ERR_LOG_VALID);
-      inj_records[expected.owner].events_left--;
+      if (!expected.optional) inj_records[expected.owner].events_left--;
       inj_done.push_back(expected);
       inj_expected.delete(i);
 
@@ -643,7 +654,7 @@
         for (int j = 0; j < inj_expected.size(); j++) begin
           if (inj_expected[j].source == expected.source && inj_expected[j].addr == expected.addr &&
               inj_expected[j].uncorr == expected.uncorr && inj_expected[j].synd == expected.synd) begin
-            inj_records[inj_expected[j].owner].events_left--;
+            if (!inj_expected[j].optional) inj_records[inj_expected[j].owner].events_left--;
             inj_expected.delete(j);
             break;
           end
@@ -679,13 +690,17 @@
         inj_mark_t mark;
         mark = mark_queue.pop_front();
         handle_mark(mark);
+        waited = 0;
       end
       inj_active = !injection_settled();
       // the APB port is the boot sequence's until the first commit
       if (inj_expected.size() != 0 && bundles != 0 && !test_done && !test_failed) begin
+        bit required;
+        required = 0;
+        foreach (inj_expected[i]) if (!inj_expected[i].optional) required = 1;
         waited++;
         if (waited % 8 == 0) check_logs();
-        if (waited > inj_event_limit) begin
+        if (required && waited > inj_event_limit) begin
           $error("inject: no event on source %0d for %0d cycles after the injection at cycle %0d",
                  inj_expected[0].source, inj_event_limit, inj_records[inj_expected[0].owner].cycle);
           test_failed = 1;
@@ -714,6 +729,7 @@
       check_logs();
     end
     foreach (inj_expected[i]) begin
+      if (inj_expected[i].optional) continue;
       $error("inject: expected event on source %0d (address %08h) never came", inj_expected[i].source,
              inj_expected[i].addr);
       test_failed = 1;
@@ -796,6 +812,7 @@
     inj_marks       = 0;
     inj_repeats     = 0;
     inj_skipped     = 0;
+    inj_optional    = 0;
     lock_way        = 0;
     lock_set        = 0;
     lock_addr       = 'x;

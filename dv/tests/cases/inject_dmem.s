@@ -82,6 +82,17 @@
     ldd r14, [p0+0x30]
     call inject_settle
 
+// double-bit error under a halfword store, hidden by an older 64-bit store
+// to the word; option 1 tells the testbench that the event is optional
+    li r4, MARK + INJ_DMEM2 + 0x100
+    li r5, BLOCK + 0x20
+    stw r4, [p3] || stw r5, [p3+4]
+    call gap
+    std r2, [p0+0x20] || addi r1, r0, 8
+    sth r3, [p0+0x22]
+    ldd r18, [p0+0x20]
+    call inject_settle
+
 // double-bit error under a 64-bit load
     li r4, MARK + INJ_DMEM2
     li r5, BLOCK + 0x38

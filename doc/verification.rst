@@ -451,32 +451,33 @@ folder. ``make test`` runs the directed programs and ``inj_1`` and
 the four-state simulator, without the builds.
 
 The counts of ``make campaign`` (44 programs in each simulator, all
-passing) are listed below. They are the same in Verilator and in the
-four-state simulator, because the choices do not depend on timing. An
-injection counts as recovered when its events were checked, the machine
-check it caused was taken at the bundle the ISS gave, the handler
-returned and the run passed. The locked pairs of ``inject_lock`` and
-``inject_straddle`` count once under L1 parity and once under L2 data.
+passing) are listed below. They came out the same in Verilator and in the
+four-state simulator. An injection counts as recovered when its events
+were checked, the machine check it caused was taken at the bundle the ISS
+gave, the handler returned and the run passed. The locked pairs of
+``inject_lock`` and ``inject_straddle`` count once under L1 parity and once
+under L2 data, and one DMEM double is the error hidden by a 64-bit store,
+which takes no machine check.
 
 ==========  ======  ========  ===============  =========  ===============
 Array       Class   Injected  Events checked   Recovered  Machine checks
 ==========  ======  ========  ===============  =========  ===============
-L1 data     single  127       127              127        none expected
-L1 data     double  132       132              132        none expected
+L1 data     single  123       123              123        none expected
+L1 data     double  134       134              134        none expected
 L1 parity   single  123       123              123        none expected
-L1 tags     single  139       139              139        none expected
-L1 tags     double  121       121              121        none expected
-L2 data     single  129       129              129        none expected
-L2 data     double  132       132              132        132 (cause 4)
-L2 tags     single  126       126              126        none expected
-L2 tags     double  103       103              103        none expected
-DMEM        single  138       138              138        none expected
-DMEM        double  142       142              142        142 (cause 7)
+L1 tags     single  137       137              137        none expected
+L1 tags     double  122       122              122        none expected
+L2 data     single  132       132              132        none expected
+L2 data     double  134       134              134        134 (cause 4)
+L2 tags     single  124       124              124        none expected
+L2 tags     double  102       102              102        none expected
+DMEM        single  141       141              141        none expected
+DMEM        double  144       144              144        143 (cause 7)
 AXI read    SLVERR  3         3                3          3 (cause 3)
 ==========  ======  ========  ===============  =========  ===============
 
-The 280 DMEM injections fell on banks 0 to 7 as 37, 32, 34, 36, 32, 39, 33
-and 37. No run found a fault in the design.
+The 285 DMEM injections fell on banks 0 to 7 as 38, 36, 34, 35, 32, 40, 32
+and 38. No run found a fault in the design.
 
 Further Verilator runs were made with ``make sim-top CASE=inj_<seed>
 SEED=<seed>`` and the plusargs named below, and all passed: seeds 41 to

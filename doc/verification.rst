@@ -481,10 +481,10 @@ and 38. No run found a fault in the design.
 
 Further Verilator runs were made with ``make sim-top CASE=inj_<seed>
 SEED=<seed>`` and the plusargs named below, and all passed: seeds 41 to
-140 as in the campaign (3,570 injections), seeds 1 to 60 with AXI ready
-25 %, data valid 35 % and latency up to 120 cycles, seeds 1 to 60 from a
-random start (``RANDINIT=1``), and seeds 1 to 60 with
-``+inject_percent=100``.
+140 as in the campaign (3,471 injections), seeds 1 to 60 with AXI ready
+25 %, data valid 35 % and latency up to 120 cycles (2,086), seeds 1 to 60
+from a random start with ``RANDINIT=1`` (2,085), and seeds 1 to 60 with
+``+inject_percent=100`` (2,284).
 
 Limits
 ------

@@ -73,6 +73,10 @@ module rdn_core_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     trace_valid |-> wb_finish && (trace_exc == wb_exc));
 
+  // the bundle at WB when the pipeline reset arrives is cleared, not finished
+  a_reset_no_finish :
+  assert property (@(posedge clk) !rst_n |-> !wb_finish && !trace_valid);
+
   // no write by a killed or excepting bundle
   a_gpr_write :
   assert property (@(posedge clk) disable iff (!rst_n) (|rf_wr_gpr_we) |-> wb_commit);

@@ -47,7 +47,10 @@ module rdn_lsu_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (sb_count == SB_DEPTH) |-> sb_req_urgent);
 
   a_sb_commit_room :
-  assert property (@(posedge clk) disable iff (!rst_n || soft_reset) wb_commit |-> !wb_stall);
+  assert property (@(posedge clk) disable iff (!rst_n) wb_commit |-> !wb_stall);
+
+  a_soft_reset_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_reset |-> !wb_commit);
 
   a_drain_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

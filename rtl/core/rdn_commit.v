@@ -87,19 +87,24 @@ module rdn_commit (
   // ===========================================================================
   // Hold, interrupt and exception
   // ===========================================================================
+  // The bundle at WB in the first cycle of a core soft reset does not commit,
+  // so it is kept from finishing and from the trace. The LSU drops its stores
+  // in that cycle.
+  wire wb_live = wb_valid && rst_n;
+
   // An MMIO access or a wait that has begun is finished before an interrupt
   // can be taken, because the register access may have side effects.
   wire irq_pending = ie_reg && core_irq;
-  wire take_irq = wb_valid && irq_pending && !started_reg;
+  wire take_irq = wb_live && irq_pending && !started_reg;
 
   // The LSU holds WB while the store buffer has no room for the bundle's
   // stores and until a register access started by wb_mmio_go has finished.
-  assign wb_mmio_go = wb_valid && has_mmio && !has_exc && (started_reg || (sb_empty && !irq_pending));
+  assign wb_mmio_go = wb_live && has_mmio && !has_exc && (started_reg || (sb_empty && !irq_pending));
 
-  assign wb_hold = wb_valid && !take_irq && !has_exc &&
+  assign wb_hold = wb_live && !take_irq && !has_exc &&
                    (lsu_wb_stall || (has_mmio && !wb_mmio_go) || (is_barrier && !sb_empty) ||
                     (is_wait && !core_irq));
-  assign wb_finish = wb_valid && !wb_hold;
+  assign wb_finish = wb_live && !wb_hold;
 
   wire exc_now = has_exc || (has_mmio && lsu_mmio_err);
   wire take_exc = wb_finish && !take_irq && exc_now;

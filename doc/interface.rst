@@ -92,10 +92,11 @@ The effect of each reset, applied alone, is listed below.
    * - core soft reset
      - The pipeline, the register files, the system registers and the
        divider return to reset, and the core stops. A bundle that is at WB
-       when the soft reset is applied does not commit. The stores of every
-       bundle committed before it stay in the store buffer, which drains
-       them into the data memory while the soft reset is held and after it,
-       so the DMA, the host and the restarted program see them. A
+       when the soft reset is applied does not commit, and none of its
+       stores is written. The stores of every bundle committed before it
+       stay in the store buffer, which drains them into the data memory
+       while the soft reset is held and after it, so the DMA, the host and
+       the restarted program see them. A
        register-space request that the core has raised is held until the
        register bus answers it, and the answer is dropped. The unit
        addressed therefore sees an ordinary access, and a register write

@@ -328,7 +328,9 @@ Commit trace
 ``rdn_core`` exposes the commit of each bundle on ``trace_*`` outputs for the
 testbench. They are left unconnected at the top. Entries of the GPR,
 accumulator and address-register groups come in no set order; stores come
-in slot order.
+in slot order. A bundle is committed exactly when ``trace_valid`` is high
+and ``trace_exc`` low. ``trace_valid`` stays low while ``rst_n`` or
+``core_soft_reset`` is asserted.
 
 ==================  =======  =================================================
 Signal              Width    Meaning

@@ -161,6 +161,11 @@ request or an access already begun. The bundle commits in the cycle where
 ``wb_stall`` is low, and an error response then raises the MMIO exception
 instead.
 
+A bundle at WB while ``rst_n`` or ``core_soft_reset`` is asserted is
+cleared without finishing. It neither commits nor takes an exception, so
+it does not appear in the commit trace and the LSU takes none of its
+stores.
+
 ``MTSR`` to a loop register and ``RETI`` commit with a WB redirect to the
 next bundle or to EPC. ``arch_loop_state`` carries the loop registers after
 the bundle at WB, so it already holds a loop write that commits in the same

@@ -199,10 +199,10 @@ The core soft reset reaches the unit on ``soft_reset``, and ``rst_n`` is
 the reset of the whole block. The soft reset holds both slot pipelines in
 reset, which clears the EX2, EX3 and WB copies and drops any load response
 still due, and the load ports are withdrawn. A bundle at WB while
-``soft_reset`` is high never commits, because its stores are not taken
-into the buffer even when ``wb_commit`` is high. The store buffer keeps
-every committed store and drains it while the soft reset is held and
-after it. A register-space request already raised on ``mmio_req`` is held
+``soft_reset`` is high does not commit. The issue unit keeps ``wb_commit``
+low in that cycle, and the unit also takes none of its stores into the
+buffer. The store buffer keeps every committed store and drains it while
+the soft reset is held and after it. A register-space request already raised on ``mmio_req`` is held
 until ``mmio_ack`` and its answer is dropped, as for a flush, and an
 access whose request has not been raised is not made. A register-space
 access of the restarted program starts only once the held request has
@@ -233,7 +233,8 @@ Signal                 Addition
 ``soft_reset``         input, the core soft reset level from the control
                        unit; it clears the slot pipelines and leaves the
                        store buffer and a raised register-space request to
-                       finish, as given in section Flush and reset
+                       finish, as given in section Flush and reset, and
+                       ``wb_commit`` must stay low while it is high
 =====================  ====================================================
 
 Verification

@@ -671,7 +671,7 @@ module tb_top;
         end
         match_divides();
 
-        // A bundle seen in the cycle the soft reset rises committed before it.
+        // the model restarts in the first soft-reset cycle, which traces no bundle
         if (core_soft_reset === 1'b1 && core_soft_reset_q !== 1'b1) restart_model();
       end
     end

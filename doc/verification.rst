@@ -980,12 +980,13 @@ core soft reset     ``tb_system_soft``   four trials during a store stream, two 
                                          ``BOOT_ADDR``
 ==================  ===================  ============================================
 
-The ``rst_n`` and core soft reset checks follow the reset behaviour in
-which ``rst_n`` starts the initialization walk and a soft reset keeps
-committed stores and completes or answers a register-space access. Where
-section Effect of each reset of the Redondo-DSP Interface Specification
-still gives the older behaviour, these two tests fail on the design and are
-listed in ``dv/known_failures.txt``.
+The ``rst_n`` and core soft reset checks follow section Effect of each
+reset of the Redondo-DSP Interface Specification, in which ``rst_n`` starts
+the initialization walk and a soft reset keeps committed stores and
+completes or answers a register-space access. A store counts as committed
+when the commit trace reports it, and the bundle at WB in the first cycle
+of the soft reset is not reported. ``tb_system_rst`` still fails on the
+design and is listed in ``dv/known_failures.txt``.
 
 Results
 -------
@@ -1037,12 +1038,11 @@ Test                    State
 ``tb_system_rst``       fails: ``rst_n`` does not start the initialization walk and
                         the data memory keeps its words; the AXI and APB checks
                         across the reset, the register values and the restart pass
-``tb_system_soft``      fails: a committed store still in the store buffer is lost,
-                        and a register-space write waiting on the register bus at
-                        the reset is neither made nor answered
+``tb_system_soft``      passes in Verilator, in the four-state simulator and from a
+                        random start
 ======================  ==============================================================
 
-The three failing tests are listed in ``dv/known_failures.txt``. Two bits
+The two failing tests are listed in ``dv/known_failures.txt``. Two bits
 flipped in one word of a frame FIFO or of a mover entry cancel in its
 parity and pass unnoticed, because those arrays carry one parity bit a
 sample. The TX mover case does not check the logged address, because the

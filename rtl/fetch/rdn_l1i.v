@@ -101,6 +101,11 @@ module rdn_l1i #(
   reg                 fill_cancel_reg;
   reg                 fill_lock_reg;
 
+  // request of the previous cycle, claiming its way now or dropped
+  reg                 claim_valid_reg;
+  reg                 claim_repair_reg;
+  reg                 claim_drop_reg;
+
   // fill beats wait here until the RAM port is free
   reg [          1:0] pend_valid_reg;
   reg [    PKT_W-1:0] pend_data_reg     [     0:1];
@@ -333,6 +338,16 @@ module rdn_l1i #(
   assign f2_rewind = f2_valid_reg && f2_hit_reg && (f2_tag_err || f2_par_err);
 
   // ===========================================================================
+  // Way claim state
+  // ===========================================================================
+  wire             claim_now;
+  wire [TAG_W-1:0] claim_tag;
+  wire [ECC_W-1:0] claim_check;
+
+  assign claim_now = claim_valid_reg && !claim_drop_reg;
+  assign claim_tag = fill_line_reg[LINE_W-1:SET_W];
+
+  // ===========================================================================
   // Command lookup
   // ===========================================================================
   wire [    SET_W-1:0] cmd_set;
@@ -353,6 +368,13 @@ module rdn_l1i #(
 
   assign cmd_set = cmd_addr_reg[SET_W-1:0];
   assign cmd_tag = cmd_addr_reg[LINE_W-1:SET_W];
+
+  // A way claimed in this cycle still shows its old line, which a lock
+  // command must not take as a hit.
+  wire [WAYS-1:0] claim_way;
+
+  assign claim_way[0] = claim_now && !fill_way_reg && (fill_set_reg == cmd_set);
+  assign claim_way[1] = claim_now && fill_way_reg && (fill_set_reg == cmd_set);
 
   // A way whose tag fails its check is dropped by an invalidate as well,
   // because its line is not known. It is never taken as a hit.
@@ -377,7 +399,7 @@ module rdn_l1i #(
       assign in_error       = expected != raw[TAG_ENC_W-1:TAG_W];
       assign exact          = present && !in_error && (raw[TAG_W-1:0] == cmd_tag);
       assign cmd_match[way] = exact || (present && in_error);
-      assign cmd_hit[way]   = exact && valid_reg[way][cmd_set];
+      assign cmd_hit[way]   = exact && valid_reg[way][cmd_set] && !claim_way[way];
     end
   endgenerate
 
@@ -403,9 +425,11 @@ module rdn_l1i #(
   // ===========================================================================
   // Request arbitration
   // ===========================================================================
-  // Repairs go first, then demand misses seen in F2, then lock preloads. A
-  // miss is dropped when the fetch is redirected in its F2 cycle, so that a
-  // wrong-path line does not take RAM write cycles later.
+  // Repairs go first, then demand misses seen in F2, then lock preloads. The
+  // redirect of the F2 cycle is too late to stop a demand miss, so the miss
+  // is requested and then dropped in the next cycle, before it leaves L1 and
+  // before its way is claimed. A demand miss also waits for a lock command
+  // that hits in this cycle, so that the two never take the same way.
   wire              req_idle;
   wire              f2_miss;
   wire              issue_repair;
@@ -421,13 +445,12 @@ module rdn_l1i #(
   wire              issue_victim;
   wire              issue_way;
   wire              issue_lock_ok;
-  wire [ ECC_W-1:0] issue_check;
 
   assign req_idle = !req_valid_reg && !fill_active_reg;
-  assign f2_miss = f2_valid_reg && !f2_hit_reg && !f2_tag_err && !lk_flush &&
+  assign f2_miss = f2_valid_reg && !f2_hit_reg && !f2_tag_err &&
       (f2_stale_reg == {WAYS{1'b0}}) && !f2_after_fill_reg;
   assign issue_repair = req_idle && repair_valid_reg;
-  assign issue_demand = req_idle && !repair_valid_reg && f2_miss;
+  assign issue_demand = req_idle && !repair_valid_reg && f2_miss && !cmd_lock_hit;
   assign issue_lock   = req_idle && !repair_valid_reg && !f2_miss && (cmd_state_reg == CMD_LOCK_REQ) &&
                         (cmd_hit == {WAYS{1'b0}});
   assign issue = issue_repair || issue_demand || issue_lock;
@@ -457,9 +480,15 @@ module rdn_l1i #(
   // A lock preload locks its way only when the other way of the set is free.
   assign issue_lock_ok = !lock_reg[!issue_way][issue_set];
 
-  rdn_secded_enc u_issue_enc (
-      .data ({{(64 - TAG_W) {1'b0}}, issue_tag}),
-      .check(issue_check)
+  // ===========================================================================
+  // Way claim
+  // ===========================================================================
+  // A request claims its way one cycle after it is made: the way is made
+  // invalid and, except for a repair, takes the new tag. A dropped demand
+  // miss claims nothing.
+  rdn_secded_enc u_claim_enc (
+      .data ({{(64 - TAG_W) {1'b0}}, claim_tag}),
+      .check(claim_check)
   );
 
   // ===========================================================================
@@ -491,8 +520,8 @@ module rdn_l1i #(
       end
       lru_reg <= {SETS{1'b0}};
     end else begin
-      // F1 hit
-      if (ram_read) lru_reg[lk_set] <= !lk_hit0;
+      // F1 hit, LRU points at the other way
+      if (ram_read) lru_reg[lk_set] <= lk_hit0;
 
       // F2 tag errors
       if (f2_tag_err) begin
@@ -508,11 +537,11 @@ module rdn_l1i #(
         valid_reg[f2_way_reg][f2_set_reg] <= 1'b0;
       end
 
-      // new request
-      if (issue) begin
-        valid_reg[issue_way][issue_set] <= 1'b0;
-        if (!issue_repair && issue_way) tag1_reg[issue_set] <= {issue_check, issue_tag};
-        if (!issue_repair && !issue_way) tag0_reg[issue_set] <= {issue_check, issue_tag};
+      // way claimed by the request of the previous cycle
+      if (claim_now) begin
+        valid_reg[fill_way_reg][fill_set_reg] <= 1'b0;
+        if (!claim_repair_reg && fill_way_reg) tag1_reg[fill_set_reg] <= {claim_check, claim_tag};
+        if (!claim_repair_reg && !fill_way_reg) tag0_reg[fill_set_reg] <= {claim_check, claim_tag};
       end
 
       // fill done
@@ -574,9 +603,11 @@ module rdn_l1i #(
     f2_after_fill_reg <= fill_complete;
 
     // tags written in this cycle, so that the copies just taken are stale
-    f2_stale_reg[0] <= (issue && !issue_repair && !issue_way && (issue_set == lk_set)) ||
+    f2_stale_reg[0] <= (claim_now && !claim_repair_reg && !fill_way_reg &&
+                        (fill_set_reg == lk_set)) ||
         (f2_tag_err && !f2_bad_way && (f2_set_reg == lk_set));
-    f2_stale_reg[1] <= (issue && !issue_repair && issue_way && (issue_set == lk_set)) ||
+    f2_stale_reg[1] <= (claim_now && !claim_repair_reg && fill_way_reg &&
+                        (fill_set_reg == lk_set)) ||
         (f2_tag_err && f2_bad_way && (f2_set_reg == lk_set));
   end
 
@@ -588,12 +619,22 @@ module rdn_l1i #(
       req_valid_reg    <= 1'b0;
       fill_active_reg  <= 1'b0;
       fill_cancel_reg  <= 1'b0;
+      claim_valid_reg  <= 1'b0;
+      claim_repair_reg <= 1'b0;
+      claim_drop_reg   <= 1'b0;
       pend_valid_reg   <= 2'b00;
       failed_valid_reg <= 1'b0;
       repair_valid_reg <= 1'b0;
     end else begin
       // request handshake
       if (l1_req_ready) req_valid_reg <= 1'b0;
+      claim_valid_reg  <= issue;
+      claim_repair_reg <= issue_repair;
+      claim_drop_reg   <= issue_demand && lk_flush;
+      if (claim_valid_reg && claim_drop_reg) begin
+        req_valid_reg   <= 1'b0;
+        fill_active_reg <= 1'b0;
+      end
       if (issue) begin
         req_valid_reg   <= 1'b1;
         req_addr_reg    <= issue_line;
@@ -719,7 +760,7 @@ module rdn_l1i #(
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign l1_req_valid = req_valid_reg;
+  assign l1_req_valid = req_valid_reg && !(claim_valid_reg && claim_drop_reg);
   assign l1_req_addr  = req_addr_reg;
   assign l1_req_kind  = req_kind_reg;
   // no command is taken in reset or in the cycle after it

@@ -329,21 +329,38 @@ module rdn_dma #(
   reg              de_fetch_done;
 
   wire    [CH-1:0] de_want = (need_fetch_reg | need_wb_reg) & ~resetting_reg;
+  reg     [   3:0] de_scan;
+  reg              de_scan_valid;
   reg     [   3:0] de_pick;
   reg              de_pick_valid;
+  wire             de_start;
   integer          scan;
 
   // rotating priority from the channel after the last one served
   always @(*) begin
-    de_pick       = 4'd0;
-    de_pick_valid = 1'b0;
+    de_scan       = 4'd0;
+    de_scan_valid = 1'b0;
     for (scan = CH - 1; scan >= 0; scan = scan - 1) begin
       if (de_want[(de_ptr_reg+scan[3:0]+4'd1)&4'hF]) begin
-        de_pick       = de_ptr_reg + scan[3:0] + 4'd1;
-        de_pick_valid = 1'b1;
+        de_scan       = de_ptr_reg + scan[3:0] + 4'd1;
+        de_scan_valid = 1'b1;
       end
     end
   end
+
+  // The pick is registered and used in the next cycle if the channel still
+  // wants service, which keeps the scan off the channel state updates.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      de_pick       <= 4'd0;
+      de_pick_valid <= 1'b0;
+    end else begin
+      de_pick       <= de_scan;
+      de_pick_valid <= de_scan_valid && !de_start;
+    end
+  end
+
+  assign de_start = (de_state_reg == DE_IDLE) && de_pick_valid && de_want[de_pick];
 
   wire [17:4] de_fetch_addr = fetch_addr_reg[de_chan_reg];
   wire [17:4] de_wb_addr = wb_addr_reg[de_chan_reg];
@@ -364,7 +381,7 @@ module rdn_dma #(
     end else begin
       case (de_state_reg)
         DE_IDLE: begin
-          if (de_pick_valid) begin
+          if (de_start) begin
             de_chan_reg <= de_pick;
             de_ptr_reg  <= de_pick;
             if (need_wb_reg[de_pick]) begin
@@ -483,32 +500,60 @@ module rdn_dma #(
     end
   end
 
-  reg [3:0] sched_ptr_reg;
-  reg [3:0] sched_pick;
-  reg       sched_valid;
+  // The channel is picked one cycle ahead and issued in the next cycle if it
+  // still wants a job. The scan leaves out the channel picked for this
+  // cycle, so a new channel can issue in every cycle.
+  reg  [   3:0] sched_ptr_reg;
+  reg  [   3:0] sched_pick_reg;
+  reg           sched_valid_reg;
+  reg  [CH-1:0] sched_want;
+  reg  [   3:0] sched_from;
+  reg  [   3:0] sched_scan;
+  reg           sched_scan_valid;
+  wire          sched_ok;
+  wire          issue;
 
   always @(*) begin
-    sched_pick  = 4'd0;
-    sched_valid = 1'b0;
+    sched_want = want_job;
+    sched_from = sched_ptr_reg;
+    if (sched_valid_reg) begin
+      sched_want[sched_pick_reg] = 1'b0;
+      sched_from                 = sched_pick_reg;
+    end
+    sched_scan       = 4'd0;
+    sched_scan_valid = 1'b0;
     for (scan = CH - 1; scan >= 0; scan = scan - 1) begin
-      if (want_job[(sched_ptr_reg+scan[3:0]+4'd1)&4'hF]) begin
-        sched_pick  = sched_ptr_reg + scan[3:0] + 4'd1;
-        sched_valid = 1'b1;
+      if (sched_want[(sched_from+scan[3:0]+4'd1)&4'hF]) begin
+        sched_scan       = sched_from + scan[3:0] + 4'd1;
+        sched_scan_valid = 1'b1;
       end
+    end
+  end
+
+  assign sched_ok = sched_valid_reg && want_job[sched_pick_reg];
+  assign issue    = sched_ok && (!job_valid_reg || job_ready);
+
+  // a pick that waits for the mover is kept
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sched_pick_reg  <= 4'd0;
+      sched_valid_reg <= 1'b0;
+    end else if (!sched_ok || issue) begin
+      sched_pick_reg  <= sched_scan;
+      sched_valid_reg <= sched_scan_valid;
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // enable and reset are already in want_job
-  wire [`RDN_DMA_CTRL_W-1:0] pick_ctrl = ctrl_reg[sched_pick];
+  wire [`RDN_DMA_CTRL_W-1:0] pick_ctrl = ctrl_reg[sched_pick_reg];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] pick_kind = pick_ctrl[`RDN_DMA_CTRL_KIND];
-  wire pick_subst = !cur_valid_reg[sched_pick];
+  wire pick_subst = !cur_valid_reg[sched_pick_reg];
   wire [ 3:0] pick_width = pick_subst ? pick_ctrl[`RDN_DMA_CTRL_WIDTH] :
-      cur_w1_reg[sched_pick][`RDN_DMA_DESC_WIDTH];
+      cur_w1_reg[sched_pick_reg][`RDN_DMA_DESC_WIDTH];
   wire [31:0] pick_bytes = {26'd0, pick_width, 2'b00} + 32'd4;
   wire [1:0] pick_mem = pick_ctrl[`RDN_DMA_CTRL_BUF_AXI] ? `RDN_DMA_END_AXI : `RDN_DMA_END_DMEM;
-  wire issue = sched_valid && (!job_valid_reg || job_ready);
 
   // ===========================================================================
   // Channel state updates
@@ -581,15 +626,15 @@ module rdn_dma #(
       // ----------------------------------------------------------------------
       if (job_valid_reg && job_ready) job_valid_reg <= 1'b0;
       if (issue) begin
-        sched_ptr_reg             <= sched_pick;
+        sched_ptr_reg             <= sched_pick_reg;
         job_valid_reg             <= 1'b1;
-        job_chan_reg              <= sched_pick;
+        job_chan_reg              <= sched_pick_reg;
         job_ep_reg                <= pick_ctrl[`RDN_DMA_CTRL_EP];
         job_count_reg             <= pick_width;
-        job_src_addr_reg          <= cur_ptr_reg[sched_pick];
-        job_dst_addr_reg          <= cur_ptr_reg[sched_pick];
-        busy_reg[sched_pick]      <= 1'b1;
-        subst_job_reg[sched_pick] <= pick_subst;
+        job_src_addr_reg          <= cur_ptr_reg[sched_pick_reg];
+        job_dst_addr_reg          <= cur_ptr_reg[sched_pick_reg];
+        busy_reg[sched_pick_reg]      <= 1'b1;
+        subst_job_reg[sched_pick_reg] <= pick_subst;
         case (pick_kind)
           `RDN_DMA_KIND_RX: begin
             job_src_reg <= `RDN_DMA_END_EP;
@@ -602,21 +647,21 @@ module rdn_dma #(
           default: begin
             job_src_reg <= pick_ctrl[`RDN_DMA_CTRL_SRC_AXI] ? `RDN_DMA_END_AXI : `RDN_DMA_END_DMEM;
             job_dst_reg <= pick_ctrl[`RDN_DMA_CTRL_SRC_AXI] ? `RDN_DMA_END_DMEM : `RDN_DMA_END_AXI;
-            job_dst_addr_reg <= cur_ptr2_reg[sched_pick];
+            job_dst_addr_reg <= cur_ptr2_reg[sched_pick_reg];
           end
         endcase
         if (pick_subst) begin
           // the ring is polled once for every frame substituted or dropped
-          subst_pend_reg[sched_pick]  <= subst_pend_reg[sched_pick] + 16'd1;
-          subst_total_reg[sched_pick] <= subst_total_reg[sched_pick] + 16'd1;
-          need_fetch_reg[sched_pick]  <= 1'b1;
-          desc_slip_reg[sched_pick]   <= 1'b1;
-          sticky_reg[sched_pick][2]   <= 1'b1;
-          irq[sched_pick]             <= 1'b1;
+          subst_pend_reg[sched_pick_reg]  <= subst_pend_reg[sched_pick_reg] + 16'd1;
+          subst_total_reg[sched_pick_reg] <= subst_total_reg[sched_pick_reg] + 16'd1;
+          need_fetch_reg[sched_pick_reg]  <= 1'b1;
+          desc_slip_reg[sched_pick_reg]   <= 1'b1;
+          sticky_reg[sched_pick_reg][2]   <= 1'b1;
+          irq[sched_pick_reg]             <= 1'b1;
         end else begin
-          cur_left_reg[sched_pick] <= cur_left_reg[sched_pick] - 16'd1;
-          cur_ptr_reg[sched_pick]  <= cur_ptr_reg[sched_pick] + pick_bytes;
-          cur_ptr2_reg[sched_pick] <= cur_ptr2_reg[sched_pick] + pick_bytes;
+          cur_left_reg[sched_pick_reg] <= cur_left_reg[sched_pick_reg] - 16'd1;
+          cur_ptr_reg[sched_pick_reg]  <= cur_ptr_reg[sched_pick_reg] + pick_bytes;
+          cur_ptr2_reg[sched_pick_reg] <= cur_ptr2_reg[sched_pick_reg] + pick_bytes;
         end
       end
 
@@ -658,9 +703,9 @@ module rdn_dma #(
       for (c = 0; c < CH; c = c + 1) begin
         if (cur_valid_reg[c] && !busy_reg[c] && !need_wb_reg[c] && !resetting_reg[c] &&
             ((cur_left_reg[c] == 16'd0) || stopped_reg[c]) &&
-            !(issue && sched_pick == c[3:0]) && !(ret_valid && ret_chan == c[3:0]) &&
+            !(issue && sched_pick_reg == c[3:0]) && !(ret_valid && ret_chan == c[3:0]) &&
             !(de_state_reg != DE_IDLE && de_chan_reg == c[3:0]) &&
-            !(de_state_reg == DE_IDLE && de_pick_valid && de_pick == c[3:0])) begin
+            !(de_start && de_pick == c[3:0])) begin
           need_wb_reg[c] <= 1'b1;
           wb_addr_reg[c] <= cur_addr_reg[c];
           wb_w1_reg[c] <= cur_w1_reg[c];
@@ -697,7 +742,7 @@ module rdn_dma #(
       // ----------------------------------------------------------------------
       // descriptor engine results
       // ----------------------------------------------------------------------
-      if (de_state_reg == DE_IDLE && de_pick_valid) begin
+      if (de_start) begin
         if (need_wb_reg[de_pick]) need_wb_reg[de_pick] <= 1'b0;
         else need_fetch_reg[de_pick] <= 1'b0;
       end

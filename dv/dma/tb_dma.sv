@@ -1056,6 +1056,57 @@ module tb_dma;
     end
 
     // ------------------------------------------------------------------------
+    // frames that cross a 4 KiB boundary of system memory, both directions
+    // ------------------------------------------------------------------------
+    // Frame 0 of each copy straddles the boundary, so it goes out as two
+    // bursts. The bound checkers hold every burst inside its 4 KiB page.
+    begin
+      automatic int waited = 0;
+      automatic int wrong = 0;
+      automatic int split_bursts = 0;
+      for (int k = 0; k < 2; k++) begin
+        ch_write(12 + 2 * k, `RDN_DMA_CH_CTRL, 32'h2);
+        do ch_read(12 + 2 * k, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      end
+      for (int i = 0; i < 64; i++) begin
+        dmem_put32(32'h2800 + i * 4, 32'hA5A5_0000 + i);
+        axi_put32(32'h4FF0 + i * 4, 32'hDEAD_0000 + i);
+        axi_put32(32'h6FE8 + i * 4, 32'h5A5A_0000 + i);
+        dmem_put32(32'h2C00 + i * 4, 32'd0);
+      end
+      put_desc(32'h0700, 32'h2800, 4, 16, 1'b0, 1'b1, 32'h4FF4);
+      put_desc(32'h0710, 0, 1, 1, 1'b0, 1'b0);
+      put_desc(32'h0740, 32'h6FE8, 4, 16, 1'b0, 1'b1, 32'h2C00);
+      put_desc(32'h0750, 0, 1, 1, 1'b0, 1'b0);
+      ch_write(12, `RDN_DMA_CH_RING, 32'h0700);
+      ch_write(14, `RDN_DMA_CH_RING, 32'h0740);
+      ch_write(12, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16));
+      ch_write(14, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16, 1'b1));
+      while (((dmem_word32(32'h0704) | dmem_word32(32'h0744)) & 32'h8000_0000) && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+        if (dma_aw_valid && dma_aw_ready && dma_aw_addr == 32'h5000) split_bursts++;
+        if (dma_ar_valid && dma_ar_ready && dma_ar_addr == 32'h7000) split_bursts++;
+      end
+      if (waited >= 200000) begin errors++; $error("copies across 4 KiB never completed"); end
+      repeat (200) @(posedge clk);
+      for (int i = 0; i < 64; i++) begin
+        if (axi_word32(32'h4FF4 + i * 4) !== 32'hA5A5_0000 + i) wrong++;
+        if (dmem_word32(32'h2C00 + i * 4) !== 32'h5A5A_0000 + i) wrong++;
+      end
+      if (axi_word32(32'h4FF0) !== 32'hDEAD_0000) wrong++;
+      if (wrong != 0) begin errors++; $error("copies across 4 KiB: %0d words wrong", wrong); end
+      if (split_bursts != 2) begin errors++; $error("%0d bursts started at a 4 KiB boundary, expected 2", split_bursts); end
+      for (int k = 0; k < 2; k++) begin
+        automatic logic [31:0] status = dmem_word32(32'h070C + k * 32'h40);
+        if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_AXI_ERR] || status[`RDN_DMA_DSTAT_DATA_ERR])
+          begin errors++; $error("copy across 4 KiB %0d: descriptor status 0x%08h", k, status); end
+      end
+      $display("%0t copies across 4 KiB done, %0d split bursts", $time, split_bursts);
+      for (int k = 0; k < 2; k++) ch_write(12 + 2 * k, `RDN_DMA_CH_CTRL, 32'h2);
+    end
+
+    // ------------------------------------------------------------------------
     // uncorrectable DMEM word under a TX frame: the frame goes out muted
     // ------------------------------------------------------------------------
     begin

@@ -101,7 +101,8 @@ module rdn_dma_mover (
   reg  [ENTRIES-1:0] data_err_reg;
   reg  [ENTRIES-1:0] filled_reg;
   reg  [ENTRIES-1:0] drained_reg;
-  reg  [ENTRIES-1:0] b_wait_reg;
+  reg  [        1:0] b_open_reg                                      [        0:ENTRIES-1];
+  reg  [ENTRIES-1:0] r_split_reg;
 
   reg  [        2:0] alloc_ptr_reg;
   reg  [        2:0] fill_ptr_reg;
@@ -119,6 +120,21 @@ module rdn_dma_mover (
   wire               retire_busy = (retire_ptr_reg != drain_ptr_reg);
 
   assign job_ready = ((alloc_ptr_reg - retire_ptr_reg) != 3'd4);
+
+  // ===========================================================================
+  // Split at 4 KiB
+  // ===========================================================================
+  // A frame that crosses a 4 KiB boundary goes out as two bursts with the
+  // entry's ID, the first up to the boundary and the second from it. Once
+  // the first burst is issued, the second is issued too, also for a killed
+  // entry, so that the beats of the frame stay one sequence.
+  function [8:0] page_end;
+    input [7:0] beat;
+    input [7:0] length;
+    begin
+      page_end = {1'b0, beat} + {1'b0, length};
+    end
+  endfunction
 
   // killed entries still finish every bus transfer they have started
   wire fill_kill = chan_kill[chan_reg[fill_entry]];
@@ -168,6 +184,10 @@ module rdn_dma_mover (
   wire fill_ep_last = s_ep_last[fill_ep];
   wire fill_dmem = fill_busy && (fill_src == `RDN_DMA_END_DMEM);
   wire fill_axi = fill_busy && (fill_src == `RDN_DMA_END_AXI) && !fill_kill;
+  wire [7:0] fill_len = burst_len(src_addr_reg[fill_entry][3:2], count_reg[fill_entry]);
+  wire [8:0] fill_end = page_end(src_addr_reg[fill_entry][11:4], fill_len);
+  wire fill_split = fill_end[8];
+  reg ar_rest_reg;
 
   // DMEM read tags in request order
   reg [5:0] tag_reg[0:TAG_DEPTH-1];
@@ -190,6 +210,14 @@ module rdn_dma_mover (
   wire [2:0] drain_ep = ep_reg[drain_entry];
   wire drain_ready = drain_busy && filled_reg[drain_entry];
   wire [7:0] drain_len = burst_len(dst_addr_reg[drain_entry][3:2], count_reg[drain_entry]);
+  wire [8:0] drain_end = page_end(dst_addr_reg[drain_entry][11:4], drain_len);
+  wire drain_split = drain_end[8];
+  wire [7:0] drain_first_len = ~dst_addr_reg[drain_entry][11:4];
+  reg aw_rest_reg;
+
+  // beats of the second burst wait until its address is taken
+  wire w_wait_rest = drain_split && (w_beat_reg > drain_first_len[3:0]) &&
+      !(aw_rest_reg && !dma_aw_valid);
 
   // parity of the whole frame before its first sample leaves
   reg [SAMPLES-1:0] drain_par;
@@ -226,7 +254,8 @@ module rdn_dma_mover (
       (drain_kill || (drain_dmem_step && (drain_index_reg == count_reg[drain_entry])));
   wire drain_w_step = dma_w_valid && dma_w_ready;
   wire        drain_axi_done = drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) &&
-      ((!aw_done_reg && !dma_aw_valid && drain_kill) || (drain_w_step && dma_w_last));
+      ((!aw_done_reg && !dma_aw_valid && drain_kill) ||
+       (drain_w_step && (w_beat_reg == drain_len[3:0])));
   wire drain_none_done = drain_go_reg && (drain_dst == `RDN_DMA_END_NONE);
   wire drain_to_ep;
   wire drain_ep_skip = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && drain_skip_reg;
@@ -277,8 +306,9 @@ module rdn_dma_mover (
 
   wire fill_ep_done = fill_ep_take && fill_ep_last;
   wire fill_dmem_done = fill_dmem && read_issue && (fill_index_reg == count_reg[fill_entry]);
-  wire fill_axi_done = fill_busy && (fill_src == `RDN_DMA_END_AXI) && dma_ar_valid && dma_ar_ready;
-  wire       fill_skip = fill_busy && ((fill_src == `RDN_DMA_END_NONE) ||
+  wire fill_axi_done = fill_busy && (fill_src == `RDN_DMA_END_AXI) && dma_ar_valid && dma_ar_ready &&
+      (ar_rest_reg || !fill_split);
+  wire       fill_skip = fill_busy && !ar_rest_reg && ((fill_src == `RDN_DMA_END_NONE) ||
       (fill_kill && (fill_src == `RDN_DMA_END_AXI) && !dma_ar_valid));
   wire fill_done = fill_ep_done || fill_dmem_done || fill_axi_done || fill_skip;
 
@@ -312,6 +342,9 @@ module rdn_dma_mover (
       out_kill_reg    <= 1'b0;
       aw_done_reg     <= 1'b0;
       w_beat_reg      <= 4'd0;
+      ar_rest_reg     <= 1'b0;
+      aw_rest_reg     <= 1'b0;
+      r_split_reg     <= {ENTRIES{1'b0}};
       tag_wr_reg      <= 4'd0;
       tag_rd_reg      <= 4'd0;
       silent_reg      <= {ENTRIES{1'b0}};
@@ -319,7 +352,6 @@ module rdn_dma_mover (
       data_err_reg    <= {ENTRIES{1'b0}};
       filled_reg      <= {ENTRIES{1'b0}};
       drained_reg     <= {ENTRIES{1'b0}};
-      b_wait_reg      <= {ENTRIES{1'b0}};
       dma_ar_valid    <= 1'b0;
       dma_ar_id       <= 2'd0;
       dma_ar_addr     <= 32'd0;
@@ -336,6 +368,7 @@ module rdn_dma_mover (
       data_err_addr   <= 32'd0;
       for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
         r_beat_reg[entry_index] <= 4'd0;
+        b_open_reg[entry_index] <= 2'd0;
         chan_reg[entry_index]   <= 4'd0;
         src_reg[entry_index]    <= `RDN_DMA_END_NONE;
         dst_reg[entry_index]    <= `RDN_DMA_END_NONE;
@@ -361,7 +394,7 @@ module rdn_dma_mover (
         data_err_reg[alloc_entry] <= 1'b0;
         filled_reg[alloc_entry]   <= 1'b0;
         drained_reg[alloc_entry]  <= 1'b0;
-        b_wait_reg[alloc_entry]   <= 1'b0;
+        r_split_reg[alloc_entry]  <= 1'b0;
         r_beat_reg[alloc_entry]   <= 4'd0;
       end
 
@@ -389,15 +422,23 @@ module rdn_dma_mover (
         fill_index_reg           <= fill_index_reg + 4'd1;
       end
 
-      // fill from AXI: one read burst, data returns by ID
-      if (fill_axi && !dma_ar_valid) begin
+      // fill from AXI: one read burst, or two across 4 KiB; data returns by ID
+      if (fill_axi && !dma_ar_valid && !ar_rest_reg) begin
+        dma_ar_valid             <= 1'b1;
+        dma_ar_id                <= fill_entry;
+        dma_ar_addr              <= {src_addr_reg[fill_entry][31:4], 4'd0};
+        dma_ar_len               <= fill_split ? ~src_addr_reg[fill_entry][11:4] : fill_len;
+        r_split_reg[fill_entry]  <= fill_split;
+      end
+      if (fill_busy && (fill_src == `RDN_DMA_END_AXI) && ar_rest_reg && !dma_ar_valid) begin
         dma_ar_valid <= 1'b1;
         dma_ar_id    <= fill_entry;
-        dma_ar_addr  <= {src_addr_reg[fill_entry][31:4], 4'd0};
-        dma_ar_len   <= burst_len(src_addr_reg[fill_entry][3:2], count_reg[fill_entry]);
+        dma_ar_addr  <= {src_addr_reg[fill_entry][31:12] + 20'd1, 12'd0};
+        dma_ar_len   <= fill_end[7:0];
       end
       if (dma_ar_valid && dma_ar_ready) begin
         dma_ar_valid <= 1'b0;
+        ar_rest_reg  <= !ar_rest_reg && fill_split;
       end
 
       if (fill_done) begin
@@ -431,7 +472,8 @@ module rdn_dma_mover (
         end
         r_beat_reg[dma_r_id] <= r_beat_reg[dma_r_id] + 4'd1;
         if (dma_r_resp != `RDN_AXI_RESP_OKAY) axi_err_reg[dma_r_id] <= 1'b1;
-        if (dma_r_last) filled_reg[dma_r_id] <= 1'b1;
+        if (dma_r_last) r_split_reg[dma_r_id] <= 1'b0;
+        if (dma_r_last && !r_split_reg[dma_r_id]) filled_reg[dma_r_id] <= 1'b1;
       end
 
       // drain start: the whole frame is checked first
@@ -442,6 +484,7 @@ module rdn_dma_mover (
         drain_skip_reg  <= drain_kill;
         drain_sent_reg  <= 1'b0;
         aw_done_reg     <= 1'b0;
+        aw_rest_reg     <= 1'b0;
         w_beat_reg      <= 4'd0;
         if ((drain_par_err || data_err_reg[drain_entry]) && !axi_err_reg[drain_entry]) begin
           data_err_reg[drain_entry] <= 1'b1;
@@ -461,18 +504,26 @@ module rdn_dma_mover (
         if (ep_push_sample[33]) drain_sent_reg <= 1'b1;
       end
 
-      // drain to AXI: address, then the beats
+      // drain to AXI: address, then the beats; the second address of a split
+      // frame follows the first, while the first burst's beats go out
       if (drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) && !aw_done_reg && !dma_aw_valid &&
           !drain_kill) begin
         dma_aw_valid <= 1'b1;
         dma_aw_id    <= drain_entry;
         dma_aw_addr  <= {dst_addr_reg[drain_entry][31:4], 4'd0};
-        dma_aw_len   <= drain_len;
+        dma_aw_len   <= drain_split ? drain_first_len : drain_len;
+      end
+      if (drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) && aw_done_reg && drain_split &&
+          !aw_rest_reg && !dma_aw_valid) begin
+        dma_aw_valid <= 1'b1;
+        dma_aw_id    <= drain_entry;
+        dma_aw_addr  <= {dst_addr_reg[drain_entry][31:12] + 20'd1, 12'd0};
+        dma_aw_len   <= drain_end[7:0];
+        aw_rest_reg  <= 1'b1;
       end
       if (dma_aw_valid && dma_aw_ready) begin
         dma_aw_valid <= 1'b0;
         aw_done_reg <= 1'b1;
-        b_wait_reg[drain_entry] <= 1'b1;
       end
       if (drain_w_step) begin
         w_beat_reg <= w_beat_reg + 4'd1;
@@ -484,14 +535,18 @@ module rdn_dma_mover (
         drained_reg[drain_entry] <= 1'b1;
       end
 
-      // write responses
+      // write responses, counted against the addresses sent
+      for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
+        b_open_reg[entry_index] <= b_open_reg[entry_index] +
+            {1'b0, dma_aw_valid && dma_aw_ready && (dma_aw_id == entry_index[1:0])} -
+            {1'b0, dma_b_valid && (dma_b_id == entry_index[1:0])};
+      end
       if (dma_b_valid) begin
-        b_wait_reg[dma_b_id] <= 1'b0;
         if (dma_b_resp != `RDN_AXI_RESP_OKAY) axi_err_reg[dma_b_id] <= 1'b1;
       end
 
       // retire in allocation order
-      if (retire_busy && drained_reg[retire_entry] && !b_wait_reg[retire_entry] &&
+      if (retire_busy && drained_reg[retire_entry] && (b_open_reg[retire_entry] == 2'd0) &&
           !(dma_b_valid && dma_b_id == retire_entry)) begin
         retire_ptr_reg <= retire_ptr_reg + 3'd1;
         ret_valid      <= 1'b1;
@@ -564,8 +619,9 @@ module rdn_dma_mover (
   // AXI write beats
   // ===========================================================================
   always @(*) begin
-    dma_w_valid = drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) && aw_done_reg;
-    dma_w_last  = (w_beat_reg == drain_len[3:0]);
+    dma_w_valid = drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) && aw_done_reg && !w_wait_rest;
+    dma_w_last  = (w_beat_reg == drain_len[3:0]) ||
+        (drain_split && (w_beat_reg == drain_first_len[3:0]));
     dma_w_data  = 128'd0;
     dma_w_strb  = 16'd0;
     for (w_lane = 0; w_lane < 4; w_lane = w_lane + 1) begin

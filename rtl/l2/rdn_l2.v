@@ -190,6 +190,11 @@ module rdn_l2 #(
   reg  [     WAYS-1:0] c_single_reg;
   reg  [     WAYS-1:0] c_double_reg;
   reg  [   WAYS*8-1:0] c_synd_reg;
+  reg  [     WAYS-1:0] c_set_valid_reg;
+  reg  [     WAYS-1:0] c_set_refetch_reg;
+  reg  [     WAYS-1:0] c_set_lock_reg;
+  reg  [     WAYS-1:0] c_set_pin_reg;
+  reg  [   PLRU_W-1:0] c_set_plru_reg;
 
   reg                  d_valid_reg;
   reg                  d_rsp_reg;
@@ -228,7 +233,7 @@ module rdn_l2 #(
   reg                  pf_valid_reg;
   reg  [   LINE_W-1:0] pf_line_reg;
 
-  // set state of the request in C
+  // set state of the request in C, read in B
   wire [    SET_W-1:0] c_set;
   wire [     WAYS-1:0] set_valid;
   wire [     WAYS-1:0] set_refetch;
@@ -237,11 +242,11 @@ module rdn_l2 #(
   wire [   PLRU_W-1:0] set_plru;
 
   assign c_set       = c_line_reg[SET_W-1:0];
-  assign set_valid   = valid_reg[c_set];
-  assign set_refetch = refetch_reg[c_set];
-  assign set_lock    = lock_reg[c_set];
-  assign set_pin     = pin_reg[c_set];
-  assign set_plru    = plru_reg[c_set];
+  assign set_valid   = c_set_valid_reg;
+  assign set_refetch = c_set_refetch_reg;
+  assign set_lock    = c_set_lock_reg;
+  assign set_pin     = c_set_pin_reg;
+  assign set_plru    = c_set_plru_reg;
 
   // ===========================================================================
   // Stage advance
@@ -630,6 +635,66 @@ module rdn_l2 #(
         valid_reg[e_set][e_way_reg]   <= 1'b0;
         refetch_reg[e_set][e_way_reg] <= 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // B: set state read for C
+  // ===========================================================================
+  // The flops of the set are read in B, so that the 512-way multiplexer is
+  // off the decision path. The writes of this cycle are forwarded: C's
+  // decision or invalidate-all, then E's poison mark. A request held in C
+  // takes the poison marks of its own set.
+  wire [SET_W-1:0] b_set;
+  wire             b_load;
+  wire             c_bulk;
+  reg  [ WAYS-1:0] fwd_valid;
+  reg  [ WAYS-1:0] fwd_refetch;
+  reg  [ WAYS-1:0] fwd_lock;
+  reg  [ WAYS-1:0] fwd_pin;
+  reg  [PLRU_W-1:0] fwd_plru;
+
+  assign b_set  = b_line_reg[SET_W-1:0];
+  assign b_load = c_free && b_valid_reg;
+  assign c_bulk = c_go && inv_bulk;
+
+  always @(*) begin
+    fwd_valid   = valid_reg[b_set];
+    fwd_refetch = refetch_reg[b_set];
+    fwd_lock    = lock_reg[b_set];
+    fwd_pin     = pin_reg[b_set];
+    fwd_plru    = plru_reg[b_set];
+    if (c_bulk && c_force_reg) begin
+      fwd_valid   = {WAYS{1'b0}};
+      fwd_refetch = {WAYS{1'b0}};
+      fwd_lock    = {WAYS{1'b0}};
+      fwd_pin     = {WAYS{1'b0}};
+    end else if (c_bulk) begin
+      fwd_valid   = fwd_valid & (fwd_lock | fwd_pin);
+      fwd_refetch = fwd_refetch & (fwd_lock | fwd_pin);
+    end else if (c_go && (c_set == b_set)) begin
+      fwd_valid   = next_valid;
+      fwd_refetch = next_refetch;
+      fwd_lock    = next_lock;
+      fwd_pin     = next_pin;
+      fwd_plru    = next_plru;
+    end
+    if (e_poison_mark && (e_set == b_set)) begin
+      fwd_valid[e_way_reg]   = 1'b0;
+      fwd_refetch[e_way_reg] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (b_load) begin
+      c_set_valid_reg   <= fwd_valid;
+      c_set_refetch_reg <= fwd_refetch;
+      c_set_lock_reg    <= fwd_lock;
+      c_set_pin_reg     <= fwd_pin;
+      c_set_plru_reg    <= fwd_plru;
+    end else if (e_poison_mark && (e_set == c_set)) begin
+      c_set_valid_reg[e_way_reg]   <= 1'b0;
+      c_set_refetch_reg[e_way_reg] <= 1'b1;
     end
   end
 

@@ -36,7 +36,7 @@ Requests pass a five-stage pipeline, one request a cycle.
 Stage  Work
 =====  ========================================================================
 A      arbitration between the request sources, tag read
-B      SECDED decode of the four tags
+B      SECDED decode of the four tags, read of the set's line state flops
 C      tag compare, MSHR match, victim choice, lock count, decision, state
        update, data read
 D      SECDED decode of the eight data words
@@ -59,7 +59,13 @@ cancel flag. When the last beat is written, the MSHR enters the pipeline as
 a completion, which installs the line, answers L1 by reading the line back,
 and frees the MSHR.
 
-The flop state of the set is read in stage C by a 512-way multiplexer in parallel with the tag compare. Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
+The line state flops of the set are read in stage B by a 512-way
+multiplexer and registered for stage C. The writes made in the same cycle by
+stage C (its decision or an invalidate-all) and by the poison mark of stage
+E are forwarded into that register, and a request held in C takes the poison
+marks of its own set, so C always decides on the current state. Timing of
+the unit within the whole design is given in Redondo-DSP Synthesis, as
+measured by ``make synth``.
 
 Normal operation
 ----------------
@@ -86,6 +92,36 @@ at a time, and the next is sent only after ``l1_cmd_done``. Their order is
 kept, except that a lock command waits behind queued invalidates. A line
 that L1 holds is therefore an L2 hit, and an L1 parity repair never goes to
 AXI (see Verification for the measured repair latency).
+
+Replacement order
+-----------------
+
+Each set has a three-bit tree (``plru_reg``). Bit 0 chooses the pair of
+ways (0 for ways 0 and 1, 1 for ways 2 and 3), bit 1 chooses within ways 0
+and 1 (0 for way 0), and bit 2 within ways 2 and 3 (0 for way 2). When every
+way may be replaced, the victim is the way that the bits point at. A way
+that may not be replaced is skipped: a pair with no replaceable way is left
+for the other pair, and in a pair with one replaceable way that way is
+taken. An invalid way that may be replaced goes ahead of the tree, the
+lowest-numbered one first.
+
+A way is touched by pointing the bits on its path away from it: bit 0 to
+the other pair and the pair's own bit to the other way of the pair. The
+events that touch a way are listed below. Every other decision leaves the
+tree as it is.
+
+======================================  ======================
+Event                                   Way touched
+======================================  ======================
+L1 request (demand or refetch) hits     the way hit
+a miss allocates a way                  the way allocated
+a completion installs its fill          the way installed
+======================================  ======================
+
+A prefetch that hits, a request that joins an MSHR, a lock walker hit, an
+invalidate, a retried request and a fill that is not installed leave the
+tree unchanged. After reset the tree is zero, so four misses to one set fill
+ways 0 to 3 in order and leave way 0 as the next victim.
 
 Line states
 -----------
@@ -310,6 +346,9 @@ Phase  Checks
        meets a fill
 12     register fields, register errors, a CMD write while busy, a 64-line
        preload
+13     replacement order: four fills of one set, a prefetch hit on way 1
+       that leaves way 0 the victim, then an L1 hit on way 2 that makes way
+       1 the next victim, observed by the invalidates sent to L1
 =====  ======================================================================
 
 ``rdn_l2_sva`` checks the L1, command and AXI handshakes, one line per ID,

@@ -672,6 +672,7 @@ module tb_l2;
   bit        cmd_busy;
   bit        cmd_lock_pending;
   bit [25:0] cmd_lock_line;
+  bit [25:0] inv_line_seen[$];
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -711,6 +712,7 @@ module tb_l2;
           if (l1_open) l1_no_install = 1'b1;
         end
         `RDN_L1_CMD_INV_LINE: begin
+          inv_line_seen.push_back(l1_cmd_addr);
           if (l1_held.exists(l1_cmd_addr) && (l1_cmd_force || !l1_locked.exists(l1_cmd_addr))) begin
             l1_held.delete(l1_cmd_addr);
             l1_locked.delete(l1_cmd_addr);
@@ -925,6 +927,13 @@ module tb_l2;
     if (l1_last_status != status)
       `TB_FAIL(("%s: line %h status %0d, expected %0d", what, line, l1_last_status, status))
   endtask
+
+  // the one line of a set that L1 was told to drop, all ones if not one
+  function automatic bit [25:0] set_evictions(int set);
+    bit [25:0] found[$];
+    foreach (inv_line_seen[index]) if (set_of(inv_line_seen[index]) == set) found.push_back(inv_line_seen[index]);
+    return (found.size() == 1) ? found[0] : {26{1'b1}};
+  endfunction
 
   function automatic int reads_of(bit [25:0] line);
     return line_reads.exists(line) ? int'(line_reads[line]) : 0;
@@ -1453,6 +1462,39 @@ module tb_l2;
         `TB_FAIL(("preloaded line %h missed", conflict_line(20, 20) + 26'(index)))
     end
     cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
+
+    // -------------------------------------------------------------------------
+    // 13. replacement order: only L1 hits, allocations and installs move it
+    // -------------------------------------------------------------------------
+    // Four lines fill the empty ways of set 300 in order, which leaves way 0
+    // as the victim. A prefetch that hits way 1 must not change that. An L1
+    // hit on way 2 after the next eviction makes way 1 the victim. Evictions
+    // of the prefetches in set 301 are left out.
+    $display("phase 13 at cycle %0d", cycle);
+    begin
+      bit [25:0] order_line[6];
+      for (int index = 0; index < 6; index++) order_line[index] = {17'(200 + index), 9'd300};
+      quiet_commands();
+      for (int index = 0; index < 4; index++) fetch(order_line[index], `RDN_L1_REQ_DEMAND);
+      fetch(order_line[1] - 26'd1, `RDN_L1_REQ_DEMAND);
+      repeat (40) @(posedge clk);
+      reads_before_final = reads_of(order_line[1]);
+      quiet_commands();
+      inv_line_seen.delete();
+      fetch(order_line[4], `RDN_L1_REQ_DEMAND);
+      quiet_commands();
+      if (set_evictions(300) != order_line[0])
+        `TB_FAIL(("first eviction after a prefetch hit: %h, expected %h", set_evictions(300),
+                  order_line[0]))
+      if (reads_of(order_line[1]) != reads_before_final)
+        `TB_FAIL(("prefetch of a held line read AXI"))
+      inv_line_seen.delete();
+      fetch(order_line[2], `RDN_L1_REQ_DEMAND);
+      fetch(order_line[5], `RDN_L1_REQ_DEMAND);
+      quiet_commands();
+      if (set_evictions(300) != order_line[1])
+        `TB_FAIL(("eviction after an L1 hit: %h, expected %h", set_evictions(300), order_line[1]))
+    end
 
     dma_on = 1'b0;
     repeat (2000) @(posedge clk);

@@ -705,8 +705,8 @@ when ``CH_CTRL.BUF_AXI`` is set. A copy channel moves WIDTH + 1 words a job
 from the data memory at word 0 to system memory at word 2, or with
 ``CH_CTRL.SRC_AXI`` from system memory at word 0 to the data memory at
 word 2. Frame ``k`` of a descriptor lies at the buffer address plus
-4 x ``k`` x (WIDTH + 1). A frame buffer in system memory must not cross a
-4 KiB boundary.
+4 x ``k`` x (WIDTH + 1). A buffer in system memory may cross a 4 KiB
+boundary, and the DMA splits the burst of a frame that crosses one.
 
 Software fills a descriptor and sets OWN last. The channel starts at
 ``CH_RING``, takes the next descriptor 16 bytes on, and returns to

@@ -24,6 +24,12 @@ has three parts:
   33-bit words and runs them through fill, drain and retire stages in
   allocation order.
 
+The scheduler picks a channel one cycle ahead and issues its job in the
+next cycle if the channel still wants one. The scan of that cycle leaves the
+picked channel out, so a job can still issue in every cycle. The pick adds
+one cycle between a channel becoming ready and its job reaching the mover.
+The descriptor engine picks the next channel to serve in the same way.
+
 Every endpoint output of the DMA is driven from a register. The ``ready`` of
 a source is computed one cycle ahead from the next state of the fill stage,
 so it is high in exactly the cycles in which that stage fills from the
@@ -145,8 +151,13 @@ Memory access
 DMEM samples are moved one 32-bit word per request on the DMA port, with
 byte mask 0x0F or 0xF0. System memory is reached in one INCR burst of
 128-bit beats per frame, starting at the beat that holds the first sample,
-with write strobes for the samples only. A frame buffer in system memory must
-not cross a 4 KiB boundary.
+with write strobes for the samples only. Because an AXI burst must not cross
+a 4 KiB boundary, a frame that crosses one is moved in two bursts with the
+entry's ID, the first up to the boundary and the second from it. The second
+address is issued once the first has been taken, also when the channel is
+being reset, and the beats of the second write burst wait until its address
+has been taken. A frame has at most five beats, so it crosses at most one
+boundary.
 
 Errors and channel reset
 ------------------------
@@ -225,8 +236,10 @@ and no descriptor write afterwards), resets an RX channel in the middle of a
 DMEM frame (at most one write after the request, none after completion) and
 in the middle of an AXI write burst (only an offered beat keeps its strobes,
 the rest go with zero strobes, and no transaction is left), runs four copies
-at once in both directions, flips a stored bit in a filled mover entry and
-checks the muted frame, and poisons DMEM words under TX frames. The test
+at once in both directions, copies frames across a 4 KiB boundary of system
+memory in both directions and checks that each is split there, flips a
+stored bit in a filled mover entry and checks the muted frame, and poisons
+DMEM words under TX frames. The test
 passes in Verilator and in the four-state simulator, from reset and from a
 random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W

@@ -428,8 +428,8 @@ module rdn_l1i #(
   // Repairs go first, then demand misses seen in F2, then lock preloads. The
   // redirect of the F2 cycle is too late to stop a demand miss, so the miss
   // is requested and then dropped in the next cycle, before it leaves L1 and
-  // before its way is claimed. A demand miss also waits for a lock command
-  // that hits in this cycle, so that the two never take the same way.
+  // before its way is claimed. A demand miss whose way a lock command locks
+  // in the same cycle is dropped the same way, and F1 asks for it again.
   wire              req_idle;
   wire              f2_miss;
   wire              issue_repair;
@@ -450,7 +450,7 @@ module rdn_l1i #(
   assign f2_miss = f2_valid_reg && !f2_hit_reg && !f2_tag_err &&
       (f2_stale_reg == {WAYS{1'b0}}) && !f2_after_fill_reg;
   assign issue_repair = req_idle && repair_valid_reg;
-  assign issue_demand = req_idle && !repair_valid_reg && f2_miss && !cmd_lock_hit;
+  assign issue_demand = req_idle && !repair_valid_reg && f2_miss;
   assign issue_lock   = req_idle && !repair_valid_reg && !f2_miss && (cmd_state_reg == CMD_LOCK_REQ) &&
                         (cmd_hit == {WAYS{1'b0}});
   assign issue = issue_repair || issue_demand || issue_lock;
@@ -630,7 +630,8 @@ module rdn_l1i #(
       if (l1_req_ready) req_valid_reg <= 1'b0;
       claim_valid_reg  <= issue;
       claim_repair_reg <= issue_repair;
-      claim_drop_reg   <= issue_demand && lk_flush;
+      claim_drop_reg   <= issue_demand && (lk_flush || (cmd_lock_hit && (cmd_set == issue_set) &&
+                                                     (cmd_hit_way == issue_way)));
       if (claim_valid_reg && claim_drop_reg) begin
         req_valid_reg   <= 1'b0;
         fill_active_reg <= 1'b0;

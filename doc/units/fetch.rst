@@ -222,14 +222,25 @@ Misses and fills
 
 A lookup that misses goes to F2, where it requests the line (kind demand) when
 no request is outstanding, no repair waits and its tag check passed. F1 repeats
-the lookup until the line is present. A lookup that is redirected in F1 or F2
+the lookup until the line is present. A lookup that is redirected in F1
 requests nothing, and neither does one made in the cycle a fill completed,
 because it may have missed the line just installed. A line is therefore never
 held in both ways. The way to fill is chosen when the request is made, in this
 order: a locked way that waits for a refetch of this line, the way that is not
-locked, an empty way, then the LRU way. The chosen way is made invalid and its
-tag written at once. The line is installed, and locked for a lock preload,
-when its second beat is written with status good or corrected.
+locked, an empty way, then the LRU way. The LRU bit of a set points at the
+way to replace, which is the other way after a hit and after a fill. The
+chosen way is claimed in the next cycle: it is made invalid and its tag is
+written, and the request is offered to L2 from that cycle on. The line is
+installed, and locked for a lock preload, when its second beat is written
+with status good or corrected.
+
+A demand miss that is redirected in its F2 cycle is requested all the same,
+because the redirect arrives too late in the cycle, and is dropped in the
+next cycle. It is never offered to L2 and claims no way, and the next
+request can be made in the cycle after the drop, so a miss after a redirect
+is not delayed. A demand miss whose way is locked by a lock command in the
+same cycle is dropped in the same way, and F1 asks for the line again. A
+lock command never hits a way that is being claimed.
 
 Fill beats wait in a two-beat buffer and are written to the RAM in cycles
 where F1 has no hit, so a fill that nobody waits for does not stall a running
@@ -366,8 +377,18 @@ Offset  Parity error found in F2         Y back in F2 after the error
 0       before the preload request       13 cycles, repaired in way 1
 1       in the preload request cycle     24 cycles, fetched again after a miss
 2       during the preload fill          23 cycles, fetched again after a miss
-3 to 5  not found, way 1 already taken   (lookup misses)
+3       during the preload fill, looked  22 cycles, fetched again after a miss
+        up in the claim cycle
+4, 5    not found, way 1 already taken   (lookup misses)
 ======  ===============================  ======================================
+
+``dv/fetch/tb_l1_replace`` drives ``rdn_l1i`` alone with the same L2 model.
+Lines A and B of one set are filled, and then A and a third line C of the
+set are fetched in turn four times. Only the first fetch of C may miss, so
+the test requires exactly three requests. It then looks up a fourth line D
+with a redirect in its F2 cycle and requires that no request reaches L2 and
+that A and C still hit, and that D is requested once when it is looked up
+without a redirect.
 
 Every testbench runs in the simulator and the four-state simulator, also from
 a random initial state.

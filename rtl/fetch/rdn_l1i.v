@@ -248,17 +248,22 @@ module rdn_l1i #(
           .rdata(ram_rdata[way])
       );
 
-      rdn_ram_sp #(
+      // The parity array is read on every lookup at the F1 address, so its
+      // read does not wait for the hit. A beat written in the same cycle is
+      // never one whose parity is used, because beats are written only in
+      // cycles without a hit.
+      rdn_ram_1r1w #(
           .DEPTH (RAM_DEPTH),
           .WIDTH (SYL_N),
           .ADDR_W(RAM_ADDR_W)
       ) u_parity (
-          .clk  (clk),
-          .en   (ram_en),
-          .we   (ram_we),
-          .addr (ram_addr),
-          .wdata(beat_parity),
-          .rdata(par_rdata[way])
+          .clk    (clk),
+          .rd_en  (lk_fire),
+          .rd_addr({lk_set, lk_half}),
+          .rd_data(par_rdata[way]),
+          .wr_en  (ram_we),
+          .wr_addr({fill_set_reg, beat_index}),
+          .wr_data(beat_parity)
       );
     end
   endgenerate

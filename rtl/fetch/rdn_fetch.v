@@ -127,7 +127,7 @@ module rdn_fetch (
   assign flush_word   = wb_redirect_valid ? wb_redirect_pc[31:2] :
                         ex_redirect_valid ? ex_pc[31:2] :
                         start ? core_boot_addr[31:2] : resteer_word;
-  assign flush_state = (ex_redirect_valid && !wb_redirect_valid) ? ex_state : arch_loop_state;
+  assign flush_state = arch_loop_state;
 
   // ===========================================================================
   // F1 fetch context
@@ -373,9 +373,12 @@ module rdn_fetch (
       .clk             (clk),
       .rst_n           (pipe_rst_n),
       .flush           (flush),
+      .flush_base      (wb_redirect_valid || start || resteer_valid),
       .flush_word      (flush_word),
-      .flush_state_load(redirect_ext),
+      .flush_state_load(wb_redirect_valid || start),
       .flush_state     (flush_state),
+      .ex_state_load   (ex_redirect_valid && !wb_redirect_valid),
+      .ex_state        (ex_state),
       .kill            (ex_redirect_valid || wb_redirect_valid),
       .enable          (enable),
       .wr_valid        (wr_valid),

@@ -10,9 +10,12 @@ module rdn_fetch_align (
 
     // restart at a new bundle
     input                      flush,
+    input                      flush_base,
     input [              29:0] flush_word,
     input                      flush_state_load,
     input [`RDN_LOOP_ST_W-1:0] flush_state,
+    input                      ex_state_load,
+    input [`RDN_LOOP_ST_W-1:0] ex_state,
     input                      kill,
     input                      enable,
 
@@ -432,7 +435,6 @@ module rdn_fetch_align (
       cur_ptr_reg         <= {PTR_W{1'b0}};
       align_word_reg      <= {WORD_W{1'b0}};
       offset_hot_reg      <= 8'd1;
-      loop_state_reg      <= {`RDN_LOOP_ST_W{1'b0}};
       pin_valid_reg       <= 2'b00;
       pin_ptr_reg[0]      <= {PTR_W{1'b0}};
       pin_ptr_reg[1]      <= {PTR_W{1'b0}};
@@ -444,7 +446,6 @@ module rdn_fetch_align (
       cur_ptr_reg    <= {PTR_W{1'b0}};
       align_word_reg <= flush_word;
       offset_hot_reg <= 8'd1 << flush_word[2:0];
-      if (flush_state_load) loop_state_reg <= flush_state;
       pin_valid_reg       <= 2'b00;
       halt_reg            <= 1'b0;
       skip_reg            <= 1'b0;
@@ -457,7 +458,6 @@ module rdn_fetch_align (
       skip_reg       <= next_skip;
       align_word_reg <= next_word;
       offset_hot_reg <= 8'd1 << next_word[2:0];
-      loop_state_reg <= next_state;
       pin_valid_reg  <= pin_next_valid & ~pin_far;
       pin_ptr_reg[0] <= pin_next_ptr[0];
       pin_ptr_reg[1] <= pin_next_ptr[1];
@@ -467,6 +467,32 @@ module rdn_fetch_align (
         left_pred_index_reg <= win_pred_index_reg;
       end
     end
+  end
+
+  // ===========================================================================
+  // Loop state
+  // ===========================================================================
+  // The EX1 redirect arrives late in the cycle, so it is the last choice. The
+  // other flushes (WB redirect, run start, resteer) and the bundle taken by
+  // decode are resolved ahead of it, and a bundle is taken only without a
+  // kill, which always comes with a flush.
+  reg  [`RDN_LOOP_ST_W-1:0] loop_state_base;
+  wire                      fire_base;
+
+  assign fire_base = ready_to_emit && enable && fd_ready;
+
+  always @(*) begin
+    loop_state_base = loop_state_reg;
+    if (flush_base) begin
+      if (flush_state_load) loop_state_base = flush_state;
+    end else if (!skip_now && fire_base) begin
+      loop_state_base = next_state;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) loop_state_reg <= {`RDN_LOOP_ST_W{1'b0}};
+    else loop_state_reg <= ex_state_load ? ex_state : loop_state_base;
   end
 
   // ===========================================================================
@@ -489,8 +515,6 @@ module rdn_fetch_align (
   wire [  PRED_W-1:0] wr_pred;
   wire                take;
   wire [  SLOT_W-1:0] hold_slot;
-  wire [  SLOT_W-1:0] win_slot;
-  wire [  SLOT_W-1:0] win_next_slot;
   wire [  PRED_W-1:0] win_pred;
 
   assign wr_pred = {wr_pred_valid, wr_pred_offset, wr_pred_target, wr_pred_index, wr_pred_extra};
@@ -517,16 +541,27 @@ module rdn_fetch_align (
     end
   endgenerate
 
-  // slot the aligner moves to
-  assign take          = ready_to_emit && enable && fd_ready;
-  assign hold_slot     = cur_ptr_reg[SLOT_W-1:0] + {{(SLOT_W - 1) {1'b0}}, skip_now};
-  assign win_slot      = take ? next_cur[SLOT_W-1:0] : hold_slot;
-  assign win_next_slot = win_slot + 1'b1;
-  assign win_pred      = view_pred[win_slot];
+  // Slot the aligner moves to. Both candidates are read, and the take,
+  // which waits for the decode stall, picks one at the end.
+  wire [SLOT_W-1:0] take_slot;
+  wire [SLOT_W-1:0] take_next_slot;
+  wire [SLOT_W-1:0] hold_next_slot;
+  wire [PRED_W-1:0] take_pred;
+  wire [PRED_W-1:0] hold_pred;
+
+  assign take           = ready_to_emit && enable && fd_ready;
+  assign hold_slot      = cur_ptr_reg[SLOT_W-1:0] + {{(SLOT_W - 1) {1'b0}}, skip_now};
+  assign hold_next_slot = hold_slot + 1'b1;
+  assign take_slot      = next_cur[SLOT_W-1:0];
+  assign take_next_slot = take_slot + 1'b1;
+  assign take_pred      = view_pred[take_slot];
+  assign hold_pred      = view_pred[hold_slot];
+  assign win_pred       = take ? take_pred : hold_pred;
 
   always @(posedge clk) begin
-    win_data_reg <= {view_data[win_next_slot], view_data[win_slot]};
-    win_packet_reg <= view_packet[win_slot];
+    win_data_reg <= take ? {view_data[take_next_slot], view_data[take_slot]} :
+        {view_data[hold_next_slot], view_data[hold_slot]};
+    win_packet_reg <= take ? view_packet[take_slot] : view_packet[hold_slot];
     win_pred_offset_reg <= win_pred[PRED_W-2-:3];
     win_pred_target_reg <= win_pred[6+:WORD_W];
     win_pred_index_reg <= win_pred[1+:5];
@@ -540,9 +575,9 @@ module rdn_fetch_align (
       win_pred_valid_reg <= 1'b0;
       win_pred_extra_reg <= 1'b0;
     end else begin
-      win_cur_fault_reg  <= view_fault[win_slot];
-      win_next_fault_reg <= view_fault[win_next_slot];
-      win_next_seq_reg   <= view_seq[win_next_slot];
+      win_cur_fault_reg  <= take ? view_fault[take_slot] : view_fault[hold_slot];
+      win_next_fault_reg <= take ? view_fault[take_next_slot] : view_fault[hold_next_slot];
+      win_next_seq_reg   <= take ? view_seq[take_next_slot] : view_seq[hold_next_slot];
       win_pred_valid_reg <= win_pred[PRED_W-1];
       win_pred_extra_reg <= win_pred[0];
     end

@@ -259,8 +259,14 @@ module rdn_dma_mover (
   wire drain_none_done = drain_go_reg && (drain_dst == `RDN_DMA_END_NONE);
   wire drain_to_ep;
   wire drain_ep_skip = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && drain_skip_reg;
+
+  // A reset that comes before the first sample of a frame is pushed drops
+  // the frame, because only a frame already started on the sink is
+  // completed with zeros.
+  wire drain_ep_drop = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg &&
+      drain_kill && (drain_index_reg == 4'd0);
   wire        drain_done = drain_ep_done || drain_dmem_done || drain_axi_done || drain_none_done ||
-      drain_ep_skip;
+      drain_ep_skip || drain_ep_drop;
 
   // ===========================================================================
   // DMEM requests: drain writes ahead of fill reads
@@ -560,7 +566,8 @@ module rdn_dma_mover (
   // ===========================================================================
   // Endpoint handshakes
   // ===========================================================================
-  assign drain_to_ep = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg;
+  assign drain_to_ep = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg &&
+      !drain_ep_drop;
   assign out_held = dma_w_valid && !dma_w_ready;
 
   // source ready for the entry that fills in the next cycle

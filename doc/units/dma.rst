@@ -180,8 +180,9 @@ Writing ``CH_CTRL.RESET`` clears ``ENABLE`` and aborts the channel. An entry
 of the channel finishes every bus transfer it has started, so an AXI burst
 whose address was issued sends its beats with zero strobes, a read burst is
 received and discarded, and a frame already started on a sink is completed
-with zeros. A beat or sample already offered when the reset comes keeps its
-payload, as the handshake rule requires. The next DMEM write is withdrawn at
+with zeros. A frame whose first sample has not been offered when the channel
+sees the reset is not sent. A beat or sample already offered when the reset
+comes keeps its payload, as the handshake rule requires. The next DMEM write is withdrawn at
 once, so at most the one write already held in the port register lands after
 the reset request. A descriptor write-back that has not started is
 cancelled, and one in progress stops after its status word.

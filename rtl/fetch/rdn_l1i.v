@@ -421,6 +421,16 @@ module rdn_l1i #(
   assign cmd_lock_hit   = (cmd_lock_line || (cmd_state_reg == CMD_LOCK_REQ)) &&
                           (cmd_hit != {WAYS{1'b0}});
 
+  // The lock of the other way is read from the command set alone, so that
+  // only the hit reaches the lock write.
+  wire [WAYS-1:0] cmd_lock_free;
+  wire [WAYS-1:0] cmd_lock_set;
+
+  assign cmd_lock_free[0] = !lock_reg[1][cmd_set];
+  assign cmd_lock_free[1] = !lock_reg[0][cmd_set];
+  assign cmd_lock_set[0]  = cmd_lock_hit && cmd_hit[0] && cmd_lock_free[0];
+  assign cmd_lock_set[1]  = cmd_lock_hit && !cmd_hit[0] && cmd_lock_free[1];
+
   assign fill_complete = beat_write && beat_index;
   assign fill_good      = (pend_status_reg[0] != `RDN_FILL_POISONED) &&
                           (pend_status_reg[0] != `RDN_FILL_BUS_ERROR) &&
@@ -578,9 +588,8 @@ module rdn_l1i #(
       if (cmd_unlock_all) begin
         for (index = 0; index < WAYS; index = index + 1) lock_reg[index] <= {SETS{1'b0}};
       end
-      if (cmd_lock_hit && !lock_reg[!cmd_hit_way][cmd_set]) begin
-        lock_reg[cmd_hit_way][cmd_set] <= 1'b1;
-      end
+      if (cmd_lock_set[0]) lock_reg[0][cmd_set] <= 1'b1;
+      if (cmd_lock_set[1]) lock_reg[1][cmd_set] <= 1'b1;
     end
   end
 

@@ -453,13 +453,20 @@ module rdn_l1i #(
   wire              issue;
   wire [LINE_W-1:0] issue_line;
   wire [ SET_W-1:0] issue_set;
-  wire [ TAG_W-1:0] issue_tag;
   wire [       1:0] issue_kind;
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ TAG_W-1:0] issue_tag;
   wire [ TAG_W-1:0] issue_raw0;
   wire [ TAG_W-1:0] issue_raw1;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire              issue_victim;
   wire              issue_way;
   wire              issue_lock_ok;
+  wire [ SET_W-1:0] demand_set;
+  wire [ TAG_W-1:0] demand_tag;
+  wire              demand_victim;
+  wire              lock_victim;
 
   assign req_idle = !req_valid_reg && !fill_active_reg;
   assign f2_miss = f2_valid_reg && !f2_hit_reg && !f2_tag_err &&
@@ -478,22 +485,36 @@ module rdn_l1i #(
                         issue_demand ? `RDN_L1_REQ_DEMAND : `RDN_L1_REQ_LOCK;
 
   // A demand miss uses the tags read for its lookup, a lock preload those of
-  // the command port. A repair keeps its way.
+  // the command port. A repair keeps its way. Both victims are found from
+  // their own sets, and the request kind picks one at the end.
   assign issue_raw0 = issue_demand ? f2_tag0_reg[TAG_W-1:0] : cmd_raw[0][TAG_W-1:0];
   assign issue_raw1 = issue_demand ? f2_tag1_reg[TAG_W-1:0] : cmd_raw[1][TAG_W-1:0];
-  assign issue_victim = victim_way(
-      valid_reg[0][issue_set],
-      valid_reg[1][issue_set],
-      lock_reg[0][issue_set],
-      lock_reg[1][issue_set],
-      issue_raw0 == issue_tag,
-      issue_raw1 == issue_tag,
-      lru_reg[issue_set]
+  assign demand_set = f2_addr_reg[SET_W:1];
+  assign demand_tag = f2_addr_reg[26:SET_W+1];
+
+  assign demand_victim = victim_way(
+      valid_reg[0][demand_set],
+      valid_reg[1][demand_set],
+      lock_reg[0][demand_set],
+      lock_reg[1][demand_set],
+      f2_tag0_reg[TAG_W-1:0] == demand_tag,
+      f2_tag1_reg[TAG_W-1:0] == demand_tag,
+      lru_reg[demand_set]
   );
+  assign lock_victim = victim_way(
+      valid_reg[0][cmd_set],
+      valid_reg[1][cmd_set],
+      lock_reg[0][cmd_set],
+      lock_reg[1][cmd_set],
+      cmd_raw[0][TAG_W-1:0] == cmd_tag,
+      cmd_raw[1][TAG_W-1:0] == cmd_tag,
+      lru_reg[cmd_set]
+  );
+  assign issue_victim = issue_demand ? demand_victim : lock_victim;
   assign issue_way = issue_repair ? repair_way_reg : issue_victim;
 
   // A lock preload locks its way only when the other way of the set is free.
-  assign issue_lock_ok = !lock_reg[!issue_way][issue_set];
+  assign issue_lock_ok = issue_way ? cmd_lock_free[1] : cmd_lock_free[0];
 
   // ===========================================================================
   // Way claim
@@ -660,7 +681,7 @@ module rdn_l1i #(
         fill_line_reg   <= issue_line;
         fill_kind_reg   <= issue_kind;
         fill_cancel_reg <= 1'b0;
-        fill_lock_reg   <= (issue_kind == `RDN_L1_REQ_LOCK) && issue_lock_ok;
+        fill_lock_reg   <= issue_lock && issue_lock_ok;
       end
 
       // beats

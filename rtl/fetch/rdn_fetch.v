@@ -319,16 +319,21 @@ module rdn_fetch (
       f1_extra_reg  <= f2_extra_reg;
       f1_target_reg <= f2_target_reg;
       f1_nopred_reg <= f2_nopred_reg;
-    end else if (f1_fire) begin
-      f1_word_reg   <= f1_next_word;
-      f1_extra_reg  <= f1_next_extra;
-      f1_nopred_reg <= 1'b0;
-      if (f1_next_extra) f1_target_reg <= btb_target;
+    end else begin
+      // The target is used only while the extra packet is fetched, so it
+      // is loaded in every other cycle, which keeps the BTB hit off its
+      // enable.
+      if (!f1_extra_reg) f1_target_reg <= btb_target;
+      if (f1_fire) begin
+        f1_word_reg   <= f1_next_word;
+        f1_extra_reg  <= f1_next_extra;
+        f1_nopred_reg <= 1'b0;
 
-      // Fetch stops behind a failed fill until a redirect. The packet after
-      // a predicted branch is the exception, because the aligner may step
-      // over it.
-      if (f1_fault_fire && !f1_extra_reg) f1_halt_reg <= 1'b1;
+        // Fetch stops behind a failed fill until a redirect. The packet
+        // after a predicted branch is the exception, because the aligner
+        // may step over it.
+        if (f1_fault_fire && !f1_extra_reg) f1_halt_reg <= 1'b1;
+      end
     end
   end
 

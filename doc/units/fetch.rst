@@ -215,7 +215,9 @@ fills                 one request outstanding, two 256-bit beats
 
 A hit is found in F1 by comparing the raw tags. In F2 the tags read in F1 are
 checked, except for a way whose tag was written in between, and a hit packet
-has its parity checked.
+has its parity checked. The data RAMs are read only on a hit, while the
+parity arrays have a read port of their own and are read at the F1 address
+on every lookup, so that their read does not wait for the tag compare.
 
 Misses and fills
 ----------------

@@ -127,7 +127,7 @@ module rdn_fetch (
   assign flush_word   = wb_redirect_valid ? wb_redirect_pc[31:2] :
                         ex_redirect_valid ? ex_pc[31:2] :
                         start ? core_boot_addr[31:2] : resteer_word;
-  assign flush_state = (ex_redirect_valid && !wb_redirect_valid) ? ex_state : arch_loop_state;
+  assign flush_state = arch_loop_state;
 
   // ===========================================================================
   // F1 fetch context
@@ -319,16 +319,21 @@ module rdn_fetch (
       f1_extra_reg  <= f2_extra_reg;
       f1_target_reg <= f2_target_reg;
       f1_nopred_reg <= f2_nopred_reg;
-    end else if (f1_fire) begin
-      f1_word_reg   <= f1_next_word;
-      f1_extra_reg  <= f1_next_extra;
-      f1_nopred_reg <= 1'b0;
-      if (f1_next_extra) f1_target_reg <= btb_target;
+    end else begin
+      // The target is used only while the extra packet is fetched, so it
+      // is loaded in every other cycle, which keeps the BTB hit off its
+      // enable.
+      if (!f1_extra_reg) f1_target_reg <= btb_target;
+      if (f1_fire) begin
+        f1_word_reg   <= f1_next_word;
+        f1_extra_reg  <= f1_next_extra;
+        f1_nopred_reg <= 1'b0;
 
-      // Fetch stops behind a failed fill until a redirect. The packet after
-      // a predicted branch is the exception, because the aligner may step
-      // over it.
-      if (f1_fault_fire && !f1_extra_reg) f1_halt_reg <= 1'b1;
+        // Fetch stops behind a failed fill until a redirect. The packet
+        // after a predicted branch is the exception, because the aligner
+        // may step over it.
+        if (f1_fault_fire && !f1_extra_reg) f1_halt_reg <= 1'b1;
+      end
     end
   end
 
@@ -373,9 +378,12 @@ module rdn_fetch (
       .clk             (clk),
       .rst_n           (pipe_rst_n),
       .flush           (flush),
+      .flush_base      (wb_redirect_valid || start || resteer_valid),
       .flush_word      (flush_word),
-      .flush_state_load(redirect_ext),
+      .flush_state_load(wb_redirect_valid || start),
       .flush_state     (flush_state),
+      .ex_state_load   (ex_redirect_valid && !wb_redirect_valid),
+      .ex_state        (ex_state),
       .kill            (ex_redirect_valid || wb_redirect_valid),
       .enable          (enable),
       .wr_valid        (wr_valid),

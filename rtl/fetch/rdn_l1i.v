@@ -101,6 +101,11 @@ module rdn_l1i #(
   reg                 fill_cancel_reg;
   reg                 fill_lock_reg;
 
+  // request of the previous cycle, claiming its way now or dropped
+  reg                 claim_valid_reg;
+  reg                 claim_repair_reg;
+  reg                 claim_drop_reg;
+
   // fill beats wait here until the RAM port is free
   reg [          1:0] pend_valid_reg;
   reg [    PKT_W-1:0] pend_data_reg     [     0:1];
@@ -243,17 +248,22 @@ module rdn_l1i #(
           .rdata(ram_rdata[way])
       );
 
-      rdn_ram_sp #(
+      // The parity array is read on every lookup at the F1 address, so its
+      // read does not wait for the hit. A beat written in the same cycle is
+      // never one whose parity is used, because beats are written only in
+      // cycles without a hit.
+      rdn_ram_1r1w #(
           .DEPTH (RAM_DEPTH),
           .WIDTH (SYL_N),
           .ADDR_W(RAM_ADDR_W)
       ) u_parity (
-          .clk  (clk),
-          .en   (ram_en),
-          .we   (ram_we),
-          .addr (ram_addr),
-          .wdata(beat_parity),
-          .rdata(par_rdata[way])
+          .clk    (clk),
+          .rd_en  (lk_fire),
+          .rd_addr({lk_set, lk_half}),
+          .rd_data(par_rdata[way]),
+          .wr_en  (ram_we),
+          .wr_addr({fill_set_reg, beat_index}),
+          .wr_data(beat_parity)
       );
     end
   endgenerate
@@ -333,6 +343,16 @@ module rdn_l1i #(
   assign f2_rewind = f2_valid_reg && f2_hit_reg && (f2_tag_err || f2_par_err);
 
   // ===========================================================================
+  // Way claim state
+  // ===========================================================================
+  wire             claim_now;
+  wire [TAG_W-1:0] claim_tag;
+  wire [ECC_W-1:0] claim_check;
+
+  assign claim_now = claim_valid_reg && !claim_drop_reg;
+  assign claim_tag = fill_line_reg[LINE_W-1:SET_W];
+
+  // ===========================================================================
   // Command lookup
   // ===========================================================================
   wire [    SET_W-1:0] cmd_set;
@@ -353,6 +373,13 @@ module rdn_l1i #(
 
   assign cmd_set = cmd_addr_reg[SET_W-1:0];
   assign cmd_tag = cmd_addr_reg[LINE_W-1:SET_W];
+
+  // A way claimed in this cycle still shows its old line, which a lock
+  // command must not take as a hit.
+  wire [WAYS-1:0] claim_way;
+
+  assign claim_way[0] = claim_now && !fill_way_reg && (fill_set_reg == cmd_set);
+  assign claim_way[1] = claim_now && fill_way_reg && (fill_set_reg == cmd_set);
 
   // A way whose tag fails its check is dropped by an invalidate as well,
   // because its line is not known. It is never taken as a hit.
@@ -377,7 +404,7 @@ module rdn_l1i #(
       assign in_error       = expected != raw[TAG_ENC_W-1:TAG_W];
       assign exact          = present && !in_error && (raw[TAG_W-1:0] == cmd_tag);
       assign cmd_match[way] = exact || (present && in_error);
-      assign cmd_hit[way]   = exact && valid_reg[way][cmd_set];
+      assign cmd_hit[way]   = exact && valid_reg[way][cmd_set] && !claim_way[way];
     end
   endgenerate
 
@@ -394,6 +421,16 @@ module rdn_l1i #(
   assign cmd_lock_hit   = (cmd_lock_line || (cmd_state_reg == CMD_LOCK_REQ)) &&
                           (cmd_hit != {WAYS{1'b0}});
 
+  // The lock of the other way is read from the command set alone, so that
+  // only the hit reaches the lock write.
+  wire [WAYS-1:0] cmd_lock_free;
+  wire [WAYS-1:0] cmd_lock_set;
+
+  assign cmd_lock_free[0] = !lock_reg[1][cmd_set];
+  assign cmd_lock_free[1] = !lock_reg[0][cmd_set];
+  assign cmd_lock_set[0]  = cmd_lock_hit && cmd_hit[0] && cmd_lock_free[0];
+  assign cmd_lock_set[1]  = cmd_lock_hit && !cmd_hit[0] && cmd_lock_free[1];
+
   assign fill_complete = beat_write && beat_index;
   assign fill_good      = (pend_status_reg[0] != `RDN_FILL_POISONED) &&
                           (pend_status_reg[0] != `RDN_FILL_BUS_ERROR) &&
@@ -403,9 +440,11 @@ module rdn_l1i #(
   // ===========================================================================
   // Request arbitration
   // ===========================================================================
-  // Repairs go first, then demand misses seen in F2, then lock preloads. A
-  // miss is dropped when the fetch is redirected in its F2 cycle, so that a
-  // wrong-path line does not take RAM write cycles later.
+  // Repairs go first, then demand misses seen in F2, then lock preloads. The
+  // redirect of the F2 cycle is too late to stop a demand miss, so the miss
+  // is requested and then dropped in the next cycle, before it leaves L1 and
+  // before its way is claimed. A demand miss whose way a lock command locks
+  // in the same cycle is dropped the same way, and F1 asks for it again.
   wire              req_idle;
   wire              f2_miss;
   wire              issue_repair;
@@ -414,17 +453,23 @@ module rdn_l1i #(
   wire              issue;
   wire [LINE_W-1:0] issue_line;
   wire [ SET_W-1:0] issue_set;
-  wire [ TAG_W-1:0] issue_tag;
   wire [       1:0] issue_kind;
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ TAG_W-1:0] issue_tag;
   wire [ TAG_W-1:0] issue_raw0;
   wire [ TAG_W-1:0] issue_raw1;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire              issue_victim;
   wire              issue_way;
   wire              issue_lock_ok;
-  wire [ ECC_W-1:0] issue_check;
+  wire [ SET_W-1:0] demand_set;
+  wire [ TAG_W-1:0] demand_tag;
+  wire              demand_victim;
+  wire              lock_victim;
 
   assign req_idle = !req_valid_reg && !fill_active_reg;
-  assign f2_miss = f2_valid_reg && !f2_hit_reg && !f2_tag_err && !lk_flush &&
+  assign f2_miss = f2_valid_reg && !f2_hit_reg && !f2_tag_err &&
       (f2_stale_reg == {WAYS{1'b0}}) && !f2_after_fill_reg;
   assign issue_repair = req_idle && repair_valid_reg;
   assign issue_demand = req_idle && !repair_valid_reg && f2_miss;
@@ -440,26 +485,46 @@ module rdn_l1i #(
                         issue_demand ? `RDN_L1_REQ_DEMAND : `RDN_L1_REQ_LOCK;
 
   // A demand miss uses the tags read for its lookup, a lock preload those of
-  // the command port. A repair keeps its way.
+  // the command port. A repair keeps its way. Both victims are found from
+  // their own sets, and the request kind picks one at the end.
   assign issue_raw0 = issue_demand ? f2_tag0_reg[TAG_W-1:0] : cmd_raw[0][TAG_W-1:0];
   assign issue_raw1 = issue_demand ? f2_tag1_reg[TAG_W-1:0] : cmd_raw[1][TAG_W-1:0];
-  assign issue_victim = victim_way(
-      valid_reg[0][issue_set],
-      valid_reg[1][issue_set],
-      lock_reg[0][issue_set],
-      lock_reg[1][issue_set],
-      issue_raw0 == issue_tag,
-      issue_raw1 == issue_tag,
-      lru_reg[issue_set]
+  assign demand_set = f2_addr_reg[SET_W:1];
+  assign demand_tag = f2_addr_reg[26:SET_W+1];
+
+  assign demand_victim = victim_way(
+      valid_reg[0][demand_set],
+      valid_reg[1][demand_set],
+      lock_reg[0][demand_set],
+      lock_reg[1][demand_set],
+      f2_tag0_reg[TAG_W-1:0] == demand_tag,
+      f2_tag1_reg[TAG_W-1:0] == demand_tag,
+      lru_reg[demand_set]
   );
+  assign lock_victim = victim_way(
+      valid_reg[0][cmd_set],
+      valid_reg[1][cmd_set],
+      lock_reg[0][cmd_set],
+      lock_reg[1][cmd_set],
+      cmd_raw[0][TAG_W-1:0] == cmd_tag,
+      cmd_raw[1][TAG_W-1:0] == cmd_tag,
+      lru_reg[cmd_set]
+  );
+  assign issue_victim = issue_demand ? demand_victim : lock_victim;
   assign issue_way = issue_repair ? repair_way_reg : issue_victim;
 
   // A lock preload locks its way only when the other way of the set is free.
-  assign issue_lock_ok = !lock_reg[!issue_way][issue_set];
+  assign issue_lock_ok = issue_way ? cmd_lock_free[1] : cmd_lock_free[0];
 
-  rdn_secded_enc u_issue_enc (
-      .data ({{(64 - TAG_W) {1'b0}}, issue_tag}),
-      .check(issue_check)
+  // ===========================================================================
+  // Way claim
+  // ===========================================================================
+  // A request claims its way one cycle after it is made: the way is made
+  // invalid and, except for a repair, takes the new tag. A dropped demand
+  // miss claims nothing.
+  rdn_secded_enc u_claim_enc (
+      .data ({{(64 - TAG_W) {1'b0}}, claim_tag}),
+      .check(claim_check)
   );
 
   // ===========================================================================
@@ -491,8 +556,8 @@ module rdn_l1i #(
       end
       lru_reg <= {SETS{1'b0}};
     end else begin
-      // F1 hit
-      if (ram_read) lru_reg[lk_set] <= !lk_hit0;
+      // F1 hit, LRU points at the other way
+      if (ram_read) lru_reg[lk_set] <= lk_hit0;
 
       // F2 tag errors
       if (f2_tag_err) begin
@@ -508,11 +573,11 @@ module rdn_l1i #(
         valid_reg[f2_way_reg][f2_set_reg] <= 1'b0;
       end
 
-      // new request
-      if (issue) begin
-        valid_reg[issue_way][issue_set] <= 1'b0;
-        if (!issue_repair && issue_way) tag1_reg[issue_set] <= {issue_check, issue_tag};
-        if (!issue_repair && !issue_way) tag0_reg[issue_set] <= {issue_check, issue_tag};
+      // way claimed by the request of the previous cycle
+      if (claim_now) begin
+        valid_reg[fill_way_reg][fill_set_reg] <= 1'b0;
+        if (!claim_repair_reg && fill_way_reg) tag1_reg[fill_set_reg] <= {claim_check, claim_tag};
+        if (!claim_repair_reg && !fill_way_reg) tag0_reg[fill_set_reg] <= {claim_check, claim_tag};
       end
 
       // fill done
@@ -544,9 +609,8 @@ module rdn_l1i #(
       if (cmd_unlock_all) begin
         for (index = 0; index < WAYS; index = index + 1) lock_reg[index] <= {SETS{1'b0}};
       end
-      if (cmd_lock_hit && !lock_reg[!cmd_hit_way][cmd_set]) begin
-        lock_reg[cmd_hit_way][cmd_set] <= 1'b1;
-      end
+      if (cmd_lock_set[0]) lock_reg[0][cmd_set] <= 1'b1;
+      if (cmd_lock_set[1]) lock_reg[1][cmd_set] <= 1'b1;
     end
   end
 
@@ -574,9 +638,11 @@ module rdn_l1i #(
     f2_after_fill_reg <= fill_complete;
 
     // tags written in this cycle, so that the copies just taken are stale
-    f2_stale_reg[0] <= (issue && !issue_repair && !issue_way && (issue_set == lk_set)) ||
+    f2_stale_reg[0] <= (claim_now && !claim_repair_reg && !fill_way_reg &&
+                        (fill_set_reg == lk_set)) ||
         (f2_tag_err && !f2_bad_way && (f2_set_reg == lk_set));
-    f2_stale_reg[1] <= (issue && !issue_repair && issue_way && (issue_set == lk_set)) ||
+    f2_stale_reg[1] <= (claim_now && !claim_repair_reg && fill_way_reg &&
+                        (fill_set_reg == lk_set)) ||
         (f2_tag_err && f2_bad_way && (f2_set_reg == lk_set));
   end
 
@@ -588,12 +654,23 @@ module rdn_l1i #(
       req_valid_reg    <= 1'b0;
       fill_active_reg  <= 1'b0;
       fill_cancel_reg  <= 1'b0;
+      claim_valid_reg  <= 1'b0;
+      claim_repair_reg <= 1'b0;
+      claim_drop_reg   <= 1'b0;
       pend_valid_reg   <= 2'b00;
       failed_valid_reg <= 1'b0;
       repair_valid_reg <= 1'b0;
     end else begin
       // request handshake
       if (l1_req_ready) req_valid_reg <= 1'b0;
+      claim_valid_reg  <= issue;
+      claim_repair_reg <= issue_repair;
+      claim_drop_reg   <= issue_demand && (lk_flush || (cmd_lock_hit && (cmd_set == issue_set) &&
+                                                     (cmd_hit_way == issue_way)));
+      if (claim_valid_reg && claim_drop_reg) begin
+        req_valid_reg   <= 1'b0;
+        fill_active_reg <= 1'b0;
+      end
       if (issue) begin
         req_valid_reg   <= 1'b1;
         req_addr_reg    <= issue_line;
@@ -604,7 +681,7 @@ module rdn_l1i #(
         fill_line_reg   <= issue_line;
         fill_kind_reg   <= issue_kind;
         fill_cancel_reg <= 1'b0;
-        fill_lock_reg   <= (issue_kind == `RDN_L1_REQ_LOCK) && issue_lock_ok;
+        fill_lock_reg   <= issue_lock && issue_lock_ok;
       end
 
       // beats
@@ -719,7 +796,7 @@ module rdn_l1i #(
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  assign l1_req_valid = req_valid_reg;
+  assign l1_req_valid = req_valid_reg && !(claim_valid_reg && claim_drop_reg);
   assign l1_req_addr  = req_addr_reg;
   assign l1_req_kind  = req_kind_reg;
   // no command is taken in reset or in the cycle after it

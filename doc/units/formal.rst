@@ -48,8 +48,9 @@ two cores. The ``fifo`` target runs every ``.sby`` file in its folder.
 Abstractions
 ============
 
-The RAM wrapper ``rdn_ram_sp`` is replaced by ``rdn_ram_free.sv``, which
-ignores writes and returns a free value on every read. A property that holds
+The RAM wrappers ``rdn_ram_sp`` and ``rdn_ram_1r1w`` are replaced by
+``rdn_ram_free.sv`` and ``rdn_ram_1r1w_free.sv``, which ignore writes and
+return a free value on every read. A property that holds
 with it holds for every RAM content, including single- and double-bit errors
 in the L2 tags and data. L1 packets read as zero, because the free parity
 array already produces every parity result and a free 256-bit word only

@@ -20,7 +20,7 @@ bmc: smtbmc boolector
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL -I . l1_lock_formal.sv rdn_l1i_props.sv rdn_ram_free.sv rdn_l1i.v rdn_parity.v rdn_secded_enc.v rdn_secded_dec.v --top l1_lock_formal
+read_slang -D FORMAL -I . l1_lock_formal.sv rdn_l1i_props.sv rdn_ram_free.sv rdn_ram_1r1w_free.sv rdn_l1i.v rdn_parity.v rdn_secded_enc.v rdn_secded_dec.v --top l1_lock_formal
 hierarchy -top l1_lock_formal
 setundef -undriven -anyseq
 prep -top l1_lock_formal
@@ -32,6 +32,7 @@ prove: chformal -assert -remove */*tag_kept */*refill_own_way */*install_tag */*
 l1_lock_formal.sv
 rdn_l1i_props.sv
 rdn_ram_free.sv
+rdn_ram_1r1w_free.sv
 ../../../rtl/fetch/rdn_l1i.v
 ../../../rtl/common/rdn_parity.v
 ../../../rtl/common/rdn_secded_enc.v

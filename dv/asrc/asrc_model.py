@@ -1,0 +1,611 @@
+#!/usr/bin/env python3
+# =============================================================================
+# asrc_model.py : bit-exact model of the sample-rate converter
+# =============================================================================
+"""Channel arithmetic, states, FIFOs and status of the converter, following
+the Sample-Rate Converter specification bit for bit. The unit model takes
+port events, register writes, feed and drain control and buffer flips in the
+order they reach the converter."""
+
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "scripts"))
+
+# =============================================================================
+# Constants
+# =============================================================================
+TAPS = 8
+DEGREE = 5
+DELAY = 5
+LAG = 10
+DEPTH = 64
+FIFO = 4
+S_MIN = 1 << 30
+S_MAX = 0x1_0147_AE14
+UNITY = 32768
+CHANNELS = 16
+GROUPS = 4
+
+WAIT, ACQ, LOCKED, MUTE, HOLD = range(5)
+STATE_NAMES = ("WAIT", "ACQ", "LOCKED", "MUTE", "HOLD")
+
+# CH_STATUS event bits
+LOCK_BIT = 1 << 8
+UNLOCK_BIT = 1 << 9
+PAR_ERR_BIT = 1 << 10
+IN_UNF_BIT = 1 << 11
+OUT_OVF_BIT = 1 << 12
+EVT_OVF_BIT = 1 << 13
+RANGE_BIT = 1 << 14
+LOSS_BIT = 1 << 15
+
+# parity error syndromes
+SYND_BUFFER = 0x01
+SYND_IN_FIFO = 0x02
+SYND_OUT_FIFO = 0x03
+
+M16 = (1 << 16) - 1
+M32 = (1 << 32) - 1
+M34 = (1 << 34) - 1
+M40 = (1 << 40) - 1
+M48 = (1 << 48) - 1
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def sat24(value):
+    return max(-(1 << 23), min((1 << 23) - 1, value))
+
+
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def out_word(y):
+    """Endpoint word of sample y and its even parity bit."""
+    word = (y & 0xFF_FFFF) << 8
+    return word, parity(word)
+
+
+def in_sample(word):
+    """Signed 24-bit sample of a 32-bit endpoint word."""
+    return signed(word >> 8, 24)
+
+
+def load_coefficients():
+    from asrc_coef import coefficients  # noqa: E402
+    table = coefficients()
+    coef = [[int(table[m][s]) for s in range(TAPS)] for m in range(DEGREE + 1)]
+    return coef
+
+
+# =============================================================================
+# Configuration
+# =============================================================================
+class Config:
+    def __init__(self):
+        self.gen_en = 0
+        self.lock_cfg = 0x0004_0A40
+        self.gain_cfg = 0x1007_0602
+        self.ramp_cfg = 0x100
+
+    @property
+    def lock_count(self):
+        return self.lock_cfg & 0xFF
+
+    @property
+    def lock_sh(self):
+        return (self.lock_cfg >> 8) & 0x1F
+
+    @property
+    def unlock_sh(self):
+        return (self.lock_cfg >> 16) & 0x1F
+
+    def gains(self, tracking):
+        shift = 16 if tracking else 0
+        kp = (self.gain_cfg >> shift) & 0x1F
+        ki = (self.gain_cfg >> (shift + 8)) & 0x1F
+        return kp, ki
+
+    @property
+    def step(self):
+        return self.ramp_cfg & 0x1_FFFF
+
+
+# =============================================================================
+# Sample FIFO with slot numbers and parity
+# =============================================================================
+class Fifo:
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.slots = [(0, 0)] * FIFO
+        self.bad = [False] * FIFO
+        self.rd = 0
+        self.count = 0
+
+    def full(self):
+        return self.count == FIFO
+
+    def push(self, word, par):
+        slot = (self.rd + self.count) % FIFO
+        self.slots[slot] = (word, par)
+        self.bad[slot] = parity(word) != par
+        self.count += 1
+
+    def pop(self):
+        slot = self.rd
+        word, _ = self.slots[slot]
+        bad = self.bad[slot]
+        self.rd = (self.rd + 1) % FIFO
+        self.count -= 1
+        return word, bad, slot
+
+    def flip(self, slot):
+        self.bad[slot] = not self.bad[slot]
+
+
+# =============================================================================
+# Channel
+# =============================================================================
+class Channel:
+    def __init__(self, index, unit):
+        self.index = index
+        self.unit = unit
+        self.enable = False
+        self.reset = False
+        self.in_src = 0
+        self.out_src = 0
+        self.irq_en = 0
+        self.status = 0
+        self.unlocks = 0
+        self.slips = 0
+        self.samples = 0
+        self.state = WAIT
+        self.form = 0
+        self.s = 0
+        self.e = 0
+        self.pos = 0
+        self.pos_valid = False
+        self.gain = 0
+        self.lock_run = 0
+        self.last_emit = 0
+        self.in_t = [0, 0]
+        self.out_t = [0, 0]
+        self.in_cnt = 0
+        self.out_cnt = 0
+        self.seen_in = 0
+        self.seen_out = 0
+        self.buffer = [0] * DEPTH
+        self.buffer_bad = [False] * DEPTH
+        self.in_fifo = Fifo()
+        self.out_fifo = Fifo()
+        # observed by the testbench
+        self.outputs = []
+        self.errors = []
+        self.irq_sets = 0
+        self.trace = []
+
+    # -------------------------------------------------------------------------
+    # control
+    # -------------------------------------------------------------------------
+    @property
+    def active(self):
+        return self.enable and not self.reset
+
+    def write_ctrl(self, value):
+        was_active = self.active
+        self.enable = bool(value & 1)
+        self.reset = bool(value & 2)
+        self.in_src = (value >> 4) & 7
+        self.out_src = (value >> 8) & 7
+        if not self.active:
+            self.in_fifo.clear()
+            self.out_fifo.clear()
+        elif not was_active:
+            self.restart()
+
+    def read_ctrl(self):
+        return (int(self.enable) | (int(self.reset) << 1) | (self.in_src << 4) |
+                (self.out_src << 8))
+
+    def restart(self):
+        self.in_cnt = 0
+        self.out_cnt = 0
+        self.in_fifo.clear()
+        self.out_fifo.clear()
+        self.gain = 0
+        self.enter_wait()
+
+    def enter_wait(self):
+        self.state = WAIT
+        self.buffer = [0] * DEPTH
+        self.buffer_bad = [False] * DEPTH
+        self.gain = 0
+        self.seen_in = 0
+        self.seen_out = 0
+
+    def set_status(self, bits):
+        if bits & self.irq_en:
+            self.irq_sets += 1
+        self.status |= bits
+
+    def slip(self):
+        self.slips = min(self.slips + 1, M16)
+
+    def parity_error(self, syndrome, entry):
+        self.errors.append((syndrome, self.index * 256 + entry))
+        self.unit.par_cnt = min(self.unit.par_cnt + 1, M16)
+        self.set_status(PAR_ERR_BIT)
+
+    def read_status(self):
+        value = self.status
+        value |= int(self.state == LOCKED)
+        value |= self.form << 1
+        value |= int(self.gain == 0) << 2
+        value |= self.state << 4
+        return value
+
+    # -------------------------------------------------------------------------
+    # events
+    # -------------------------------------------------------------------------
+    def input_event(self, t):
+        if self.in_fifo.count == 0:
+            x = 0
+            self.set_status(IN_UNF_BIT)
+            self.slip()
+        else:
+            word, bad, slot = self.in_fifo.pop()
+            if bad:
+                x = 0
+                self.parity_error(SYND_IN_FIFO, slot)
+            else:
+                x = in_sample(word)
+        k = self.in_cnt
+        self.in_t = [self.in_t[1], t & M32]
+        self.in_cnt = (self.in_cnt + 1) & M16
+
+        if self.state in (ACQ, LOCKED, MUTE, HOLD):
+            if self.lost(t, self.out_t):
+                self.set_status(LOSS_BIT)
+                self.enter_wait()
+
+        if self.form == 0 or self.state == WAIT:
+            self.buffer[k % DEPTH] = x & M40
+            self.buffer_bad[k % DEPTH] = False
+
+        if self.form == 1 and self.state in (ACQ, LOCKED, MUTE):
+            self.run_loop(t, self.out_t, self.out_cnt)
+            if self.state in (ACQ, LOCKED, MUTE):
+                self.spread(x)
+
+        if self.state == WAIT:
+            self.seen_in += 1
+            self.try_choice()
+
+    def output_event(self, t):
+        c = self.out_cnt
+        self.out_t = [self.out_t[1], t & M32]
+        self.out_cnt = (self.out_cnt + 1) & M16
+
+        if self.state in (ACQ, LOCKED, MUTE):
+            if self.lost(t, self.in_t):
+                self.set_status(LOSS_BIT)
+                self.state = HOLD
+
+        if self.form == 0 and self.state in (ACQ, LOCKED, MUTE):
+            self.run_loop(t, self.in_t, self.in_cnt)
+
+        if self.state == WAIT:
+            y = 0
+        elif self.form == 0:
+            y = self.interpolate()
+        else:
+            y = self.emit(c)
+
+        self.step_gain()
+        value = (y * self.gain) >> 15
+        self.push_output(value)
+        if self.state in (MUTE, HOLD) and self.gain == 0:
+            self.enter_wait()
+
+        if self.state == WAIT:
+            self.seen_out += 1
+            self.try_choice()
+
+    @staticmethod
+    def lost(t, times):
+        period = (times[1] - times[0]) & M32
+        return ((t - times[1]) & M32) >= 2 * period
+
+    def push_output(self, value):
+        word, par = out_word(value)
+        self.trace.append((STATE_NAMES[self.state], self.gain, value))
+        if self.out_fifo.full():
+            self.set_status(OUT_OVF_BIT)
+            self.slip()
+            return
+        self.out_fifo.push(word, par)
+        self.samples = (self.samples + 1) & M32
+
+    # -------------------------------------------------------------------------
+    # acquisition
+    # -------------------------------------------------------------------------
+    def try_choice(self):
+        if self.seen_in < 2 or self.seen_out < 2:
+            return
+        t_in = (self.in_t[1] - self.in_t[0]) & M32
+        t_out = (self.out_t[1] - self.out_t[0]) & M32
+        if t_out <= t_in:
+            form = 0
+            s0 = (t_out << 24) // t_in if t_in else 0
+        else:
+            form = 1
+            s0 = (t_in << 24) // t_out
+        if s0 < (1 << 22):
+            self.set_status(RANGE_BIT)
+            return
+        self.form = form
+        self.s = s0 << 8
+        self.lock_run = 0
+        self.pos_valid = False
+        self.state = ACQ
+        if form == 1:
+            self.buffer = [0] * DEPTH
+            self.buffer_bad = [False] * DEPTH
+            self.last_emit = (self.out_cnt - LAG - 1) & M16
+
+    # -------------------------------------------------------------------------
+    # loop
+    # -------------------------------------------------------------------------
+    def run_loop(self, t, ref_t, ref_cnt):
+        cfg = self.unit.cfg
+        period = (ref_t[1] - ref_t[0]) & M32
+        dt = (t - ref_t[1]) & M32
+        frac = (dt << 24) // period if period else 0
+        m = ((((ref_cnt - 1) & M16) << 32) + (frac << 8)) & M48
+        target = (m - (DELAY << 32)) & M48
+        if not self.pos_valid:
+            self.pos = target
+            self.e = 0
+            self.pos_valid = True
+            return
+        kp, ki = cfg.gains(self.state == LOCKED)
+        pred = (self.pos + self.s) & M48
+        e = signed(target - pred, 48)
+        self.e = e
+        self.s = (self.s + (e >> ki)) & M34
+        self.pos = (pred + (e >> kp)) & M48
+
+        magnitude = abs(e)
+        in_band = S_MIN <= self.s <= S_MAX
+        if self.state == ACQ:
+            if not in_band:
+                self.set_status(RANGE_BIT)
+                self.enter_wait()
+                return
+            if magnitude < (1 << (32 - cfg.lock_sh)):
+                self.lock_run += 1
+            else:
+                self.lock_run = 0
+            if self.lock_run >= cfg.lock_count:
+                self.state = LOCKED
+                self.set_status(LOCK_BIT)
+        elif self.state == LOCKED:
+            if magnitude >= (1 << (32 - cfg.unlock_sh)) or not in_band:
+                self.state = MUTE
+                self.set_status(UNLOCK_BIT)
+                self.unlocks = min(self.unlocks + 1, M16)
+
+    # -------------------------------------------------------------------------
+    # direct form
+    # -------------------------------------------------------------------------
+    def interpolate(self):
+        coef = self.unit.coef
+        n = self.pos >> 32
+        mu = (self.pos >> 8) & 0xFF_FFFF
+        entries = [(n - 3 + i) % DEPTH for i in range(TAPS)]
+        bad = [entry for entry in entries if self.buffer_bad[entry]]
+        if bad:
+            self.parity_error(SYND_BUFFER, bad[0])
+            return 0
+        x = [signed(self.buffer[entry], 40) for entry in entries]
+        v = []
+        for m in range(DEGREE + 1):
+            acc = sum(coef[m][TAPS - 1 - i] * x[i] for i in range(TAPS))
+            v.append(signed(acc >> 18, 40))
+        t = v[DEGREE]
+        for m in range(DEGREE - 1, -1, -1):
+            t = signed(v[m] + ((t * mu) >> 24), 40)
+        return sat24((t + 32) >> 6)
+
+    # -------------------------------------------------------------------------
+    # transposed form
+    # -------------------------------------------------------------------------
+    def spread(self, x):
+        coef = self.unit.coef
+        whole = self.pos >> 32
+        frac = (self.pos >> 8) & 0xFF_FFFF
+        u = [x << 6]
+        for _ in range(DEGREE):
+            u.append((u[-1] * frac) >> 24)
+        for i in range(TAPS):
+            j = (whole - 3 + i) & M16
+            ahead = (j - self.last_emit) & M16
+            if not 1 <= ahead <= 63:
+                continue
+            b = sum(coef[m][TAPS - 1 - i] * u[m] for m in range(DEGREE + 1))
+            entry = j % DEPTH
+            self.buffer[entry] = (self.buffer[entry] + (b >> 24)) & M40
+
+    def emit(self, c):
+        j = (c - LAG) & M16
+        entry = j % DEPTH
+        p = signed(self.buffer[entry], 40)
+        bad = self.buffer_bad[entry]
+        self.buffer[entry] = 0
+        self.buffer_bad[entry] = False
+        self.last_emit = j
+        if bad:
+            self.parity_error(SYND_BUFFER, entry)
+            return 0
+        return sat24((((p * (self.s >> 8)) >> 24) + 32) >> 6)
+
+    # -------------------------------------------------------------------------
+    # gain
+    # -------------------------------------------------------------------------
+    def step_gain(self):
+        step = self.unit.cfg.step
+        if self.state in (WAIT, ACQ):
+            self.gain = 0
+        elif self.state == LOCKED:
+            self.gain = min(UNITY, self.gain + step)
+        else:
+            self.gain = max(0, self.gain - step)
+
+
+# =============================================================================
+# Unit
+# =============================================================================
+class Unit:
+    """Sixteen channels, the group feeds and drains, and window 9."""
+
+    def __init__(self, coef=None):
+        self.coef = coef if coef is not None else load_coefficients()
+        self.cfg = Config()
+        self.par_cnt = 0
+        self.channels = [Channel(c, self) for c in range(CHANNELS)]
+        # per channel the input words and parity bits still to be fed
+        self.feed_words = [[] for _ in range(CHANNELS)]
+        self.feed_next = [0] * CHANNELS
+        self.feed_on = [True] * GROUPS
+        self.drain_on = [True] * GROUPS
+        self.drained = [[] for _ in range(CHANNELS)]
+
+    # -------------------------------------------------------------------------
+    # endpoints
+    # -------------------------------------------------------------------------
+    def group(self, g):
+        return self.channels[4 * g:4 * g + 4]
+
+    def feed(self):
+        """Push whole input frames while every active channel has room."""
+        for g in range(GROUPS):
+            if not self.feed_on[g]:
+                continue
+            members = [ch for ch in self.group(g) if ch.active]
+            while members and all(not ch.in_fifo.full() for ch in members):
+                for ch in members:
+                    words = self.feed_words[ch.index]
+                    index = self.feed_next[ch.index]
+                    word, par = words[index] if index < len(words) else (0, 0)
+                    self.feed_next[ch.index] += 1
+                    ch.in_fifo.push(word, par)
+
+    def drain(self):
+        """Pop whole output frames while every active channel has a sample."""
+        for g in range(GROUPS):
+            if not self.drain_on[g]:
+                continue
+            members = [ch for ch in self.group(g) if ch.active]
+            while members and all(ch.out_fifo.count for ch in members):
+                for ch in members:
+                    word, bad, slot = ch.out_fifo.pop()
+                    if bad:
+                        ch.parity_error(SYND_OUT_FIFO, slot)
+                        word = 0
+                    self.drained[ch.index].append((word, parity(word)))
+
+    def settle(self):
+        self.drain()
+        self.feed()
+
+    # -------------------------------------------------------------------------
+    # events of one cycle: {port: timestamp}
+    # -------------------------------------------------------------------------
+    def port_events(self, stamps):
+        self.settle()
+        for ch in self.channels:
+            if not ch.active:
+                continue
+            if ch.in_src < 4 and ch.in_src in stamps:
+                ch.input_event(stamps[ch.in_src])
+            if ch.out_src < 4 and ch.out_src in stamps:
+                ch.output_event(stamps[ch.out_src])
+        self.settle()
+
+    # -------------------------------------------------------------------------
+    # registers
+    # -------------------------------------------------------------------------
+    def write(self, offset, value):
+        self.settle()
+        if offset >= 0x100:
+            ch = self.channels[(offset - 0x100) >> 5]
+            field = offset & 0x1F
+            if field == 0x00:
+                ch.write_ctrl(value)
+            elif field == 0x04:
+                ch.status &= ~(value & 0xFF00)
+            elif field == 0x08:
+                ch.irq_en = value & 0xFF00
+            elif field == 0x18:
+                ch.unlocks = 0
+                ch.slips = 0
+            elif field == 0x1C:
+                ch.samples = 0
+        elif offset == 0x000:
+            self.cfg.gen_en = value & 0xF
+        elif offset == 0x004:
+            self.cfg.lock_cfg = value & 0x001F_1FFF
+        elif offset == 0x008:
+            self.cfg.gain_cfg = value & 0x1F1F_1F1F
+        elif offset == 0x00C:
+            self.cfg.ramp_cfg = value & 0x1_FFFF
+        elif offset == 0x030:
+            self.par_cnt = 0
+        self.settle()
+
+    def read(self, offset):
+        """Value of a register whose contents the model knows, else None."""
+        self.settle()
+        if offset >= 0x100:
+            ch = self.channels[(offset - 0x100) >> 5]
+            field = offset & 0x1F
+            return {
+                0x00: ch.read_ctrl(),
+                0x04: ch.read_status(),
+                0x08: ch.irq_en,
+                0x0C: (ch.s >> 2) & M32,
+                0x10: (ch.e >> 16) & M32,
+                0x14: ch.gain,
+                0x18: ch.unlocks | (ch.slips << 16),
+                0x1C: ch.samples,
+            }.get(field)
+        return {
+            0x000: self.cfg.gen_en,
+            0x004: self.cfg.lock_cfg,
+            0x008: self.cfg.gain_cfg,
+            0x00C: self.cfg.ramp_cfg,
+            0x02C: self.irq_summary(),
+            0x030: self.par_cnt,
+        }.get(offset)
+
+    def irq_summary(self):
+        return sum(1 << ch.index for ch in self.channels if ch.status & ch.irq_en)
+
+    # -------------------------------------------------------------------------
+    # backdoor
+    # -------------------------------------------------------------------------
+    def flip_buffer(self, channel, entry):
+        ch = self.channels[channel]
+        ch.buffer_bad[entry] = not ch.buffer_bad[entry]
+
+    def flip_out_fifo(self, channel, slot):
+        self.channels[channel].out_fifo.flip(slot)

@@ -1,0 +1,636 @@
+#!/usr/bin/env python3
+# =============================================================================
+# asrc_stim.py : converter test scripts and expected results from the model
+# =============================================================================
+"""Builds the timed script of one converter test, runs the bit-exact model
+on it and writes the files that the testbench reads with $readmemh:
+script.hex, in_data.hex, exp_out.hex, exp_err.hex and exp_cnt.hex. The
+records are described in the testbench."""
+
+import argparse
+import math
+import os
+import random
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+import asrc_model as am  # noqa: E402
+
+# =============================================================================
+# Script records
+# =============================================================================
+OP_END = 0x00
+OP_EVENT = 0x01
+OP_WRITE = 0x02
+OP_READ = 0x03
+OP_READ_ERR = 0x04
+OP_FLIP_RAM = 0x05
+OP_FEED = 0x06
+OP_DRAIN = 0x07
+OP_ACTIVE = 0x08
+OP_POLL = 0x09
+OP_IRQ = 0x0C
+OP_LOAD = 0x0D
+OP_FLIP_FIFO = 0x0E
+OP_MARK = 0x0F
+OP_AFTER_RESET = 0x10
+
+# real cycles between two event instants when time is compressed
+EVENT_GAP = 2100
+# real cycles from an event to a register access that reads its results
+SETTLE = 1100
+
+MAX_SAMPLES = 32768
+MAX_ERRORS = 256
+
+CHANNEL_BASE = 0x100
+CHANNEL_STRIDE = 0x20
+CH_CTRL = 0x00
+CH_STATUS = 0x04
+CH_IRQ_EN = 0x08
+CH_RATIO = 0x0C
+CH_PHASE = 0x10
+CH_GAIN = 0x14
+CH_COUNT = 0x18
+CH_SAMPLES = 0x1C
+LOCK_CFG = 0x004
+GAIN_CFG = 0x008
+RAMP_CFG = 0x00C
+LANE_BUSY0 = 0x020
+PAR_CNT = 0x030
+IRQ_SUMMARY = 0x02C
+
+CLOCK = 360e6
+
+
+def ch_reg(channel, field):
+    return CHANNEL_BASE + CHANNEL_STRIDE * channel + field
+
+
+def ctrl(enable=True, reset=False, in_src=0, out_src=1):
+    return int(enable) | (int(reset) << 1) | (in_src << 4) | (out_src << 8)
+
+
+# =============================================================================
+# Stimulus words
+# =============================================================================
+def word_of(sample):
+    word = (int(sample) & 0xFF_FFFF) << 8
+    return word, am.parity(word)
+
+
+def tone_words(count, rate, freq, level_db=-1.0, phase=0.0):
+    amplitude = 10.0 ** (level_db / 20.0) * ((1 << 23) - 1)
+    return [word_of(round(amplitude * math.sin(2.0 * math.pi * freq * n / rate + phase)))
+            for n in range(count)]
+
+
+def noise_words(count, rng, level=1.0):
+    top = int(level * ((1 << 23) - 1))
+    return [word_of(rng.randint(-top - 1, top)) for _ in range(count)]
+
+
+def square_words(count, half):
+    return [word_of((1 << 23) - 1 if (n // half) % 2 == 0 else -(1 << 23)) for n in range(count)]
+
+
+def stamps(start, periods):
+    """Timestamps from a start time and a list of periods (floats)."""
+    out = []
+    time = float(start)
+    for period in periods:
+        out.append(int(round(time)))
+        time += period
+    return out
+
+
+# =============================================================================
+# Script builder
+# =============================================================================
+class Stim:
+    def __init__(self, name, seed=1):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.unit = am.Unit()
+        self.records = []
+        self.pending = 0
+        self.reads = 0
+        self.notes = []
+
+    # -------------------------------------------------------------------------
+    # records
+    # -------------------------------------------------------------------------
+    def record(self, op, a=0, b=0, c=0, delay=None):
+        if delay is None:
+            delay = self.pending
+        self.pending = 0
+        if delay >= 1 << 24:
+            raise ValueError("delay too long")
+        self.records.append((op << 120) | (delay << 96) | ((a & am.M32) << 64) |
+                            ((b & am.M32) << 32) | (c & am.M32))
+
+    def wait(self, cycles):
+        self.pending += cycles
+
+    # -------------------------------------------------------------------------
+    # events: list of (virtual time, port, timestamp)
+    # -------------------------------------------------------------------------
+    def run_events(self, events, compress=True, gap=EVENT_GAP, hooks=None):
+        """Sends the events in order. With compress, each new instant comes
+        gap cycles after the previous one; otherwise the real spacing is the
+        difference of the virtual times. hooks maps an event index to a
+        function called before that event."""
+        events = sorted(events, key=lambda e: (e[0], e[1]))
+        index = 0
+        last = None
+        while index < len(events):
+            if hooks and index in hooks:
+                hooks[index](self)
+            instant = events[index][0]
+            group = {}
+            while index < len(events) and events[index][0] == instant:
+                group[events[index][1]] = events[index][2] & am.M32
+                index += 1
+            if last is None:
+                self.wait(gap)
+            elif compress:
+                self.wait(gap)
+            else:
+                self.wait(int(instant - last))
+            last = instant
+            first = True
+            for port, stamp in sorted(group.items()):
+                self.record(OP_EVENT, port, stamp, delay=None if first else 0)
+                first = False
+            self.unit.port_events(group)
+
+    # -------------------------------------------------------------------------
+    # registers
+    # -------------------------------------------------------------------------
+    def write(self, offset, value, expect_err=False):
+        self.record(OP_WRITE, offset, value, int(expect_err))
+        if not expect_err:
+            self.unit.write(offset, value)
+        self.wait(4)
+
+    def read(self, offset, mask=am.M32):
+        value = self.unit.read(offset)
+        if value is None:
+            mask = 0
+            value = 0
+        self.record(OP_READ, offset, value & mask, mask)
+        self.reads += 1
+        self.wait(4)
+
+    def channel_ctrl(self, channel, value):
+        """CH_CTRL write; the testbench learns the channel's activity."""
+        ch = self.unit.channels[channel]
+        self.write(ch_reg(channel, CH_CTRL), value)
+        self.record(OP_ACTIVE, channel, int(ch.active))
+
+    def check_channel(self, channel):
+        for field in (CH_CTRL, CH_STATUS, CH_IRQ_EN, CH_RATIO, CH_PHASE, CH_GAIN,
+                      CH_COUNT, CH_SAMPLES):
+            self.read(ch_reg(channel, field))
+
+    def check_all(self, channels=range(16)):
+        self.wait(SETTLE)
+        for channel in channels:
+            if self.unit.channels[channel].active:
+                self.check_channel(channel)
+        self.read(PAR_CNT)
+        self.read(IRQ_SUMMARY)
+
+    def irq_check(self):
+        """Pulses since the last check: none when the model set no enabled
+        event bit, otherwise one to as many as it set."""
+        total = sum(ch.irq_sets for ch in self.unit.channels)
+        done = getattr(self, "irq_done", 0)
+        count = total - done
+        self.irq_done = total
+        self.record(OP_IRQ, min(count, 1), count)
+
+    def mark(self, ident):
+        self.record(OP_MARK, ident)
+
+    def end(self):
+        self.wait(SETTLE)
+        self.unit.settle()
+        self.irq_check()
+        self.record(OP_END, delay=SETTLE)
+
+    # -------------------------------------------------------------------------
+    # files
+    # -------------------------------------------------------------------------
+    def write_files(self, folder):
+        os.makedirs(folder, exist_ok=True)
+        with open(os.path.join(folder, "script.hex"), "w") as handle:
+            for rec in self.records:
+                handle.write("%032x\n" % rec)
+        with open(os.path.join(folder, "in_data.hex"), "w") as handle:
+            for channel in range(16):
+                words = self.unit.feed_words[channel][:MAX_SAMPLES]
+                if words:
+                    handle.write("@%x\n" % (channel * MAX_SAMPLES))
+                    for word, par in words:
+                        handle.write("%09x\n" % ((par << 32) | word))
+        counts = []
+        with open(os.path.join(folder, "exp_out.hex"), "w") as handle:
+            for channel in range(16):
+                words = self.unit.drained[channel]
+                if len(words) > MAX_SAMPLES:
+                    raise ValueError("channel %d: too many output samples" % channel)
+                counts.append(len(words))
+                if words:
+                    handle.write("@%x\n" % (channel * MAX_SAMPLES))
+                    for word, par in words:
+                        handle.write("%09x\n" % ((par << 32) | word))
+        with open(os.path.join(folder, "exp_err.hex"), "w") as handle:
+            for channel in range(16):
+                errors = self.unit.channels[channel].errors
+                if len(errors) > MAX_ERRORS:
+                    raise ValueError("channel %d: too many errors" % channel)
+                counts.append(len(errors))
+                if errors:
+                    handle.write("@%x\n" % (channel * MAX_ERRORS))
+                    for synd, addr in errors:
+                        handle.write("%010x\n" % ((synd << 32) | addr))
+        with open(os.path.join(folder, "exp_cnt.hex"), "w") as handle:
+            for value in counts:
+                handle.write("%08x\n" % value)
+        with open(os.path.join(folder, "notes.txt"), "w") as handle:
+            for line in self.notes:
+                handle.write(line + "\n")
+
+
+# =============================================================================
+# Helpers of the scenarios
+# =============================================================================
+def port_events(port, times):
+    return [(t, port, t) for t in times]
+
+
+def setup_group(stim, group, in_src, out_src, feeds, irq_en=0xFF00):
+    """Enables the four channels of a group with their input words."""
+    for i, words in enumerate(feeds):
+        channel = 4 * group + i
+        stim.unit.feed_words[channel] = words
+        stim.write(ch_reg(channel, CH_IRQ_EN), irq_en)
+        stim.channel_ctrl(channel, ctrl(True, False, in_src, out_src))
+
+
+def mixed_feeds(stim, count, rate):
+    return [tone_words(count, rate, 1000.0),
+            noise_words(count, stim.rng),
+            tone_words(count, rate, 7000.0, -6.0, 0.5),
+            square_words(count, 37)]
+
+
+# =============================================================================
+# Scenarios
+# =============================================================================
+def scenario_ratios(stim, length):
+    """Ratios 160/147, 147/160, 4 and 1/4 on the four groups."""
+    stim.write(RAMP_CFG, 1024)
+    p44 = CLOCK / 44100.0
+    span = length * 7500.0
+    t44 = stamps(1000, [p44] * int(span / p44))
+    t48 = stamps(500, [7500.0] * int(span / 7500.0))
+    t12 = stamps(500, [30000.0] * int(span / 30000.0))
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t44) + 8, 44100))
+    setup_group(stim, 1, 1, 0, mixed_feeds(stim, len(t48) + 8, 48000))
+    setup_group(stim, 2, 2, 1, mixed_feeds(stim, len(t12) + 8, 12000))
+    setup_group(stim, 3, 1, 2, mixed_feeds(stim, len(t48) + 8, 48000))
+    stim.wait(200)
+    events = port_events(0, t44) + port_events(1, t48) + port_events(2, t12)
+    stim.run_events(events)
+    stim.check_all()
+    stim.end()
+
+
+def scenario_random(stim, length):
+    """Ratio one on group 0, random ratios and settings on the others."""
+    rng = stim.rng
+    step = rng.choice([256, 512, 1024, 2048])
+    lock = rng.randint(16, 64)
+    stim.write(RAMP_CFG, step)
+    stim.write(LOCK_CFG, (4 << 16) | (10 << 8) | lock)
+    base = 6000.0
+    periods = {0: base * rng.uniform(1.0, 1.6)}
+    for port in (1, 2, 3):
+        periods[port] = base * rng.uniform(1.0, 3.9)
+    pairs = [(0, 0), (1, 2), (2, 3), (3, 1)]
+    if rng.random() < 0.5:
+        pairs[1] = (2, 1)
+    shortest = min(periods.values())
+    times = {}
+    for port, period in periods.items():
+        jitter = [period * (1.0 + rng.uniform(-2e-6, 2e-6)) for _ in range(int(length * shortest / period))]
+        times[port] = stamps(rng.randint(0, 5000), jitter)
+    for group, (in_src, out_src) in enumerate(pairs):
+        rate = CLOCK / periods[in_src]
+        setup_group(stim, group, in_src, out_src, mixed_feeds(stim, len(times[in_src]) + 8, rate))
+        stim.notes.append("group %d: ports %d to %d, ratio %.6f" %
+                          (group, in_src, out_src, periods[in_src] / periods[out_src]))
+    stim.notes.append("ramp step %d, lock count %d" % (step, lock))
+    stim.wait(200)
+    events = []
+    for port, values in times.items():
+        events += port_events(port, values)
+    stim.run_events(events)
+    stim.check_all()
+    stim.end()
+
+
+def scenario_full(stim, length):
+    """Sixteen channels at 96 kHz on both sides, in real time, and the lane
+    load over a window once every channel is locked."""
+    stim.write(RAMP_CFG, 1024)
+    period_in = CLOCK / 96000.0
+    period_out = period_in / (1.0 + 1e-4)
+    t_in = stamps(800, [period_in] * length)
+    t_out = stamps(2100, [period_out] * length)
+    for group in range(4):
+        setup_group(stim, group, 0, 1, mixed_feeds(stim, length + 8, 96000))
+    stim.wait(200)
+    events = port_events(0, t_in) + port_events(1, t_out)
+    window = length // 2
+
+    def start_load(s):
+        s.record(OP_LOAD, 0)
+
+    def stop_load(s):
+        s.record(OP_LOAD, 1)
+
+    index_start = 2 * window
+    index_stop = 2 * length - 40
+    stim.run_events(events, compress=False, hooks={index_start: start_load, index_stop: stop_load})
+    stim.check_all()
+    stim.end()
+
+
+def scenario_switch(stim, length):
+    """Group 0 switches its input from 44.1 to 48 kHz and back; group 1 has
+    the same switch on its output side; group 2 drifts from 1.00001 to
+    0.99999 while locked; group 3 drifts out of the band."""
+    stim.write(RAMP_CFG, 1024)
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0
+    third = length // 3
+    # port 0: 44.1 kHz, then 48 kHz slightly fast, then 44.1 kHz again
+    periods0 = [p44] * third + [p48 / (1 + 2e-5)] * third + [p44] * third
+    t0 = stamps(1000, periods0)
+    span = t0[-1]
+    t1 = stamps(500, [p48] * int(span / p48))
+    # ports 2 and 3: the drift pair, 3 against 2
+    t2 = stamps(300, [p48] * int(span / p48))
+    count3 = int(span / p48)
+    drift = []
+    settle = count3 // 3
+    for n in range(count3):
+        if n < settle:
+            ratio = 1.00001
+        else:
+            ratio = 1.00001 - 2e-5 * min(1.0, (n - settle) / (count3 - settle))
+        drift.append(p48 / ratio)
+    t3 = stamps(4100, drift)
+    # port 3 is also the output of group 3, whose input is a port that
+    # leaves the band: its rate is taken from port 1 and is not needed
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    setup_group(stim, 1, 1, 0, mixed_feeds(stim, len(t1) + 8, 48000))
+    setup_group(stim, 2, 2, 3, mixed_feeds(stim, len(t2) + 8, 48000))
+    stim.wait(200)
+    events = port_events(0, t0) + port_events(1, t1) + port_events(2, t2) + port_events(3, t3)
+    switch_time = t0[third]
+    back_time = t0[2 * third]
+    ordered = sorted(events, key=lambda e: (e[0], e[1]))
+    hooks = {}
+    first = next(i for i, e in enumerate(ordered) if e[0] >= switch_time)
+    back = next(i for i, e in enumerate(ordered) if e[0] >= back_time)
+    drift_start = next(i for i, e in enumerate(ordered) if e[1] == 3 and e[0] >= t3[settle])
+
+    def at_drift(s):
+        # group 2 must be locked at full gain; clear its events
+        s.wait(SETTLE)
+        for channel in range(8, 12):
+            s.read(ch_reg(channel, CH_STATUS))
+            s.write(ch_reg(channel, CH_STATUS), 0xFF00)
+        s.irq_check()
+        s.mark(1)
+
+    hooks[first] = lambda s: s.mark(2)
+    hooks[back] = lambda s: s.mark(3)
+    hooks[drift_start] = at_drift
+    stim.run_events(ordered, hooks=hooks)
+    stim.check_all()
+    stim.end()
+
+
+def scenario_band(stim, length):
+    """A locked channel pair whose ratio drifts from 1.0 out of the band,
+    then back in; a rate change handled by acquisition."""
+    stim.write(RAMP_CFG, 1024)
+    p48 = 7500.0
+    t1 = stamps(500, [p48] * length)
+    drift = []
+    settle = length // 4
+    for n in range(length):
+        if n < settle:
+            ratio = 1.0 + 3e-6
+        else:
+            ratio = 1.0 - 0.012 * min(1.0, (n - settle) / (length // 3))
+        drift.append(p48 / ratio)
+    t3 = stamps(4100, drift)
+    setup_group(stim, 0, 1, 3, mixed_feeds(stim, len(t1) + 8, 48000))
+    setup_group(stim, 1, 3, 1, mixed_feeds(stim, len(t3) + 8, 48000))
+    stim.wait(200)
+    stim.run_events(port_events(1, t1) + port_events(3, t3))
+    stim.check_all()
+    stim.end()
+
+
+def scenario_faults(stim, length):
+    """Parity errors in every buffer, underrun and overflow, input events
+    that stop and come back, and a channel reset in mid-stream."""
+    stim.write(RAMP_CFG, 1024)
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0
+    t0 = stamps(1000, [p44] * length)
+    span = t0[-1]
+    t1 = stamps(500, [p48] * int(span / p48))
+    count2 = int(span / p48)
+    stop = count2 // 2
+    t2 = stamps(700, [p48 * (1 + 1e-5)] * count2)
+    # port 2 stops for a while and comes back
+    t2 = t2[:stop] + t2[stop + 40:]
+    t3 = stamps(3000, [p48] * int(span / p48))
+    feeds0 = mixed_feeds(stim, len(t0) + 64, 44100)
+    # one input sample of channel 1 arrives with bad parity
+    bad = len(t0) // 3
+    word, par = feeds0[1][bad]
+    feeds0[1][bad] = (word, par ^ 1)
+    setup_group(stim, 0, 0, 1, feeds0)
+    setup_group(stim, 1, 1, 0, mixed_feeds(stim, len(t1) + 8, 48000))
+    stim.unit.feed_words[8] = tone_words(len(t0) + 64, 44100, 1000.0)
+    stim.write(ch_reg(8, CH_IRQ_EN), 0xFF00)
+    stim.channel_ctrl(8, ctrl(True, False, 0, 1))
+    setup_group(stim, 3, 2, 3, mixed_feeds(stim, len(t2) + 8, 48000))
+    stim.wait(200)
+    events = port_events(0, t0) + port_events(1, t1) + port_events(2, t2) + port_events(3, t3)
+    ordered = sorted(events, key=lambda e: (e[0], e[1]))
+    n = len(ordered)
+    hooks = {}
+
+    def flip_direct(s):
+        # an entry of channel 0 that the next output reads
+        ch = s.unit.channels[0]
+        entry = ((ch.pos >> 32) + 1) % am.DEPTH
+        s.wait(SETTLE)
+        s.record(OP_FLIP_RAM, 0 * am.DEPTH + entry, 40)
+        s.unit.flip_buffer(0, entry)
+
+    def flip_transposed(s):
+        # a partial sum of channel 4 that is still to be emitted
+        ch = s.unit.channels[4]
+        entry = (ch.last_emit + 3) % am.DEPTH
+        s.wait(SETTLE)
+        s.record(OP_FLIP_RAM, 4 * am.DEPTH + entry, 3)
+        s.unit.flip_buffer(4, entry)
+
+    def stall(s):
+        s.wait(SETTLE)
+        s.record(OP_DRAIN, 0, 0)
+        s.unit.drain_on[0] = False
+
+    def release_with_flip(s):
+        s.wait(SETTLE)
+        ch = s.unit.channels[2]
+        slot = ch.out_fifo.rd
+        s.record(OP_FLIP_FIFO, 2, slot)
+        s.unit.flip_out_fifo(2, slot)
+        s.record(OP_DRAIN, 0, 1)
+        s.unit.drain_on[0] = True
+        s.unit.settle()
+
+    def starve(s):
+        s.wait(SETTLE)
+        s.record(OP_FEED, 3, 0)
+        s.unit.feed_on[3] = False
+
+    def resume(s):
+        s.wait(SETTLE)
+        s.record(OP_FEED, 3, 1)
+        s.unit.feed_on[3] = True
+        s.unit.settle()
+
+    def reset_on(s):
+        s.wait(SETTLE)
+        s.record(OP_FEED, 2, 0)
+        s.channel_ctrl(8, ctrl(True, True, 0, 1))
+        s.record(OP_READ_ERR, ch_reg(8, CH_STATUS))
+        s.wait(4)
+        s.read(ch_reg(8, CH_CTRL))
+
+    def reset_off(s):
+        s.wait(SETTLE)
+        s.write(ch_reg(8, CH_CTRL), ctrl(True, False, 0, 1))
+        # the testbench polls CH_CTRL and reads CH_STATUS in the cycle after
+        # RESET reads 0; errors are expected only before
+        s.record(OP_AFTER_RESET, 8, ch_reg(8, CH_STATUS), s.unit.read(ch_reg(8, CH_STATUS)))
+        s.record(OP_ACTIVE, 8, 1)
+        s.record(OP_FEED, 2, 1)
+        s.unit.settle()
+
+    hooks[int(n * 0.30)] = flip_direct
+    hooks[int(n * 0.32)] = flip_transposed
+    hooks[int(n * 0.40)] = stall
+    hooks[int(n * 0.44)] = release_with_flip
+    hooks[int(n * 0.50)] = starve
+    hooks[int(n * 0.53)] = resume
+    hooks[int(n * 0.60)] = reset_on
+    hooks[int(n * 0.63)] = reset_off
+    stim.run_events(ordered, hooks=hooks)
+    stim.check_all()
+    stim.end()
+
+
+def scenario_thdn(stim, length):
+    """Measurement: 1 kHz at -1 dBFS on channel 0, 44.1 to 48 kHz on
+    asynchronous event clocks, then a relock after a source-rate change."""
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0 * (1.0 + 3e-6)
+    count_in = length
+    t0 = stamps(1000, [p44] * count_in)
+    span = t0[-1]
+    t1 = stamps(333, [p48] * int(span / p48))
+    stim.unit.feed_words[0] = tone_words(count_in + 8, 44100, 1000.0, -1.0)
+    stim.write(ch_reg(0, CH_IRQ_EN), 0xFF00)
+    stim.channel_ctrl(0, ctrl(True, False, 0, 1))
+    stim.wait(200)
+    stim.run_events(port_events(0, t0) + port_events(1, t1))
+    stim.check_all([0])
+    stim.end()
+
+
+def scenario_relock(stim, length):
+    """Measurement: channel 0 locked at 44.1 to 48 kHz, its input switches
+    to 48 kHz; the testbench logs the output events at the switch and at
+    each interrupt."""
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0
+    half = length // 2
+    t0 = stamps(1000, [p44] * half + [p48 / (1 + 2e-5)] * half)
+    span = t0[-1]
+    t1 = stamps(333, [p48] * int(span / p48))
+    stim.unit.feed_words[0] = tone_words(len(t0) + 8, 44100, 1000.0, -1.0)
+    stim.write(ch_reg(0, CH_IRQ_EN), 0xFF00)
+    stim.channel_ctrl(0, ctrl(True, False, 0, 1))
+    stim.wait(200)
+    ordered = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
+    first = next(i for i, e in enumerate(ordered) if e[1] == 0 and e[0] >= t0[half])
+    stim.run_events(ordered, hooks={first: lambda s: s.mark(2)})
+    stim.check_all([0])
+    stim.end()
+
+
+SCENARIOS = {
+    "tb_asrc": (scenario_faults, 1200),
+    "tb_asrc_ratios": (scenario_ratios, 640),
+    "tb_asrc_random": (scenario_random, 640),
+    "tb_asrc_full": (scenario_full, 300),
+    "tb_asrc_switch": (scenario_switch, 1500),
+    "tb_asrc_band": (scenario_band, 1500),
+    "tb_asrc_thdn": (scenario_thdn, 24000),
+    "tb_asrc_relock": (scenario_relock, 12000),
+}
+
+
+def build(name, seed=1, length=None):
+    scenario, default = SCENARIOS[name]
+    stim = Stim(name, seed)
+    scenario(stim, length or default)
+    return stim
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=sorted(SCENARIOS))
+    parser.add_argument("out")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--length", type=int, default=0)
+    args = parser.parse_args()
+    stim = build(args.test, args.seed, args.length or None)
+    stim.write_files(args.out)
+    outs = sum(len(d) for d in stim.unit.drained)
+    print("%s: %d records, %d output samples, %d parity errors"
+          % (args.test, len(stim.records), outs,
+             sum(len(ch.errors) for ch in stim.unit.channels)))
+    for line in stim.notes:
+        print(line)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,4 @@
++incdir+rtl/include
++incdir+dv/asrc
+-f rtl/asrc/asrc.f
+dv/asrc/tb_asrc_switch.sv

@@ -1,0 +1,11 @@
+// =============================================================================
+// tb_asrc_thdn.sv : converter THD+N record of a 1 kHz tone
+// =============================================================================
+`timescale 1ps / 1ps
+`include "rdn_defs.vh"
+
+module tb_asrc_thdn;
+
+`include "tb_asrc_body.svh"
+
+endmodule

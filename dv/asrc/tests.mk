@@ -1,0 +1,29 @@
+# =============================================================================
+# tests.mk : converter testbenches, their stimulus and the measurements
+# =============================================================================
+
+TESTS         += asrc/tb_asrc asrc/tb_asrc_ratios asrc/tb_asrc_random asrc/tb_asrc_full
+TESTS         += asrc/tb_asrc_switch asrc/tb_asrc_band
+
+ASRC_SEED     ?= 1
+ASRC_GEN       = dv/asrc/asrc_stim.py dv/asrc/asrc_model.py scripts/asrc_coef.py
+ASRC_STIM      = $(abspath $(BUILD)/asrc_stim/$(notdir $(TB))_$(ASRC_SEED))
+
+# the model writes the script and the expected results before the run
+$(BUILD)/asrc_stim/%/script.hex: $(ASRC_GEN)
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/asrc/asrc_stim.py $(shell echo $* | sed -e 's/_[0-9]*$$//') $(dir $@) \
+	  --seed $(ASRC_SEED) $(if $(ASRC_LENGTH),--length $(ASRC_LENGTH))
+
+ifneq ($(filter asrc/tb_asrc%,$(TB)),)
+sim-run sim4: $(BUILD)/asrc_stim/$(notdir $(TB))_$(ASRC_SEED)/script.hex
+override PLUSARGS += +stim=$(ASRC_STIM)
+endif
+
+# ------------------------------------------------------------------------------
+# THD+N, relock and lane load of the converter (outside CI)
+# ------------------------------------------------------------------------------
+.PHONY: asrc-measure
+
+asrc-measure:
+	$(PYTHON) dv/asrc/asrc_measure.py --build $(abspath $(BUILD))

@@ -1,4 +1,13 @@
 +incdir+rtl/include
 -f rtl/common/common.f
 rtl/asrc/rdn_asrc_coef.v
+rtl/asrc/rdn_asrc_mac.v
+rtl/asrc/rdn_asrc_lane.v
+rtl/asrc/rdn_asrc_buf.v
+rtl/asrc/rdn_asrc_div.v
+rtl/asrc/rdn_asrc_events.v
+rtl/asrc/rdn_asrc_fifo.v
+rtl/asrc/rdn_asrc_proc.v
+rtl/asrc/rdn_asrc_sched.v
+rtl/asrc/rdn_asrc_regs.v
 rtl/asrc/rdn_asrc.v

@@ -1,7 +1,7 @@
 // =============================================================================
 // rdn_asrc.v : sample-rate converter top
 // =============================================================================
-`include "rdn_defs.vh"
+`include "rdn_asrc_regs.vh"
 
 module rdn_asrc #(
     parameter [3:0] WINDOW = 4'h9
@@ -15,9 +15,9 @@ module rdn_asrc #(
     input  wire [19:0] rb_addr,
     input  wire [31:0] rb_wdata,
     input  wire [ 3:0] rb_wstrb,
-    output reg         rb_ack,
-    output reg  [31:0] rb_rdata,
-    output reg         rb_err,
+    output wire        rb_ack,
+    output wire [31:0] rb_rdata,
+    output wire        rb_err,
 
     // port frame events
     input wire [  3:0] frame_event,
@@ -43,29 +43,337 @@ module rdn_asrc #(
     output wire        irq
 );
 
-  wire hit = rb_req && !rb_ack && (rb_addr[19:16] == 4'd0) && (rb_addr[15:12] == WINDOW);
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer CHANNELS = `RDN_ASRC_CHANNELS;
+  localparam integer GROUPS = `RDN_ASRC_GROUPS;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rb_ack   <= 1'b0;
-      rb_rdata <= 32'd0;
-      rb_err   <= 1'b0;
-    end else begin
-      rb_ack   <= hit;
-      rb_rdata <= 32'd0;
-      rb_err   <= hit;
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  wire [           3:0] gen_en;
+  wire [         127:0] gen_period;
+  wire [           7:0] cfg_lock_count;
+  wire [           4:0] cfg_lock_sh;
+  wire [           4:0] cfg_unlock_sh;
+  wire [           4:0] cfg_kp_acq;
+  wire [           4:0] cfg_ki_acq;
+  wire [           4:0] cfg_kp_trk;
+  wire [           4:0] cfg_ki_trk;
+  wire [          16:0] cfg_step;
+  wire [  CHANNELS-1:0] ch_active;
+  wire [  CHANNELS-1:0] ch_clear_req;
+  wire [  CHANNELS-1:0] ch_clearing;
+  wire [CHANNELS*3-1:0] ch_in_src;
+  wire [CHANNELS*3-1:0] ch_out_src;
+  wire [ CHANNELS*3-1:0] ch_state;
+  wire [   CHANNELS-1:0] ch_form;
+  wire [CHANNELS*32-1:0] ch_ratio;
+  wire [CHANNELS*32-1:0] ch_phase;
+  wire [CHANNELS*16-1:0] ch_gain;
+  wire                   status_valid;
+  wire [            3:0] status_channel;
+  wire [            7:0] status_bits;
+  wire [   CHANNELS-1:0] evt_ovf;
+  wire [   CHANNELS-1:0] out_ovf;
+  wire [   CHANNELS-1:0] out_pushed;
+  wire [            1:0] lane_mult;
+  wire [            3:0] par_valid;
+  wire [           47:0] par_addr;
+  wire [            3:0] par_ready;
+
+  rdn_asrc_regs #(
+      .WINDOW  (WINDOW),
+      .CHANNELS(CHANNELS)
+  ) u_regs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rb_req             (rb_req),
+      .rb_write           (rb_write),
+      .rb_addr            (rb_addr),
+      .rb_wdata           (rb_wdata),
+      .rb_wstrb           (rb_wstrb),
+      .rb_ack             (rb_ack),
+      .rb_rdata           (rb_rdata),
+      .rb_err             (rb_err),
+      .gen_en             (gen_en),
+      .gen_period         (gen_period),
+      .cfg_lock_count     (cfg_lock_count),
+      .cfg_lock_sh        (cfg_lock_sh),
+      .cfg_unlock_sh      (cfg_unlock_sh),
+      .cfg_kp_acq         (cfg_kp_acq),
+      .cfg_ki_acq         (cfg_ki_acq),
+      .cfg_kp_trk         (cfg_kp_trk),
+      .cfg_ki_trk         (cfg_ki_trk),
+      .cfg_step           (cfg_step),
+      .ch_active          (ch_active),
+      .ch_clear_req       (ch_clear_req),
+      .ch_in_src          (ch_in_src),
+      .ch_out_src         (ch_out_src),
+      .ch_clearing        (ch_clearing),
+      .ch_state           (ch_state),
+      .ch_form            (ch_form),
+      .ch_ratio           (ch_ratio),
+      .ch_phase           (ch_phase),
+      .ch_gain            (ch_gain),
+      .proc_status_valid  (status_valid),
+      .proc_status_channel(status_channel),
+      .proc_status_bits   (status_bits),
+      .evt_ovf            (evt_ovf),
+      .out_ovf            (out_ovf),
+      .out_pushed         (out_pushed),
+      .lane_mult          (lane_mult),
+      .par_valid          (par_valid),
+      .par_addr           (par_addr),
+      .par_ready          (par_ready),
+      .err_valid          (err_valid),
+      .err_uncorr         (err_uncorr),
+      .err_synd           (err_synd),
+      .err_addr           (err_addr),
+      .irq                (irq)
+  );
+
+  // ===========================================================================
+  // Event capture and queues
+  // ===========================================================================
+  wire [   CHANNELS-1:0] head_valid;
+  wire [   CHANNELS-1:0] head_output;
+  wire [CHANNELS*32-1:0] head_time;
+  wire [   CHANNELS-1:0] head_pop;
+
+  rdn_asrc_events #(
+      .CHANNELS(CHANNELS)
+  ) u_events (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_event(frame_event),
+      .frame_time (frame_time),
+      .gen_en     (gen_en),
+      .gen_period (gen_period),
+      .ch_active  (ch_active),
+      .ch_in_src  (ch_in_src),
+      .ch_out_src (ch_out_src),
+      .head_valid (head_valid),
+      .head_output(head_output),
+      .head_time  (head_time),
+      .pop        (head_pop),
+      .evt_ovf    (evt_ovf)
+  );
+
+  // ===========================================================================
+  // Sample FIFOs and group endpoints
+  // ===========================================================================
+  wire [ 3:0] in_channel;
+  wire        in_pop;
+  wire [32:0] in_head;
+  wire        in_empty;
+  wire [ 1:0] in_entry;
+  wire        proc_push;
+  wire [ 3:0] proc_push_channel;
+  wire [23:0] proc_push_data;
+  wire [ 1:0] lane_push;
+  wire [ 7:0] lane_push_channel;
+  wire [47:0] lane_push_data;
+
+  rdn_asrc_fifo #(
+      .CHANNELS(CHANNELS),
+      .GROUPS  (GROUPS)
+  ) u_fifo (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ch_active         (ch_active),
+      .s_in_valid        (s_in_valid),
+      .s_in_ready        (s_in_ready),
+      .s_in_data         (s_in_data),
+      .s_in_par          (s_in_par),
+      .s_in_last         (s_in_last),
+      .m_out_valid       (m_out_valid),
+      .m_out_ready       (m_out_ready),
+      .m_out_data        (m_out_data),
+      .m_out_par         (m_out_par),
+      .m_out_last        (m_out_last),
+      .in_channel        (in_channel),
+      .in_pop            (in_pop),
+      .in_head           (in_head),
+      .in_empty          (in_empty),
+      .in_entry          (in_entry),
+      .proc_push         (proc_push),
+      .proc_push_channel (proc_push_channel),
+      .proc_push_data    (proc_push_data),
+      .lane0_push        (lane_push[0]),
+      .lane0_push_channel(lane_push_channel[3:0]),
+      .lane0_push_data   (lane_push_data[23:0]),
+      .lane1_push        (lane_push[1]),
+      .lane1_push_channel(lane_push_channel[7:4]),
+      .lane1_push_data   (lane_push_data[47:24]),
+      .out_ovf           (out_ovf),
+      .out_pushed        (out_pushed),
+      .err_valid         (par_valid[3]),
+      .err_addr          (par_addr[47:36]),
+      .err_ready         (par_ready[3])
+  );
+
+  // ===========================================================================
+  // Event processor
+  // ===========================================================================
+  wire        proc_wr_en;
+  wire [ 9:0] proc_wr_addr;
+  wire [40:0] proc_wr_data;
+  wire        job_valid;
+  wire        job_ready;
+  wire [ 1:0] job_kind;
+  wire [ 3:0] job_channel;
+  wire [15:0] job_base;
+  wire [23:0] job_frac;
+  wire [23:0] job_sample;
+  wire [25:0] job_scale;
+  wire [15:0] job_gain;
+  wire [15:0] job_last_emit;
+  wire [ 1:0] lane_done;
+  wire [ 7:0] lane_done_channel;
+
+  rdn_asrc_proc #(
+      .CHANNELS(CHANNELS)
+  ) u_proc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_lock_count    (cfg_lock_count),
+      .cfg_lock_sh       (cfg_lock_sh),
+      .cfg_unlock_sh     (cfg_unlock_sh),
+      .cfg_kp_acq        (cfg_kp_acq),
+      .cfg_ki_acq        (cfg_ki_acq),
+      .cfg_kp_trk        (cfg_kp_trk),
+      .cfg_ki_trk        (cfg_ki_trk),
+      .cfg_step          (cfg_step),
+      .ch_active         (ch_active),
+      .ch_clear_req      (ch_clear_req),
+      .ch_clearing       (ch_clearing),
+      .head_valid        (head_valid),
+      .head_output       (head_output),
+      .head_time         (head_time),
+      .pop               (head_pop),
+      .in_channel        (in_channel),
+      .in_pop            (in_pop),
+      .in_head           (in_head),
+      .in_empty          (in_empty),
+      .in_entry          (in_entry),
+      .wr_en             (proc_wr_en),
+      .wr_addr           (proc_wr_addr),
+      .wr_data           (proc_wr_data),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job_kind          (job_kind),
+      .job_channel       (job_channel),
+      .job_base          (job_base),
+      .job_frac          (job_frac),
+      .job_sample        (job_sample),
+      .job_scale         (job_scale),
+      .job_gain          (job_gain),
+      .job_last_emit     (job_last_emit),
+      .lane0_done        (lane_done[0]),
+      .lane0_done_channel(lane_done_channel[3:0]),
+      .lane1_done        (lane_done[1]),
+      .lane1_done_channel(lane_done_channel[7:4]),
+      .push_valid        (proc_push),
+      .push_channel      (proc_push_channel),
+      .push_data         (proc_push_data),
+      .err_valid         (par_valid[0]),
+      .err_addr          (par_addr[11:0]),
+      .err_ready         (par_ready[0]),
+      .status_valid      (status_valid),
+      .status_channel    (status_channel),
+      .status_bits       (status_bits),
+      .ch_state          (ch_state),
+      .ch_form           (ch_form),
+      .ch_ratio          (ch_ratio),
+      .ch_phase          (ch_phase),
+      .ch_gain           (ch_gain)
+  );
+
+  // ===========================================================================
+  // Scheduler and lanes
+  // ===========================================================================
+  wire [ 1:0] lane_idle;
+  wire [ 1:0] lane_start;
+  wire [ 1:0] lane_rd_req;
+  wire [19:0] lane_rd_addr;
+  wire [ 1:0] lane_rd_gnt;
+  wire [ 1:0] lane_wr_req;
+  wire [19:0] lane_wr_addr;
+  wire [81:0] lane_wr_data;
+  wire [ 1:0] lane_wr_gnt;
+  wire [40:0] buf_rd_data;
+
+  rdn_asrc_sched u_sched (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_valid (job_valid),
+      .job_ready (job_ready),
+      .lane_idle (lane_idle),
+      .lane_start(lane_start)
+  );
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
+      rdn_asrc_lane u_lane (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .start        (lane_start[lane]),
+          .job_kind     (job_kind),
+          .job_channel  (job_channel),
+          .job_base     (job_base),
+          .job_frac     (job_frac),
+          .job_sample   (job_sample),
+          .job_scale    (job_scale),
+          .job_gain     (job_gain),
+          .job_last_emit(job_last_emit),
+          .idle         (lane_idle[lane]),
+          .done         (lane_done[lane]),
+          .done_channel (lane_done_channel[lane*4+:4]),
+          .rd_req       (lane_rd_req[lane]),
+          .rd_addr      (lane_rd_addr[lane*10+:10]),
+          .rd_gnt       (lane_rd_gnt[lane]),
+          .rd_data      (buf_rd_data),
+          .wr_req       (lane_wr_req[lane]),
+          .wr_addr      (lane_wr_addr[lane*10+:10]),
+          .wr_data      (lane_wr_data[lane*41+:41]),
+          .wr_gnt       (lane_wr_gnt[lane]),
+          .push_valid   (lane_push[lane]),
+          .push_channel (lane_push_channel[lane*4+:4]),
+          .push_data    (lane_push_data[lane*24+:24]),
+          .err_valid    (par_valid[1+lane]),
+          .err_addr     (par_addr[(1+lane)*12+:12]),
+          .err_ready    (par_ready[1+lane]),
+          .mult         (lane_mult[lane])
+      );
     end
-  end
+  endgenerate
 
-  assign s_in_ready  = 4'd0;
-  assign m_out_valid = 4'd0;
-  assign m_out_data  = 128'd0;
-  assign m_out_par   = 4'd0;
-  assign m_out_last  = 4'd0;
-  assign err_valid   = 1'b0;
-  assign err_uncorr  = 1'b0;
-  assign err_synd    = 8'd0;
-  assign err_addr    = 32'd0;
-  assign irq         = 1'b0;
+  // ===========================================================================
+  // Sample buffer
+  // ===========================================================================
+  rdn_asrc_buf u_buf (
+      .clk          (clk),
+      .proc_wr_en   (proc_wr_en),
+      .proc_wr_addr (proc_wr_addr),
+      .proc_wr_data (proc_wr_data),
+      .lane0_rd_req (lane_rd_req[0]),
+      .lane0_rd_addr(lane_rd_addr[9:0]),
+      .lane0_rd_gnt (lane_rd_gnt[0]),
+      .lane0_wr_req (lane_wr_req[0]),
+      .lane0_wr_addr(lane_wr_addr[9:0]),
+      .lane0_wr_data(lane_wr_data[40:0]),
+      .lane0_wr_gnt (lane_wr_gnt[0]),
+      .lane1_rd_req (lane_rd_req[1]),
+      .lane1_rd_addr(lane_rd_addr[19:10]),
+      .lane1_rd_gnt (lane_rd_gnt[1]),
+      .lane1_wr_req (lane_wr_req[1]),
+      .lane1_wr_addr(lane_wr_addr[19:10]),
+      .lane1_wr_data(lane_wr_data[81:41]),
+      .lane1_wr_gnt (lane_wr_gnt[1]),
+      .rd_data      (buf_rd_data)
+  );
 
 endmodule

@@ -1,0 +1,305 @@
+// =============================================================================
+// rdn_asrc_fifo.v : converter sample FIFOs and group endpoints
+// =============================================================================
+`include "rdn_asrc_regs.vh"
+
+module rdn_asrc_fifo #(
+    parameter integer CHANNELS = 16,
+    parameter integer GROUPS   = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [CHANNELS-1:0] ch_active,
+
+    // group input endpoints (DMA sinks)
+    input  wire [     GROUPS-1:0] s_in_valid,
+    output wire [     GROUPS-1:0] s_in_ready,
+    input  wire [  GROUPS*32-1:0] s_in_data,
+    input  wire [     GROUPS-1:0] s_in_par,
+    input  wire [     GROUPS-1:0] s_in_last,
+
+    // group output endpoints (DMA sources)
+    output wire [     GROUPS-1:0] m_out_valid,
+    input  wire [     GROUPS-1:0] m_out_ready,
+    output wire [  GROUPS*32-1:0] m_out_data,
+    output wire [     GROUPS-1:0] m_out_par,
+    output wire [     GROUPS-1:0] m_out_last,
+
+    // input FIFO head of one channel, toward the event processor
+    input  wire [ 3:0] in_channel,
+    input  wire        in_pop,
+    output wire [32:0] in_head,
+    output wire        in_empty,
+    output wire [ 1:0] in_entry,
+
+    // output pushes from the processor and the two lanes
+    input wire        proc_push,
+    input wire [ 3:0] proc_push_channel,
+    input wire [23:0] proc_push_data,
+    input wire        lane0_push,
+    input wire [ 3:0] lane0_push_channel,
+    input wire [23:0] lane0_push_data,
+    input wire        lane1_push,
+    input wire [ 3:0] lane1_push_channel,
+    input wire [23:0] lane1_push_data,
+
+    // per-channel push results
+    output reg [CHANNELS-1:0] out_ovf,
+    output reg [CHANNELS-1:0] out_pushed,
+
+    // output FIFO parity errors
+    output wire        err_valid,
+    output wire [11:0] err_addr,
+    input  wire        err_ready
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer DEPTH = `RDN_ASRC_FIFO;
+  localparam integer IN_W = 33;
+  localparam integer OUT_W = 25;
+  localparam integer SAMPLE_W = 24;
+  localparam integer PER_GROUP = CHANNELS / GROUPS;
+
+  // ===========================================================================
+  // Input FIFOs
+  // ===========================================================================
+  reg  [IN_W-1:0] in_mem      [0:CHANNELS*DEPTH-1];
+  reg  [     1:0] in_rd_reg   [0:CHANNELS-1];
+  reg  [     1:0] in_wr_reg   [0:CHANNELS-1];
+  reg  [     2:0] in_count_reg[0:CHANNELS-1];
+  wire [CHANNELS-1:0] in_full;
+  wire [CHANNELS-1:0] in_push;
+  wire [IN_W-1:0] in_push_entry[0:GROUPS-1];
+
+  genvar channel;
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_in
+      localparam [3:0] ID = channel;
+      wire popped = in_pop && (in_channel == channel) && (in_count_reg[channel] != 3'd0);
+      assign in_full[channel] = in_count_reg[channel] == DEPTH[2:0];
+
+      always @(posedge clk) begin
+        if (!rst_n || !ch_active[channel]) begin
+          in_rd_reg[channel]    <= 2'd0;
+          in_wr_reg[channel]    <= 2'd0;
+          in_count_reg[channel] <= 3'd0;
+        end else begin
+          if (in_push[channel]) begin
+            in_wr_reg[channel] <= in_wr_reg[channel] + 2'd1;
+          end
+          if (popped) begin
+            in_rd_reg[channel] <= in_rd_reg[channel] + 2'd1;
+          end
+          in_count_reg[channel] <= in_count_reg[channel] + {2'd0, in_push[channel]} -
+              {2'd0, popped};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (in_push[channel]) begin
+          in_mem[{ID, in_wr_reg[channel]}] <= in_push_entry[channel/PER_GROUP];
+        end
+      end
+    end
+  endgenerate
+
+  assign in_head  = in_mem[{in_channel, in_rd_reg[in_channel]}];
+  assign in_empty = in_count_reg[in_channel] == 3'd0;
+  assign in_entry = in_rd_reg[in_channel];
+
+  // ===========================================================================
+  // Output FIFOs
+  // ===========================================================================
+  reg  [OUT_W-1:0] out_mem      [0:CHANNELS*DEPTH-1];
+  reg  [      1:0] out_rd_reg   [0:CHANNELS-1];
+  reg  [      1:0] out_wr_reg   [0:CHANNELS-1];
+  reg  [      2:0] out_count_reg[0:CHANNELS-1];
+  wire [CHANNELS-1:0] out_pop;
+
+  generate
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_out
+      localparam [3:0] ID = channel;
+      wire from_lane0 = lane0_push && (lane0_push_channel == channel);
+      wire from_lane1 = lane1_push && (lane1_push_channel == channel);
+      wire from_proc = proc_push && (proc_push_channel == channel);
+      wire [SAMPLE_W-1:0] sample = from_lane0 ? lane0_push_data :
+          from_lane1 ? lane1_push_data : proc_push_data;
+      wire offered = ch_active[channel] && (from_lane0 || from_lane1 || from_proc);
+      wire full = out_count_reg[channel] == DEPTH[2:0];
+      wire pushed = offered && !full;
+
+      always @(posedge clk) begin
+        if (!rst_n || !ch_active[channel]) begin
+          out_rd_reg[channel]    <= 2'd0;
+          out_wr_reg[channel]    <= 2'd0;
+          out_count_reg[channel] <= 3'd0;
+          out_ovf[channel]       <= 1'b0;
+          out_pushed[channel]    <= 1'b0;
+        end else begin
+          if (pushed) begin
+            out_wr_reg[channel] <= out_wr_reg[channel] + 2'd1;
+          end
+          if (out_pop[channel]) begin
+            out_rd_reg[channel] <= out_rd_reg[channel] + 2'd1;
+          end
+          out_count_reg[channel] <= out_count_reg[channel] + {2'd0, pushed} -
+              {2'd0, out_pop[channel]};
+          out_ovf[channel]    <= offered && full;
+          out_pushed[channel] <= pushed;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pushed) begin
+          out_mem[{ID, out_wr_reg[channel]}] <= {^sample, sample};
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Group endpoints
+  // ===========================================================================
+  reg [3:0] err_mask_reg [0:GROUPS-1];
+  reg [7:0] err_entry_reg[0:GROUPS-1];
+  wire [GROUPS*4-1:0] err_clear;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam integer FIRST = group * PER_GROUP;
+      wire [PER_GROUP-1:0] active = ch_active[FIRST+:PER_GROUP];
+
+      // ---------------------------------------------------------------------
+      // Input frames
+      // ---------------------------------------------------------------------
+      reg [1:0] in_pos_reg;
+      reg in_ready_reg;
+      wire [PER_GROUP-1:0] in_room;
+      wire in_start = (|active) && (&(~active | in_room));
+      wire in_take = in_ready_reg && s_in_valid[group];
+      wire in_end = s_in_last[group] || (in_pos_reg == 2'd3);
+
+      assign in_push_entry[group] = {s_in_par[group], s_in_data[group*32+:32]};
+      assign s_in_ready[group] = in_ready_reg;
+
+      genvar slot;
+      for (slot = 0; slot < PER_GROUP; slot = slot + 1) begin : g_slot
+        assign in_room[slot] = !in_full[FIRST+slot];
+        assign in_push[FIRST+slot] = in_take && (in_pos_reg == slot) && active[slot] &&
+            !in_full[FIRST+slot];
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          in_pos_reg   <= 2'd0;
+          in_ready_reg <= 1'b0;
+        end else if (in_take) begin
+          if (in_end) begin
+            in_pos_reg   <= 2'd0;
+            in_ready_reg <= 1'b0;
+          end else begin
+            in_pos_reg <= in_pos_reg + 2'd1;
+          end
+        end else if (in_pos_reg == 2'd0) begin
+          in_ready_reg <= in_start;
+        end
+      end
+
+      // ---------------------------------------------------------------------
+      // Output frames
+      // ---------------------------------------------------------------------
+      reg [1:0] out_pos_reg;
+      reg out_valid_reg;
+      reg [SAMPLE_W-1:0] out_data_reg;
+      reg out_par_reg;
+      wire [PER_GROUP-1:0] out_ready;
+
+      for (slot = 0; slot < PER_GROUP; slot = slot + 1) begin : g_ready
+        assign out_ready[slot] = out_count_reg[FIRST+slot] != 3'd0;
+      end
+
+      wire out_start = (|active) && (&(~active | out_ready)) && (err_mask_reg[group] == 4'd0);
+      wire out_take = out_valid_reg && m_out_ready[group];
+      wire out_load_first = !out_valid_reg && out_start;
+      wire out_load_next = out_take && (out_pos_reg != 2'd3);
+      wire out_load = out_load_first || out_load_next;
+      wire [1:0] load_pos = out_load_first ? 2'd0 : out_pos_reg + 2'd1;
+      wire [3:0] load_channel = FIRST[3:0] + {2'd0, load_pos};
+      wire load_live = active[load_pos] && out_ready[load_pos];
+      wire [OUT_W-1:0] load_entry = out_mem[{load_channel, out_rd_reg[load_channel]}];
+      wire load_bad = load_live && (^load_entry);
+
+      for (slot = 0; slot < PER_GROUP; slot = slot + 1) begin : g_pop
+        assign out_pop[FIRST+slot] = out_load && load_live && (load_pos == slot);
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          out_pos_reg          <= 2'd0;
+          out_valid_reg        <= 1'b0;
+          out_data_reg         <= {SAMPLE_W{1'b0}};
+          out_par_reg          <= 1'b0;
+          err_mask_reg[group]  <= 4'd0;
+          err_entry_reg[group] <= 8'd0;
+        end else begin
+          err_mask_reg[group] <= err_mask_reg[group] & ~err_clear[group*4+:4];
+          if (out_load) begin
+            out_valid_reg <= 1'b1;
+            out_pos_reg   <= load_pos;
+            if (load_live && !load_bad) begin
+              out_data_reg <= load_entry[SAMPLE_W-1:0];
+              out_par_reg  <= load_entry[SAMPLE_W];
+            end else begin
+              out_data_reg <= {SAMPLE_W{1'b0}};
+              out_par_reg  <= 1'b0;
+            end
+            if (load_bad) begin
+              err_mask_reg[group][load_pos] <= 1'b1;
+              err_entry_reg[group][load_pos*2+:2] <= out_rd_reg[load_channel];
+            end
+          end else if (out_take) begin
+            out_valid_reg <= 1'b0;
+            out_pos_reg   <= 2'd0;
+          end
+        end
+      end
+
+      assign m_out_valid[group] = out_valid_reg;
+      assign m_out_data[group*32+:32] = {out_data_reg, 8'h00};
+      assign m_out_par[group] = out_par_reg;
+      assign m_out_last[group] = out_pos_reg == 2'd3;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Output parity errors, lowest group and position first
+  // ===========================================================================
+  wire [GROUPS*4-1:0] err_pending;
+  reg  [         3:0] err_pick;
+  integer             scan;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_err
+      assign err_pending[group*4+:4] = err_mask_reg[group];
+    end
+  endgenerate
+
+  always @* begin
+    err_pick = 4'd0;
+    for (scan = GROUPS * 4 - 1; scan >= 0; scan = scan - 1) begin
+      if (err_pending[scan]) begin
+        err_pick = scan[3:0];
+      end
+    end
+  end
+
+  wire [7:0] pick_entries = err_entry_reg[err_pick[3:2]];
+  assign err_valid = |err_pending;
+  assign err_addr  = {err_pick, 6'd0, pick_entries[err_pick[1:0]*2+:2]};
+  assign err_clear = (err_valid && err_ready) ? (16'd1 << err_pick) : 16'd0;
+
+endmodule

@@ -1,0 +1,521 @@
+// =============================================================================
+// rdn_asrc_lane.v : converter MAC lane and its job sequencer
+// =============================================================================
+`include "rdn_asrc_regs.vh"
+
+module rdn_asrc_lane (
+    input wire clk,
+    input wire rst_n,
+
+    // job from the scheduler, taken while idle
+    input  wire        start,
+    input  wire [ 1:0] job_kind,
+    input  wire [ 3:0] job_channel,
+    input  wire [15:0] job_base,
+    input  wire [23:0] job_frac,
+    input  wire [23:0] job_sample,
+    input  wire [25:0] job_scale,
+    input  wire [15:0] job_gain,
+    input  wire [15:0] job_last_emit,
+    output wire        idle,
+    output reg         done,
+    output reg  [ 3:0] done_channel,
+
+    // sample buffer
+    output wire        rd_req,
+    output wire [ 9:0] rd_addr,
+    input  wire        rd_gnt,
+    input  wire [40:0] rd_data,
+    output wire        wr_req,
+    output wire [ 9:0] wr_addr,
+    output wire [40:0] wr_data,
+    input  wire        wr_gnt,
+
+    // output sample
+    output reg         push_valid,
+    output reg  [ 3:0] push_channel,
+    output reg  [23:0] push_data,
+
+    // parity error
+    output wire        err_valid,
+    output wire [11:0] err_addr,
+    input  wire        err_ready,
+
+    // one pulse per multiplication started
+    output wire mult
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam integer TAPS = `RDN_ASRC_TAPS;
+  localparam integer BRANCHES = `RDN_ASRC_BRANCHES;
+  localparam integer DATA_W = 40;
+  localparam integer ENTRY_W = DATA_W + 1;
+  localparam integer COEF_W = 28;
+  localparam integer ACC_W = 72;
+  localparam integer TAG_W = 6;
+  localparam integer WIDE_W = 48;
+  localparam integer SAMPLE_W = 24;
+  localparam [TAG_W-4:0] DEST_NONE = 3'd0;
+  localparam [TAG_W-4:0] DEST_V = 3'd1;
+  localparam [TAG_W-4:0] DEST_T = 3'd2;
+  localparam [TAG_W-4:0] DEST_U = 3'd3;
+  localparam [TAG_W-4:0] DEST_X = 3'd4;
+  localparam [TAG_W-4:0] DEST_SCALE = 3'd5;
+  localparam [TAG_W-4:0] DEST_OUT = 3'd6;
+
+  localparam [3:0] L_IDLE = 4'd0;
+  localparam [3:0] L_LOAD = 4'd1;
+  localparam [3:0] L_CHECK = 4'd2;
+  localparam [3:0] L_POWER = 4'd3;
+  localparam [3:0] L_POWER_WAIT = 4'd4;
+  localparam [3:0] L_BRANCH = 4'd5;
+  localparam [3:0] L_DRAIN = 4'd6;
+  localparam [3:0] L_HORNER = 4'd7;
+  localparam [3:0] L_HORNER_WAIT = 4'd8;
+  localparam [3:0] L_WRITE = 4'd9;
+  localparam [3:0] L_SCALE = 4'd10;
+  localparam [3:0] L_SCALE_WAIT = 4'd11;
+  localparam [3:0] L_ROUND = 4'd12;
+  localparam [3:0] L_GAIN = 4'd13;
+  localparam [3:0] L_GAIN_WAIT = 4'd14;
+  localparam [3:0] L_FINISH = 4'd15;
+
+  localparam signed [WIDE_W-1:0] SAMPLE_MAX = 48'sd8388607;
+  localparam signed [WIDE_W-1:0] SAMPLE_MIN = -48'sd8388608;
+
+  // ===========================================================================
+  // Job registers
+  // ===========================================================================
+  reg [ 3:0] state_reg;
+  reg [ 1:0] kind_reg;
+  reg [ 3:0] channel_reg;
+  reg [15:0] base_reg;
+  reg [23:0] frac_reg;
+  reg [25:0] scale_reg;
+  reg [15:0] gain_reg;
+  reg [15:0] last_emit_reg;
+
+  wire is_direct = kind_reg == `RDN_ASRC_JOB_DIRECT;
+  wire is_spread = kind_reg == `RDN_ASRC_JOB_SPREAD;
+  wire [3:0] load_count = (kind_reg == `RDN_ASRC_JOB_EMIT) ? 4'd1 : 4'd8;
+
+  // ===========================================================================
+  // Working registers
+  // ===========================================================================
+  reg [ENTRY_W-1:0] tap_reg  [0:TAPS-1];
+  reg [ DATA_W-1:0] value_reg[0:BRANCHES-1];
+  reg [ WIDE_W-1:0] t_reg;
+  reg [SAMPLE_W-1:0] y_reg;
+  reg [   TAPS-1:0] bad_reg;
+
+  // loop counters: issue, returned, outer and inner
+  reg [3:0] issue_reg;
+  reg [3:0] returned_reg;
+  reg [2:0] outer_reg;
+  reg [2:0] inner_reg;
+  reg [2:0] step_reg;
+  reg [2:0] inflight_reg;
+  reg       rd_pending_reg;
+  reg [2:0] rd_tap_reg;
+  reg       err_pending_reg;
+
+  // ===========================================================================
+  // Tap addresses
+  // ===========================================================================
+  // entry of tap i is base - 3 + i for the direct and spread jobs, and the
+  // base itself for an emission
+  wire [5:0] tap_offset = (kind_reg == `RDN_ASRC_JOB_EMIT) ? 6'd0 : 6'd61;
+  wire [5:0] rd_entry = base_reg[5:0] + tap_offset + {3'd0, issue_reg[2:0]};
+  wire [5:0] wr_entry = base_reg[5:0] + tap_offset + {3'd0, inner_reg};
+
+  assign rd_req  = (state_reg == L_LOAD) && (issue_reg < load_count);
+  assign rd_addr = {channel_reg, rd_entry};
+
+  // ===========================================================================
+  // Spread window
+  // ===========================================================================
+  wire [15:0] spread_index = base_reg - 16'd3 + {13'd0, inner_reg};
+  wire [15:0] since_emit = spread_index - last_emit_reg;
+  wire in_window = (since_emit != 16'd0) && (since_emit[15:6] == 10'd0);
+  wire spread_write = is_spread && in_window;
+  wire emit_write = !is_spread;
+
+  wire [DATA_W-1:0] write_value = emit_write ? {DATA_W{1'b0}} : tap_reg[inner_reg][DATA_W-1:0];
+  wire write_parity = emit_write ? 1'b0 : ((^write_value) ^ bad_reg[inner_reg]);
+
+  assign wr_req  = (state_reg == L_WRITE) && (spread_write || emit_write);
+  assign wr_addr = {channel_reg, wr_entry};
+  assign wr_data = {write_parity, write_value};
+
+  // ===========================================================================
+  // Coefficient table
+  // ===========================================================================
+  wire [2:0] coef_branch = is_direct ? outer_reg : inner_reg;
+  wire [2:0] coef_tap = is_direct ? inner_reg : outer_reg;
+  wire [COEF_W-1:0] coef;
+
+  rdn_asrc_coef u_coef (
+      .branch(coef_branch),
+      .piece (3'd7 - coef_tap),
+      .coef  (coef)
+  );
+
+  // ===========================================================================
+  // Operation select
+  // ===========================================================================
+  reg              op_valid;
+  reg              op_load;
+  reg [DATA_W-1:0] op_a;
+  reg [COEF_W-1:0] op_b;
+  reg [DATA_W-1:0] op_preload;
+  reg [ TAG_W-1:0] op_tag;
+
+  wire [DATA_W-1:0] y_wide = {{(DATA_W - SAMPLE_W) {y_reg[SAMPLE_W-1]}}, y_reg};
+  wire branch_last = is_direct ? (inner_reg == 3'd7) : (inner_reg == 3'd5);
+
+  always @* begin
+    op_valid   = 1'b0;
+    op_load    = 1'b0;
+    op_a       = {DATA_W{1'b0}};
+    op_b       = {COEF_W{1'b0}};
+    op_preload = {DATA_W{1'b0}};
+    op_tag     = {DEST_NONE, 3'd0};
+    case (state_reg)
+      L_POWER: begin
+        op_valid = 1'b1;
+        op_load  = 1'b1;
+        op_a     = value_reg[step_reg-3'd1];
+        op_b     = {4'd0, frac_reg};
+        op_tag   = {DEST_U, step_reg};
+      end
+      L_BRANCH: begin
+        op_valid = 1'b1;
+        op_b     = coef;
+        if (is_direct) begin
+          op_load = inner_reg == 3'd0;
+          op_a    = tap_reg[inner_reg][DATA_W-1:0];
+          op_tag  = branch_last ? {DEST_V, outer_reg} : {DEST_NONE, 3'd0};
+        end else begin
+          op_load    = inner_reg == 3'd0;
+          op_a       = value_reg[inner_reg];
+          op_preload = tap_reg[outer_reg][DATA_W-1:0];
+          op_tag     = branch_last ? {DEST_X, outer_reg} : {DEST_NONE, 3'd0};
+        end
+      end
+      L_HORNER: begin
+        op_valid   = 1'b1;
+        op_load    = 1'b1;
+        op_a       = t_reg[DATA_W-1:0];
+        op_b       = {4'd0, frac_reg};
+        op_preload = value_reg[step_reg];
+        op_tag     = {DEST_T, 3'd0};
+      end
+      L_SCALE: begin
+        op_valid = 1'b1;
+        op_load  = 1'b1;
+        op_a     = tap_reg[0][DATA_W-1:0];
+        op_b     = {2'd0, scale_reg};
+        op_tag   = {DEST_SCALE, 3'd0};
+      end
+      L_GAIN: begin
+        op_valid = 1'b1;
+        op_load  = 1'b1;
+        op_a     = y_wide;
+        op_b     = {12'd0, gain_reg};
+        op_tag   = {DEST_OUT, 3'd0};
+      end
+      default: begin
+        op_valid = 1'b0;
+      end
+    endcase
+  end
+
+  assign mult = op_valid;
+
+  // ===========================================================================
+  // MAC pipeline
+  // ===========================================================================
+  wire             res_valid;
+  wire [TAG_W-1:0] res_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the lowest bits are below every result field
+  wire [ ACC_W-1:0] acc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rdn_asrc_mac #(
+      .A_W  (DATA_W),
+      .B_W  (COEF_W),
+      .ACC_W(ACC_W),
+      .TAG_W(TAG_W)
+  ) u_mac (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .op_valid  (op_valid),
+      .op_load   (op_load),
+      .op_a      (op_a),
+      .op_b      (op_b),
+      .op_preload(op_preload),
+      .op_tag    (op_tag),
+      .res_valid (res_valid),
+      .res_tag   (res_tag),
+      .acc       (acc)
+  );
+
+  wire drained = (inflight_reg == 3'd0) && !op_valid;
+
+  // ===========================================================================
+  // Rounding to a sample
+  // ===========================================================================
+  wire [WIDE_W-1:0] rounded = $signed(t_reg + 48'd32) >>> 6;
+  wire [SAMPLE_W-1:0] saturated =
+      ($signed(rounded) > SAMPLE_MAX) ? SAMPLE_MAX[SAMPLE_W-1:0] :
+      ($signed(rounded) < SAMPLE_MIN) ? SAMPLE_MIN[SAMPLE_W-1:0] : rounded[SAMPLE_W-1:0];
+
+  // first failing tap, for the error address
+  reg [2:0] bad_tap;
+  integer   scan;
+  always @* begin
+    bad_tap = 3'd0;
+    for (scan = TAPS - 1; scan >= 0; scan = scan - 1) begin
+      if (bad_reg[scan]) begin
+        bad_tap = scan[2:0];
+      end
+    end
+  end
+
+  wire any_bad = |bad_reg;
+  wire [5:0] bad_entry = base_reg[5:0] + tap_offset + {3'd0, bad_tap};
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+  integer index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= L_IDLE;
+      kind_reg        <= `RDN_ASRC_JOB_DIRECT;
+      channel_reg     <= 4'd0;
+      base_reg        <= 16'd0;
+      frac_reg        <= 24'd0;
+      scale_reg       <= 26'd0;
+      gain_reg        <= 16'd0;
+      last_emit_reg   <= 16'd0;
+      t_reg           <= {WIDE_W{1'b0}};
+      y_reg           <= {SAMPLE_W{1'b0}};
+      bad_reg         <= {TAPS{1'b0}};
+      issue_reg       <= 4'd0;
+      returned_reg    <= 4'd0;
+      outer_reg       <= 3'd0;
+      inner_reg       <= 3'd0;
+      step_reg        <= 3'd0;
+      inflight_reg    <= 3'd0;
+      rd_pending_reg  <= 1'b0;
+      rd_tap_reg      <= 3'd0;
+      err_pending_reg <= 1'b0;
+      done            <= 1'b0;
+      done_channel    <= 4'd0;
+      push_valid      <= 1'b0;
+      push_channel    <= 4'd0;
+      push_data       <= {SAMPLE_W{1'b0}};
+      for (index = 0; index < TAPS; index = index + 1) begin
+        tap_reg[index] <= {ENTRY_W{1'b0}};
+      end
+      for (index = 0; index < BRANCHES; index = index + 1) begin
+        value_reg[index] <= {DATA_W{1'b0}};
+      end
+    end else begin
+      done       <= 1'b0;
+      push_valid <= 1'b0;
+
+      // operations in flight
+      case ({op_valid, res_valid})
+        2'b10:   inflight_reg <= inflight_reg + 3'd1;
+        2'b01:   inflight_reg <= inflight_reg - 3'd1;
+        default: inflight_reg <= inflight_reg;
+      endcase
+
+      // buffer reads return a cycle after their grant
+      rd_pending_reg <= rd_req && rd_gnt;
+      rd_tap_reg     <= issue_reg[2:0];
+      if (rd_pending_reg) begin
+        tap_reg[rd_tap_reg] <= rd_data;
+        returned_reg        <= returned_reg + 4'd1;
+      end
+      if (rd_req && rd_gnt) begin
+        issue_reg <= issue_reg + 4'd1;
+      end
+
+      // results by destination
+      if (res_valid) begin
+        case (res_tag[TAG_W-1:3])
+          DEST_V:     value_reg[res_tag[2:0]] <= acc[57:18];
+          DEST_U:     value_reg[res_tag[2:0]] <= acc[63:24];
+          DEST_X:     tap_reg[res_tag[2:0]][DATA_W-1:0] <= acc[63:24];
+          DEST_T:     t_reg <= {{(WIDE_W - DATA_W) {acc[63]}}, acc[63:24]};
+          DEST_SCALE: t_reg <= acc[71:24];
+          DEST_OUT:   push_data <= acc[38:15];
+          default:    t_reg <= t_reg;
+        endcase
+      end
+
+      case (state_reg)
+        L_IDLE: begin
+          if (start) begin
+            kind_reg      <= job_kind;
+            channel_reg   <= job_channel;
+            base_reg      <= job_base;
+            frac_reg      <= job_frac;
+            scale_reg     <= job_scale;
+            gain_reg      <= job_gain;
+            last_emit_reg <= job_last_emit;
+            value_reg[0]  <= {{(DATA_W - SAMPLE_W - 6) {job_sample[SAMPLE_W-1]}}, job_sample, 6'd0};
+            issue_reg     <= 4'd0;
+            returned_reg  <= 4'd0;
+            state_reg     <= L_LOAD;
+          end
+        end
+
+        L_LOAD: begin
+          if (returned_reg == load_count) begin
+            state_reg <= L_CHECK;
+          end
+        end
+
+        L_CHECK: begin
+          for (index = 0; index < TAPS; index = index + 1) begin
+            bad_reg[index] <= (index < load_count) && (^tap_reg[index]);
+          end
+          outer_reg <= 3'd0;
+          inner_reg <= 3'd0;
+          step_reg  <= 3'd1;
+          case (kind_reg)
+            `RDN_ASRC_JOB_DIRECT: state_reg <= L_BRANCH;
+            `RDN_ASRC_JOB_SPREAD: state_reg <= L_POWER;
+            default:              state_reg <= L_WRITE;
+          endcase
+        end
+
+        // powers of the spread position, each waiting for the last
+        L_POWER: begin
+          state_reg <= L_POWER_WAIT;
+        end
+
+        L_POWER_WAIT: begin
+          if (drained) begin
+            if (step_reg == 3'd5) begin
+              state_reg <= L_BRANCH;
+            end else begin
+              step_reg  <= step_reg + 3'd1;
+              state_reg <= L_POWER;
+            end
+          end
+        end
+
+        // 48 branch products, streamed
+        L_BRANCH: begin
+          if (branch_last) begin
+            inner_reg <= 3'd0;
+            if (outer_reg == (is_direct ? 3'd5 : 3'd7)) begin
+              state_reg <= L_DRAIN;
+            end else begin
+              outer_reg <= outer_reg + 3'd1;
+            end
+          end else begin
+            inner_reg <= inner_reg + 3'd1;
+          end
+        end
+
+        L_DRAIN: begin
+          if (drained) begin
+            if (is_direct) begin
+              t_reg     <= {{(WIDE_W - DATA_W) {value_reg[5][DATA_W-1]}}, value_reg[5]};
+              step_reg  <= 3'd4;
+              state_reg <= L_HORNER;
+            end else begin
+              inner_reg <= 3'd0;
+              state_reg <= L_WRITE;
+            end
+          end
+        end
+
+        // Horner steps from branch 4 down to 0
+        L_HORNER: begin
+          state_reg <= L_HORNER_WAIT;
+        end
+
+        L_HORNER_WAIT: begin
+          if (drained) begin
+            if (step_reg == 3'd0) begin
+              state_reg <= L_ROUND;
+            end else begin
+              step_reg  <= step_reg - 3'd1;
+              state_reg <= L_HORNER;
+            end
+          end
+        end
+
+        // spread results back, or the emitted entry cleared
+        L_WRITE: begin
+          if (!wr_req || wr_gnt) begin
+            if (!is_spread) begin
+              state_reg <= L_SCALE;
+            end else if (inner_reg == 3'd7) begin
+              state_reg <= L_FINISH;
+            end else begin
+              inner_reg <= inner_reg + 3'd1;
+            end
+          end
+        end
+
+        L_SCALE: begin
+          state_reg <= L_SCALE_WAIT;
+        end
+
+        L_SCALE_WAIT: begin
+          if (drained) begin
+            state_reg <= L_ROUND;
+          end
+        end
+
+        L_ROUND: begin
+          y_reg     <= any_bad ? {SAMPLE_W{1'b0}} : saturated;
+          state_reg <= L_GAIN;
+        end
+
+        L_GAIN: begin
+          state_reg <= L_GAIN_WAIT;
+        end
+
+        L_GAIN_WAIT: begin
+          if (drained) begin
+            push_valid      <= 1'b1;
+            push_channel    <= channel_reg;
+            err_pending_reg <= any_bad;
+            state_reg       <= L_FINISH;
+          end
+        end
+
+        L_FINISH: begin
+          if (!err_pending_reg || err_ready) begin
+            err_pending_reg <= 1'b0;
+            done            <= 1'b1;
+            done_channel    <= channel_reg;
+            state_reg       <= L_IDLE;
+          end
+        end
+
+        default: begin
+          state_reg <= L_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign idle      = state_reg == L_IDLE;
+  assign err_valid = (state_reg == L_FINISH) && err_pending_reg;
+  assign err_addr  = {channel_reg, 2'd0, bad_entry};
+
+endmodule

@@ -192,6 +192,10 @@ class Channel:
         self.errors = []
         self.irq_sets = 0
         self.trace = []
+        # (output events, input events, state) at each change of state
+        self.history = []
+        self.events_in = 0
+        self.events_out = 0
 
     # -------------------------------------------------------------------------
     # control
@@ -257,6 +261,7 @@ class Channel:
     # events
     # -------------------------------------------------------------------------
     def input_event(self, t):
+        self.events_in += 1
         if self.in_fifo.count == 0:
             x = 0
             self.set_status(IN_UNF_BIT)
@@ -291,6 +296,7 @@ class Channel:
             self.try_choice()
 
     def output_event(self, t):
+        self.events_out += 1
         c = self.out_cnt
         self.out_t = [self.out_t[1], t & M32]
         self.out_cnt = (self.out_cnt + 1) & M16
@@ -535,10 +541,13 @@ class Unit:
         for ch in self.channels:
             if not ch.active:
                 continue
+            before = ch.state
             if ch.in_src < 4 and ch.in_src in stamps:
                 ch.input_event(stamps[ch.in_src])
             if ch.out_src < 4 and ch.out_src in stamps:
                 ch.output_event(stamps[ch.out_src])
+            if ch.state != before:
+                ch.history.append((ch.events_out, ch.events_in, STATE_NAMES[ch.state]))
         self.settle()
 
     # -------------------------------------------------------------------------

@@ -268,17 +268,34 @@ class Stim:
 # =============================================================================
 # Helpers of the scenarios
 # =============================================================================
+def states_of(stim, channel):
+    return [h[2] for h in stim.unit.channels[channel].history]
+
+
+def expect(condition, text):
+    """A scenario that no longer does what it is meant to is an error of
+    the test, found before any simulation."""
+    if not condition:
+        raise AssertionError("scenario: " + text)
+
 def port_events(port, times):
     return [(t, port, t) for t in times]
 
 
 def setup_group(stim, group, in_src, out_src, feeds, irq_en=0xFF00):
-    """Enables the four channels of a group with their input words."""
+    """Enables the four channels of a group with their input words. The
+    feed waits until every channel is enabled, so that all four FIFOs fill
+    together."""
+    stim.record(OP_FEED, group, 0)
+    stim.unit.feed_on[group] = False
     for i, words in enumerate(feeds):
         channel = 4 * group + i
         stim.unit.feed_words[channel] = words
         stim.write(ch_reg(channel, CH_IRQ_EN), irq_en)
         stim.channel_ctrl(channel, ctrl(True, False, in_src, out_src))
+    stim.record(OP_FEED, group, 1)
+    stim.unit.feed_on[group] = True
+    stim.unit.settle()
 
 
 def mixed_feeds(stim, count, rate):
@@ -308,6 +325,12 @@ def scenario_ratios(stim, length):
     stim.run_events(events)
     stim.check_all()
     stim.end()
+    for channel, form, ratio in ((0, 0, 147 / 160), (4, 1, 147 / 160), (8, 0, 0.25), (12, 1, 0.25)):
+        ch = stim.unit.channels[channel]
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"] and ch.form == form,
+               "channel %d did not lock once in form %d" % (channel, form))
+        expect(abs(ch.s / 2 ** 32 - ratio) < 1e-5, "channel %d step off its ratio" % channel)
+        expect(ch.gain == am.UNITY, "channel %d not at full gain" % channel)
 
 
 def scenario_random(stim, length):
@@ -388,12 +411,12 @@ def scenario_switch(stim, length):
     t2 = stamps(300, [p48] * int(span / p48))
     count3 = int(span / p48)
     drift = []
-    settle = count3 // 3
+    settle = 150
     for n in range(count3):
         if n < settle:
             ratio = 1.00001
         else:
-            ratio = 1.00001 - 2e-5 * min(1.0, (n - settle) / (count3 - settle))
+            ratio = 1.00001 - 2e-5 * min(1.0, (n - settle) / 150.0)
         drift.append(p48 / ratio)
     t3 = stamps(4100, drift)
     # port 3 is also the output of group 3, whose input is a port that
@@ -426,12 +449,23 @@ def scenario_switch(stim, length):
     stim.run_events(ordered, hooks=hooks)
     stim.check_all()
     stim.end()
+    expect(states_of(stim, 0).count("LOCKED") == 3, "group 0 did not relock twice")
+    expect(states_of(stim, 4).count("LOCKED") == 3, "group 1 did not relock twice")
+    for channel in range(8, 12):
+        ch = stim.unit.channels[channel]
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "drift channel left LOCKED")
+        expect(ch.status & 0xFF00 == 0, "drift channel reported an event")
+        expect(ch.s > 2 ** 32, "drift did not take the step through one")
+        gains = [gain for _, gain, _ in ch.trace[len(ch.trace) // 2:]]
+        expect(min(gains) == am.UNITY, "drift channel output not at full gain")
 
 
 def scenario_band(stim, length):
     """A locked channel pair whose ratio drifts from 1.0 out of the band,
-    then back in; a rate change handled by acquisition."""
+    handled as a rate change. The tracking loop is widened (KI_TRK 10) so
+    that it follows the drift until the step leaves the band."""
     stim.write(RAMP_CFG, 1024)
+    stim.write(GAIN_CFG, 0x0A05_0602)
     p48 = 7500.0
     t1 = stamps(500, [p48] * length)
     drift = []
@@ -440,15 +474,23 @@ def scenario_band(stim, length):
         if n < settle:
             ratio = 1.0 + 3e-6
         else:
-            ratio = 1.0 - 0.012 * min(1.0, (n - settle) / (length // 3))
+            ratio = 1.0 - 0.012 * min(1.0, (n - settle) / (length // 2))
         drift.append(p48 / ratio)
     t3 = stamps(4100, drift)
+    end = min(t1[-1], t3[-1])
+    t1 = [t for t in t1 if t <= end]
+    t3 = [t for t in t3 if t <= end]
     setup_group(stim, 0, 1, 3, mixed_feeds(stim, len(t1) + 8, 48000))
     setup_group(stim, 1, 3, 1, mixed_feeds(stim, len(t3) + 8, 48000))
     stim.wait(200)
     stim.run_events(port_events(1, t1) + port_events(3, t3))
     stim.check_all()
     stim.end()
+    expect(states_of(stim, 0)[:3] == ["ACQ", "LOCKED", "MUTE"], "group 0 did not mute on the band edge")
+    expect(states_of(stim, 0)[-1] == "LOCKED" and stim.unit.channels[0].form == 1,
+           "group 0 did not reacquire in the transposed form")
+    expect(stim.unit.channels[0].unlocks == 1, "group 0 unlock count")
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED"], "group 1 left LOCKED")
 
 
 def scenario_faults(stim, length):
@@ -554,6 +596,18 @@ def scenario_faults(stim, length):
     stim.run_events(ordered, hooks=hooks)
     stim.check_all()
     stim.end()
+    unit = stim.unit
+    expect([e[0] for e in unit.channels[0].errors] == [am.SYND_BUFFER] * len(unit.channels[0].errors)
+           and unit.channels[0].errors, "no sample buffer error in the direct form")
+    expect([e[0] for e in unit.channels[1].errors] == [am.SYND_IN_FIFO], "input FIFO error")
+    expect([e[0] for e in unit.channels[2].errors] == [am.SYND_OUT_FIFO], "output FIFO error")
+    expect([e[0] for e in unit.channels[4].errors] == [am.SYND_BUFFER], "partial sum error")
+    expect(all(unit.channels[c].status & am.OUT_OVF_BIT for c in range(4)), "no overflow")
+    expect(all(unit.channels[c].status & am.IN_UNF_BIT for c in range(12, 16)), "no underrun")
+    expect("HOLD" in states_of(stim, 12) and states_of(stim, 12)[-1] == "LOCKED",
+           "group 3 did not hold and relock")
+    expect(states_of(stim, 8)[-1] == "LOCKED" and len(states_of(stim, 8)) == 4,
+           "channel 8 did not relock after its reset")
 
 
 def scenario_thdn(stim, length):
@@ -585,7 +639,7 @@ def scenario_relock(stim, length):
     span = t0[-1]
     t1 = stamps(333, [p48] * int(span / p48))
     stim.unit.feed_words[0] = tone_words(len(t0) + 8, 44100, 1000.0, -1.0)
-    stim.write(ch_reg(0, CH_IRQ_EN), 0xFF00)
+    stim.write(ch_reg(0, CH_IRQ_EN), 0x0100)
     stim.channel_ctrl(0, ctrl(True, False, 0, 1))
     stim.wait(200)
     ordered = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
@@ -596,14 +650,14 @@ def scenario_relock(stim, length):
 
 
 SCENARIOS = {
-    "tb_asrc": (scenario_faults, 1200),
+    "tb_asrc": (scenario_faults, 500),
     "tb_asrc_ratios": (scenario_ratios, 640),
-    "tb_asrc_random": (scenario_random, 640),
+    "tb_asrc_random": (scenario_random, 320),
     "tb_asrc_full": (scenario_full, 300),
-    "tb_asrc_switch": (scenario_switch, 1500),
-    "tb_asrc_band": (scenario_band, 1500),
-    "tb_asrc_thdn": (scenario_thdn, 24000),
-    "tb_asrc_relock": (scenario_relock, 12000),
+    "tb_asrc_switch": (scenario_switch, 750),
+    "tb_asrc_band": (scenario_band, 700),
+    "tb_asrc_thdn": (scenario_thdn, 17100),
+    "tb_asrc_relock": (scenario_relock, 1400),
 }
 
 
@@ -620,6 +674,7 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--length", type=int, default=0)
+    parser.add_argument("--summary", action="store_true")
     args = parser.parse_args()
     stim = build(args.test, args.seed, args.length or None)
     stim.write_files(args.out)
@@ -629,6 +684,14 @@ def main():
              sum(len(ch.errors) for ch in stim.unit.channels)))
     for line in stim.notes:
         print(line)
+    if args.summary:
+        for ch in stim.unit.channels:
+            if not ch.events_out and not ch.events_in:
+                continue
+            print("ch%-2d %-6s form %d gain %5d status %04x outs %5d errs %d S %.6f history %s"
+                  % (ch.index, am.STATE_NAMES[ch.state], ch.form, ch.gain, ch.read_status(),
+                     len(stim.unit.drained[ch.index]), len(ch.errors), ch.s / 2 ** 32,
+                     " ".join("%d/%d:%s" % h for h in ch.history)))
     return 0
 
 

@@ -41,6 +41,8 @@
   always #(CLK_HALF) clk = !clk;
 
   int unsigned seed = 1;
+  int print_limit = 20;
+  bit irq_log = 1'b0;
   int errors = 0;
   longint cycles = 0;
   longint max_cycles = 0;
@@ -48,6 +50,8 @@
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("print_limit=%d", print_limit));
+    irq_log = $test$plusargs("irq_log");
     void'($urandom(seed));
   end
 
@@ -66,7 +70,7 @@
 
   task automatic fail(string text);
     errors++;
-    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycles, text);
+    if (errors <= print_limit) $display("ERROR at cycle %0d: %s", cycles, text);
   endtask
 
   // ===========================================================================
@@ -297,7 +301,12 @@
       end
       err_ptr[channel]++;
     end
-    if (rst_n && irq) irq_pulses++;
+    if (rst_n && irq) begin
+      irq_pulses++;
+      if (irq_log)
+        $display("irq: output events %0d %0d %0d %0d", out_events[0], out_events[1], out_events[2],
+                 out_events[3]);
+    end
   end
 
   // ===========================================================================
@@ -420,7 +429,8 @@
   // Sequence
   // ===========================================================================
   initial begin
-    longint total = 0;
+    longint total;
+    total = 0;
     if (!$value$plusargs("stim=%s", stim_dir)) begin
       $display("no stimulus folder (+stim=)");
       $display("TEST FAILED");

@@ -43,7 +43,7 @@ TBTOP         = $(notdir $(TB))
 TBF           = dv/$(TB).f
 
 RUNDIR       ?= $(BUILD)/vl/$(TBTOP)
-VL_BIN        = $(CURDIR)/$(BUILD)/vl/$(TBTOP)/V$(TBTOP)
+VL_BIN        = $(abspath $(BUILD))/vl/$(TBTOP)/V$(TBTOP)
 
 sim: sim-build sim-run
 

@@ -1,0 +1,361 @@
+// =============================================================================
+// tb_asrc_smoke.sv : converter directed bring-up test
+// =============================================================================
+`timescale 1ps / 1ps
+`include "rdn_asrc_regs.vh"
+
+module tb_asrc_smoke;
+
+  localparam int CLK_HALF = 1389;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam logic [19:0] WIN = 20'h09000;
+
+  // ===========================================================================
+  // Clock, reset and failure count
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #(CLK_HALF) clk = !clk;
+
+  int errors = 0;
+  longint cycles = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("ERROR: watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic         rb_req = 1'b0;
+  logic         rb_write = 1'b0;
+  logic [ 19:0] rb_addr = '0;
+  logic [ 31:0] rb_wdata = '0;
+  logic [  3:0] rb_wstrb = '0;
+  logic         rb_ack;
+  logic [ 31:0] rb_rdata;
+  logic         rb_err;
+  logic [  3:0] frame_event = '0;
+  logic [127:0] frame_time = '0;
+  logic [  3:0] s_in_valid;
+  logic [  3:0] s_in_ready;
+  logic [127:0] s_in_data;
+  logic [  3:0] s_in_par;
+  logic [  3:0] s_in_last;
+  logic [  3:0] m_out_valid;
+  logic [  3:0] m_out_ready;
+  logic [127:0] m_out_data;
+  logic [  3:0] m_out_par;
+  logic [  3:0] m_out_last;
+  logic         err_valid;
+  logic         err_uncorr;
+  logic [  7:0] err_synd;
+  logic [ 31:0] err_addr;
+  logic         irq;
+
+  rdn_asrc dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rb_req     (rb_req),
+      .rb_write   (rb_write),
+      .rb_addr    (rb_addr),
+      .rb_wdata   (rb_wdata),
+      .rb_wstrb   (rb_wstrb),
+      .rb_ack     (rb_ack),
+      .rb_rdata   (rb_rdata),
+      .rb_err     (rb_err),
+      .frame_event(frame_event),
+      .frame_time (frame_time),
+      .s_in_valid (s_in_valid),
+      .s_in_ready (s_in_ready),
+      .s_in_data  (s_in_data),
+      .s_in_par   (s_in_par),
+      .s_in_last  (s_in_last),
+      .m_out_valid(m_out_valid),
+      .m_out_ready(m_out_ready),
+      .m_out_data (m_out_data),
+      .m_out_par  (m_out_par),
+      .m_out_last (m_out_last),
+      .err_valid  (err_valid),
+      .err_uncorr (err_uncorr),
+      .err_synd   (err_synd),
+      .err_addr   (err_addr),
+      .irq        (irq)
+  );
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+  task automatic rb_access(input logic write, input logic [11:0] offset, input logic [31:0] data,
+                           output logic [31:0] value, output logic error);
+    @(posedge clk);
+    rb_req   <= 1'b1;
+    rb_write <= write;
+    rb_addr  <= WIN | {8'd0, offset};
+    rb_wdata <= data;
+    rb_wstrb <= write ? 4'hF : 4'h0;
+    do @(posedge clk); while (!rb_ack);
+    value = rb_rdata;
+    error = rb_err;
+    rb_req <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] offset, input logic [31:0] data);
+    logic [31:0] value;
+    logic error;
+    rb_access(1'b1, offset, data, value, error);
+    if (error) begin
+      errors++;
+      $display("ERROR: write to 0x%03x answered with an error", offset);
+    end
+  endtask
+
+  task automatic rd(input logic [11:0] offset, output logic [31:0] value);
+    logic error;
+    rb_access(1'b0, offset, 32'd0, value, error);
+    if (error) begin
+      errors++;
+      $display("ERROR: read of 0x%03x answered with an error", offset);
+    end
+  endtask
+
+  task automatic expect_reg(input logic [11:0] offset, input logic [31:0] expected);
+    logic [31:0] value;
+    rd(offset, value);
+    if (value !== expected) begin
+      errors++;
+      $display("ERROR: register 0x%03x reads 0x%08x, expected 0x%08x", offset, value, expected);
+    end
+  endtask
+
+  task automatic expect_err(input logic write, input logic [11:0] offset);
+    logic [31:0] value;
+    logic error;
+    rb_access(write, offset, 32'd0, value, error);
+    if (!error) begin
+      errors++;
+      $display("ERROR: access to 0x%03x was not answered with an error", offset);
+    end
+  endtask
+
+  function automatic logic [11:0] ch_reg(input int channel, input logic [4:0] register);
+    return `RDN_ASRC_CH_BASE + 12'(channel) * `RDN_ASRC_CH_STRIDE + {7'd0, register};
+  endfunction
+
+  // ===========================================================================
+  // Input frames of group 0: channel 0 carries the sample, position 1 a
+  // deliberate parity error when asked
+  // ===========================================================================
+  logic [23:0] in_sample = 24'h100000;
+  logic        bad_parity = 1'b0;
+  logic [ 1:0] in_pos = 2'd0;
+  logic [31:0] in_word;
+
+  assign in_word    = {in_sample, 8'h00};
+  assign s_in_valid = 4'b0001;
+  assign s_in_data  = {96'd0, in_word};
+  assign s_in_par   = {3'd0, (^in_word) ^ (bad_parity && (in_pos == 2'd0))};
+  assign s_in_last  = {3'd0, in_pos == 2'd3};
+
+  always @(posedge clk) begin
+    if (s_in_valid[0] && s_in_ready[0]) begin
+      in_pos <= in_pos + 2'd1;
+    end
+  end
+
+  // ===========================================================================
+  // Output frames of group 0, channel 0 collected
+  // ===========================================================================
+  assign m_out_ready = 4'b1111;
+  logic [1:0] out_pos = 2'd0;
+  logic [23:0] out_samples[$];
+
+  always @(posedge clk) begin
+    if (m_out_valid[0] && m_out_ready[0]) begin
+      out_pos <= out_pos + 2'd1;
+      if (m_out_last[0] != (out_pos == 2'd3)) begin
+        errors++;
+        $display("ERROR: output frame last flag at position %0d", out_pos);
+      end
+      if (m_out_par[0] != ^m_out_data[31:0]) begin
+        errors++;
+        $display("ERROR: output sample with bad parity");
+      end
+      if (out_pos == 2'd0) begin
+        out_samples.push_back(m_out_data[31:8]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Error events and interrupts
+  // ===========================================================================
+  int err_count = 0;
+  logic [7:0] last_synd;
+  logic [31:0] last_addr;
+  int irq_count = 0;
+
+  always @(posedge clk) begin
+    if (err_valid) begin
+      err_count++;
+      last_synd = err_synd;
+      last_addr = err_addr;
+      if (!err_uncorr) begin
+        errors++;
+        $display("ERROR: parity error logged as correctable");
+      end
+    end
+    if (irq) irq_count++;
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  task automatic wait_samples(input int count);
+    while (out_samples.size() < count) @(posedge clk);
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    int first;
+    int ramp;
+    logic [23:0] sample;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // reset values and error answers
+    expect_reg(`RDN_ASRC_LOCK_CFG, 32'h0004_0A40);
+    expect_reg(`RDN_ASRC_GAIN_CFG, 32'h1007_0602);
+    expect_reg(`RDN_ASRC_RAMP_CFG, 32'h0000_0100);
+    expect_reg(`RDN_ASRC_CTRL, 32'h0);
+    expect_err(1'b0, 12'h034);
+    expect_err(1'b0, 12'h300);
+    wr(ch_reg(3, `RDN_ASRC_CH_CTRL), 32'h2);
+    expect_err(1'b0, ch_reg(3, `RDN_ASRC_CH_STATUS));
+    expect_reg(ch_reg(3, `RDN_ASRC_CH_CTRL), 32'h2);
+    wr(ch_reg(3, `RDN_ASRC_CH_CTRL), 32'h0);
+    repeat (80) @(posedge clk);
+    expect_reg(ch_reg(3, `RDN_ASRC_CH_CTRL), 32'h0);
+
+    // ------------------------------------------------------------------------
+    // Equal rates: direct form, a DC input passes exactly once locked
+    // ------------------------------------------------------------------------
+    wr(`RDN_ASRC_GEN_PERIOD, 32'd1100 << 8);
+    wr(`RDN_ASRC_GEN_PERIOD + 12'h4, 32'd1100 << 8);
+    wr(ch_reg(0, `RDN_ASRC_CH_IRQ_EN), 32'h0000_FF00);
+    wr(ch_reg(0, `RDN_ASRC_CH_CTRL), (32'd5 << 8) | (32'd4 << 4) | 32'h1);
+    wr(`RDN_ASRC_CTRL, 32'h3);
+
+    // WAIT and ACQ give zero; 64 events to lock, 128 to ramp up
+    wait_samples(240);
+    for (first = 0; first < 60; first++) begin
+      if (out_samples[first] !== 24'd0) begin
+        errors++;
+        $display("ERROR: sample %0d is 0x%06x before lock, expected zero", first, out_samples[first]);
+        break;
+      end
+    end
+    ramp = 0;
+    for (first = 1; first < 240; first++) begin
+      sample = out_samples[first];
+      if ($signed(sample) < $signed(out_samples[first-1])) begin
+        errors++;
+        $display("ERROR: ramp falls at sample %0d", first);
+        break;
+      end
+      if (sample != 24'd0 && sample != in_sample) ramp++;
+    end
+    if (ramp != 127) begin
+      errors++;
+      $display("ERROR: ramp has %0d intermediate samples, expected 127", ramp);
+    end
+    for (first = 220; first < 240; first++) begin
+      if (out_samples[first] !== in_sample) begin
+        errors++;
+        $display("ERROR: sample %0d is 0x%06x, expected 0x%06x", first, out_samples[first], in_sample);
+        break;
+      end
+    end
+    rd(ch_reg(0, `RDN_ASRC_CH_STATUS), value);
+    if (value[6:0] !== {3'd2, 1'b0, 1'b0, 1'b0, 1'b1} || !value[`RDN_ASRC_ST_LOCK]) begin
+      errors++;
+      $display("ERROR: status 0x%08x, expected LOCKED in the direct form with LOCK set", value);
+    end
+    expect_reg(ch_reg(0, `RDN_ASRC_CH_RATIO), 32'h4000_0000);
+    expect_reg(ch_reg(0, `RDN_ASRC_CH_PHASE), 32'h0);
+    expect_reg(ch_reg(0, `RDN_ASRC_CH_GAIN), 32'd32768);
+    if (irq_count == 0) begin
+      errors++;
+      $display("ERROR: no interrupt for LOCK");
+    end
+    expect_reg(`RDN_ASRC_IRQ_SUMMARY, 32'h1);
+    wr(ch_reg(0, `RDN_ASRC_CH_STATUS), 32'hFF00);
+    expect_reg(`RDN_ASRC_IRQ_SUMMARY, 32'h0);
+    rd(`RDN_ASRC_LANE_BUSY0, value);
+    first = value;
+    rd(`RDN_ASRC_LANE_BUSY1, value);
+    if (first + value < 54 * 150) begin
+      errors++;
+      $display("ERROR: lanes counted %0d multiplications", first + value);
+    end
+
+    // ------------------------------------------------------------------------
+    // Input FIFO parity error: zero sample, syndrome 2, channel 0
+    // ------------------------------------------------------------------------
+    bad_parity = 1'b1;
+    repeat (3000) @(posedge clk);
+    bad_parity = 1'b0;
+    repeat (6000) @(posedge clk);
+    if (err_count == 0 || last_synd !== `RDN_ASRC_SYND_IN || last_addr[31:8] !== 24'd0) begin
+      errors++;
+      $display("ERROR: input parity error not logged (count %0d, syndrome 0x%02x)", err_count, last_synd);
+    end
+    rd(ch_reg(0, `RDN_ASRC_CH_STATUS), value);
+    if (!value[`RDN_ASRC_ST_PAR_ERR]) begin
+      errors++;
+      $display("ERROR: PAR_ERR not set");
+    end
+    rd(`RDN_ASRC_PAR_CNT, value);
+    if (value == 32'd0) begin
+      errors++;
+      $display("ERROR: PAR_CNT did not count");
+    end
+
+    // ------------------------------------------------------------------------
+    // Half the rate out: transposed form, DC passes within a few steps
+    // ------------------------------------------------------------------------
+    wr(`RDN_ASRC_CTRL, 32'h0);
+    wr(ch_reg(0, `RDN_ASRC_CH_CTRL), 32'h0);
+    wr(`RDN_ASRC_GEN_PERIOD + 12'h4, 32'd2200 << 8);
+    wr(ch_reg(0, `RDN_ASRC_CH_CTRL), (32'd5 << 8) | (32'd4 << 4) | 32'h1);
+    out_samples.delete();
+    wr(`RDN_ASRC_CTRL, 32'h3);
+    wait_samples(260);
+    rd(ch_reg(0, `RDN_ASRC_CH_STATUS), value);
+    if (value[6:0] !== {3'd2, 1'b0, 1'b0, 1'b1, 1'b1}) begin
+      errors++;
+      $display("ERROR: status 0x%08x, expected LOCKED in the transposed form", value);
+    end
+    expect_reg(ch_reg(0, `RDN_ASRC_CH_RATIO), 32'h2000_0000);
+    for (first = 240; first < 260; first++) begin
+      sample = out_samples[first];
+      if ($signed(sample) - $signed(in_sample) > 16 || $signed(in_sample) - $signed(sample) > 16) begin
+        errors++;
+        $display("ERROR: transposed sample %0d is 0x%06x, expected near 0x%06x", first, sample, in_sample);
+        break;
+      end
+    end
+
+    $display("errors %0d, parity events %0d, interrupts %0d, cycles %0d", errors, err_count,
+             irq_count, cycles);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

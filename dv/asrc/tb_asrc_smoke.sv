@@ -162,7 +162,7 @@ module tb_asrc_smoke;
   assign s_in_last  = {3'd0, in_pos == 2'd3};
 
   always @(posedge clk) begin
-    if (s_in_valid[0] && s_in_ready[0]) begin
+    if (rst_n && s_in_valid[0] && s_in_ready[0]) begin
       in_pos <= in_pos + 2'd1;
     end
   end
@@ -175,7 +175,7 @@ module tb_asrc_smoke;
   logic [23:0] out_samples[$];
 
   always @(posedge clk) begin
-    if (m_out_valid[0] && m_out_ready[0]) begin
+    if (rst_n && m_out_valid[0] && m_out_ready[0]) begin
       out_pos <= out_pos + 2'd1;
       if (m_out_last[0] != (out_pos == 2'd3)) begin
         errors++;
@@ -200,7 +200,7 @@ module tb_asrc_smoke;
   int irq_count = 0;
 
   always @(posedge clk) begin
-    if (err_valid) begin
+    if (rst_n && err_valid) begin
       err_count++;
       last_synd = err_synd;
       last_addr = err_addr;
@@ -209,7 +209,7 @@ module tb_asrc_smoke;
         $display("ERROR: parity error logged as correctable");
       end
     end
-    if (irq) irq_count++;
+    if (rst_n && irq) irq_count++;
   end
 
   // ===========================================================================

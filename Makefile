@@ -139,7 +139,7 @@ include syn/asap7.mk
 # logic is reported with the issue registers that it feeds
 SYNTH_UNITS   = u_core.* u_core.u_fetch.* u_core.u_issue.* u_core.u_regfile.* \
                 u_core.g_mac* u_core.u_divsqrt.* u_core.u_lsu.* \
-                u_l2.* u_axi.* u_dmem.* g_tdm* u_dma.* u_ctrl.*
+                u_l2.* u_axi.* u_dmem.* g_tdm* u_dma.* u_ctrl.* u_asrc.*
 
 synth:
 	@test -n "$(SLOW_LIBS)" || { echo "synth: no slow-corner library found under $(ASAP7_LIB)"; exit 1; }

@@ -82,7 +82,7 @@ module rdn_dsp_top (
   localparam DMEM_AW      = `RDN_DMEM_WORD_ADDR_W;
   localparam ERR_N        = `RDN_ERR_SRC_N;
   localparam SYND_W       = `RDN_ERR_SYND_W;
-  localparam [15:0] WIN_PRESENT = 16'h01FF;
+  localparam [15:0] WIN_PRESENT = 16'h03FF;
 
   // ===========================================================================
   // Resets
@@ -126,11 +126,15 @@ module rdn_dsp_top (
   wire                        dma_rb_ack;
   wire [WORD_W-1:0]           dma_rb_rdata;
   wire                        dma_rb_err;
+  wire                        asrc_rb_ack;
+  wire [WORD_W-1:0]           asrc_rb_rdata;
+  wire                        asrc_rb_err;
 
   // windows 0 and 1 answer inside the control unit
-  assign rb_unit_ack   = {7'd0, dma_rb_ack, tdm_rb_ack, dmem_rb_ack, l2_rb_ack, 2'd0};
-  assign rb_unit_err   = {7'd0, dma_rb_err, tdm_rb_err, dmem_rb_err, l2_rb_err, 2'd0};
-  assign rb_unit_rdata = {{7 * WORD_W{1'b0}},
+  assign rb_unit_ack   = {6'd0, asrc_rb_ack, dma_rb_ack, tdm_rb_ack, dmem_rb_ack, l2_rb_ack, 2'd0};
+  assign rb_unit_err   = {6'd0, asrc_rb_err, dma_rb_err, tdm_rb_err, dmem_rb_err, l2_rb_err, 2'd0};
+  assign rb_unit_rdata = {{6 * WORD_W{1'b0}},
+                          asrc_rb_rdata,
                           dma_rb_rdata,
                           tdm_rb_rdata,
                           dmem_rb_rdata,
@@ -178,6 +182,11 @@ module rdn_dsp_top (
   wire [SYND_W-1:0]           dma_err_synd;
   wire [31:0]                 dma_err_addr;
   wire [15:0]                 dma_irq;
+  wire                        asrc_err_valid;
+  wire                        asrc_err_uncorr;
+  wire [SYND_W-1:0]           asrc_err_synd;
+  wire [31:0]                 asrc_err_addr;
+  wire                        asrc_irq;
 
   wire [ERR_N-1:0]            err_valid;
   wire [ERR_N-1:0]            err_uncorr;
@@ -185,22 +194,22 @@ module rdn_dsp_top (
   wire [ERR_N*32-1:0]         err_addr;
   wire [`RDN_IRQ_N-1:0]       irq_src;
 
-  // sources in RDN_ERR_* order; the converter (13) and core (14) are idle
-  assign err_valid  = {l2_err_lock_valid, 2'b00, dma_err_valid, tdm_err_valid,
+  // sources in RDN_ERR_* order; the core (14) is idle
+  assign err_valid  = {l2_err_lock_valid, 1'b0, asrc_err_valid, dma_err_valid, tdm_err_valid,
                        dmem_err_valid, l2_err_bus_valid, l2_err_tag_valid,
                        l2_err_data_valid, core_err_valid};
-  assign err_uncorr = {l2_err_lock_uncorr, 2'b00, dma_err_uncorr, tdm_err_uncorr,
+  assign err_uncorr = {l2_err_lock_uncorr, 1'b0, asrc_err_uncorr, dma_err_uncorr, tdm_err_uncorr,
                        dmem_err_uncorr, l2_err_bus_uncorr, l2_err_tag_uncorr,
                        l2_err_data_uncorr, core_err_uncorr};
-  assign err_synd   = {l2_err_lock_synd, {2 * SYND_W{1'b0}}, dma_err_synd, tdm_err_synd,
+  assign err_synd   = {l2_err_lock_synd, {SYND_W{1'b0}}, asrc_err_synd, dma_err_synd, tdm_err_synd,
                        dmem_err_synd, l2_err_bus_synd, l2_err_tag_synd,
                        l2_err_data_synd, core_err_synd};
-  assign err_addr   = {l2_err_lock_addr, {2 * 32{1'b0}}, dma_err_addr, tdm_err_addr,
+  assign err_addr   = {l2_err_lock_addr, 32'd0, asrc_err_addr, dma_err_addr, tdm_err_addr,
                        dmem_err_addr, l2_err_bus_addr, l2_err_tag_addr,
                        l2_err_data_addr, core_err_addr};
 
   // sources 21 to 25 are raised inside the control unit
-  assign irq_src = {12'd0, tdm_irq, dma_irq};
+  assign irq_src = {11'd0, asrc_irq, tdm_irq, dma_irq};
 
   // ===========================================================================
   // Control unit
@@ -628,11 +637,8 @@ module rdn_dsp_top (
   wire [PORTS*32-1:0]     tx_data;
   wire [PORTS-1:0]        tx_par;
   wire [PORTS-1:0]        tx_last;
-  // Frame events feed the converter, which is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [PORTS-1:0]        frame_event;
   wire [PORTS*32-1:0]     frame_time;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar port;
   generate
@@ -687,34 +693,42 @@ module rdn_dsp_top (
   // ===========================================================================
   // Audio DMA
   // ===========================================================================
-  // endpoints 0 to 3 are the ports; 4 to 7 belong to the converter, which
-  // is not built, so its sources are idle and its sinks never ready
+  // endpoints 0 to 3 are the ports, 4 to 7 the converter groups
   localparam ENDPOINTS = 8;
+  localparam GROUPS = 4;
+
+  wire [GROUPS-1:0]       asrc_in_ready;
+  wire [GROUPS-1:0]       asrc_out_valid;
+  wire [GROUPS*32-1:0]    asrc_out_data;
+  wire [GROUPS-1:0]       asrc_out_par;
+  wire [GROUPS-1:0]       asrc_out_last;
 
   wire [ENDPOINTS-1:0]    ep_src_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ENDPOINTS-1:0]    ep_src_ready;
   wire [ENDPOINTS*32-1:0] ep_src_data;
   wire [ENDPOINTS-1:0]    ep_src_par;
   wire [ENDPOINTS-1:0]    ep_src_last;
   wire [ENDPOINTS-1:0]    ep_snk_valid;
   wire [ENDPOINTS-1:0]    ep_snk_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the sink payload is the same on every sink, so the converter reads the
+  // copy of endpoint 4 and the copies above it are left open
   wire [ENDPOINTS*32-1:0] ep_snk_data;
   wire [ENDPOINTS-1:0]    ep_snk_par;
   wire [ENDPOINTS-1:0]    ep_snk_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ep_src_valid = {4'd0, rx_valid};
-  assign ep_src_data  = {128'd0, rx_data};
-  assign ep_src_par   = {4'd0, rx_par};
-  assign ep_src_last  = {4'd0, rx_last};
+  assign ep_src_valid = {asrc_out_valid, rx_valid};
+  assign ep_src_data  = {asrc_out_data, rx_data};
+  assign ep_src_par   = {asrc_out_par, rx_par};
+  assign ep_src_last  = {asrc_out_last, rx_last};
   assign rx_ready     = ep_src_ready[PORTS-1:0];
 
   assign tx_valid     = ep_snk_valid[PORTS-1:0];
   assign tx_data      = ep_snk_data[PORTS*32-1:0];
   assign tx_par       = ep_snk_par[PORTS-1:0];
   assign tx_last      = ep_snk_last[PORTS-1:0];
-  assign ep_snk_ready = {4'd0, tx_ready};
+  assign ep_snk_ready = {asrc_in_ready, tx_ready};
 
   rdn_dma u_dma (
       .clk          (clk),
@@ -776,6 +790,41 @@ module rdn_dsp_top (
       .err_synd     (dma_err_synd),
       .err_addr     (dma_err_addr),
       .irq          (dma_irq)
+  );
+
+  // ===========================================================================
+  // Sample-rate converter
+  // ===========================================================================
+  rdn_asrc #(
+      .WINDOW(`RDN_WIN_ASRC)
+  ) u_asrc (
+      .clk        (clk),
+      .rst_n      (core_rst_n),
+      .rb_req     (rb_req),
+      .rb_write   (rb_write),
+      .rb_addr    (rb_addr),
+      .rb_wdata   (rb_wdata),
+      .rb_wstrb   (rb_wstrb),
+      .rb_ack     (asrc_rb_ack),
+      .rb_rdata   (asrc_rb_rdata),
+      .rb_err     (asrc_rb_err),
+      .frame_event(frame_event),
+      .frame_time (frame_time),
+      .s_in_valid (ep_snk_valid[ENDPOINTS-1:PORTS]),
+      .s_in_ready (asrc_in_ready),
+      .s_in_data  ({GROUPS{ep_snk_data[PORTS*32+:32]}}),
+      .s_in_par   ({GROUPS{ep_snk_par[PORTS]}}),
+      .s_in_last  ({GROUPS{ep_snk_last[PORTS]}}),
+      .m_out_valid(asrc_out_valid),
+      .m_out_ready(ep_src_ready[ENDPOINTS-1:PORTS]),
+      .m_out_data (asrc_out_data),
+      .m_out_par  (asrc_out_par),
+      .m_out_last (asrc_out_last),
+      .err_valid  (asrc_err_valid),
+      .err_uncorr (asrc_err_uncorr),
+      .err_synd   (asrc_err_synd),
+      .err_addr   (asrc_err_addr),
+      .irq        (asrc_irq)
   );
 
 endmodule

@@ -45,4 +45,15 @@ rtl/dma/rdn_dma_mover.v
 rtl/dma/rdn_dma.v
 rtl/div/rdn_divsqrt_step.v
 rtl/div/rdn_divsqrt.v
+rtl/asrc/rdn_asrc_coef.v
+rtl/asrc/rdn_asrc_mac.v
+rtl/asrc/rdn_asrc_lane.v
+rtl/asrc/rdn_asrc_buf.v
+rtl/asrc/rdn_asrc_div.v
+rtl/asrc/rdn_asrc_events.v
+rtl/asrc/rdn_asrc_fifo.v
+rtl/asrc/rdn_asrc_proc.v
+rtl/asrc/rdn_asrc_sched.v
+rtl/asrc/rdn_asrc_regs.v
+rtl/asrc/rdn_asrc.v
 rtl/top/rdn_dsp_top.v

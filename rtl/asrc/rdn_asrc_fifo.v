@@ -66,7 +66,7 @@ module rdn_asrc_fifo #(
   // ===========================================================================
   // Input FIFOs
   // ===========================================================================
-  reg  [IN_W-1:0] in_mem      [0:CHANNELS*DEPTH-1];
+  wire [CHANNELS*IN_W-1:0] in_heads;
   reg  [     1:0] in_rd_reg   [0:CHANNELS-1];
   reg  [     1:0] in_wr_reg   [0:CHANNELS-1];
   reg  [     2:0] in_count_reg[0:CHANNELS-1];
@@ -77,7 +77,6 @@ module rdn_asrc_fifo #(
   genvar channel;
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_in
-      localparam [3:0] ID = channel;
       wire popped = in_pop && (in_channel == channel) && (in_count_reg[channel] != 3'd0);
       assign in_full[channel] = in_count_reg[channel] == DEPTH[2:0];
 
@@ -98,22 +97,26 @@ module rdn_asrc_fifo #(
         end
       end
 
+      reg [IN_W-1:0] mem[0:DEPTH-1];
+
       always @(posedge clk) begin
         if (in_push[channel]) begin
-          in_mem[{ID, in_wr_reg[channel]}] <= in_push_entry[channel/PER_GROUP];
+          mem[in_wr_reg[channel]] <= in_push_entry[channel/PER_GROUP];
         end
       end
+
+      assign in_heads[channel*IN_W+:IN_W] = mem[in_rd_reg[channel]];
     end
   endgenerate
 
-  assign in_head  = in_mem[{in_channel, in_rd_reg[in_channel]}];
+  assign in_head  = in_heads[in_channel*IN_W+:IN_W];
   assign in_empty = in_count_reg[in_channel] == 3'd0;
   assign in_entry = in_rd_reg[in_channel];
 
   // ===========================================================================
   // Output FIFOs
   // ===========================================================================
-  reg  [OUT_W-1:0] out_mem      [0:CHANNELS*DEPTH-1];
+  wire [CHANNELS*OUT_W-1:0] out_heads;
   reg  [      1:0] out_rd_reg   [0:CHANNELS-1];
   reg  [      1:0] out_wr_reg   [0:CHANNELS-1];
   reg  [      2:0] out_count_reg[0:CHANNELS-1];
@@ -121,7 +124,6 @@ module rdn_asrc_fifo #(
 
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_out
-      localparam [3:0] ID = channel;
       wire from_lane0 = lane0_push && (lane0_push_channel == channel);
       wire from_lane1 = lane1_push && (lane1_push_channel == channel);
       wire from_proc = proc_push && (proc_push_channel == channel);
@@ -152,11 +154,15 @@ module rdn_asrc_fifo #(
         end
       end
 
+      reg [OUT_W-1:0] mem[0:DEPTH-1];
+
       always @(posedge clk) begin
         if (pushed) begin
-          out_mem[{ID, out_wr_reg[channel]}] <= {^sample, sample};
+          mem[out_wr_reg[channel]] <= {^sample, sample};
         end
       end
+
+      assign out_heads[channel*OUT_W+:OUT_W] = mem[out_rd_reg[channel]];
     end
   endgenerate
 
@@ -230,7 +236,7 @@ module rdn_asrc_fifo #(
       wire [1:0] load_pos = out_load_first ? 2'd0 : out_pos_reg + 2'd1;
       wire [3:0] load_channel = FIRST[3:0] + {2'd0, load_pos};
       wire load_live = active[load_pos] && out_ready[load_pos];
-      wire [OUT_W-1:0] load_entry = out_mem[{load_channel, out_rd_reg[load_channel]}];
+      wire [OUT_W-1:0] load_entry = out_heads[load_channel*OUT_W+:OUT_W];
       wire load_bad = load_live && (^load_entry);
 
       for (slot = 0; slot < PER_GROUP; slot = slot + 1) begin : g_pop

@@ -50,6 +50,8 @@ module rdn_asrc_lane (
   // ===========================================================================
   localparam integer TAPS = `RDN_ASRC_TAPS;
   localparam integer BRANCHES = `RDN_ASRC_BRANCHES;
+  localparam [2:0] LAST_TAP = TAPS - 1;
+  localparam [2:0] LAST_BRANCH = BRANCHES - 1;
   localparam integer DATA_W = 40;
   localparam integer ENTRY_W = DATA_W + 1;
   localparam integer COEF_W = 28;
@@ -105,7 +107,8 @@ module rdn_asrc_lane (
   // Working registers
   // ===========================================================================
   reg [ENTRY_W-1:0] tap_reg  [0:TAPS-1];
-  reg [ DATA_W-1:0] value_reg[0:BRANCHES-1];
+  // eight entries, so that every three-bit index stays inside
+  reg [ DATA_W-1:0] value_reg[0:TAPS-1];
   reg [ WIDE_W-1:0] t_reg;
   reg [SAMPLE_W-1:0] y_reg;
   reg [   TAPS-1:0] bad_reg;
@@ -173,7 +176,7 @@ module rdn_asrc_lane (
   reg [ TAG_W-1:0] op_tag;
 
   wire [DATA_W-1:0] y_wide = {{(DATA_W - SAMPLE_W) {y_reg[SAMPLE_W-1]}}, y_reg};
-  wire branch_last = is_direct ? (inner_reg == 3'd7) : (inner_reg == 3'd5);
+  wire branch_last = is_direct ? (inner_reg == LAST_TAP) : (inner_reg == LAST_BRANCH);
 
   always @* begin
     op_valid   = 1'b0;
@@ -323,7 +326,7 @@ module rdn_asrc_lane (
       for (index = 0; index < TAPS; index = index + 1) begin
         tap_reg[index] <= {ENTRY_W{1'b0}};
       end
-      for (index = 0; index < BRANCHES; index = index + 1) begin
+      for (index = 0; index < TAPS; index = index + 1) begin
         value_reg[index] <= {DATA_W{1'b0}};
       end
     end else begin
@@ -418,7 +421,7 @@ module rdn_asrc_lane (
         L_BRANCH: begin
           if (branch_last) begin
             inner_reg <= 3'd0;
-            if (outer_reg == (is_direct ? 3'd5 : 3'd7)) begin
+            if (outer_reg == (is_direct ? LAST_BRANCH : LAST_TAP)) begin
               state_reg <= L_DRAIN;
             end else begin
               outer_reg <= outer_reg + 3'd1;

@@ -49,9 +49,8 @@ module rdn_asrc_lane (
   // Constants
   // ===========================================================================
   localparam integer TAPS = `RDN_ASRC_TAPS;
-  localparam integer BRANCHES = `RDN_ASRC_BRANCHES;
-  localparam [2:0] LAST_TAP = TAPS - 1;
-  localparam [2:0] LAST_BRANCH = BRANCHES - 1;
+  localparam [2:0] LAST_TAP = 3'd7;
+  localparam [2:0] LAST_BRANCH = 3'd5;
   localparam integer DATA_W = 40;
   localparam integer ENTRY_W = DATA_W + 1;
   localparam integer COEF_W = 28;

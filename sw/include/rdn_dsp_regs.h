@@ -38,8 +38,6 @@
 #define RDN_APB_DMEM_CSR_BASE               0x03000u
 #define RDN_APB_TDM_BASE(port)              (0x04000u + (port) * RDN_APB_WIN_SIZE)
 #define RDN_APB_DMA_BASE                    0x08000u
-/* The converter is not built, so every access to its window is answered
- * with PSLVERR. */
 #define RDN_APB_ASRC_BASE                   0x09000u
 
 #define RDN_APB_DMEM_BASE                   0x40000u
@@ -458,6 +456,131 @@
 /* syndromes on RDN_ERR_DMA */
 #define RDN_DMA_SYND_DATA                   0x01u
 #define RDN_DMA_SYND_AXI                    0x02u
+
+/* =============================================================================
+ * Sample-rate converter window
+ * ============================================================================= */
+#define RDN_ASRC_CHANNELS                   16u
+#define RDN_ASRC_GROUPS                     4u
+#define RDN_ASRC_GENS                       4u
+
+#define RDN_ASRC_CTRL                       0x000u
+#define RDN_ASRC_LOCK_CFG                   0x004u
+#define RDN_ASRC_GAIN_CFG                   0x008u
+#define RDN_ASRC_RAMP_CFG                   0x00Cu
+#define RDN_ASRC_GEN_PERIOD(gen)            (0x010u + (gen) * 4u)
+#define RDN_ASRC_LANE_BUSY0                 0x020u
+#define RDN_ASRC_LANE_BUSY1                 0x024u
+#define RDN_ASRC_CYCLES                     0x028u
+#define RDN_ASRC_IRQ_SUMMARY                0x02Cu
+#define RDN_ASRC_PAR_CNT                    0x030u
+
+/* ASRC_CTRL */
+#define RDN_ASRC_CTRL_GEN_EN_POS            0
+#define RDN_ASRC_CTRL_GEN_EN_MASK           0x0000000Fu
+
+/* LOCK_CFG */
+#define RDN_ASRC_LOCK_COUNT_POS             0
+#define RDN_ASRC_LOCK_COUNT_MASK            0x000000FFu
+#define RDN_ASRC_LOCK_SH_POS                8
+#define RDN_ASRC_LOCK_SH_MASK               0x00001F00u
+#define RDN_ASRC_UNLOCK_SH_POS              16
+#define RDN_ASRC_UNLOCK_SH_MASK             0x001F0000u
+
+/* GAIN_CFG */
+#define RDN_ASRC_KP_ACQ_POS                 0
+#define RDN_ASRC_KP_ACQ_MASK                0x0000001Fu
+#define RDN_ASRC_KI_ACQ_POS                 8
+#define RDN_ASRC_KI_ACQ_MASK                0x00001F00u
+#define RDN_ASRC_KP_TRK_POS                 16
+#define RDN_ASRC_KP_TRK_MASK                0x001F0000u
+#define RDN_ASRC_KI_TRK_POS                 24
+#define RDN_ASRC_KI_TRK_MASK                0x1F000000u
+
+/* RAMP_CFG */
+#define RDN_ASRC_STEP_POS                   0
+#define RDN_ASRC_STEP_MASK                  0x0001FFFFu
+
+/* reset values */
+#define RDN_ASRC_LOCK_CFG_RESET             0x00040A40u
+#define RDN_ASRC_GAIN_CFG_RESET             0x10070602u
+#define RDN_ASRC_RAMP_CFG_RESET             0x00000100u
+
+/* channel registers */
+#define RDN_ASRC_CH_BASE                    0x100u
+#define RDN_ASRC_CH_STRIDE                  0x020u
+#define RDN_ASRC_CH(channel)                (RDN_ASRC_CH_BASE + (channel) * RDN_ASRC_CH_STRIDE)
+
+#define RDN_ASRC_CH_CTRL                    0x00u
+#define RDN_ASRC_CH_STATUS                  0x04u
+#define RDN_ASRC_CH_IRQ_EN                  0x08u
+#define RDN_ASRC_CH_RATIO                   0x0Cu
+#define RDN_ASRC_CH_PHASE                   0x10u
+#define RDN_ASRC_CH_GAIN                    0x14u
+#define RDN_ASRC_CH_COUNT                   0x18u
+#define RDN_ASRC_CH_SAMPLES                 0x1Cu
+
+/* CH_CTRL */
+#define RDN_ASRC_CH_ENABLE_POS              0
+#define RDN_ASRC_CH_ENABLE_MASK             0x00000001u
+#define RDN_ASRC_CH_RESET_POS               1
+#define RDN_ASRC_CH_RESET_MASK              0x00000002u
+#define RDN_ASRC_CH_IN_SRC_POS              4
+#define RDN_ASRC_CH_IN_SRC_MASK             0x00000070u
+#define RDN_ASRC_CH_OUT_SRC_POS             8
+#define RDN_ASRC_CH_OUT_SRC_MASK            0x00000700u
+
+/* event sources */
+#define RDN_ASRC_SRC_PORT(port)             (port)
+#define RDN_ASRC_SRC_GEN(gen)               (4u + (gen))
+
+/* CH_STATUS; CH_IRQ_EN uses the event bits 15:8 */
+#define RDN_ASRC_ST_LOCKED_POS              0
+#define RDN_ASRC_ST_LOCKED_MASK             0x00000001u
+#define RDN_ASRC_ST_FORM_POS                1
+#define RDN_ASRC_ST_FORM_MASK               0x00000002u
+#define RDN_ASRC_ST_MUTED_POS               2
+#define RDN_ASRC_ST_MUTED_MASK              0x00000004u
+#define RDN_ASRC_ST_STATE_POS               4
+#define RDN_ASRC_ST_STATE_MASK              0x00000070u
+#define RDN_ASRC_ST_LOCK_POS                8
+#define RDN_ASRC_ST_LOCK_MASK               0x00000100u
+#define RDN_ASRC_ST_UNLOCK_POS              9
+#define RDN_ASRC_ST_UNLOCK_MASK             0x00000200u
+#define RDN_ASRC_ST_PAR_ERR_POS             10
+#define RDN_ASRC_ST_PAR_ERR_MASK            0x00000400u
+#define RDN_ASRC_ST_IN_UNF_POS              11
+#define RDN_ASRC_ST_IN_UNF_MASK             0x00000800u
+#define RDN_ASRC_ST_OUT_OVF_POS             12
+#define RDN_ASRC_ST_OUT_OVF_MASK            0x00001000u
+#define RDN_ASRC_ST_EVT_OVF_POS             13
+#define RDN_ASRC_ST_EVT_OVF_MASK            0x00002000u
+#define RDN_ASRC_ST_RANGE_POS               14
+#define RDN_ASRC_ST_RANGE_MASK              0x00004000u
+#define RDN_ASRC_ST_LOSS_POS                15
+#define RDN_ASRC_ST_LOSS_MASK               0x00008000u
+#define RDN_ASRC_ST_EVENTS_MASK             0x0000FF00u
+
+/* channel states in CH_STATUS.STATE */
+#define RDN_ASRC_STATE_WAIT                 0u
+#define RDN_ASRC_STATE_ACQ                  1u
+#define RDN_ASRC_STATE_LOCKED               2u
+#define RDN_ASRC_STATE_MUTE                 3u
+#define RDN_ASRC_STATE_HOLD                 4u
+
+/* CH_GAIN and CH_COUNT */
+#define RDN_ASRC_GAIN_MASK                  0x0001FFFFu
+#define RDN_ASRC_UNITY                      32768u
+#define RDN_ASRC_COUNT_UNLOCKS_POS          0
+#define RDN_ASRC_COUNT_UNLOCKS_MASK         0x0000FFFFu
+#define RDN_ASRC_COUNT_SLIPS_POS            16
+#define RDN_ASRC_COUNT_SLIPS_MASK           0xFFFF0000u
+
+/* syndromes on RDN_ERR_ASRC, address channel * 256 + entry */
+#define RDN_ASRC_SYND_BUFFER                0x01u
+#define RDN_ASRC_SYND_IN_FIFO               0x02u
+#define RDN_ASRC_SYND_OUT_FIFO              0x03u
+#define RDN_ASRC_ERR_ADDR(channel, entry)   ((channel) * 256u + (entry))
 
 /* =============================================================================
  * DMA descriptor, four words at a 16-byte aligned DMEM address

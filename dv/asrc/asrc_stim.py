@@ -184,6 +184,10 @@ class Stim:
         self.reads += 1
         self.wait(4)
 
+    def read_err(self, offset):
+        self.record(OP_READ_ERR, offset)
+        self.wait(4)
+
     def channel_ctrl(self, channel, value):
         """CH_CTRL write; the testbench learns the channel's activity."""
         ch = self.unit.channels[channel]
@@ -347,6 +351,15 @@ def scenario_random(stim, length):
     pairs = [(0, 0), (1, 2), (2, 3), (3, 1)]
     if rng.random() < 0.5:
         pairs[1] = (2, 1)
+
+    # at least one group up and one down
+    def upsamples(pair):
+        return periods[pair[0]] > periods[pair[1]]
+
+    if not any(upsamples(p) for p in pairs[1:]):
+        pairs[3] = pairs[3][::-1]
+    if all(upsamples(p) for p in pairs[1:]):
+        pairs[1] = pairs[1][::-1]
     shortest = min(periods.values())
     times = {}
     for port, period in periods.items():
@@ -496,6 +509,13 @@ def scenario_band(stim, length):
 def scenario_faults(stim, length):
     """Parity errors in every buffer, underrun and overflow, input events
     that stop and come back, and a channel reset in mid-stream."""
+    # offsets that hold no register answer with an error; a write to a
+    # read-only register is ignored
+    for offset in (0x034, 0x0FC, 0x400):
+        stim.read_err(offset)
+    stim.write(0x0F0, 1, expect_err=True)
+    stim.write(ch_reg(3, CH_RATIO), 0x1234_5678)
+    stim.read(ch_reg(3, CH_RATIO))
     stim.write(RAMP_CFG, 1024)
     p44 = CLOCK / 44100.0
     p48 = 7500.0
@@ -571,9 +591,11 @@ def scenario_faults(stim, length):
         s.wait(SETTLE)
         s.record(OP_FEED, 2, 0)
         s.channel_ctrl(8, ctrl(True, True, 0, 1))
-        s.record(OP_READ_ERR, ch_reg(8, CH_STATUS))
-        s.wait(4)
+        s.read_err(ch_reg(8, CH_STATUS))
+        s.write(ch_reg(8, CH_IRQ_EN), 0, expect_err=True)
         s.read(ch_reg(8, CH_CTRL))
+        # a channel in reset leaves the others served
+        s.read(ch_reg(4, CH_GAIN))
 
     def reset_off(s):
         s.wait(SETTLE)

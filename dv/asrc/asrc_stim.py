@@ -188,11 +188,22 @@ class Stim:
         self.record(OP_READ_ERR, offset)
         self.wait(4)
 
-    def channel_ctrl(self, channel, value):
-        """CH_CTRL write; the testbench learns the channel's activity."""
+    def channel_ctrl(self, channel, value, hold_feed=True):
+        """CH_CTRL write; the testbench learns the channel's activity. The
+        group's feed pauses around it, because the endpoint's view of the
+        channel changes a few cycles before the testbench learns it."""
         ch = self.unit.channels[channel]
+        group = channel // 4
+        resume = hold_feed and self.unit.feed_on[group]
+        if resume:
+            self.record(OP_FEED, group, 0)
+            self.unit.feed_on[group] = False
         self.write(ch_reg(channel, CH_CTRL), value)
         self.record(OP_ACTIVE, channel, int(ch.active))
+        if resume:
+            self.record(OP_FEED, group, 1)
+            self.unit.feed_on[group] = True
+            self.unit.settle()
 
     def check_channel(self, channel):
         for field in (CH_CTRL, CH_STATUS, CH_IRQ_EN, CH_RATIO, CH_PHASE, CH_GAIN,
@@ -296,7 +307,7 @@ def setup_group(stim, group, in_src, out_src, feeds, irq_en=0xFF00):
         channel = 4 * group + i
         stim.unit.feed_words[channel] = words
         stim.write(ch_reg(channel, CH_IRQ_EN), irq_en)
-        stim.channel_ctrl(channel, ctrl(True, False, in_src, out_src))
+        stim.channel_ctrl(channel, ctrl(True, False, in_src, out_src), hold_feed=False)
     stim.record(OP_FEED, group, 1)
     stim.unit.feed_on[group] = True
     stim.unit.settle()
@@ -590,6 +601,7 @@ def scenario_faults(stim, length):
     def reset_on(s):
         s.wait(SETTLE)
         s.record(OP_FEED, 2, 0)
+        s.unit.feed_on[2] = False
         s.channel_ctrl(8, ctrl(True, True, 0, 1))
         s.read_err(ch_reg(8, CH_STATUS))
         s.write(ch_reg(8, CH_IRQ_EN), 0, expect_err=True)
@@ -605,6 +617,7 @@ def scenario_faults(stim, length):
         s.record(OP_AFTER_RESET, 8, ch_reg(8, CH_STATUS), s.unit.read(ch_reg(8, CH_STATUS)))
         s.record(OP_ACTIVE, 8, 1)
         s.record(OP_FEED, 2, 1)
+        s.unit.feed_on[2] = True
         s.unit.settle()
 
     hooks[int(n * 0.30)] = flip_direct

@@ -494,6 +494,9 @@ class Unit:
         self.feed_on = [True] * GROUPS
         self.drain_on = [True] * GROUPS
         self.drained = [[] for _ in range(CHANNELS)]
+        # rate generators: period and next event time, 8 fractional bits
+        self.gen_period = [0] * GROUPS
+        self.gen_next = [None] * GROUPS
 
     # -------------------------------------------------------------------------
     # endpoints
@@ -534,7 +537,7 @@ class Unit:
         self.feed()
 
     # -------------------------------------------------------------------------
-    # events of one cycle: {port: timestamp}
+    # events of one cycle: {source: timestamp}, ports 0 to 3, generators 4 to 7
     # -------------------------------------------------------------------------
     def port_events(self, stamps):
         self.settle()
@@ -542,9 +545,9 @@ class Unit:
             if not ch.active:
                 continue
             before = ch.state
-            if ch.in_src < 4 and ch.in_src in stamps:
+            if ch.in_src in stamps:
                 ch.input_event(stamps[ch.in_src])
-            if ch.out_src < 4 and ch.out_src in stamps:
+            if ch.out_src in stamps:
                 ch.output_event(stamps[ch.out_src])
             if ch.state != before:
                 ch.history.append((ch.events_out, ch.events_in, STATE_NAMES[ch.state]))
@@ -571,6 +574,11 @@ class Unit:
                 ch.samples = 0
         elif offset == 0x000:
             self.cfg.gen_en = value & 0xF
+            for g in range(GROUPS):
+                if not self.cfg.gen_en >> g & 1:
+                    self.gen_next[g] = None
+        elif 0x010 <= offset < 0x020:
+            self.gen_period[(offset - 0x010) >> 2] = value & M32
         elif offset == 0x004:
             self.cfg.lock_cfg = value & 0x001F_1FFF
         elif offset == 0x008:
@@ -599,12 +607,38 @@ class Unit:
             }.get(field)
         return {
             0x000: self.cfg.gen_en,
+            0x010: self.gen_period[0],
+            0x014: self.gen_period[1],
+            0x018: self.gen_period[2],
+            0x01C: self.gen_period[3],
             0x004: self.cfg.lock_cfg,
             0x008: self.cfg.gain_cfg,
             0x00C: self.cfg.ramp_cfg,
             0x02C: self.irq_summary(),
             0x030: self.par_cnt,
         }.get(offset)
+
+    # -------------------------------------------------------------------------
+    # rate generators
+    # -------------------------------------------------------------------------
+    def start_generators(self, cycle):
+        """Arms every enabled generator that is not running, as at the core
+        cycle count at which its GEN_EN bit took effect."""
+        for g in range(GROUPS):
+            if self.cfg.gen_en >> g & 1 and self.gen_next[g] is None:
+                self.gen_next[g] = (cycle << 8) + self.gen_period[g]
+
+    def generator_events(self, until):
+        """Events of the running generators up to and including core cycle
+        count until, in time order: a list of (count, source)."""
+        events = []
+        for g in range(GROUPS):
+            if self.gen_next[g] is None or self.gen_period[g] == 0:
+                continue
+            while self.gen_next[g] >> 8 <= until:
+                events.append(((self.gen_next[g] >> 8) & M32, 4 + g))
+                self.gen_next[g] += self.gen_period[g]
+        return sorted(events)
 
     def irq_summary(self):
         return sum(1 << ch.index for ch in self.channels if ch.status & ch.irq_en)

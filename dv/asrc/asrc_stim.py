@@ -689,7 +689,7 @@ SCENARIOS = {
     "tb_asrc_ratios": (scenario_ratios, 640),
     "tb_asrc_random": (scenario_random, 320),
     "tb_asrc_full": (scenario_full, 300),
-    "tb_asrc_switch": (scenario_switch, 750),
+    "tb_asrc_switch": (scenario_switch, 660),
     "tb_asrc_band": (scenario_band, 700),
     "tb_asrc_thdn": (scenario_thdn, 17100),
     "tb_asrc_relock": (scenario_relock, 1400),

@@ -118,6 +118,8 @@ class Stim:
         self.pending = 0
         self.reads = 0
         self.notes = []
+        # rough core cycle count of the script, for generator timing
+        self.now = 0
 
     # -------------------------------------------------------------------------
     # records
@@ -126,6 +128,7 @@ class Stim:
         if delay is None:
             delay = self.pending
         self.pending = 0
+        self.now += delay + (8 if op in (OP_WRITE, OP_READ, OP_READ_ERR) else 0)
         if delay >= 1 << 24:
             raise ValueError("delay too long")
         self.records.append((op << 120) | (delay << 96) | ((a & am.M32) << 64) |
@@ -645,6 +648,43 @@ def scenario_faults(stim, length):
            "channel 8 did not relock after its reset")
 
 
+def scenario_generators(stim, length):
+    """Channels driven by the four rate generators, 44.1 to 48 kHz on group
+    0 and 96 kHz to 96 kHz with an offset on group 1. Both generators of a
+    channel start with one ASRC_CTRL write, so every timestamp difference,
+    and with it every sample, is the same whatever cycle the write takes
+    effect in. The generators stop in the middle of a gap between events."""
+    stim.write(RAMP_CFG, 1024)
+    periods = [round(CLOCK / 44100.0 * 256), 7500 * 256, 3750 * 256, round(3750 * 256 / 1.0001)]
+    for g, period in enumerate(periods):
+        stim.write(0x010 + 4 * g, period)
+        stim.read(0x010 + 4 * g)
+    setup_group(stim, 0, 4, 5, mixed_feeds(stim, length + 8, 44100))
+    setup_group(stim, 1, 6, 7, mixed_feeds(stim, 3 * length + 8, 96000))
+    stim.wait(200)
+    stim.write(0x000, 0xF)
+    start = stim.now
+    stim.unit.start_generators(start)
+    stop = start + int(length * 7500)
+    events = sorted(stim.unit.generator_events(stop + 4000))
+    # stop in the middle of the widest gap near the end
+    times = [t for t, _ in events]
+    best = max(range(len(times) - 40, len(times) - 1), key=lambda i: times[i + 1] - times[i])
+    stop = (times[best] + times[best + 1]) // 2
+    margin = min(stop - times[best], times[best + 1] - stop)
+    expect(margin > 600, "generators stop too close to an event")
+    stim.wait(stop - stim.now)
+    stim.record(OP_WRITE, 0x000, 0, 0)
+    stim.unit.write(0x000, 0)
+    for count, source in events[:best + 1]:
+        stim.unit.port_events({source: count})
+    stim.read(0x000)
+    stim.check_all()
+    stim.end()
+    for channel in (0, 4):
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "generator channel did not lock")
+
+
 def scenario_thdn(stim, length):
     """Measurement: 1 kHz at -1 dBFS on channel 0, 44.1 to 48 kHz on
     asynchronous event clocks, then a relock after a source-rate change."""
@@ -691,6 +731,7 @@ SCENARIOS = {
     "tb_asrc_full": (scenario_full, 300),
     "tb_asrc_switch": (scenario_switch, 660),
     "tb_asrc_band": (scenario_band, 700),
+    "tb_asrc_gen": (scenario_generators, 300),
     "tb_asrc_thdn": (scenario_thdn, 17100),
     "tb_asrc_relock": (scenario_relock, 1400),
 }

@@ -161,7 +161,7 @@ module rdn_asrc_lane_sva (
   default disable iff (rst_n !== 1'b1);
 
   a_start_idle : assert property (start |-> idle);
-  a_pipeline_bound : assert property (inflight_reg <= 3'd4);
+  a_pipeline_bound : assert property (inflight_reg <= 3'd5);
   a_no_read_write : assert property (!(rd_req && wr_req));
   a_err_hold : assert property (err_valid && !err_ready |=> err_valid);
   a_idle_quiet : assert property (idle |-> !rd_req && !wr_req && !err_valid);

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -f rtl/common/common.f
 rtl/asrc/rdn_asrc_coef.v
+rtl/asrc/rdn_asrc_add.v
 rtl/asrc/rdn_asrc_mac.v
 rtl/asrc/rdn_asrc_lane.v
 rtl/asrc/rdn_asrc_buf.v

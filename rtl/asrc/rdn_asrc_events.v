@@ -70,16 +70,27 @@ module rdn_asrc_events #(
       assign gen_fire[gen] = gen_run_reg[gen] &&
           (gen_next_reg[gen][NEXT_W-1:FRAC_W] == count_reg);
 
+      wire starting = gen_en[gen] && !gen_run_reg[gen];
+      wire [NEXT_W-1:0] next_base = starting ? {count_reg, {FRAC_W{1'b0}}} : gen_next_reg[gen];
+      wire [NEXT_W-1:0] next_time;
+
+      rdn_asrc_add #(
+          .WIDTH(NEXT_W)
+      ) u_add (
+          .a       (next_base),
+          .b       (period),
+          .carry_in(1'b0),
+          .sum     (next_time)
+      );
+
       always @(posedge clk) begin
         if (!rst_n) begin
           gen_run_reg[gen]  <= 1'b0;
           gen_next_reg[gen] <= {NEXT_W{1'b0}};
         end else begin
           gen_run_reg[gen] <= gen_en[gen];
-          if (gen_en[gen] && !gen_run_reg[gen]) begin
-            gen_next_reg[gen] <= {count_reg, {FRAC_W{1'b0}}} + period;
-          end else if (gen_fire[gen]) begin
-            gen_next_reg[gen] <= gen_next_reg[gen] + period;
+          if (starting || gen_fire[gen]) begin
+            gen_next_reg[gen] <= next_time;
           end
         end
       end

@@ -115,6 +115,9 @@ module rdn_asrc_proc #(
   localparam [4:0] P_CHOOSE = 5'd17;
   localparam [4:0] P_CHOOSE_WAIT = 5'd18;
   localparam [4:0] P_STORE = 5'd19;
+  localparam [4:0] P_CHECK = 5'd20;
+  localparam [4:0] P_SHIFT = 5'd21;
+  localparam [4:0] P_RANGE = 5'd22;
 
   // ===========================================================================
   // Channel state
@@ -176,6 +179,17 @@ module rdn_asrc_proc #(
   reg [  POS_W-1:0] target_reg;
   reg [  POS_W-1:0] pred_reg;
   reg [  POS_W-1:0] error_reg;
+  reg [ STEP_W-1:0] error_ki_reg;
+  reg [  POS_W-1:0] error_kp_reg;
+  reg [  POS_W-1:0] error_abs_reg;
+  reg               lost_reg;
+  reg               step_outside_reg;
+  reg               error_small_reg;
+  reg               error_large_reg;
+  reg [COUNT_W-1:0] target_base_reg;
+  reg [COUNT_W-1:0] emit_start_reg;
+  reg [ TIME_W-1:0] in_period_reg;
+  reg [ TIME_W-1:0] out_period_reg;
   reg [        5:0] clear_index_reg;
   reg               clear_resume_reg;
   reg               err_pending_reg;
@@ -226,6 +240,30 @@ module rdn_asrc_proc #(
 
   wire lost = {1'b0, gap_reg} >= {period_reg, 1'b0};
 
+  // the other side's last two timestamps, for the loss check
+  wire [TIME_W-1:0] other_last = output_reg ? in_t1_reg : out_t1_reg;
+  wire [TIME_W-1:0] other_first = output_reg ? in_t0_reg : out_t0_reg;
+  wire [TIME_W-1:0] gap_next;
+  wire [TIME_W-1:0] period_next;
+
+  rdn_asrc_add #(
+      .WIDTH(TIME_W)
+  ) u_gap (
+      .a       (time_reg),
+      .b       (~other_last),
+      .carry_in(1'b1),
+      .sum     (gap_next)
+  );
+
+  rdn_asrc_add #(
+      .WIDTH(TIME_W)
+  ) u_period (
+      .a       (other_last),
+      .b       (~other_first),
+      .carry_in(1'b1),
+      .sum     (period_next)
+  );
+
   // reference count: input events in the direct form, output events in
   // the transposed form
   wire [COUNT_W-1:0] ref_count = form_reg ? out_cnt_reg : in_cnt_reg;
@@ -237,11 +275,60 @@ module rdn_asrc_proc #(
   wire [POS_W-1:0] error_ki = $signed(error_reg) >>> ki;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [POS_W-1:0] error_kp = $signed(error_reg) >>> kp;
-  wire [POS_W-1:0] error_abs = error_reg[POS_W-1] ? (~error_reg + 1'b1) : error_reg;
+  wire [POS_W-1:0] error_abs;
+  wire [POS_W-1:0] pred_next;
+  wire [POS_W-1:0] error_next;
+  wire [POS_W-1:0] pos_next;
+  wire [STEP_W-1:0] step_next;
+
+  rdn_asrc_add #(
+      .WIDTH(POS_W)
+  ) u_abs (
+      .a       (error_reg ^ {POS_W{error_reg[POS_W-1]}}),
+      .b       ({POS_W{1'b0}}),
+      .carry_in(error_reg[POS_W-1]),
+      .sum     (error_abs)
+  );
+
+  rdn_asrc_add #(
+      .WIDTH(POS_W)
+  ) u_pred (
+      .a       (pos_reg),
+      .b       ({{(POS_W - STEP_W) {1'b0}}, step_reg}),
+      .carry_in(1'b0),
+      .sum     (pred_next)
+  );
+
+  rdn_asrc_add #(
+      .WIDTH(POS_W)
+  ) u_error (
+      .a       (target_reg),
+      .b       (~pred_reg),
+      .carry_in(1'b1),
+      .sum     (error_next)
+  );
+
+  rdn_asrc_add #(
+      .WIDTH(POS_W)
+  ) u_pos (
+      .a       (pred_reg),
+      .b       (error_kp_reg),
+      .carry_in(1'b0),
+      .sum     (pos_next)
+  );
+
+  rdn_asrc_add #(
+      .WIDTH(STEP_W)
+  ) u_step (
+      .a       (step_reg),
+      .b       (error_ki_reg),
+      .carry_in(1'b0),
+      .sum     (step_next)
+  );
   wire [5:0] lock_shift = 6'd32 - {1'b0, cfg_lock_sh};
   wire [5:0] unlock_shift = 6'd32 - {1'b0, cfg_unlock_sh};
-  wire error_small = (error_abs >> lock_shift) == {POS_W{1'b0}};
-  wire error_large = (error_abs >> unlock_shift) != {POS_W{1'b0}};
+  wire error_small = (error_abs_reg >> lock_shift) == {POS_W{1'b0}};
+  wire error_large = (error_abs_reg >> unlock_shift) != {POS_W{1'b0}};
   wire step_outside = (step_reg < `RDN_ASRC_S_MIN) || (step_reg > `RDN_ASRC_S_MAX);
   wire [7:0] lock_next = lock_cnt_reg + 8'd1;
 
@@ -264,9 +351,27 @@ module rdn_asrc_proc #(
   wire [23:0] in_sample = (in_empty || in_bad) ? 24'd0 : in_head[31:8];
 
   // acquisition periods
-  wire [TIME_W-1:0] in_period = in_t1_reg - in_t0_reg;
-  wire [TIME_W-1:0] out_period = out_t1_reg - out_t0_reg;
-  wire choose_transposed = out_period > in_period;
+  wire [TIME_W-1:0] in_period;
+  wire [TIME_W-1:0] out_period;
+  wire choose_transposed = out_period_reg > in_period_reg;
+
+  rdn_asrc_add #(
+      .WIDTH(TIME_W)
+  ) u_in_period (
+      .a       (in_t1_reg),
+      .b       (~in_t0_reg),
+      .carry_in(1'b1),
+      .sum     (in_period)
+  );
+
+  rdn_asrc_add #(
+      .WIDTH(TIME_W)
+  ) u_out_period (
+      .a       (out_t1_reg),
+      .b       (~out_t0_reg),
+      .carry_in(1'b1),
+      .sum     (out_period)
+  );
 
   // ===========================================================================
   // Divider
@@ -298,8 +403,8 @@ module rdn_asrc_proc #(
       div_start = 1'b1;
     end else if (pstate_reg == P_CHOOSE) begin
       div_start    = 1'b1;
-      div_dividend = choose_transposed ? in_period : out_period;
-      div_divisor  = choose_transposed ? out_period : in_period;
+      div_dividend = choose_transposed ? in_period_reg : out_period_reg;
+      div_divisor  = choose_transposed ? out_period_reg : in_period_reg;
     end
   end
 
@@ -340,6 +445,17 @@ module rdn_asrc_proc #(
       target_reg       <= {POS_W{1'b0}};
       pred_reg         <= {POS_W{1'b0}};
       error_reg        <= {POS_W{1'b0}};
+      error_ki_reg     <= {STEP_W{1'b0}};
+      error_kp_reg     <= {POS_W{1'b0}};
+      error_abs_reg    <= {POS_W{1'b0}};
+      lost_reg         <= 1'b0;
+      step_outside_reg <= 1'b0;
+      error_small_reg  <= 1'b0;
+      error_large_reg  <= 1'b0;
+      target_base_reg  <= {COUNT_W{1'b0}};
+      emit_start_reg   <= {COUNT_W{1'b0}};
+      in_period_reg    <= {TIME_W{1'b0}};
+      out_period_reg   <= {TIME_W{1'b0}};
       clear_index_reg  <= 6'd0;
       clear_resume_reg <= 1'b0;
       err_pending_reg  <= 1'b0;
@@ -470,15 +586,11 @@ module rdn_asrc_proc #(
             out_t0_reg  <= out_t1_reg;
             out_t1_reg  <= time_reg;
             out_cnt_reg <= out_cnt_reg + 1'b1;
-            gap_reg     <= time_reg - in_t1_reg;
-            period_reg  <= in_t1_reg - in_t0_reg;
           end else begin
             index_reg   <= in_cnt_reg;
             in_t0_reg   <= in_t1_reg;
             in_t1_reg   <= time_reg;
             in_cnt_reg  <= in_cnt_reg + 1'b1;
-            gap_reg     <= time_reg - out_t1_reg;
-            period_reg  <= out_t1_reg - out_t0_reg;
             in_pop      <= 1'b1;
             sample_reg  <= in_sample;
             if (in_empty) begin
@@ -489,13 +601,20 @@ module rdn_asrc_proc #(
               err_addr_reg    <= {channel_reg, 6'd0, in_entry};
             end
           end
+          gap_reg    <= gap_next;
+          period_reg <= period_next;
+          pstate_reg <= P_CHECK;
+        end
+
+        P_CHECK: begin
+          lost_reg   <= lost;
           pstate_reg <= P_LOSS;
         end
 
         // lost events of the other side
         P_LOSS: begin
           if (output_reg) begin
-            if (is_tracking && lost) begin
+            if (is_tracking && lost_reg) begin
               state_reg                      <= `RDN_ASRC_HOLD;
               status_bits[`RDN_ASRC_EV_LOSS] <= 1'b1;
               pstate_reg                     <= P_SAMPLE;
@@ -505,7 +624,7 @@ module rdn_asrc_proc #(
               pstate_reg <= P_SAMPLE;
             end
           end else begin
-            if (is_running && lost) begin
+            if (is_running && lost_reg) begin
               // the clearing must land before this sample is written
               state_reg                      <= `RDN_ASRC_WAIT;
               gain_reg                       <= {GAIN_W{1'b0}};
@@ -536,7 +655,8 @@ module rdn_asrc_proc #(
 
         // phase detector
         P_DETECT: begin
-          pstate_reg <= P_DETECT_WAIT;
+          target_base_reg <= ref_count - TARGET_OFFSET;
+          pstate_reg      <= P_DETECT_WAIT;
         end
 
         P_DETECT_WAIT: begin
@@ -546,7 +666,7 @@ module rdn_asrc_proc #(
         end
 
         P_TARGET: begin
-          target_reg <= {ref_count - TARGET_OFFSET, 32'd0} + {15'd0, quotient, 8'd0};
+          target_reg <= {target_base_reg, 32'd0} + {15'd0, quotient, 8'd0};
           pstate_reg <= P_PREDICT;
         end
 
@@ -559,34 +679,48 @@ module rdn_asrc_proc #(
             pos_valid_reg <= 1'b1;
             pstate_reg    <= output_reg ? P_SAMPLE : P_JOB;
           end else begin
-            pred_reg   <= pos_reg + {{(POS_W - STEP_W) {1'b0}}, step_reg};
+            pred_reg   <= pred_next;
             pstate_reg <= P_ERROR;
           end
         end
 
         P_ERROR: begin
-          error_reg  <= target_reg - pred_reg;
-          pstate_reg <= P_UPDATE;
+          error_reg  <= error_next;
+          pstate_reg <= P_SHIFT;
+        end
+
+        P_SHIFT: begin
+          error_ki_reg  <= error_ki[STEP_W-1:0];
+          error_kp_reg  <= error_kp;
+          error_abs_reg <= error_abs;
+          pstate_reg    <= P_UPDATE;
         end
 
         P_UPDATE: begin
-          step_reg   <= step_reg + error_ki[STEP_W-1:0];
+          step_reg   <= step_next;
           phase_reg  <= error_reg[POS_W-1:16];
-          pos_reg    <= pred_reg + error_kp;
-          pstate_reg <= P_LOCK;
+          pos_reg    <= pos_next;
+          pstate_reg <= P_RANGE;
+        end
+
+        P_RANGE: begin
+          step_outside_reg <= step_outside;
+          error_small_reg  <= error_small;
+          error_large_reg  <= error_large;
+          pstate_reg       <= P_LOCK;
         end
 
         // lock detection
         P_LOCK: begin
           if (is_acq) begin
-            if (step_outside) begin
+            if (step_outside_reg) begin
               state_reg                       <= `RDN_ASRC_WAIT;
               gain_reg                        <= {GAIN_W{1'b0}};
               in_seen_reg                     <= 2'd0;
               out_seen_reg                    <= 2'd0;
               clear_after_reg                 <= 1'b1;
               status_bits[`RDN_ASRC_EV_RANGE] <= 1'b1;
-            end else if (error_small) begin
+            end else if (error_small_reg) begin
               lock_cnt_reg <= lock_next;
               if (lock_next == cfg_lock_count) begin
                 state_reg                      <= `RDN_ASRC_LOCKED;
@@ -595,7 +729,7 @@ module rdn_asrc_proc #(
             end else begin
               lock_cnt_reg <= 8'd0;
             end
-          end else if (is_locked && (error_large || step_outside)) begin
+          end else if (is_locked && (error_large_reg || step_outside_reg)) begin
             state_reg                        <= `RDN_ASRC_MUTE;
             status_bits[`RDN_ASRC_EV_UNLOCK] <= 1'b1;
           end
@@ -655,7 +789,10 @@ module rdn_asrc_proc #(
               in_seen_reg <= in_seen_reg + {1'b0, in_seen_reg != 2'd2};
             end
           end
-          pstate_reg <= P_CHOOSE;
+          in_period_reg  <= in_period;
+          out_period_reg <= out_period;
+          emit_start_reg <= out_cnt_reg - EMIT_LAG - 1'b1;
+          pstate_reg     <= P_CHOOSE;
         end
 
         P_CHOOSE: begin
@@ -678,7 +815,7 @@ module rdn_asrc_proc #(
               pos_valid_reg <= 1'b0;
               if (choose_transposed) begin
                 clear_after_reg <= 1'b1;
-                last_emit_reg   <= out_cnt_reg - EMIT_LAG - 1'b1;
+                last_emit_reg   <= emit_start_reg;
               end
             end
             pstate_reg <= P_STORE;

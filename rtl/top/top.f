@@ -46,6 +46,7 @@ rtl/dma/rdn_dma.v
 rtl/div/rdn_divsqrt_step.v
 rtl/div/rdn_divsqrt.v
 rtl/asrc/rdn_asrc_coef.v
+rtl/asrc/rdn_asrc_add.v
 rtl/asrc/rdn_asrc_mac.v
 rtl/asrc/rdn_asrc_lane.v
 rtl/asrc/rdn_asrc_buf.v

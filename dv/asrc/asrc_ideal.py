@@ -35,10 +35,9 @@ def interpolate(samples, where, cutoff=0.5):
     offsets = np.arange(-HALF_TAPS + 1, HALF_TAPS + 1)
     taps = base[:, None] + offsets[None, :]
     distance = frac[:, None] - offsets[None, :]
-    window = np.kaiser(2 * HALF_TAPS + 1, KAISER_BETA)
-    # the window is sampled at the continuous distance from its centre
-    centre = HALF_TAPS
-    window = np.interp(distance + centre, np.arange(2 * HALF_TAPS + 1), window, left=0.0, right=0.0)
+    # Kaiser window evaluated at the continuous distance from its centre
+    ratio = np.clip(distance / (HALF_TAPS + 1.0), -1.0, 1.0)
+    window = np.i0(KAISER_BETA * np.sqrt(1.0 - ratio ** 2)) / np.i0(KAISER_BETA)
     kernel = 2.0 * cutoff * np.sinc(2.0 * cutoff * distance) * window
     valid = (taps >= 0) & (taps < len(samples))
     values = np.where(valid, samples[np.clip(taps, 0, len(samples) - 1)], 0.0)

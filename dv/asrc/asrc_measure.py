@@ -76,24 +76,12 @@ def thdn_figures(build, failures):
     inputs = np.array([am.signed(w >> 8, 24) for w, _ in stim.unit.feed_words[0]], dtype=np.float64)
     poly = th.polyphase_reference(inputs)
     poly_value = th.thdn(poly[RECORD_START:RECORD_START + RECORD] / float(1 << 23), OUT_RATE)[0]
-    in_times, out_times = stim_times(stim)
+    in_times, out_times = stim.exact_times
     ideal = asrc_ideal.resample(in_times, inputs[:len(in_times)],
                                 out_times[RECORD_START:RECORD_START + RECORD], am.DELAY)
     ideal_value = th.thdn(ideal / float(1 << 23), OUT_RATE)[0]
     return {"rtl": value, "freq": freq, "level": level, "model": model_value,
             "same": same, "poly": poly_value, "ideal": ideal_value, "samples": len(rtl)}
-
-
-def stim_times(stim):
-    """Event times of ports 0 (input) and 1 (output) of a measurement run,
-    recovered from its script."""
-    times = {0: [], 1: []}
-    for rec in stim.records:
-        if rec >> 120 == st.OP_EVENT:
-            port = (rec >> 64) & 3
-            if port in times:
-                times[port].append((rec >> 32) & am.M32)
-    return np.array(times[0], dtype=np.float64), np.array(times[1], dtype=np.float64)
 
 
 def relock_figures(build, failures):

@@ -556,7 +556,17 @@ class Unit:
     # -------------------------------------------------------------------------
     # registers
     # -------------------------------------------------------------------------
-    def write(self, offset, value):
+    RW_OFFSETS = (0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C)
+    RW_FIELDS = (0x00, 0x08)
+
+    def write(self, offset, value, strobes=0xF):
+        """A register write; read-write registers take only the bytes whose
+        strobes are set."""
+        mask = sum(0xFF << (8 * b) for b in range(4) if strobes >> b & 1)
+        rw = offset in self.RW_OFFSETS or (offset >= 0x100 and (offset & 0x1F) in self.RW_FIELDS)
+        if rw and mask != M32:
+            old = self.read(offset)
+            value = (old & ~mask) | (value & mask)
         self.settle()
         if offset >= 0x100:
             ch = self.channels[(offset - 0x100) >> 5]

@@ -13,6 +13,8 @@ import os
 import random
 import sys
 
+import numpy as np
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
@@ -172,10 +174,10 @@ class Stim:
     # -------------------------------------------------------------------------
     # registers
     # -------------------------------------------------------------------------
-    def write(self, offset, value, expect_err=False):
-        self.record(OP_WRITE, offset, value, int(expect_err))
+    def write(self, offset, value, expect_err=False, strobes=0xF):
+        self.record(OP_WRITE, offset, value, int(expect_err) | (strobes << 4))
         if not expect_err:
-            self.unit.write(offset, value)
+            self.unit.write(offset, value, strobes)
         self.wait(4)
 
     def read(self, offset, mask=am.M32):
@@ -358,6 +360,11 @@ def scenario_random(stim, length):
     lock = rng.randint(16, 64)
     stim.write(RAMP_CFG, step)
     stim.write(LOCK_CFG, (4 << 16) | (10 << 8) | lock)
+    # byte strobes: only the strobed byte of a read-write register changes
+    stim.write(GAIN_CFG, 0x1F1F_1F1F, strobes=0x2)
+    stim.read(GAIN_CFG)
+    stim.write(GAIN_CFG, 0x0000_0600, strobes=0x2)
+    stim.read(GAIN_CFG)
     base = 6000.0
     periods = {0: base * rng.uniform(1.0, 1.6)}
     for port in (1, 2, 3):
@@ -694,6 +701,8 @@ def scenario_thdn(stim, length):
     t0 = stamps(1000, [p44] * count_in)
     span = t0[-1]
     t1 = stamps(333, [p48] * int(span / p48))
+    # the event instants before they are rounded to whole cycles
+    stim.exact_times = (1000 + p44 * np.arange(len(t0)), 333 + p48 * np.arange(len(t1)))
     stim.unit.feed_words[0] = tone_words(count_in + 8, 44100, 1000.0, -1.0)
     stim.write(ch_reg(0, CH_IRQ_EN), 0xFF00)
     stim.channel_ctrl(0, ctrl(True, False, 0, 1))

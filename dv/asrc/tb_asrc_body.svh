@@ -181,14 +181,14 @@
   // Register bus
   // ===========================================================================
   task automatic reg_access(input bit write, input logic [11:0] offset, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit err);
+                            output logic [31:0] rdata, output bit err, input logic [3:0] strobes = 4'hF);
     int waited = 0;
     tick();
     rb_req   <= 1'b1;
     rb_write <= write;
     rb_addr  <= WIN | {8'd0, offset};
     rb_wdata <= wdata;
-    rb_wstrb <= 4'hF;
+    rb_wstrb <= write ? strobes : 4'h0;
     do begin
       tick();
       waited++;
@@ -358,7 +358,7 @@
           ev_time[32*a[1:0]+:32] = b;
         end
         OP_WRITE: begin
-          reg_access(1'b1, a[11:0], b, rdata, err);
+          reg_access(1'b1, a[11:0], b, rdata, err, (c[7:4] != 4'h0) ? c[7:4] : 4'hF);
           if (err !== c[0]) fail($sformatf("write 0x%03h: rb_err %0b", a[11:0], err));
         end
         OP_READ: begin

@@ -294,12 +294,8 @@ The items below are not yet covered.
   nothing sets their FSYNC and BCLK fault flags. Audio moves through the
   ports and the DMA in the end-to-end audio test below; FSYNC and BCLK
   faults are covered by the port's own testbench only.
-* The converter is not built. Its plan holds the case of a locked channel
-  whose ratio drifts through one: with two ports at a nominal 48 kHz from
-  separate crystals, a ratio moving from 1.00001 to 0.99999 must keep the
-  filter form and give continuous output with no mute and no report, and a
-  ratio that leaves the band around one must be handled as a rate change
-  (Sample-Rate Converter document, section Filter form).
+* The converter is verified in its own testbenches (section
+  `Sample-rate converter`_) and not yet by a program in ``tb_top``.
 * ``mclk_rst_n`` is driven alone while the core runs, but with no audio
   traffic, and no program makes an access in the first cycle after the core
   soft reset ends. The first APB access after ``rst_n`` is made in its first
@@ -555,3 +551,182 @@ leave reset, so the design is at fault. The default runs of ``make test``
 The expected samples come from the ISS running the same program, so the
 test does not check the filter arithmetic against a model of its own. The
 lockstep comparison of every MAC and AEXT result covers it instead.
+
+Sample-rate converter
+=====================
+
+The converter ``rdn_asrc`` is checked on its own testbenches against a
+bit-exact model of its channels, written in Python from the Sample-Rate
+Converter document without reference to the RTL. Before each run, the
+stimulus script ``dv/asrc/asrc_stim.py`` builds the timed steps of one test
+(port events, register accesses, feed and drain control, backdoor flips),
+runs the model over them and writes the script and the expected results as
+hex files. The testbench reads them with ``$readmemh``, drives the unit and
+compares every output sample, every parity error event and every register
+read with the model. It prints ``TEST PASSED`` only when all of them
+matched and every expected sample and error was seen.
+
+Models
+------
+
+The models and scripts are listed below. They use NumPy 2.4.6 and SciPy
+1.17.1, installed from PyPI.
+
+=============================  ==============================================
+File                           Function
+=============================  ==============================================
+``dv/asrc/asrc_model.py``      bit-exact channel model: states, loop, both
+                               filter forms, gain ramp, FIFOs with parity,
+                               status, counters and rate generators; takes
+                               the events in the order they reach the unit
+``dv/asrc/asrc_ideal.py``      double-precision band-limited resampler from
+                               the event times, with the converter's delay
+``dv/asrc/asrc_thdn.py``       THD+N over 20 Hz to 20 kHz and the SciPy
+                               ``resample_poly`` reference
+``dv/asrc/asrc_stim.py``       test scenarios, model run and hex files
+``dv/asrc/asrc_measure.py``    THD+N, relock and lane load from the RTL
+``dv/asrc/tb_asrc_body.svh``   testbench, included by every ``tb_asrc*`` top
+=============================  ==============================================
+
+The model imports the coefficient table from ``scripts/asrc_coef.py``, the
+generator of ``rdn_asrc_coef``. Where the converter document leaves a
+detail open, the model takes the reading below. The RTL agreed with each
+reading wherever a test reached it.
+
+* An event that enters WAIT during its own steps (loss of output events,
+  a step out of range in ACQ, a ramp that reaches zero) is counted in WAIT
+  and may choose the form at its end.
+* In the transposed form, an input whose loop update leaves the channel in
+  WAIT is not spread.
+* A partial sum that fails parity when it is read for an addition is not
+  logged there; its error is logged when it is emitted.
+* A direct-form output that reads several failing entries logs one error,
+  at the lowest tap.
+* The entry of a FIFO parity error is the FIFO slot, counted from zero at
+  the last emptying.
+* ``CH_SAMPLES`` counts the samples that entered the output FIFO.
+* The event bits of ``CH_STATUS`` survive a channel reset.
+
+Stimulus and checks
+-------------------
+
+Port events carry timestamps ahead of the real cycle count, because the
+converter uses only the carried timestamps. Except where a test runs in
+real time, each new event instant comes 2,100 cycles after the previous
+one, and register reads that depend on an event come 1,100 cycles after it,
+so that every event is processed within the latency given by the converter
+document. Both rules keep the order of events and accesses the same in the
+RTL and in the model.
+
+Input samples are pushed in whole group frames, one group at a time, with
+the one payload that the DMA shares between its sinks. A group's feed is
+paused around every write that changes a channel's activity, and all
+channels of a group share their event sources, so the four FIFOs of a group
+fill and empty together. Output frames are taken with random ready.
+Positions of inactive channels must carry zero. Parity faults are made by
+sending an input sample with wrong parity, by flipping a bit of a sample
+buffer word through the RAM wrapper's ``flip_bit`` task and by flipping a
+bit of an output FIFO entry. Interrupt pulses are counted between checks
+and must lie between one and the number of enabled event bits the model
+set, or be absent when it set none.
+
+Tests
+-----
+
+Each test runs in Verilator, in the four-state simulator and in the
+four-state simulator from a random start (``make test``). The tests are
+listed below. The rate given is output over input.
+
+====================  =========================================================
+Test                  What it shows
+====================  =========================================================
+``tb_asrc``           groups at 160/147 and 147/160; a flipped sample buffer
+                      entry in each form, an input sample with bad parity
+                      and a flipped output FIFO entry; overflow while a
+                      group's output is stalled; underrun while its feed is
+                      stopped; input events that stop and come back (HOLD,
+                      LOSS, relock); a channel reset in mid-stream, with
+                      error answers while in reset and clearing, and a read
+                      in the first cycle the bus allows after it ends; bus
+                      errors at offsets that hold no register
+``tb_asrc_ratios``    ratios 160/147, 147/160, 4 and 1/4, each on a group of
+                      a 1 kHz tone, white noise at full scale, a 7 kHz tone
+                      and a full-scale square wave
+``tb_asrc_random``    ratio one (both sources one port) and three random
+                      ratios, at least one up and one down, random ramp step
+                      and lock count
+``tb_asrc_full``      all 16 channels at 96 kHz on both sides in real time,
+                      and the lane load from ``LANE_BUSY0``, ``LANE_BUSY1``
+                      and ``CYCLES``, which must not exceed half of two lanes
+``tb_asrc_switch``    a 44.1 to 48 kHz source switch in mid-stream and back,
+                      on the input side of one group and the output side of
+                      another; a locked group whose ratio drifts from
+                      1.00001 to 0.99999 with no mute, no event bit and no
+                      interrupt while its step crosses one
+``tb_asrc_band``      a locked ratio drifting from one to 0.988, so that the
+                      step leaves the band and the channel mutes, acquires
+                      again in the transposed form and ramps up, beside the
+                      inverse pair, which stays locked
+``tb_asrc_gen``       channels driven by the four rate generators, whose
+                      timestamp differences do not depend on the cycle in
+                      which the enable takes effect
+``tb_asrc_smoke``     smoke test kept with the design
+====================  =========================================================
+
+Measurements
+------------
+
+``make asrc-measure`` runs the measurement testbenches and prints the
+figures below. THD+N is computed from the samples the RTL delivered for a
+1 kHz tone at -1 dBFS, converted from 44.1 to 48 kHz on asynchronous event
+clocks (input period 8,163.27 cycles, output period 7,500.02 cycles at
+360 MHz, timestamps rounded to whole cycles) with the loop locked by itself.
+The record is 16,384 output samples from output 2,048 on. The constant and
+the fundamental are fitted by least squares and removed, and the rest is
+integrated over 20 Hz to 20 kHz under a Kaiser window. The same input
+converted by SciPy's ``resample_poly(160, 147)`` with a Kaiser window of
+beta 14, by the model and by the ideal resampler cross-checks the method.
+The relock is counted in output events from the first input at the new rate
+to the interrupt of the lock.
+
+The figures measured by ``make asrc-measure`` are listed below.
+
+=========================================  ====================  ==================
+Figure                                     Measured              Target
+=========================================  ====================  ==================
+THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,   -131.8 dB             below -115 dB
+20 Hz to 20 kHz, RTL
+Same input, bit-exact model                -131.8 dB
+Same input, ideal resampler                -145.7 dB
+Same input, ``resample_poly(160, 147)``    -142.5 dB
+Relock after a 44.1 to 48 kHz source       196 output samples    within 4,096
+change, first input at the new rate to     (4.08 ms)             output samples
+lock declared
+Ramp after lock, ramp to mute on unlock    128 and 128 output
+(reset ``STEP``)                           samples
+MAC lane load, 16 channels at 96 kHz       11.52 % of two lanes  at most half of
+(``LANE_BUSY0`` 56,160, ``LANE_BUSY1``                           two lanes
+56,160, ``CYCLES`` 487,459)
+=========================================  ====================  ==================
+
+The RTL's samples of the THD+N run are identical to the model's. The relock
+is made of the unlock within a few samples of the change, the ramp to mute,
+the two periods measured in WAIT and 64 consecutive driving events inside
+the lock window. The ramp times come from the model, which the RTL matched
+sample by sample through the relock. The sixteen-channel test
+(``tb_asrc_full``) checks the lane load in every run as well.
+
+Open items
+----------
+
+* The latency of 1,000 cycles is not measured. The tests keep to the event
+  spacing that it assumes.
+* ``EVT_OVF`` (a full event queue) is not reached. Whether an event finds
+  the queue full depends on the processing time, which the converter
+  document does not fix.
+* The transposed form gives about -71 dB THD+N for a 1 kHz tone converted
+  from 48 to 44.1 kHz in the model, against about -132 dB for the direct
+  form at 44.1 to 48 kHz. The filter's stopband is deep only near whole
+  multiples of the rate, and the transposed form aliases the images that
+  lie near multiples of the input rate. No target applies to that
+  direction.

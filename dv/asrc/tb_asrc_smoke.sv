@@ -7,7 +7,7 @@
 module tb_asrc_smoke;
 
   localparam int CLK_HALF = 1389;
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam logic [19:0] WIN = 20'h09000;
 
   // ===========================================================================
@@ -147,25 +147,31 @@ module tb_asrc_smoke;
   endfunction
 
   // ===========================================================================
-  // Input frames of group 0: channel 0 carries the sample, position 1 a
-  // deliberate parity error when asked
+  // Input frames of every group with one sample value, and a deliberate
+  // parity error on channel 0 when asked
   // ===========================================================================
   logic [23:0] in_sample = 24'h100000;
   logic        bad_parity = 1'b0;
-  logic [ 1:0] in_pos = 2'd0;
+  logic [ 1:0] in_pos[4] = '{default: 2'd0};
   logic [31:0] in_word;
 
   assign in_word    = {in_sample, 8'h00};
-  assign s_in_valid = 4'b0001;
-  assign s_in_data  = {96'd0, in_word};
-  assign s_in_par   = {3'd0, (^in_word) ^ (bad_parity && (in_pos == 2'd0))};
-  assign s_in_last  = {3'd0, in_pos == 2'd3};
+  assign s_in_valid = 4'b1111;
+  assign s_in_data  = {4{in_word}};
 
-  always @(posedge clk) begin
-    if (rst_n && s_in_valid[0] && s_in_ready[0]) begin
-      in_pos <= in_pos + 2'd1;
+  genvar group;
+  generate
+    for (group = 0; group < 4; group++) begin : g_in
+      assign s_in_par[group] = (^in_word) ^ (bad_parity && (group == 0) && (in_pos[group] == 2'd0));
+      assign s_in_last[group] = in_pos[group] == 2'd3;
+
+      always @(posedge clk) begin
+        if (rst_n && s_in_valid[group] && s_in_ready[group]) begin
+          in_pos[group] <= in_pos[group] + 2'd1;
+        end
+      end
     end
-  end
+  endgenerate
 
   // ===========================================================================
   // Output frames of group 0, channel 0 collected
@@ -215,6 +221,24 @@ module tb_asrc_smoke;
   // ===========================================================================
   // Checks
   // ===========================================================================
+  // ===========================================================================
+  // Latency from an output event of generator 1 to the sample pushed
+  // ===========================================================================
+  longint out_event_cycle = 0;
+  longint latency_max = 0;
+  logic   measure_latency = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_events.gen_fire[1]) out_event_cycle <= cycles;
+    if (rst_n && measure_latency) begin
+      for (int ch = 0; ch < 16; ch++) begin
+        if (dut.u_fifo.out_pushed[ch] && (cycles - out_event_cycle > latency_max)) begin
+          latency_max = cycles - out_event_cycle;
+        end
+      end
+    end
+  end
+
   task automatic wait_samples(input int count);
     while (out_samples.size() < count) @(posedge clk);
   endtask
@@ -350,6 +374,51 @@ module tb_asrc_smoke;
         $display("ERROR: transposed sample %0d is 0x%06x, expected near 0x%06x", first, sample, in_sample);
         break;
       end
+    end
+
+    // ------------------------------------------------------------------------
+    // Sixteen channels at 96 kHz on both sides: lane load and latency
+    // ------------------------------------------------------------------------
+    wr(`RDN_ASRC_CTRL, 32'h0);
+    wr(`RDN_ASRC_GEN_PERIOD, 32'd3750 << 8);
+    wr(`RDN_ASRC_GEN_PERIOD + 12'h4, 32'd3750 << 8);
+    for (int ch = 0; ch < 16; ch++) begin
+      wr(ch_reg(ch, `RDN_ASRC_CH_CTRL), 32'h0);
+      wr(ch_reg(ch, `RDN_ASRC_CH_CTRL), (32'd5 << 8) | (32'd4 << 4) | 32'h1);
+    end
+    wr(`RDN_ASRC_CTRL, 32'h3);
+    repeat (3750 * 80) @(posedge clk);
+    for (int ch = 0; ch < 16; ch++) begin
+      rd(ch_reg(ch, `RDN_ASRC_CH_STATUS), value);
+      if (value[6:4] !== `RDN_ASRC_LOCKED) begin
+        errors++;
+        $display("ERROR: channel %0d in state %0d, expected LOCKED", ch, value[6:4]);
+      end
+    end
+    wr(`RDN_ASRC_LANE_BUSY0, 32'h0);
+    wr(`RDN_ASRC_LANE_BUSY1, 32'h0);
+    wr(`RDN_ASRC_CYCLES, 32'h0);
+    measure_latency = 1'b1;
+    repeat (3750 * 40) @(posedge clk);
+    measure_latency = 1'b0;
+    begin
+      logic [31:0] busy0;
+      logic [31:0] busy1;
+      logic [31:0] total;
+      rd(`RDN_ASRC_LANE_BUSY0, busy0);
+      rd(`RDN_ASRC_LANE_BUSY1, busy1);
+      rd(`RDN_ASRC_CYCLES, total);
+      $display("lane load, 16 channels at 96 kHz: lane 0 %0.2f %%, lane 1 %0.2f %%, both %0.2f %%",
+               100.0 * busy0 / total, 100.0 * busy1 / total, 50.0 * (busy0 + busy1) / total);
+      if (busy0 + busy1 > total) begin
+        errors++;
+        $display("ERROR: lanes loaded above one half");
+      end
+    end
+    $display("latency, output event to sample pushed: %0d cycles at most", latency_max);
+    if (latency_max > 1000) begin
+      errors++;
+      $display("ERROR: latency above 1,000 cycles");
     end
 
     $display("errors %0d, parity events %0d, interrupts %0d, cycles %0d", errors, err_count,

@@ -70,11 +70,9 @@ module rdn_asrc_lane (
   localparam [3:0] L_LOAD = 4'd1;
   localparam [3:0] L_CHECK = 4'd2;
   localparam [3:0] L_POWER = 4'd3;
-  localparam [3:0] L_POWER_WAIT = 4'd4;
+  localparam [3:0] L_CHAIN = 4'd4;
   localparam [3:0] L_BRANCH = 4'd5;
   localparam [3:0] L_DRAIN = 4'd6;
-  localparam [3:0] L_HORNER = 4'd7;
-  localparam [3:0] L_HORNER_WAIT = 4'd8;
   localparam [3:0] L_WRITE = 4'd9;
   localparam [3:0] L_SCALE = 4'd10;
   localparam [3:0] L_SCALE_WAIT = 4'd11;
@@ -122,6 +120,14 @@ module rdn_asrc_lane (
   reg       rd_pending_reg;
   reg [2:0] rd_tap_reg;
   reg       err_pending_reg;
+  reg       check_reg;
+  reg [2:0] check_tap_reg;
+
+  // chained steps: the Horner steps of the direct form and the powers of
+  // the spread each take the previous result straight from the accumulator
+  reg [TAG_W-1:0] chain_tag_reg;
+  reg             chain_first_reg;
+  reg [      2:0] chain_left_reg;
 
   // ===========================================================================
   // Tap addresses
@@ -132,7 +138,7 @@ module rdn_asrc_lane (
   wire [5:0] rd_entry = base_reg[5:0] + tap_offset + {3'd0, issue_reg[2:0]};
   wire [5:0] wr_entry = base_reg[5:0] + tap_offset + {3'd0, inner_reg};
 
-  assign rd_req  = (state_reg == L_LOAD) && (issue_reg < load_count);
+  assign rd_req  = (state_reg != L_IDLE) && (issue_reg < load_count);
   assign rd_addr = {channel_reg, rd_entry};
 
   // ===========================================================================
@@ -167,6 +173,14 @@ module rdn_asrc_lane (
   // ===========================================================================
   // Operation select
   // ===========================================================================
+  // MAC results, declared ahead of the chained steps that read them
+  wire             res_valid;
+  wire [TAG_W-1:0] res_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the lowest bits are below every result field
+  wire [ ACC_W-1:0] acc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   reg              op_valid;
   reg              op_load;
   reg [DATA_W-1:0] op_a;
@@ -175,6 +189,13 @@ module rdn_asrc_lane (
   reg [ TAG_W-1:0] op_tag;
 
   wire [DATA_W-1:0] y_wide = {{(DATA_W - SAMPLE_W) {y_reg[SAMPLE_W-1]}}, y_reg};
+
+  // a branch product waits for its tap to arrive from the buffer
+  wire tap_ready = is_direct ? ((outer_reg != 3'd0) || (returned_reg > {1'b0, inner_reg})) :
+      (returned_reg > {1'b0, outer_reg});
+  wire chain_hit = res_valid && (res_tag == chain_tag_reg);
+  wire chain_issue = (state_reg == L_CHAIN) && chain_hit && (chain_left_reg != 3'd0);
+  wire [DATA_W-1:0] chain_value = chain_first_reg ? acc[57:18] : acc[63:24];
   wire branch_last = is_direct ? (inner_reg == LAST_TAP) : (inner_reg == LAST_BRANCH);
 
   always @* begin
@@ -188,12 +209,20 @@ module rdn_asrc_lane (
       L_POWER: begin
         op_valid = 1'b1;
         op_load  = 1'b1;
-        op_a     = value_reg[step_reg-3'd1];
+        op_a     = value_reg[0];
         op_b     = {4'd0, frac_reg};
-        op_tag   = {DEST_U, step_reg};
+        op_tag   = {DEST_U, 3'd1};
+      end
+      L_CHAIN: begin
+        op_valid   = chain_issue;
+        op_load    = 1'b1;
+        op_a       = chain_value;
+        op_b       = {4'd0, frac_reg};
+        op_preload = is_direct ? value_reg[step_reg] : {DATA_W{1'b0}};
+        op_tag     = is_direct ? {DEST_T, 3'd0} : {DEST_U, step_reg};
       end
       L_BRANCH: begin
-        op_valid = 1'b1;
+        op_valid = tap_ready;
         op_b     = coef;
         if (is_direct) begin
           op_load = inner_reg == 3'd0;
@@ -205,14 +234,6 @@ module rdn_asrc_lane (
           op_preload = tap_reg[outer_reg][DATA_W-1:0];
           op_tag     = branch_last ? {DEST_X, outer_reg} : {DEST_NONE, 3'd0};
         end
-      end
-      L_HORNER: begin
-        op_valid   = 1'b1;
-        op_load    = 1'b1;
-        op_a       = t_reg[DATA_W-1:0];
-        op_b       = {4'd0, frac_reg};
-        op_preload = value_reg[step_reg];
-        op_tag     = {DEST_T, 3'd0};
       end
       L_SCALE: begin
         op_valid = 1'b1;
@@ -239,12 +260,6 @@ module rdn_asrc_lane (
   // ===========================================================================
   // MAC pipeline
   // ===========================================================================
-  wire             res_valid;
-  wire [TAG_W-1:0] res_tag;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the lowest bits are below every result field
-  wire [ ACC_W-1:0] acc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   rdn_asrc_mac #(
       .A_W  (DATA_W),
@@ -317,6 +332,11 @@ module rdn_asrc_lane (
       rd_pending_reg  <= 1'b0;
       rd_tap_reg      <= 3'd0;
       err_pending_reg <= 1'b0;
+      check_reg       <= 1'b0;
+      check_tap_reg   <= 3'd0;
+      chain_tag_reg   <= {TAG_W{1'b0}};
+      chain_first_reg <= 1'b0;
+      chain_left_reg  <= 3'd0;
       done            <= 1'b0;
       done_channel    <= 4'd0;
       push_valid      <= 1'b0;
@@ -339,12 +359,18 @@ module rdn_asrc_lane (
         default: inflight_reg <= inflight_reg;
       endcase
 
-      // buffer reads return a cycle after their grant
+      // buffer reads return a cycle after their grant, and their parity is
+      // checked a cycle later, before any result lands on the tap
       rd_pending_reg <= rd_req && rd_gnt;
       rd_tap_reg     <= issue_reg[2:0];
+      check_reg      <= rd_pending_reg;
+      check_tap_reg  <= rd_tap_reg;
       if (rd_pending_reg) begin
         tap_reg[rd_tap_reg] <= rd_data;
         returned_reg        <= returned_reg + 4'd1;
+      end
+      if (check_reg) begin
+        bad_reg[check_tap_reg] <= ^tap_reg[check_tap_reg];
       end
       if (rd_req && rd_gnt) begin
         issue_reg <= issue_reg + 4'd1;
@@ -376,7 +402,14 @@ module rdn_asrc_lane (
             value_reg[0]  <= {{(DATA_W - SAMPLE_W - 6) {job_sample[SAMPLE_W-1]}}, job_sample, 6'd0};
             issue_reg     <= 4'd0;
             returned_reg  <= 4'd0;
-            state_reg     <= L_LOAD;
+            bad_reg       <= {TAPS{1'b0}};
+            outer_reg     <= 3'd0;
+            inner_reg     <= 3'd0;
+            case (job_kind)
+              `RDN_ASRC_JOB_DIRECT: state_reg <= L_BRANCH;
+              `RDN_ASRC_JOB_SPREAD: state_reg <= L_POWER;
+              default:              state_reg <= L_LOAD;
+            endcase
           end
         end
 
@@ -387,75 +420,60 @@ module rdn_asrc_lane (
         end
 
         L_CHECK: begin
-          for (index = 0; index < TAPS; index = index + 1) begin
-            bad_reg[index] <= (index < load_count) && (^tap_reg[index]);
-          end
-          outer_reg <= 3'd0;
-          inner_reg <= 3'd0;
-          step_reg  <= 3'd1;
-          case (kind_reg)
-            `RDN_ASRC_JOB_DIRECT: state_reg <= L_BRANCH;
-            `RDN_ASRC_JOB_SPREAD: state_reg <= L_POWER;
-            default:              state_reg <= L_WRITE;
-          endcase
+          state_reg <= L_WRITE;
         end
 
-        // powers of the spread position, each waiting for the last
+        // first power of the spread position; the others are chained
         L_POWER: begin
-          state_reg <= L_POWER_WAIT;
+          chain_tag_reg   <= {DEST_U, 3'd1};
+          chain_first_reg <= 1'b0;
+          chain_left_reg  <= 3'd4;
+          step_reg        <= 3'd2;
+          state_reg       <= L_CHAIN;
         end
 
-        L_POWER_WAIT: begin
-          if (drained) begin
-            if (step_reg == 3'd5) begin
-              state_reg <= L_BRANCH;
+        L_CHAIN: begin
+          if (chain_hit) begin
+            if (chain_left_reg == 3'd0) begin
+              state_reg <= is_direct ? L_ROUND : L_BRANCH;
             end else begin
-              step_reg  <= step_reg + 3'd1;
-              state_reg <= L_POWER;
+              chain_tag_reg   <= op_tag;
+              chain_first_reg <= 1'b0;
+              chain_left_reg  <= chain_left_reg - 3'd1;
+              step_reg        <= is_direct ? step_reg - 3'd1 : step_reg + 3'd1;
             end
           end
         end
 
-        // 48 branch products, streamed
+        // 48 branch products, streamed as the taps arrive
         L_BRANCH: begin
-          if (branch_last) begin
-            inner_reg <= 3'd0;
-            if (outer_reg == (is_direct ? LAST_BRANCH : LAST_TAP)) begin
-              state_reg <= L_DRAIN;
+          if (tap_ready) begin
+            if (branch_last) begin
+              inner_reg <= 3'd0;
+              if (outer_reg == (is_direct ? LAST_BRANCH : LAST_TAP)) begin
+                if (is_direct) begin
+                  // Horner from branch 4 down, on the last branch result
+                  chain_tag_reg   <= {DEST_V, LAST_BRANCH};
+                  chain_first_reg <= 1'b1;
+                  chain_left_reg  <= 3'd5;
+                  step_reg        <= 3'd4;
+                  state_reg       <= L_CHAIN;
+                end else begin
+                  state_reg <= L_DRAIN;
+                end
+              end else begin
+                outer_reg <= outer_reg + 3'd1;
+              end
             end else begin
-              outer_reg <= outer_reg + 3'd1;
+              inner_reg <= inner_reg + 3'd1;
             end
-          end else begin
-            inner_reg <= inner_reg + 3'd1;
           end
         end
 
         L_DRAIN: begin
           if (drained) begin
-            if (is_direct) begin
-              t_reg     <= {{(WIDE_W - DATA_W) {value_reg[5][DATA_W-1]}}, value_reg[5]};
-              step_reg  <= 3'd4;
-              state_reg <= L_HORNER;
-            end else begin
-              inner_reg <= 3'd0;
-              state_reg <= L_WRITE;
-            end
-          end
-        end
-
-        // Horner steps from branch 4 down to 0
-        L_HORNER: begin
-          state_reg <= L_HORNER_WAIT;
-        end
-
-        L_HORNER_WAIT: begin
-          if (drained) begin
-            if (step_reg == 3'd0) begin
-              state_reg <= L_ROUND;
-            end else begin
-              step_reg  <= step_reg - 3'd1;
-              state_reg <= L_HORNER;
-            end
+            inner_reg <= 3'd0;
+            state_reg <= L_WRITE;
           end
         end
 
@@ -477,7 +495,7 @@ module rdn_asrc_lane (
         end
 
         L_SCALE_WAIT: begin
-          if (drained) begin
+          if (res_valid) begin
             state_reg <= L_ROUND;
           end
         end
@@ -492,7 +510,7 @@ module rdn_asrc_lane (
         end
 
         L_GAIN_WAIT: begin
-          if (drained) begin
+          if (res_valid) begin
             push_valid      <= 1'b1;
             push_channel    <= channel_reg;
             err_pending_reg <= any_bad;

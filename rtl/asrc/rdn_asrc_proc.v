@@ -649,7 +649,7 @@ module rdn_asrc_proc #(
           if (form_reg && is_tracking) begin
             pstate_reg <= P_DETECT;
           end else begin
-            pstate_reg <= P_COUNT;
+            pstate_reg <= is_wait ? P_COUNT : P_STORE;
           end
         end
 
@@ -771,12 +771,12 @@ module rdn_asrc_proc #(
                 last_emit_reg <= index_reg - EMIT_LAG;
               end
             end else begin
-              pstate_reg <= P_COUNT;
+              pstate_reg <= is_wait ? P_COUNT : P_STORE;
             end
           end else if (job_ready) begin
-            job_valid              <= 1'b0;
-            busy_reg[channel_reg]  <= 1'b1;
-            pstate_reg             <= P_COUNT;
+            job_valid             <= 1'b0;
+            busy_reg[channel_reg] <= 1'b1;
+            pstate_reg            <= is_wait ? P_COUNT : P_STORE;
           end
         end
 

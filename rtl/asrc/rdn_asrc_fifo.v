@@ -239,8 +239,13 @@ module rdn_asrc_fifo #(
       wire [OUT_W-1:0] load_entry = out_heads[load_channel*OUT_W+:OUT_W];
       wire load_bad = load_live && (^load_entry);
 
+      // the offered sample stays in its FIFO until the DMA takes it
+      reg out_live_reg;
+      reg out_bad_reg;
+      reg [1:0] out_entry_reg;
+
       for (slot = 0; slot < PER_GROUP; slot = slot + 1) begin : g_pop
-        assign out_pop[FIRST+slot] = out_load && load_live && (load_pos == slot);
+        assign out_pop[FIRST+slot] = out_take && out_live_reg && active[slot] && (out_pos_reg == slot);
       end
 
       always @(posedge clk) begin
@@ -249,23 +254,29 @@ module rdn_asrc_fifo #(
           out_valid_reg        <= 1'b0;
           out_data_reg         <= {SAMPLE_W{1'b0}};
           out_par_reg          <= 1'b0;
+          out_live_reg         <= 1'b0;
+          out_bad_reg          <= 1'b0;
+          out_entry_reg        <= 2'd0;
           err_mask_reg[group]  <= 4'd0;
           err_entry_reg[group] <= 8'd0;
         end else begin
           err_mask_reg[group] <= err_mask_reg[group] & ~err_clear[group*4+:4];
+          if (out_take && out_bad_reg) begin
+            err_mask_reg[group][out_pos_reg] <= 1'b1;
+            err_entry_reg[group][out_pos_reg*2+:2] <= out_entry_reg;
+          end
           if (out_load) begin
             out_valid_reg <= 1'b1;
             out_pos_reg   <= load_pos;
+            out_live_reg  <= load_live;
+            out_bad_reg   <= load_bad;
+            out_entry_reg <= out_rd_reg[load_channel];
             if (load_live && !load_bad) begin
               out_data_reg <= load_entry[SAMPLE_W-1:0];
               out_par_reg  <= load_entry[SAMPLE_W];
             end else begin
               out_data_reg <= {SAMPLE_W{1'b0}};
               out_par_reg  <= 1'b0;
-            end
-            if (load_bad) begin
-              err_mask_reg[group][load_pos] <= 1'b1;
-              err_entry_reg[group][load_pos*2+:2] <= out_rd_reg[load_channel];
             end
           end else if (out_take) begin
             out_valid_reg <= 1'b0;

@@ -318,6 +318,18 @@ def setup_group(stim, group, in_src, out_src, feeds, irq_en=0xFF00):
     stim.unit.settle()
 
 
+def set_group(stim, group, enable, in_src, out_src):
+    """Enables or disables the four channels of a group with the feed held
+    until all four are written."""
+    stim.record(OP_FEED, group, 0)
+    stim.unit.feed_on[group] = False
+    for channel in range(4 * group, 4 * group + 4):
+        stim.channel_ctrl(channel, ctrl(enable, False, in_src, out_src), hold_feed=False)
+    stim.record(OP_FEED, group, 1)
+    stim.unit.feed_on[group] = True
+    stim.unit.settle()
+
+
 def mixed_feeds(stim, count, rate):
     return [tone_words(count, rate, 1000.0),
             noise_words(count, stim.rng),
@@ -396,9 +408,22 @@ def scenario_random(stim, length):
     events = []
     for port, values in times.items():
         events += port_events(port, values)
-    stim.run_events(events)
+    count = len(events)
+    in_src, out_src = pairs[2]
+
+    def disable(s):
+        s.wait(SETTLE)
+        set_group(s, 2, False, in_src, out_src)
+
+    def enable(s):
+        s.wait(SETTLE)
+        set_group(s, 2, True, in_src, out_src)
+
+    stim.run_events(events, hooks={int(count * 0.5): disable, int(count * 0.6): enable})
     stim.check_all()
     stim.end()
+    expect(states_of(stim, 8).count("ACQ") == 2 and states_of(stim, 8)[-1] == "LOCKED",
+           "group 2 did not start again after its disable")
 
 
 def scenario_full(stim, length):
@@ -640,6 +665,16 @@ def scenario_faults(stim, length):
     hooks[int(n * 0.63)] = reset_off
     stim.run_events(ordered, hooks=hooks)
     stim.check_all()
+    # clearing registers: W1C status bits, WC counters
+    stim.write(ch_reg(0, CH_STATUS), 0x0400)
+    stim.read(ch_reg(0, CH_STATUS))
+    stim.write(ch_reg(0, CH_COUNT), 0)
+    stim.read(ch_reg(0, CH_COUNT))
+    stim.write(ch_reg(1, CH_SAMPLES), 0)
+    stim.read(ch_reg(1, CH_SAMPLES))
+    stim.write(PAR_CNT, 0)
+    stim.read(PAR_CNT)
+    stim.read(IRQ_SUMMARY)
     stim.end()
     unit = stim.unit
     expect([e[0] for e in unit.channels[0].errors] == [am.SYND_BUFFER] * len(unit.channels[0].errors)

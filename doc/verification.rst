@@ -673,6 +673,12 @@ Test                  What it shows
 ``tb_asrc_smoke``     smoke test kept with the design
 ====================  =========================================================
 
+``tb_asrc`` first found that a stalled output group kept five samples of
+the channel at its first position, because the offered sample had left
+the FIFO. Each of the channel's later frames then carried it one sample
+behind the others. It passes since the group pops a sample only when the
+DMA takes it.
+
 Measurements
 ------------
 

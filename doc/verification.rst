@@ -722,9 +722,20 @@ the lock window. The ramp times come from the model, which the RTL matched
 sample by sample through the relock. The sixteen-channel test
 (``tb_asrc_full``) checks the lane load in every run as well.
 
+One-line faults
+---------------
+
+Six one-line faults of the converter were drawn with
+``scripts/mutants.py`` and run against ``tb_asrc`` (``make mutants``). Two
+are caught (m32 and m33). The other four (m34 to m37) pass ``tb_asrc`` and
+every other converter test, in Verilator, in the four-state simulator and
+from a random start. They are listed as known survivors until a test
+catches them or they are shown equivalent.
+
 Open items
 ----------
 
+* The faults m34 to m37 are not caught (section `One-line faults`_).
 * The latency of 1,000 cycles is not measured. The tests keep to the event
   spacing that it assumes.
 * ``EVT_OVF`` (a full event queue) is not reached. Whether an event finds

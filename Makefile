@@ -76,7 +76,7 @@ sim4:
 # every testbench, both simulators, random start in the four-state one
 # ------------------------------------------------------------------------------
 test:
-	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known "$(KNOWN_FAIL)" \
+	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --known "$(KNOWN_FAIL)" \
 	  --selftest "$(SELFTESTS)" $(TESTS)
 
 # ------------------------------------------------------------------------------

@@ -55,7 +55,7 @@ top-progs: $(addprefix $(TOP_PROG_DIR)/,$(addsuffix .hex,$(TOP_ALL)))
 sim-top: $(TOP_PROG_DIR)/$(CASE).hex
 	@test -n "$(CASE)" || { echo "sim-top: CASE is not set"; exit 2; }
 	$(MAKE) --no-print-directory $(TOP_SIM) TB=top/tb_top \
-	  PLUSARGS="+prog=$(CURDIR)/$(TOP_PROG_DIR)/$(CASE).hex +data=$(CURDIR)/$(TOP_PROG_DIR)/$(CASE).data.hex $(call top_plusargs,$(CASE)) $(PLUSARGS)"
+	  PLUSARGS="+prog=$(abspath $(TOP_PROG_DIR))/$(CASE).hex +data=$(abspath $(TOP_PROG_DIR))/$(CASE).data.hex $(call top_plusargs,$(CASE)) $(PLUSARGS)"
 
 # every program in both simulators, and from a random start in the four-state one
 top-tests: top-progs
@@ -75,6 +75,6 @@ asm-test:
 	$(PYTHON) dv/asm/test_asm.py
 
 iss-test:
-	ISS_BUILD=$(CURDIR)/$(BUILD)/iss $(PYTHON) dv/iss/test_iss.py
+	ISS_BUILD=$(abspath $(BUILD))/iss $(PYTHON) dv/iss/test_iss.py
 
 dv-selftest: asm-test iss-test

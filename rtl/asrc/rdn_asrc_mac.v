@@ -28,13 +28,16 @@ module rdn_asrc_mac #(
   // ===========================================================================
   // Operand split
   // ===========================================================================
-  // A is cut into three digits and B into two, so every partial product is
-  // at most 15 by 15 bits; the sums run through prefix adders.
-  localparam integer DIGIT_W = 14;
-  localparam integer A_TOP_W = A_W - 2 * DIGIT_W + 1;
-  localparam integer B_TOP_W = B_W - DIGIT_W;
-  localparam integer PP_W = 2 * DIGIT_W + 2;
-  localparam integer ROW_W = PP_W + DIGIT_W;
+  // A is cut into three digits of 14 bits and B into four of 7, so every
+  // partial product is at most 15 by 8 bits and its carry chain stays
+  // short; the sums run through carry-save levels and prefix adders.
+  localparam integer A_DIGIT_W = 14;
+  localparam integer B_DIGIT_W = 7;
+  localparam integer A_DIGITS = 3;
+  localparam integer B_DIGITS = 4;
+  localparam integer A_TOP_W = A_W - (A_DIGITS - 1) * A_DIGIT_W + 1;
+  localparam integer PP_W = A_DIGIT_W + B_DIGIT_W + 2;
+  localparam integer ROW_W = PP_W + (B_DIGITS - 1) * B_DIGIT_W;
   localparam integer PRELOAD_SHIFT = 24;
 
   // ===========================================================================
@@ -66,24 +69,23 @@ module rdn_asrc_mac #(
   end
 
   // ===========================================================================
-  // Stage 2: six partial products
+  // Stage 2: twelve partial products
   // ===========================================================================
-  wire signed [DIGIT_W:0] a0 = {1'b0, s1_a_reg[DIGIT_W-1:0]};
-  wire signed [DIGIT_W:0] a1 = {1'b0, s1_a_reg[2*DIGIT_W-1:DIGIT_W]};
-  wire signed [A_TOP_W-1:0] a2 = {s1_a_reg[A_W-1], s1_a_reg[A_W-1:2*DIGIT_W]};
-  wire signed [DIGIT_W:0] b0 = {1'b0, s1_b_reg[DIGIT_W-1:0]};
-  wire signed [B_TOP_W-1:0] b1 = s1_b_reg[B_W-1:DIGIT_W];
+  wire signed [A_DIGIT_W:0] a_digit[0:A_DIGITS-1];
+  wire signed [B_DIGIT_W:0] b_digit[0:B_DIGITS-1];
 
-  wire signed [PP_W-1:0] pp00 = a0 * b0;
-  wire signed [PP_W-1:0] pp01 = a0 * b1;
-  wire signed [PP_W-1:0] pp10 = a1 * b0;
-  wire signed [PP_W-1:0] pp11 = a1 * b1;
-  wire signed [PP_W-1:0] pp20 = a2 * b0;
-  wire signed [PP_W-1:0] pp21 = a2 * b1;
+  assign a_digit[0] = {1'b0, s1_a_reg[A_DIGIT_W-1:0]};
+  assign a_digit[1] = {1'b0, s1_a_reg[2*A_DIGIT_W-1:A_DIGIT_W]};
+  assign a_digit[2] = {{(A_DIGIT_W + 1 - A_TOP_W) {s1_a_reg[A_W-1]}}, s1_a_reg[A_W-1],
+                       s1_a_reg[A_W-1:2*A_DIGIT_W]};
+  assign b_digit[0] = {1'b0, s1_b_reg[B_DIGIT_W-1:0]};
+  assign b_digit[1] = {1'b0, s1_b_reg[2*B_DIGIT_W-1:B_DIGIT_W]};
+  assign b_digit[2] = {1'b0, s1_b_reg[3*B_DIGIT_W-1:2*B_DIGIT_W]};
+  assign b_digit[3] = {s1_b_reg[B_W-1], s1_b_reg[B_W-1:3*B_DIGIT_W]};
 
   reg             s2_valid_reg;
   reg             s2_load_reg;
-  reg [ PP_W-1:0] s2_pp_reg     [0:5];
+  reg [ PP_W-1:0] s2_pp_reg     [0:A_DIGITS*B_DIGITS-1];
   reg [  A_W-1:0] s2_preload_reg;
   reg [TAG_W-1:0] s2_tag_reg;
 
@@ -95,38 +97,72 @@ module rdn_asrc_mac #(
     end
   end
 
+  genvar digit;
+  genvar part;
+  generate
+    for (digit = 0; digit < A_DIGITS; digit = digit + 1) begin : g_a
+      for (part = 0; part < B_DIGITS; part = part + 1) begin : g_b
+        wire signed [PP_W-1:0] pp = a_digit[digit] * b_digit[part];
+
+        always @(posedge clk) begin
+          if (s1_valid_reg) begin
+            s2_pp_reg[digit*B_DIGITS+part] <= pp;
+          end
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (s1_valid_reg) begin
       s2_load_reg    <= s1_load_reg;
-      s2_pp_reg[0]   <= pp00;
-      s2_pp_reg[1]   <= pp01;
-      s2_pp_reg[2]   <= pp10;
-      s2_pp_reg[3]   <= pp11;
-      s2_pp_reg[4]   <= pp20;
-      s2_pp_reg[5]   <= pp21;
       s2_preload_reg <= s1_preload_reg;
       s2_tag_reg     <= s1_tag_reg;
     end
   end
 
   // ===========================================================================
-  // Stage 3: one row per digit of A
+  // Stage 3: one row per digit of A, four products through two carry-save
+  // levels
   // ===========================================================================
-  wire [ROW_W-1:0] row[0:2];
+  wire [ROW_W-1:0] row[0:A_DIGITS-1];
 
-  genvar digit;
   generate
-    for (digit = 0; digit < 3; digit = digit + 1) begin : g_row
-      wire [ROW_W-1:0] low_part = {
-        {DIGIT_W{s2_pp_reg[2*digit][PP_W-1]}}, s2_pp_reg[2*digit]
+    for (digit = 0; digit < A_DIGITS; digit = digit + 1) begin : g_row
+      wire [ROW_W-1:0] term[0:B_DIGITS-1];
+
+      for (part = 0; part < B_DIGITS; part = part + 1) begin : g_term
+        wire [PP_W-1:0] pp = s2_pp_reg[digit*B_DIGITS+part];
+        if (part == 0) begin : g_low
+          assign term[part] = {{(ROW_W - PP_W) {pp[PP_W-1]}}, pp};
+        end else if (part == B_DIGITS - 1) begin : g_high
+          assign term[part] = {pp, {(part * B_DIGIT_W) {1'b0}}};
+        end else begin : g_mid
+          assign term[part] = {
+            {(ROW_W - PP_W - part * B_DIGIT_W) {pp[PP_W-1]}}, pp, {(part * B_DIGIT_W) {1'b0}}
+          };
+        end
+      end
+
+      wire [ROW_W-1:0] first_sum = term[0] ^ term[1] ^ term[2];
+      wire [ROW_W-1:0] first_carry = {
+        (term[0][ROW_W-2:0] & term[1][ROW_W-2:0]) | (term[0][ROW_W-2:0] & term[2][ROW_W-2:0]) |
+            (term[1][ROW_W-2:0] & term[2][ROW_W-2:0]),
+        1'b0
       };
-      wire [ROW_W-1:0] high_part = {s2_pp_reg[2*digit+1], {DIGIT_W{1'b0}}};
+      wire [ROW_W-1:0] second_sum = first_sum ^ first_carry ^ term[3];
+      wire [ROW_W-1:0] second_carry = {
+        (first_sum[ROW_W-2:0] & first_carry[ROW_W-2:0]) |
+            (first_sum[ROW_W-2:0] & term[3][ROW_W-2:0]) |
+            (first_carry[ROW_W-2:0] & term[3][ROW_W-2:0]),
+        1'b0
+      };
 
       rdn_asrc_add #(
           .WIDTH(ROW_W)
       ) u_add (
-          .a       (low_part),
-          .b       (high_part),
+          .a       (second_sum),
+          .b       (second_carry),
           .carry_in(1'b0),
           .sum     (row[digit])
       );
@@ -163,12 +199,12 @@ module rdn_asrc_mac #(
   // ===========================================================================
   wire [ACC_W-1:0] row0_ext = {{(ACC_W - ROW_W) {s3_row_reg[0][ROW_W-1]}}, s3_row_reg[0]};
   wire [ACC_W-1:0] row1_ext = {
-    {(ACC_W - ROW_W - DIGIT_W) {s3_row_reg[1][ROW_W-1]}}, s3_row_reg[1], {DIGIT_W{1'b0}}
+    {(ACC_W - ROW_W - A_DIGIT_W) {s3_row_reg[1][ROW_W-1]}}, s3_row_reg[1], {A_DIGIT_W{1'b0}}
   };
   wire [ACC_W-1:0] row2_ext = {
-    {(ACC_W - ROW_W - 2 * DIGIT_W) {s3_row_reg[2][ROW_W-1]}},
+    {(ACC_W - ROW_W - 2 * A_DIGIT_W) {s3_row_reg[2][ROW_W-1]}},
     s3_row_reg[2],
-    {(2 * DIGIT_W) {1'b0}}
+    {(2 * A_DIGIT_W) {1'b0}}
   };
   wire [ACC_W-1:0] save_sum = row0_ext ^ row1_ext ^ row2_ext;
   wire [ACC_W-1:0] save_carry = {

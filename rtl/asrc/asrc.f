@@ -6,6 +6,7 @@ rtl/asrc/rdn_asrc_mac.v
 rtl/asrc/rdn_asrc_lane.v
 rtl/asrc/rdn_asrc_buf.v
 rtl/asrc/rdn_asrc_div.v
+rtl/asrc/rdn_asrc_loop.v
 rtl/asrc/rdn_asrc_events.v
 rtl/asrc/rdn_asrc_fifo.v
 rtl/asrc/rdn_asrc_proc.v

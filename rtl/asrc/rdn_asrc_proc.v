@@ -92,7 +92,6 @@ module rdn_asrc_proc #(
   localparam integer FRAC_W = 25;
   localparam [COUNT_W-1:0] TARGET_OFFSET = 16'd1 + `RDN_ASRC_DELAY;
   localparam [COUNT_W-1:0] EMIT_LAG = `RDN_ASRC_LAG;
-  localparam [16:0] UNITY = {1'b0, `RDN_ASRC_UNITY};
   localparam [FRAC_W-1:0] S0_MIN = 25'h040_0000;
 
   localparam [4:0] P_IDLE = 5'd0;
@@ -238,140 +237,78 @@ module rdn_asrc_proc #(
   wire is_tracking = is_acq || is_locked || is_mute;
   wire is_running = is_tracking || is_hold;
 
-  wire lost = {1'b0, gap_reg} >= {period_reg, 1'b0};
-
-  // the other side's last two timestamps, for the loss check
-  wire [TIME_W-1:0] other_last = output_reg ? in_t1_reg : out_t1_reg;
-  wire [TIME_W-1:0] other_first = output_reg ? in_t0_reg : out_t0_reg;
-  wire [TIME_W-1:0] gap_next;
-  wire [TIME_W-1:0] period_next;
-
-  rdn_asrc_add #(
-      .WIDTH(TIME_W)
-  ) u_gap (
-      .a       (time_reg),
-      .b       (~other_last),
-      .carry_in(1'b1),
-      .sum     (gap_next)
-  );
-
-  rdn_asrc_add #(
-      .WIDTH(TIME_W)
-  ) u_period (
-      .a       (other_last),
-      .b       (~other_first),
-      .carry_in(1'b1),
-      .sum     (period_next)
-  );
-
   // reference count: input events in the direct form, output events in
   // the transposed form
   wire [COUNT_W-1:0] ref_count = form_reg ? out_cnt_reg : in_cnt_reg;
-
-  wire [4:0] kp = is_locked ? cfg_kp_trk : cfg_kp_acq;
-  wire [4:0] ki = is_locked ? cfg_ki_trk : cfg_ki_acq;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the step keeps 34 bits of the shifted error
-  wire [POS_W-1:0] error_ki = $signed(error_reg) >>> ki;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [POS_W-1:0] error_kp = $signed(error_reg) >>> kp;
-  wire [POS_W-1:0] error_abs;
-  wire [POS_W-1:0] pred_next;
-  wire [POS_W-1:0] error_next;
-  wire [POS_W-1:0] pos_next;
-  wire [STEP_W-1:0] step_next;
-
-  rdn_asrc_add #(
-      .WIDTH(POS_W)
-  ) u_abs (
-      .a       (error_reg ^ {POS_W{error_reg[POS_W-1]}}),
-      .b       ({POS_W{1'b0}}),
-      .carry_in(error_reg[POS_W-1]),
-      .sum     (error_abs)
-  );
-
-  rdn_asrc_add #(
-      .WIDTH(POS_W)
-  ) u_pred (
-      .a       (pos_reg),
-      .b       ({{(POS_W - STEP_W) {1'b0}}, step_reg}),
-      .carry_in(1'b0),
-      .sum     (pred_next)
-  );
-
-  rdn_asrc_add #(
-      .WIDTH(POS_W)
-  ) u_error (
-      .a       (target_reg),
-      .b       (~pred_reg),
-      .carry_in(1'b1),
-      .sum     (error_next)
-  );
-
-  rdn_asrc_add #(
-      .WIDTH(POS_W)
-  ) u_pos (
-      .a       (pred_reg),
-      .b       (error_kp_reg),
-      .carry_in(1'b0),
-      .sum     (pos_next)
-  );
-
-  rdn_asrc_add #(
-      .WIDTH(STEP_W)
-  ) u_step (
-      .a       (step_reg),
-      .b       (error_ki_reg),
-      .carry_in(1'b0),
-      .sum     (step_next)
-  );
-  wire [5:0] lock_shift = 6'd32 - {1'b0, cfg_lock_sh};
-  wire [5:0] unlock_shift = 6'd32 - {1'b0, cfg_unlock_sh};
-  wire error_small = (error_abs_reg >> lock_shift) == {POS_W{1'b0}};
-  wire error_large = (error_abs_reg >> unlock_shift) != {POS_W{1'b0}};
-  wire step_outside = (step_reg < `RDN_ASRC_S_MIN) || (step_reg > `RDN_ASRC_S_MAX);
   wire [7:0] lock_next = lock_cnt_reg + 8'd1;
 
-  // gain ramp
-  wire [16:0] gain_up = {1'b0, gain_reg} + cfg_step;
-  wire [16:0] gain_down = {1'b0, gain_reg} - cfg_step;
-  reg  [GAIN_W-1:0] gain_stepped;
-  always @* begin
-    if (is_locked) begin
-      gain_stepped = (gain_up > UNITY) ? UNITY[GAIN_W-1:0] : gain_up[GAIN_W-1:0];
-    end else if (is_mute || is_hold) begin
-      gain_stepped = gain_down[16] ? {GAIN_W{1'b0}} : gain_down[GAIN_W-1:0];
-    end else begin
-      gain_stepped = {GAIN_W{1'b0}};
-    end
-  end
+  wire             lost;
+  wire [TIME_W-1:0] gap_next;
+  wire [TIME_W-1:0] period_next;
+  wire [ POS_W-1:0] pred_next;
+  wire [ POS_W-1:0] error_next;
+  wire [STEP_W-1:0] error_ki;
+  wire [ POS_W-1:0] error_kp;
+  wire [ POS_W-1:0] error_abs;
+  wire [ POS_W-1:0] pos_next;
+  wire [STEP_W-1:0] step_next;
+  wire             error_small;
+  wire             error_large;
+  wire             step_outside;
+  wire [GAIN_W-1:0] gain_stepped;
+  wire [TIME_W-1:0] in_period;
+  wire [TIME_W-1:0] out_period;
+
+  rdn_asrc_loop u_loop (
+      .cfg_lock_sh  (cfg_lock_sh),
+      .cfg_unlock_sh(cfg_unlock_sh),
+      .cfg_kp_acq   (cfg_kp_acq),
+      .cfg_ki_acq   (cfg_ki_acq),
+      .cfg_kp_trk   (cfg_kp_trk),
+      .cfg_ki_trk   (cfg_ki_trk),
+      .cfg_step     (cfg_step),
+      .state        (state_reg),
+      .output_event (output_reg),
+      .event_time   (time_reg),
+      .in_t0        (in_t0_reg),
+      .in_t1        (in_t1_reg),
+      .out_t0       (out_t0_reg),
+      .out_t1       (out_t1_reg),
+      .gap          (gap_reg),
+      .period       (period_reg),
+      .pos          (pos_reg),
+      .step         (step_reg),
+      .target       (target_reg),
+      .pred         (pred_reg),
+      .error        (error_reg),
+      .error_ki_held(error_ki_reg),
+      .error_kp_held(error_kp_reg),
+      .error_abs_held(error_abs_reg),
+      .gain         (gain_reg),
+      .lost         (lost),
+      .gap_next     (gap_next),
+      .period_next  (period_next),
+      .pred_next    (pred_next),
+      .error_next   (error_next),
+      .error_ki     (error_ki),
+      .error_kp     (error_kp),
+      .error_abs    (error_abs),
+      .pos_next     (pos_next),
+      .step_next    (step_next),
+      .error_small  (error_small),
+      .error_large  (error_large),
+      .step_outside (step_outside),
+      .gain_stepped (gain_stepped),
+      .in_period    (in_period),
+      .out_period   (out_period)
+  );
 
   // input sample
   wire in_bad = !in_empty && (^in_head);
   wire [23:0] in_sample = (in_empty || in_bad) ? 24'd0 : in_head[31:8];
 
   // acquisition periods
-  wire [TIME_W-1:0] in_period;
-  wire [TIME_W-1:0] out_period;
   wire choose_transposed = out_period_reg > in_period_reg;
-
-  rdn_asrc_add #(
-      .WIDTH(TIME_W)
-  ) u_in_period (
-      .a       (in_t1_reg),
-      .b       (~in_t0_reg),
-      .carry_in(1'b1),
-      .sum     (in_period)
-  );
-
-  rdn_asrc_add #(
-      .WIDTH(TIME_W)
-  ) u_out_period (
-      .a       (out_t1_reg),
-      .b       (~out_t0_reg),
-      .carry_in(1'b1),
-      .sum     (out_period)
-  );
 
   // ===========================================================================
   // Divider
@@ -690,7 +627,7 @@ module rdn_asrc_proc #(
         end
 
         P_SHIFT: begin
-          error_ki_reg  <= error_ki[STEP_W-1:0];
+          error_ki_reg  <= error_ki;
           error_kp_reg  <= error_kp;
           error_abs_reg <= error_abs;
           pstate_reg    <= P_UPDATE;

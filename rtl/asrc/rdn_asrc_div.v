@@ -21,10 +21,9 @@ module rdn_asrc_div #(
   // ===========================================================================
   // Constants
   // ===========================================================================
-  // Three restoring steps a cycle. The last cycle may produce up to two
-  // quotient bits beyond the last one needed, and dropping them gives the
-  // same floor.
-  localparam integer STEPS = 3;
+  // Two restoring steps a cycle. The last cycle may produce a quotient bit
+  // beyond the last one needed, and dropping it gives the same floor.
+  localparam integer STEPS = 2;
   localparam integer ROUNDS = (QUOT_W + STEPS - 1) / STEPS;
   localparam integer EXTRA = ROUNDS * STEPS - QUOT_W;
   localparam integer ALL_W = ROUNDS * STEPS;

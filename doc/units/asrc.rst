@@ -468,7 +468,9 @@ Module                  Contents
 ``rdn_asrc_proc``       event processor: channel state, loss checks, phase
                         detector, loop, lock detection, gain ramp,
                         acquisition, buffer clearing and job issue
-``rdn_asrc_div``        shared fraction divider, three quotient bits a cycle
+``rdn_asrc_div``        shared fraction divider, two quotient bits a cycle
+``rdn_asrc_loop``       loop, loss-check and gain-ramp arithmetic of the
+                        processor
 ``rdn_asrc_sched``      job scheduler over the two lanes
 ``rdn_asrc_lane``       one MAC lane with its job sequencer (two instances)
 ``rdn_asrc_mac``        five-stage multiply-accumulate pipeline of a lane
@@ -498,8 +500,8 @@ previous job has ended, the jobs of a channel run in event order and a
 buffer write of the processor never overtakes a job of the same channel.
 The two divisions of the unit (the phase detector fraction and the
 acquisition step ``S0``) share one divider, which is started by the
-processor and gives 27 quotient bits in nine cycles, of which the two
-lowest are dropped.
+processor and gives 26 quotient bits in thirteen cycles, of which the
+lowest is dropped.
 
 An entry into WAIT marks the channel's buffer for clearing. The processor
 clears the 64 entries at once when an input event finds the output events
@@ -514,7 +516,7 @@ Event processor pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The processor steps are listed below with their cycle counts. An output
-event of a locked channel in the direct form takes about 27 cycles, and an
+event of a locked channel in the direct form takes about 31 cycles, and an
 input event of that channel 7 cycles.
 
 ==================  ======  ==============================================
@@ -524,7 +526,7 @@ pick, load          2       round-robin choice, state copy, queue pop
 start, check        2       counts, timestamps, input FIFO pop, gap and
                             period of the other side, loss compare
 loss, history       1 to 2  state change on loss, history write
-detect              11      divider start and wait
+detect              15      divider start and wait
 target              1       measured position minus ``DELAY``
 predict, error      2       ``pred`` and ``e``
 shift, update       2       ``e >>> ki`` and ``e >>> kp`` registered, then
@@ -532,7 +534,7 @@ shift, update       2       ``e >>> ki`` and ``e >>> kp`` registered, then
 range, lock         2       range and threshold compares registered, then
                             the lock state change
 sample, job         1 to 3  gain step, job issue or direct push of zero
-count, choose       3 to 12 WAIT only, with the divider for ``S0``
+count, choose       3 to 16 WAIT only, with the divider for ``S0``
 store               1       write-back, status events
 ==================  ======  ==============================================
 
@@ -645,7 +647,7 @@ Figure                                          Value         Measured by
 ==============================================  ============  =====================================
 MAC lane load, 16 channels at 96 kHz            11.52 %       ``make sim TB=asrc/tb_asrc_smoke``
 (both lanes, of two lanes)
-Latency, output event to sample pushed,         878 cycles    ``make sim TB=asrc/tb_asrc_smoke``
+Latency, output event to sample pushed,         886 cycles    ``make sim TB=asrc/tb_asrc_smoke``
 16 channels with simultaneous events
 THD+N, double-precision conversion with the     -145.1 dB     ``scripts/asrc_coef.py``
 coefficient table, 1 kHz at -1 dBFS,

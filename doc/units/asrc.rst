@@ -649,10 +649,14 @@ MAC lane load, 16 channels at 96 kHz            11.52 %       ``make sim TB=asrc
 (both lanes, of two lanes)
 Latency, output event to sample pushed,         886 cycles    ``make sim TB=asrc/tb_asrc_smoke``
 16 channels with simultaneous events
+Relock after a source-rate change (input        169 output    ``make sim TB=asrc/tb_asrc_smoke``
+period 1,100 to 1,320 cycles, transposed        samples
+form), from the change to ``LOCK``
 THD+N, double-precision conversion with the     -145.1 dB     ``scripts/asrc_coef.py``
 coefficient table, 1 kHz at -1 dBFS,
 44.1 to 48 kHz, 20 Hz to 20 kHz
 ==============================================  ============  =====================================
 
-The THD+N of the bit-exact arithmetic and the relock time are measured by
-the converter's model-based testbench and are not listed here.
+The THD+N of the bit-exact arithmetic, and the relock time at audio rates,
+are measured by the converter's model-based testbench and are not listed
+here.

@@ -377,6 +377,32 @@ module tb_asrc_smoke;
     end
 
     // ------------------------------------------------------------------------
+    // Source-rate change: unlock, mute, acquire again and lock within 4,096
+    // output samples
+    // ------------------------------------------------------------------------
+    wr(ch_reg(0, `RDN_ASRC_CH_STATUS), 32'hFF00);
+    wr(ch_reg(0, `RDN_ASRC_CH_COUNT), 32'h0);
+    wr(`RDN_ASRC_GEN_PERIOD, 32'd1320 << 8);
+    out_samples.delete();
+    value = 32'd0;
+    while (!value[`RDN_ASRC_ST_LOCK] && out_samples.size() < 4096) begin
+      repeat (2000) @(posedge clk);
+      rd(ch_reg(0, `RDN_ASRC_CH_STATUS), value);
+    end
+    $display("relock after a rate change: %0d output samples", out_samples.size());
+    if (!value[`RDN_ASRC_ST_LOCK] || !value[`RDN_ASRC_ST_UNLOCK]) begin
+      errors++;
+      $display("ERROR: no unlock and relock after the rate change (status 0x%08x)", value);
+    end
+    expect_reg(ch_reg(0, `RDN_ASRC_CH_COUNT), 32'h0000_0001);
+    // 1,320 input cycles per 2,200 output cycles is a step of 0.6
+    rd(ch_reg(0, `RDN_ASRC_CH_RATIO), value);
+    if ((value > 32'h2666_6666 + 32'd64) || (value < 32'h2666_6666 - 32'd64)) begin
+      errors++;
+      $display("ERROR: ratio 0x%08x after relock, expected near 0x26666666", value);
+    end
+
+    // ------------------------------------------------------------------------
     // Sixteen channels at 96 kHz on both sides: lane load and latency
     // ------------------------------------------------------------------------
     wr(`RDN_ASRC_CTRL, 32'h0);

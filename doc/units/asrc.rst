@@ -49,19 +49,19 @@ Constants and formats
 
 The fixed design constants are listed below.
 
-==============  =====  ======================================================
-Name            Value  Meaning
-==============  =====  ======================================================
-``TAPS``        8      taps per polynomial branch
-``DEGREE``      5      polynomial degree, six branches ``m`` = 0 to 5
-``DELAY``       5      delay of the direct form, in input samples
-``LAG``         10     emission lag of the transposed form, in output samples
-``DEPTH``       64     sample buffer entries per channel
-``FIFO``        4      entries of each input and output sample FIFO
-``S_MIN``       2^30   smallest step (a ratio of 1/4)
-``S_MAX``       0x1_0147_AE14   largest step, floor(1.005 x 2^32)
-``UNITY``       32768  gain of one
-==============  =====  ======================================================
+==============  =============  ======================================================
+Name            Value          Meaning
+==============  =============  ======================================================
+``TAPS``        8              taps per polynomial branch
+``DEGREE``      5              polynomial degree, six branches ``m`` = 0 to 5
+``DELAY``       5              delay of the direct form, in input samples
+``LAG``         10             emission lag of the transposed form, in output samples
+``DEPTH``       64             sample buffer entries per channel
+``FIFO``        4              entries of each input and output sample FIFO
+``S_MIN``       2^30           smallest step (a ratio of 1/4)
+``S_MAX``       0x1_0147_AE14  largest step, floor(1.005 x 2^32)
+``UNITY``       32768          gain of one
+==============  =============  ======================================================
 
 The number formats are listed below.
 
@@ -519,24 +519,24 @@ The processor steps are listed below with their cycle counts. An output
 event of a locked channel in the direct form takes about 31 cycles, and an
 input event of that channel 7 cycles.
 
-==================  ======  ==============================================
-Step                Cycles  Work
-==================  ======  ==============================================
-pick, load          2       round-robin choice, state copy, queue pop
-start, check        2       counts, timestamps, input FIFO pop, gap and
-                            period of the other side, loss compare
-loss, history       1 to 2  state change on loss, history write
-detect              15      divider start and wait
-target              1       measured position minus ``DELAY``
-predict, error      2       ``pred`` and ``e``
-shift, update       2       ``e >>> ki`` and ``e >>> kp`` registered, then
-                            the step and position sums
-range, lock         2       range and threshold compares registered, then
-                            the lock state change
-sample, job         1 to 3  gain step, job issue or direct push of zero
-count, choose       3 to 16 WAIT only, with the divider for ``S0``
-store               1       write-back, status events
-==================  ======  ==============================================
+==================  =======  ==============================================
+Step                Cycles   Work
+==================  =======  ==============================================
+pick, load          2        round-robin choice, state copy, queue pop
+start, check        2        counts, timestamps, input FIFO pop, gap and
+                             period of the other side, loss compare
+loss, history       1 to 2   state change on loss, history write
+detect              15       divider start and wait
+target              1        measured position minus ``DELAY``
+predict, error      2        ``pred`` and ``e``
+shift, update       2        ``e >>> ki`` and ``e >>> kp`` registered, then
+                             the step and position sums
+range, lock         2        range and threshold compares registered, then
+                             the lock state change
+sample, job         1 to 3   gain step, job issue or direct push of zero
+count, choose       3 to 16  WAIT only, with the divider for ``S0``
+store               1        write-back, status events
+==================  =======  ==============================================
 
 Lane scheduler and lanes
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -614,6 +614,7 @@ Choices left open by the arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The RTL makes the choices below where the normative sections leave room.
+
 * An output parity error is logged when the DMA takes the sample. The
   errors of one group wait in a four-bit mask, and a new frame of that
   group is offered once the mask is empty.

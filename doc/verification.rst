@@ -600,8 +600,6 @@ reading wherever a test reached it.
   WAIT is not spread.
 * A partial sum that fails parity when it is read for an addition is not
   logged there; its error is logged when it is emitted.
-* A direct-form output that reads several failing entries logs one error,
-  at the lowest tap.
 * The entry of a FIFO parity error is the FIFO slot, counted from zero at
   the last emptying.
 * ``CH_SAMPLES`` counts the samples that entered the output FIFO.

@@ -43,7 +43,7 @@ TBTOP         = $(notdir $(TB))
 TBF           = dv/$(TB).f
 
 RUNDIR       ?= $(BUILD)/vl/$(TBTOP)
-VL_BIN        = $(CURDIR)/$(BUILD)/vl/$(TBTOP)/V$(TBTOP)
+VL_BIN        = $(abspath $(BUILD))/vl/$(TBTOP)/V$(TBTOP)
 
 sim: sim-build sim-run
 
@@ -76,7 +76,7 @@ sim4:
 # every testbench, both simulators, random start in the four-state one
 # ------------------------------------------------------------------------------
 test:
-	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --known "$(KNOWN_FAIL)" \
+	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --known "$(KNOWN_FAIL)" \
 	  --selftest "$(SELFTESTS)" $(TESTS)
 
 # ------------------------------------------------------------------------------
@@ -139,7 +139,7 @@ include syn/asap7.mk
 # logic is reported with the issue registers that it feeds
 SYNTH_UNITS   = u_core.* u_core.u_fetch.* u_core.u_issue.* u_core.u_regfile.* \
                 u_core.g_mac* u_core.u_divsqrt.* u_core.u_lsu.* \
-                u_l2.* u_axi.* u_dmem.* g_tdm* u_dma.* u_ctrl.*
+                u_l2.* u_axi.* u_dmem.* g_tdm* u_dma.* u_ctrl.* u_asrc.*
 
 synth:
 	@test -n "$(SLOW_LIBS)" || { echo "synth: no slow-corner library found under $(ASAP7_LIB)"; exit 1; }

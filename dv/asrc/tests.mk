@@ -1,0 +1,34 @@
+# =============================================================================
+# tests.mk : converter testbenches, their stimulus and the measurements
+# =============================================================================
+
+TESTS         += asrc/tb_asrc asrc/tb_asrc_ratios asrc/tb_asrc_random asrc/tb_asrc_full
+TESTS         += asrc/tb_asrc_switch asrc/tb_asrc_band asrc/tb_asrc_gen
+TESTS         += asrc/tb_asrc_smoke
+
+# testbenches run against the model, and the measurement ones
+ASRC_MODEL_TB  = tb_asrc tb_asrc_ratios tb_asrc_random tb_asrc_full tb_asrc_switch \
+                 tb_asrc_band tb_asrc_gen tb_asrc_thdn tb_asrc_relock
+
+ASRC_SEED     ?= 1
+ASRC_GEN       = dv/asrc/asrc_stim.py dv/asrc/asrc_model.py scripts/asrc_coef.py
+ASRC_STIM      = $(abspath $(BUILD)/asrc_stim/$(notdir $(TB))_$(ASRC_SEED))
+
+# the model writes the script and the expected results before the run
+$(BUILD)/asrc_stim/%/script.hex: $(ASRC_GEN)
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/asrc/asrc_stim.py $(shell echo $* | sed -e 's/_[0-9]*$$//') $(dir $@) \
+	  --seed $(ASRC_SEED) $(if $(ASRC_LENGTH),--length $(ASRC_LENGTH))
+
+ifneq ($(filter $(addprefix asrc/,$(ASRC_MODEL_TB)),$(TB)),)
+sim-run sim4: $(BUILD)/asrc_stim/$(notdir $(TB))_$(ASRC_SEED)/script.hex
+override PLUSARGS += +stim=$(ASRC_STIM)
+endif
+
+# ------------------------------------------------------------------------------
+# THD+N, relock and lane load of the converter (outside CI)
+# ------------------------------------------------------------------------------
+.PHONY: asrc-measure
+
+asrc-measure:
+	$(PYTHON) dv/asrc/asrc_measure.py --build $(abspath $(BUILD))

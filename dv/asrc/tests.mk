@@ -2,3 +2,4 @@
 # tests.mk : converter testbenches
 # =============================================================================
 TESTS += asrc/tb_asrc_smoke
+TESTS += asrc/tb_asrc_form

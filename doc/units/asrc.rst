@@ -471,7 +471,6 @@ Module                  Contents
 ``rdn_asrc_div``        shared fraction divider, two quotient bits a cycle
 ``rdn_asrc_loop``       loop, loss-check and gain-ramp arithmetic of the
                         processor
-``rdn_asrc_chan``       state records of the sixteen channels
 ``rdn_asrc_sched``      job scheduler over the two lanes
 ``rdn_asrc_lane``       one MAC lane with its job sequencer (two instances)
 ``rdn_asrc_mac``        five-stage multiply-accumulate pipeline of a lane

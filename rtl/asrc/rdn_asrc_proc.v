@@ -121,10 +121,23 @@ module rdn_asrc_proc #(
   // ===========================================================================
   // Channel state
   // ===========================================================================
-  // one record per channel, fields in the order of the working registers
-  localparam integer RECORD_W = 323;
-
-  wire [RECORD_W-1:0] record_read;
+  reg [       2:0] st_state    [0:CHANNELS-1];
+  reg              st_form     [0:CHANNELS-1];
+  reg [TIME_W-1:0] st_in_t0    [0:CHANNELS-1];
+  reg [TIME_W-1:0] st_in_t1    [0:CHANNELS-1];
+  reg [TIME_W-1:0] st_out_t0   [0:CHANNELS-1];
+  reg [TIME_W-1:0] st_out_t1   [0:CHANNELS-1];
+  reg [COUNT_W-1:0] st_in_cnt  [0:CHANNELS-1];
+  reg [COUNT_W-1:0] st_out_cnt [0:CHANNELS-1];
+  reg [ POS_W-1:0] st_pos      [0:CHANNELS-1];
+  reg [STEP_W-1:0] st_step     [0:CHANNELS-1];
+  reg [TIME_W-1:0] st_phase    [0:CHANNELS-1];
+  reg [GAIN_W-1:0] st_gain     [0:CHANNELS-1];
+  reg [       7:0] st_lock_cnt [0:CHANNELS-1];
+  reg              st_pos_valid[0:CHANNELS-1];
+  reg [       1:0] st_in_seen  [0:CHANNELS-1];
+  reg [       1:0] st_out_seen [0:CHANNELS-1];
+  reg [COUNT_W-1:0] st_last_emit[0:CHANNELS-1];
 
   reg [CHANNELS-1:0] busy_reg;
   reg [CHANNELS-1:0] clear_reg;
@@ -403,6 +416,25 @@ module rdn_asrc_proc #(
       busy_reg         <= {CHANNELS{1'b0}};
       clear_reg        <= {CHANNELS{1'b0}};
       restart_reg      <= {CHANNELS{1'b0}};
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+        st_state[channel]     <= `RDN_ASRC_WAIT;
+        st_form[channel]      <= 1'b0;
+        st_in_t0[channel]     <= {TIME_W{1'b0}};
+        st_in_t1[channel]     <= {TIME_W{1'b0}};
+        st_out_t0[channel]    <= {TIME_W{1'b0}};
+        st_out_t1[channel]    <= {TIME_W{1'b0}};
+        st_in_cnt[channel]    <= {COUNT_W{1'b0}};
+        st_out_cnt[channel]   <= {COUNT_W{1'b0}};
+        st_pos[channel]       <= {POS_W{1'b0}};
+        st_step[channel]      <= {STEP_W{1'b0}};
+        st_phase[channel]     <= {TIME_W{1'b0}};
+        st_gain[channel]      <= {GAIN_W{1'b0}};
+        st_lock_cnt[channel]  <= 8'd0;
+        st_pos_valid[channel] <= 1'b0;
+        st_in_seen[channel]   <= 2'd0;
+        st_out_seen[channel]  <= 2'd0;
+        st_last_emit[channel] <= {COUNT_W{1'b0}};
+      end
     end else begin
       pop          <= {CHANNELS{1'b0}};
       in_pop       <= 1'b0;
@@ -430,7 +462,23 @@ module rdn_asrc_proc #(
         P_LOAD: begin
           output_reg      <= head_output[channel_reg];
           time_reg        <= head_time[channel_reg*TIME_W+:TIME_W];
-          {state_reg, form_reg, in_t0_reg, in_t1_reg, out_t0_reg, out_t1_reg, in_cnt_reg, out_cnt_reg, pos_reg, step_reg, phase_reg, gain_reg, lock_cnt_reg, pos_valid_reg, in_seen_reg, out_seen_reg, last_emit_reg} <= record_read;
+          state_reg       <= st_state[channel_reg];
+          form_reg        <= st_form[channel_reg];
+          in_t0_reg       <= st_in_t0[channel_reg];
+          in_t1_reg       <= st_in_t1[channel_reg];
+          out_t0_reg      <= st_out_t0[channel_reg];
+          out_t1_reg      <= st_out_t1[channel_reg];
+          in_cnt_reg      <= st_in_cnt[channel_reg];
+          out_cnt_reg     <= st_out_cnt[channel_reg];
+          pos_reg         <= st_pos[channel_reg];
+          step_reg        <= st_step[channel_reg];
+          phase_reg       <= st_phase[channel_reg];
+          gain_reg        <= st_gain[channel_reg];
+          lock_cnt_reg    <= st_lock_cnt[channel_reg];
+          pos_valid_reg   <= st_pos_valid[channel_reg];
+          in_seen_reg     <= st_in_seen[channel_reg];
+          out_seen_reg    <= st_out_seen[channel_reg];
+          last_emit_reg   <= st_last_emit[channel_reg];
           clear_after_reg <= 1'b0;
           status_bits     <= 8'd0;
           clear_index_reg <= 6'd0;
@@ -715,6 +763,23 @@ module rdn_asrc_proc #(
         P_STORE: begin
           if (!err_pending_reg || err_ready) begin
             err_pending_reg                <= 1'b0;
+            st_state[channel_reg]          <= state_reg;
+            st_form[channel_reg]           <= form_reg;
+            st_in_t0[channel_reg]          <= in_t0_reg;
+            st_in_t1[channel_reg]          <= in_t1_reg;
+            st_out_t0[channel_reg]         <= out_t0_reg;
+            st_out_t1[channel_reg]         <= out_t1_reg;
+            st_in_cnt[channel_reg]         <= in_cnt_reg;
+            st_out_cnt[channel_reg]        <= out_cnt_reg;
+            st_pos[channel_reg]            <= pos_reg;
+            st_step[channel_reg]           <= step_reg;
+            st_phase[channel_reg]          <= phase_reg;
+            st_gain[channel_reg]           <= gain_reg;
+            st_lock_cnt[channel_reg]       <= lock_cnt_reg;
+            st_pos_valid[channel_reg]      <= pos_valid_reg;
+            st_in_seen[channel_reg]        <= in_seen_reg;
+            st_out_seen[channel_reg]       <= out_seen_reg;
+            st_last_emit[channel_reg]      <= last_emit_reg;
             if (clear_after_reg) begin
               clear_reg[channel_reg] <= 1'b1;
             end
@@ -741,25 +806,16 @@ module rdn_asrc_proc #(
   // ===========================================================================
   // Register view
   // ===========================================================================
-  wire record_write = (pstate_reg == P_STORE) && (!err_pending_reg || err_ready);
-
-  rdn_asrc_chan #(
-      .CHANNELS(CHANNELS),
-      .RECORD_W(RECORD_W)
-  ) u_chan (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .write        (record_write),
-      .write_channel(channel_reg),
-      .write_record ({state_reg, form_reg, in_t0_reg, in_t1_reg, out_t0_reg, out_t1_reg, in_cnt_reg, out_cnt_reg, pos_reg, step_reg, phase_reg, gain_reg, lock_cnt_reg, pos_valid_reg, in_seen_reg, out_seen_reg, last_emit_reg}),
-      .read_channel (channel_reg),
-      .read_record  (record_read),
-      .ch_state     (ch_state),
-      .ch_form      (ch_form),
-      .ch_ratio     (ch_ratio),
-      .ch_phase     (ch_phase),
-      .ch_gain      (ch_gain)
-  );
+  genvar view;
+  generate
+    for (view = 0; view < CHANNELS; view = view + 1) begin : g_view
+      assign ch_state[view*3+:3]   = st_state[view];
+      assign ch_form[view]         = st_form[view];
+      assign ch_ratio[view*32+:32] = st_step[view][STEP_W-1:2];
+      assign ch_phase[view*32+:32] = st_phase[view];
+      assign ch_gain[view*16+:16]  = st_gain[view];
+    end
+  endgenerate
 
   assign ch_clearing = restart_reg;
 

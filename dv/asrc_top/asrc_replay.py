@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+# =============================================================================
+# asrc_replay.py : runs the converter model on a top-level trace
+# =============================================================================
+"""Replays the events, register writes and input samples that reached the
+converter in the top-level test through the bit-exact model, writes the
+model's output frames, one line a group frame in the order the converter
+gave them, and compares them with the frames the converter gave.
+
+Trace lines (hex fields, cycles from the release of rst_n):
+    E cycle port time       frame event of a port
+    W cycle addr data       register write acknowledged without error
+    I cycle group data par  input sample taken by a group
+    O cycle group data par  output sample taken from a group
+
+The converter processes an event within LATENCY cycles of its arrival. The
+replay runs an event in its arrival cycle, after the samples taken in
+earlier cycles. That gives the converter's result whenever an input event
+finds its FIFO holding a sample taken before the event, or no sample taken
+until LATENCY cycles after it. Any other case, and an event or sample near
+a channel control write, depends on timing the specification leaves open.
+It is reported and fails the run, because the test is laid out to avoid it.
+
+Exit status: 0 when every frame matched, 1 on a mismatch, an undecided case
+or a trace the replay can't read."""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "asrc"))
+import asrc_model  # noqa: E402
+
+LATENCY = 1000          # specification, section Latency
+CTRL_MARGIN = 2         # cycles around a CH_CTRL write
+CLEAR_MARGIN = 80       # cycles after a channel starts, its 64-cycle clearing
+WINDOW_MASK = 0xFFF
+GROUP_SIZE = 4
+MAX_REPORTS = 12
+
+
+class Replay:
+    def __init__(self):
+        self.unit = asrc_model.Unit()
+        self.unit.feed_on = [False] * asrc_model.GROUPS
+        self.unit.drain_on = [False] * asrc_model.GROUPS
+        self.problems = []
+        self.in_position = [0] * asrc_model.GROUPS
+        self.out_position = [0] * asrc_model.GROUPS
+        self.out_frame = [[] for _ in range(asrc_model.GROUPS)]
+        self.expected = []
+        self.mismatches = 0
+        self.frames = [0] * asrc_model.GROUPS
+        self.events = [[0, 0] for _ in range(asrc_model.CHANNELS)]
+        self.underflows = [0] * asrc_model.CHANNELS
+        self.sound = [0] * asrc_model.CHANNELS
+        self.first_sound = [None] * asrc_model.CHANNELS
+
+    def problem(self, text):
+        self.problems.append(text)
+
+    # -------------------------------------------------------------------------
+    # trace
+    # -------------------------------------------------------------------------
+    @staticmethod
+    def read(path):
+        items = []
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                fields = line.split()
+                if not fields:
+                    continue
+                kind = fields[0]
+                try:
+                    if kind == "E" and len(fields) == 4:
+                        items.append((int(fields[1]), 0, kind, int(fields[2]), int(fields[3], 16)))
+                    elif kind == "W" and len(fields) == 4:
+                        items.append((int(fields[1]), 1, kind, int(fields[2], 16), int(fields[3], 16)))
+                    elif kind == "I" and len(fields) == 5:
+                        items.append((int(fields[1]), 2, kind, int(fields[2]),
+                                      (int(fields[3], 16), int(fields[4]))))
+                    elif kind == "O" and len(fields) == 5:
+                        items.append((int(fields[1]), 3, kind, int(fields[2]),
+                                      (int(fields[3], 16), int(fields[4]))))
+                    else:
+                        raise ValueError
+                except ValueError:
+                    raise SystemExit("%s:%d: unreadable trace line: %s" % (path, number, line.strip()))
+        # in one cycle: events, writes, samples taken, frames given
+        items.sort(key=lambda item: (item[0], item[1]))
+        return items
+
+    # -------------------------------------------------------------------------
+    # undecided cases
+    # -------------------------------------------------------------------------
+    def check_timing(self, items):
+        """Flags events and samples that meet a channel control write."""
+        writes = [(cycle, addr & WINDOW_MASK, data) for cycle, _, kind, addr, data in items
+                  if kind == "W" and (addr & WINDOW_MASK) >= 0x100 and (addr & 0x1F) == 0]
+        ports = {}
+        for cycle, offset, data in writes:
+            channel = (offset - 0x100) >> 5
+            ports.setdefault(channel, set()).update({(data >> 4) & 7, (data >> 8) & 7})
+        for cycle, offset, data in writes:
+            channel = (offset - 0x100) >> 5
+            group, position = divmod(channel, GROUP_SIZE)
+            for other, _, kind, field, _ in items:
+                if abs(other - cycle) > CLEAR_MARGIN:
+                    continue
+                if kind == "E" and field in ports[channel] and abs(other - cycle) <= CTRL_MARGIN:
+                    self.problem("cycle %d: port %d event %d cycles from a CH_CTRL write of channel %d" %
+                                 (other, field, other - cycle, channel))
+                if kind == "I" and field == group and -CTRL_MARGIN <= other - cycle <= CLEAR_MARGIN:
+                    self.problem("cycle %d: group %d sample %d cycles after a CH_CTRL write of channel %d" %
+                                 (other, group, other - cycle, channel))
+
+    def check_underflow(self, channel, cycle, pending):
+        """An input event on an empty FIFO with a sample on its way."""
+        for taken in pending[channel]:
+            if cycle <= taken <= cycle + LATENCY:
+                self.problem("cycle %d: channel %d input event finds its FIFO empty with a sample taken "
+                             "%d cycles later" % (cycle, channel, taken - cycle))
+                return
+
+    # -------------------------------------------------------------------------
+    # run
+    # -------------------------------------------------------------------------
+    def run(self, items):
+        self.check_timing(items)
+        gen_writes = [item for item in items if item[2] == "W" and (item[3] & WINDOW_MASK) == 0 and item[4] & 0xF]
+        if gen_writes:
+            self.problem("rate generators are enabled, and their events are not in the trace")
+
+        # cycles of the samples still to come, for the underflow check
+        pending = [[] for _ in range(asrc_model.CHANNELS)]
+        positions = [0] * asrc_model.GROUPS
+        for cycle, _, kind, group, _ in items:
+            if kind == "I":
+                pending[GROUP_SIZE * group + positions[group]].append(cycle)
+                positions[group] = (positions[group] + 1) % GROUP_SIZE
+
+        index = 0
+        while index < len(items):
+            cycle = items[index][0]
+            stamps = {}
+            while index < len(items) and items[index][0] == cycle and items[index][2] == "E":
+                stamps[items[index][3]] = items[index][4]
+                index += 1
+            if stamps:
+                self.events_of_cycle(cycle, stamps, pending)
+            while index < len(items) and items[index][0] == cycle:
+                _, _, kind, field, value = items[index]
+                if kind == "W":
+                    self.unit.write(field & WINDOW_MASK, value)
+                elif kind == "I":
+                    self.take_input(cycle, field, value, pending)
+                elif kind == "O":
+                    self.give_output(cycle, field, value)
+                index += 1
+
+    def events_of_cycle(self, cycle, stamps, pending):
+        for ch in self.unit.channels:
+            if not ch.active:
+                continue
+            if ch.in_src in stamps:
+                self.events[ch.index][0] += 1
+                if ch.in_fifo.count == 0:
+                    self.underflows[ch.index] += 1
+                    self.check_underflow(ch.index, cycle, pending)
+            if ch.out_src in stamps:
+                self.events[ch.index][1] += 1
+                if ch.out_fifo.full():
+                    self.problem("cycle %d: channel %d output FIFO full at an output event" % (cycle, ch.index))
+        self.unit.port_events(stamps)
+
+    def take_input(self, cycle, group, sample, pending):
+        channel = GROUP_SIZE * group + self.in_position[group]
+        self.in_position[group] = (self.in_position[group] + 1) % GROUP_SIZE
+        pending[channel].pop(0)
+        ch = self.unit.channels[channel]
+        if not ch.active:
+            return
+        if ch.in_fifo.full():
+            self.problem("cycle %d: channel %d took a sample with a full input FIFO" % (cycle, channel))
+            return
+        ch.in_fifo.push(*sample)
+
+    def give_output(self, cycle, group, sample):
+        self.out_frame[group].append(sample)
+        if len(self.out_frame[group]) < GROUP_SIZE:
+            return
+        seen = self.out_frame[group]
+        self.out_frame[group] = []
+        frame = self.frames[group]
+        self.frames[group] += 1
+        words = []
+        for position in range(GROUP_SIZE):
+            ch = self.unit.channels[GROUP_SIZE * group + position]
+            if not ch.active:
+                words.append((0, 0))
+                continue
+            if ch.out_fifo.count == 0:
+                self.problem("cycle %d: group %d frame %d taken before the model's channel %d had a sample" %
+                             (cycle, group, frame, ch.index))
+                words.append((0, 0))
+                continue
+            word, bad, slot = ch.out_fifo.pop()
+            if bad:
+                ch.parity_error(asrc_model.SYND_OUT_FIFO, slot)
+                word = 0
+            words.append((word, asrc_model.parity(word)))
+            if word:
+                self.sound[ch.index] += 1
+                if self.first_sound[ch.index] is None:
+                    self.first_sound[ch.index] = frame
+        self.expected.append((group, frame, [word for word, _ in words]))
+        for position, ((want, want_par), (got, got_par)) in enumerate(zip(words, seen)):
+            if want != got or want_par != got_par:
+                self.mismatches += 1
+                if self.mismatches <= MAX_REPORTS:
+                    print("asrc_replay: group %d frame %d channel %d (cycle %d): model %08x/%d, converter %08x/%d"
+                          % (group, frame, GROUP_SIZE * group + position, cycle, want, want_par, got, got_par))
+
+    # -------------------------------------------------------------------------
+    # report
+    # -------------------------------------------------------------------------
+    def report(self):
+        for ch in self.unit.channels:
+            inputs, outputs = self.events[ch.index]
+            if not inputs and not outputs:
+                continue
+            print("asrc_replay: channel %2d: %d input and %d output events, %d empty pops, state %s, form %d, "
+                  "%d samples with sound from frame %s"
+                  % (ch.index, inputs, outputs, self.underflows[ch.index], asrc_model.STATE_NAMES[ch.state],
+                     ch.form, self.sound[ch.index], self.first_sound[ch.index]))
+        for group in range(asrc_model.GROUPS):
+            if self.out_frame[group]:
+                print("asrc_replay: group %d: %d samples of an unfinished frame left out"
+                      % (group, len(self.out_frame[group])))
+        for text in self.problems[:MAX_REPORTS]:
+            print("asrc_replay: undecided: " + text)
+        if len(self.problems) > MAX_REPORTS:
+            print("asrc_replay: %d more undecided cases" % (len(self.problems) - MAX_REPORTS))
+        print("asrc_replay: %d frames compared, %d samples differ"
+              % (sum(self.frames), self.mismatches))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("trace")
+    parser.add_argument("expected")
+    args = parser.parse_args()
+
+    replay = Replay()
+    items = replay.read(args.trace)
+    replay.run(items)
+    with open(args.expected, "w") as handle:
+        for group, frame, words in replay.expected:
+            handle.write("%d %d %s\n" % (group, frame, " ".join("%08x" % word for word in words)))
+    replay.report()
+    if not sum(replay.frames):
+        print("asrc_replay: the trace holds no output frame")
+        return 1
+    return 1 if replay.mismatches or replay.problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

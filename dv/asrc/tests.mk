@@ -3,7 +3,7 @@
 # =============================================================================
 
 TESTS         += asrc/tb_asrc asrc/tb_asrc_ratios asrc/tb_asrc_random asrc/tb_asrc_full
-TESTS         += asrc/tb_asrc_switch asrc/tb_asrc_band
+TESTS         += asrc/tb_asrc_switch asrc/tb_asrc_band asrc/tb_asrc_smoke
 
 ASRC_SEED     ?= 1
 ASRC_GEN       = dv/asrc/asrc_stim.py dv/asrc/asrc_model.py scripts/asrc_coef.py

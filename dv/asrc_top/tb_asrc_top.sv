@@ -230,7 +230,10 @@ module tb_asrc_top;
       .sdin (source_sdin)
   );
 
-  assign tdm_bclk_i  = {3'b000, source_bclk};
+  // The master ports get the codec's bit clock too. Their serial side does not
+  // use it, but from a random start a master port whose bit clock input is
+  // held low can stay in port reset.
+  assign tdm_bclk_i  = {4{source_bclk}};
   assign tdm_fsync_i = {3'b000, source_fsync};
   assign tdm_sdin    = {3'b000, source_sdin};
 

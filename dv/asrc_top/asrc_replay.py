@@ -17,9 +17,19 @@ The converter processes an event within LATENCY cycles of its arrival. The
 replay runs an event in its arrival cycle, after the samples taken in
 earlier cycles. That gives the converter's result whenever an input event
 finds its FIFO holding a sample taken before the event, or no sample taken
-until LATENCY cycles after it. Any other case, and an event or sample near
-a channel control write, depends on timing the specification leaves open.
-It is reported and fails the run, because the test is laid out to avoid it.
+until LATENCY cycles after it.
+
+One other case can't be laid out away. A channel that leaves reset while
+the rest of its group runs finds its FIFO empty at its first input event,
+and its first sample comes when the other channels have popped theirs for
+that event. Whether the channel pops it or underflows depends on the order
+in which the converter serves the channels, which the specification leaves
+open. Such a pop is replayed both ways, and the run passes when one of them
+matches every frame. It is reported with the way that matched.
+
+An event, sample or frame near a channel control write also depends on
+timing the specification leaves open. It is reported and fails the run,
+because the test is laid out to avoid it.
 
 Exit status: 0 when every frame matched, 1 on a mismatch, an undecided case
 or a trace the replay can't read."""
@@ -40,7 +50,11 @@ MAX_REPORTS = 12
 
 
 class Replay:
-    def __init__(self):
+    def __init__(self, choices):
+        self.choices = choices
+        self.undecided = []
+        self.early = [0] * asrc_model.CHANNELS
+        self.inputs_seen = [0] * asrc_model.CHANNELS
         self.unit = asrc_model.Unit()
         self.unit.feed_on = [False] * asrc_model.GROUPS
         self.unit.drain_on = [False] * asrc_model.GROUPS
@@ -113,14 +127,26 @@ class Replay:
                 if kind == "I" and field == group and -CTRL_MARGIN <= other - cycle <= CLEAR_MARGIN:
                     self.problem("cycle %d: group %d sample %d cycles after a CH_CTRL write of channel %d" %
                                  (other, group, other - cycle, channel))
+                if kind == "O" and field == group and abs(other - cycle) <= GROUP_SIZE + CTRL_MARGIN:
+                    self.problem("cycle %d: group %d frame %d cycles from a CH_CTRL write of channel %d" %
+                                 (other, group, other - cycle, channel))
 
-    def check_underflow(self, channel, cycle, pending):
-        """An input event on an empty FIFO with a sample on its way."""
-        for taken in pending[channel]:
-            if cycle <= taken <= cycle + LATENCY:
-                self.problem("cycle %d: channel %d input event finds its FIFO empty with a sample taken "
-                             "%d cycles later" % (cycle, channel, taken - cycle))
-                return
+    def check_underflow(self, ch, cycle, pending):
+        """An input event on an empty FIFO with a sample on its way: the
+        pop follows the choice made for it, and the sample is pushed early
+        when it is popped."""
+        index = self.early[ch.index]
+        if index >= len(pending[ch.index]):
+            return
+        taken, word, par = pending[ch.index][index]
+        if not cycle <= taken <= cycle + LATENCY:
+            return
+        key = (ch.index, self.inputs_seen[ch.index])
+        pops = self.choices.get(key, False)
+        self.undecided.append((key, cycle, taken - cycle, pops))
+        if pops:
+            ch.in_fifo.push(word, par)
+            self.early[ch.index] += 1
 
     # -------------------------------------------------------------------------
     # run
@@ -131,12 +157,12 @@ class Replay:
         if gen_writes:
             self.problem("rate generators are enabled, and their events are not in the trace")
 
-        # cycles of the samples still to come, for the underflow check
+        # samples still to come, for the underflow check
         pending = [[] for _ in range(asrc_model.CHANNELS)]
         positions = [0] * asrc_model.GROUPS
-        for cycle, _, kind, group, _ in items:
+        for cycle, _, kind, group, value in items:
             if kind == "I":
-                pending[GROUP_SIZE * group + positions[group]].append(cycle)
+                pending[GROUP_SIZE * group + positions[group]].append((cycle,) + value)
                 positions[group] = (positions[group] + 1) % GROUP_SIZE
 
         index = 0
@@ -165,8 +191,10 @@ class Replay:
             if ch.in_src in stamps:
                 self.events[ch.index][0] += 1
                 if ch.in_fifo.count == 0:
+                    self.check_underflow(ch, cycle, pending)
+                if ch.in_fifo.count == 0:
                     self.underflows[ch.index] += 1
-                    self.check_underflow(ch.index, cycle, pending)
+                self.inputs_seen[ch.index] += 1
             if ch.out_src in stamps:
                 self.events[ch.index][1] += 1
                 if ch.out_fifo.full():
@@ -178,6 +206,9 @@ class Replay:
         self.in_position[group] = (self.in_position[group] + 1) % GROUP_SIZE
         pending[channel].pop(0)
         ch = self.unit.channels[channel]
+        if self.early[channel]:
+            self.early[channel] -= 1
+            return
         if not ch.active:
             return
         if ch.in_fifo.full():
@@ -237,6 +268,10 @@ class Replay:
             if self.out_frame[group]:
                 print("asrc_replay: group %d: %d samples of an unfinished frame left out"
                       % (group, len(self.out_frame[group])))
+        for (channel, event), cycle, later, pops in self.undecided:
+            print("asrc_replay: channel %d input event %d (cycle %d) found its FIFO empty with a sample taken "
+                  "%d cycles later; replayed as %s" % (channel, event, cycle, later,
+                                                     "popping it" if pops else "an underflow"))
         for text in self.problems[:MAX_REPORTS]:
             print("asrc_replay: undecided: " + text)
         if len(self.problems) > MAX_REPORTS:
@@ -251,9 +286,27 @@ def main():
     parser.add_argument("expected")
     args = parser.parse_args()
 
-    replay = Replay()
-    items = replay.read(args.trace)
+    items = Replay.read(args.trace)
+    replay = Replay({})
     replay.run(items)
+
+    # each undecided pop the other way, alone and then all together
+    if replay.mismatches and replay.undecided:
+        keys = [key for key, _, _, _ in replay.undecided][:MAX_REPORTS]
+        tries = [{key: True} for key in keys] + ([{key: True for key in keys}] if len(keys) > 1 else [])
+        for choices in tries:
+            other = Replay(choices)
+            with open(os.devnull, "w") as quiet:
+                stdout, sys.stdout = sys.stdout, quiet
+                try:
+                    other.run(items)
+                finally:
+                    sys.stdout = stdout
+            if not other.mismatches:
+                print("asrc_replay: %d samples differ with the undecided pops as underflows, none with %s"
+                      % (replay.mismatches, ", ".join("channel %d event %d popping" % key for key in choices)))
+                replay = other
+                break
     with open(args.expected, "w") as handle:
         for group, frame, words in replay.expected:
             handle.write("%d %d %s\n" % (group, frame, " ".join("%08x" % word for word in words)))

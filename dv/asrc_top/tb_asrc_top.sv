@@ -362,6 +362,8 @@ module tb_asrc_top;
   int          out_position[GROUPS];
   int unsigned events_seen[PORTS];
   int unsigned in_waits[GROUPS];
+  int unsigned in_held[GROUPS];
+  int unsigned out_waits[GROUPS];
 
   // output words landed in the program's output rings, in order
   bit [31:0]   landed_addr[USED_GROUPS][$];
@@ -484,6 +486,7 @@ module tb_asrc_top;
       fail($sformatf("group %0d input dropped ready inside a frame at cycle %0d", g, cycle));
     end
     if (asrc_in_valid[g] === 1'b1 && asrc_in_ready[g] !== 1'b1) in_waits[g]++;
+    if (in_frames[g].size() != 0 && asrc_in_ready[g] !== 1'b1) in_held[g]++;
     if (asrc_in_valid[g] !== 1'b1 || asrc_in_ready[g] !== 1'b1) return;
     data = asrc_in_data[32*g+:32];
     if ($isunknown({data, asrc_in_par[g], asrc_in_last[g]})) begin
@@ -518,6 +521,7 @@ module tb_asrc_top;
         fail($sformatf("group %0d output payload changed while waiting", g));
       end
     end
+    if (asrc_out_valid[g] === 1'b1 && asrc_out_ready[g] !== 1'b1) out_waits[g]++;
     if (asrc_out_valid[g] !== 1'b1 || asrc_out_ready[g] !== 1'b1) begin
       if (asrc_out_valid[g] !== 1'b0 && asrc_out_valid[g] !== 1'b1) fail($sformatf("group %0d output valid unknown", g));
       return;
@@ -723,16 +727,18 @@ module tb_asrc_top;
 
   // group inputs: the codec's frames in order, with silent frames where the
   // DMA had no buffer
-  function automatic int check_inputs(input int g, output int silent);
+  function automatic int check_inputs(input int g, output int silent, output int silent_late);
     int next;
     int checked;
-    next    = -1;
-    checked = 0;
-    silent  = 0;
+    next        = -1;
+    checked     = 0;
+    silent      = 0;
+    silent_late = 0;
     foreach (in_frames[g][k]) begin
       bit [127:0] want;
       if (frame_zero(in_frames[g][k])) begin
         silent++;
+        if (next >= 0) silent_late++;
         continue;
       end
       if (next < 0) begin
@@ -799,6 +805,7 @@ module tb_asrc_top;
     int checked_port[USED_GROUPS];
     int checked_inputs[USED_GROUPS];
     int silent_inputs[USED_GROUPS];
+    int silent_late[USED_GROUPS];
     int rc;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -890,7 +897,7 @@ module tb_asrc_top;
         checked_landed[g]    = check_landed(g);
         checked_port[g]      = g == 0 ? check_port(g, u_sink1.words, u_sink1.driven) :
                                         check_port(g, u_sink2.words, u_sink2.driven);
-        checked_inputs[g]    = check_inputs(g, silent_inputs[g]);
+        checked_inputs[g]    = check_inputs(g, silent_inputs[g], silent_late[g]);
         if (tx_late_subst[g] != 0) fail($sformatf("port %0d TX underran inside the stream", g + 1));
         if (rx_subst[g] != 0) fail($sformatf("group %0d output frames dropped: %0d", g, rx_subst[g]));
       end
@@ -914,10 +921,13 @@ module tb_asrc_top;
     $display("tb_asrc_top: %0d cycles, frame events %0d %0d %0d %0d", cycle, events_seen[0], events_seen[1],
              events_seen[2], events_seen[3]);
     for (int g = 0; g < USED_GROUPS; g++) begin
-      $display("tb_asrc_top: group %0d: %0d input frames (%0d codec frames in order, %0d silent, %0d cycles waiting)",
-               g, in_frames[g].size(), checked_inputs[g], silent_inputs[g], in_waits[g]);
+      $display("tb_asrc_top: group %0d: %0d input frames, %0d codec frames in order, %0d silent (%0d after the first)",
+               g, in_frames[g].size(), checked_inputs[g], silent_inputs[g], silent_late[g]);
+      $display("tb_asrc_top: group %0d: input ready low %0d cycles after the first frame, %0d with a sample offered",
+               g, in_held[g], in_waits[g]);
       $display("tb_asrc_top: group %0d: %0d output frames, %0d model frames, %0d samples with sound checked", g,
                out_frames[g].size(), expected[g].size(), checked_converter[g]);
+      $display("tb_asrc_top: group %0d: output offered and not taken %0d cycles", g, out_waits[g]);
       $display("tb_asrc_top: group %0d: %0d words in data memory, %0d with sound checked", g,
                landed_data[g].size(), checked_landed[g]);
       $display("tb_asrc_top: port %0d: %0d buffers played, %0d samples with sound checked", g + 1, tx_done[g],

@@ -555,3 +555,185 @@ leave reset, so the design is at fault. The default runs of ``make test``
 The expected samples come from the ISS running the same program, so the
 test does not check the filter arithmetic against a model of its own. The
 lockstep comparison of every MAC and AEXT result covers it instead.
+
+End-to-end converter test
+=========================
+
+``dv/asrc_top/tb_asrc_top`` runs the sample-rate converter inside the whole
+subsystem. The host boots the core over APB, and the program ``audio_asrc``
+sets up the ports, the DMA and the converter through the register space.
+From then on the program only hands buffers from one DMA channel to the
+next. Audio from a codec on port 0 is converted by two channel groups to two
+other rates and played on ports 1 and 2. Every sample that the converter
+gives, that lands in DMEM and that leaves a port is compared with the
+bit-exact model of ``dv/asrc``, which runs after the simulation on a trace
+of everything that reached the converter.
+
+Audio path
+----------
+
+The ports of the test are listed below. The codec bit clock runs at
+24.576 MHz with 500 ps of jitter on each half period and is asynchronous to
+``clk`` and ``mclk``. It also drives the bit clock inputs of the master
+ports, which their serial sides do not use, because from a random start a
+master port whose bit clock input is held low can stay in port reset, as
+the results of the end-to-end audio test show.
+
+====  =====================================  ==========  ======================
+Port  Mode and format                        Frame rate  Use
+====  =====================================  ==========  ======================
+0     slave, FSYNC one bit early, 16 slots   48 kHz      input of both groups,
+      of 32 bits, RX slots 0 to 3 to                     input events
+      positions 0 to 3
+1     master, BCLK ``mclk`` / 4, 11 slots    46.545 kHz  output and output
+      of 24 bits, TX slots 0 to 3                        events of group 0
+2     master, BCLK ``mclk`` / 2, 15 slots    51.2 kHz    output and output
+      of 32 bits, TX slots 0 to 3                        events of group 1
+====  =====================================  ==========  ======================
+
+The source codec plays a tone of 700 + 1,300 s Hz at -2 dBFS in slot s,
+with the slot number in bits 7:0, which the converter must ignore. Group 0
+converts from 48 kHz to 46.545 kHz in the transposed form and group 1 to
+51.2 kHz in the direct form. The converter channels are listed below.
+
+=========  ======  =======  ================================================
+Channel    IN_SRC  OUT_SRC  Operation
+=========  ======  =======  ================================================
+0 to 3     0       1        run for the whole test
+4 and 6    0       2        run for the whole test
+5          0       2        reset once 6 port 2 buffers are handed over,
+                            released at 9, then acquires again
+7          0       2        enabled and held in reset for the whole test
+=========  ======  =======  ================================================
+
+Acquisition is shortened to lock after eight driving events inside
+2^-8 sample (``LOCK_CFG`` = 0x0004_0808), with tracking gains 5 and 12
+(``GAIN_CFG`` = 0x0C05_0602) and a ramp over 16 samples (``RAMP_CFG`` =
+0x800). The DMA channels are listed below. Every buffer holds four frames
+of four samples.
+
+=======  ====  ======================  =========================================
+Channel  Kind  Endpoint                Descriptors
+=======  ====  ======================  =========================================
+0        RX    port 0                  ring of eight, the last wrapping
+1        TX    group 0 input (4)       ping-pong pair, buffers of channel 0
+2        RX    group 0 output (4)      ring of eight
+3        TX    port 1                  ping-pong pair, buffers of channel 2
+4        TX    group 1 input (5)       ping-pong pair, buffers of channel 0
+5        RX    group 1 output (5)      ring of eight
+6        TX    port 2                  ping-pong pair, buffers of channel 5
+=======  ====  ======================  =========================================
+
+The program polls the descriptors of three links in a loop. A full buffer
+of a producer ring is handed to its consumers by one 64-bit store of the
+buffer address and word 1, so OWN never lands ahead of the address. The
+buffer goes back to the producer when every consumer has written it back.
+The first hand-off of each link waits for two full buffers, so no consumer
+runs dry later. The converter's input FIFOs stay full, so the input
+endpoints hold ``ready`` low for most of the run and the TX channels wait on
+them.
+
+The timing of the control writes is chosen so that the specification
+decides the result. The channel enables follow a change of port 0
+``RX_FRAMES``, which comes shortly after a port 0 frame event, so no input
+event meets them. The TX channels to the groups start 400 cycles later,
+after the channels have cleared. The reset and the release of channel 5
+are written 3,500 cycles after a change of ``RX_FRAMES``. The program ends
+when both output ports have played 24 buffers. It then checks that
+channels 0 to 6 read LOCKED and that ``CH_STATUS`` of channel 7 answers
+with an error, and writes its result word.
+
+Model replay
+------------
+
+The testbench records at the ports of ``u_asrc`` every frame event with
+its ``frame_time``, every register write that the converter acknowledges
+without error, and every sample taken on an input or output group, each
+with its cycle. After the program's end trap and a drain of 60,000 cycles
+it closes the trace and runs ``dv/asrc_top/asrc_replay.py`` with
+``$system``. The replay feeds the model the events, writes and input
+samples in the order of their cycles and writes the model's output frames,
+which the testbench reads back. It exits non-zero on any difference, so a
+mismatch fails the run in both simulators.
+
+The converter processes an event within 1,000 cycles of its arrival
+(Sample-Rate Converter, section Latency). The replay processes each event
+in its arrival cycle, after the samples taken in earlier cycles. This gives
+the converter's result whenever an input event finds its FIFO holding a
+sample taken before the event, or no sample taken within 1,000 cycles after
+it. An event, a sample or a frame within a few cycles of a ``CH_CTRL``
+write, and a sample within 80 cycles after one, depend on timing that the
+specification leaves open. They are reported and fail the run.
+
+One such case can't be avoided. Channel 5 finds its input FIFO empty at its
+first input event after the release, and its first sample arrives only when
+channels 4 and 6 have popped theirs for that event. Whether channel 5 pops
+that sample or underflows depends on the order in which the converter
+serves the channels, which the specification does not give. The replay
+takes it as an underflow first and, if any frame then differs, as a pop.
+The run passes when one of the two matches every frame, and the log names
+the one that matched. In the runs below the underflow matched.
+
+Checks
+------
+
+The checks are listed below. The converter, data memory and port checks
+each fail the run when they see fewer than 150 samples with sound in
+group 0 or in group 1.
+
+======================  ======================================================
+Check                   Rule
+======================  ======================================================
+converter output        every frame taken from groups 0 and 1 equals the
+                        model's frame in data and parity, with zero at the
+                        positions of channels that are not active
+data memory             every word the DMA writes into the two output rings
+                        lies at the next address in ring order and equals the
+                        model's sample
+ports 1 and 2           after leading silent frames, the frames of the played
+                        buffers leave the port in order with slots 0 to 3
+                        driven and equal the model's frames, and only silence
+                        follows
+group inputs            every non-silent input frame is the next codec frame
+                        in slots 0 to 3, and silent frames, sent by the DMA
+                        without a buffer, come only before the first
+handshakes              input ``ready`` held inside a frame, ``last`` on the
+                        fourth sample in both directions, output ``valid``
+                        held and payload stable until taken, even parity and
+                        bits 7:0 zero on the output
+descriptors             DONE without DATA_ERR or AXI_ERR on the output rings
+                        and port TX rings, no output frame dropped, no port
+                        underrun after the first port descriptor
+unused groups           groups 2 and 3 move no frame
+program                 channels 0 to 6 locked at the end, exactly one
+                        register error answer, from channel 7
+fault outputs           ``fault_uncorrectable`` stays low
+======================  ======================================================
+
+The rate generators are not used. Their events do not appear at the ports
+of the converter, and the specification does not give the cycle at which a
+generator takes its first event time relative to the ``GEN_EN`` write, so
+the replay could not place them to the cycle. The output events come from
+the frame events of ports 1 and 2 instead.
+
+Results
+-------
+
+The runs of ``make sim``, ``make sim4`` and ``make sim4 RANDINIT=1`` with
+``TB=asrc_top/tb_asrc_top`` and seed 1 are listed below. Each run takes
+about 897,000 cycles. The converter gives 112 frames on group 0 and 124 on
+group 1, all equal to the model. The checks see 396 and 308 samples with
+sound at the converter, the same in DMEM, and 332 and 224 on ports 1 and 2.
+Times are wall-clock on one core and include the model replay, which takes
+about 1.5 s, but not the Verilator build of about 2 minutes.
+
+====================================  ======  =======
+Run                                   Result  Time
+====================================  ======  =======
+Verilator, from reset                 pass    25 s
+four-state, from reset                pass    20 s
+four-state, random start              pass    16 s
+====================================  ======  =======
+
+``make asrc-top-long`` runs ``audio_asrc_long`` in Verilator, with 250
+buffers played on each port (1,000 frames), outside ``make test``.

@@ -899,6 +899,8 @@ module tb_asrc_top;
                                         check_port(g, u_sink2.words, u_sink2.driven);
         checked_inputs[g]    = check_inputs(g, silent_inputs[g], silent_late[g]);
         if (tx_late_subst[g] != 0) fail($sformatf("port %0d TX underran inside the stream", g + 1));
+        if (silent_late[g] != 0) fail($sformatf("group %0d input got %0d silent frames inside the stream", g,
+                                                silent_late[g]));
         if (rx_subst[g] != 0) fail($sformatf("group %0d output frames dropped: %0d", g, rx_subst[g]));
       end
       for (int g = USED_GROUPS; g < GROUPS; g++) begin

@@ -563,11 +563,12 @@ End-to-end converter test
 subsystem. The host boots the core over APB, and the program ``audio_asrc``
 sets up the ports, the DMA and the converter through the register space.
 From then on the program only hands buffers from one DMA channel to the
-next. Audio from a codec on port 0 is converted by two channel groups to two
-other rates and played on ports 1 and 2. Every sample that the converter
-gives, that lands in DMEM and that leaves a port is compared with the
-bit-exact model of ``dv/asrc``, which runs after the simulation on a trace
-of everything that reached the converter.
+next. Audio from a codec on port 0 is converted by three channel groups to
+three other rates. Groups 0 and 1 play on ports 1 and 2 at the ports' frame
+rates, and group 2 writes DMEM at the rate of generator 0. Every sample
+that the converter gives, that lands in DMEM and that leaves a port is
+compared with the bit-exact model of ``dv/asrc``, which runs after the
+simulation on a trace of everything that reached the converter.
 
 Audio path
 ----------
@@ -582,8 +583,8 @@ the results of the end-to-end audio test show.
 ====  =====================================  ==========  ======================
 Port  Mode and format                        Frame rate  Use
 ====  =====================================  ==========  ======================
-0     slave, FSYNC one bit early, 16 slots   48 kHz      input of both groups,
-      of 32 bits, RX slots 0 to 3 to                     input events
+0     slave, FSYNC one bit early, 16 slots   48 kHz      input and input events
+      of 32 bits, RX slots 0 to 3 to                     of groups 0 to 2
       positions 0 to 3
 1     master, BCLK ``mclk`` / 4, 11 slots    46.545 kHz  output and output
       of 24 bits, TX slots 0 to 3                        events of group 0
@@ -593,8 +594,10 @@ Port  Mode and format                        Frame rate  Use
 
 The source codec plays a tone of 700 + 1,300 s Hz at -2 dBFS in slot s,
 with the slot number in bits 7:0, which the converter must ignore. Group 0
-converts from 48 kHz to 46.545 kHz in the transposed form and group 1 to
-51.2 kHz in the direct form. The converter channels are listed below.
+converts from 48 kHz to 46.545 kHz in the transposed form, group 1 to
+51.2 kHz and group 2 to 88.2 kHz in the direct form. Generator 0 runs with
+``GEN_PERIOD`` = 1,044,898, a period of 4,081.63 cycles. The converter
+channels are listed below.
 
 =========  ======  =======  ================================================
 Channel    IN_SRC  OUT_SRC  Operation
@@ -604,6 +607,7 @@ Channel    IN_SRC  OUT_SRC  Operation
 5          0       2        reset once 6 port 2 buffers are handed over,
                             released at 9, then acquires again
 7          0       2        enabled and held in reset for the whole test
+8 to 11    0       4        run for the whole test
 =========  ======  =======  ================================================
 
 Acquisition is shortened to lock after eight driving events inside
@@ -622,9 +626,12 @@ Channel  Kind  Endpoint                Descriptors
 4        TX    group 1 input (5)       ping-pong pair, buffers of channel 0
 5        RX    group 1 output (5)      ring of eight
 6        TX    port 2                  ping-pong pair, buffers of channel 5
+7        TX    group 2 input (6)       ping-pong pair, buffers of channel 0
+8        RX    group 2 output (6)      ring of eight, each buffer given back
+                                       as soon as it is written back
 =======  ====  ======================  =========================================
 
-The program polls the descriptors of three links in a loop. A full buffer
+The program polls the descriptors of four links in a loop. A full buffer
 of a producer ring is handed to its consumers by one 64-bit store of the
 buffer address and word 1, so OWN never lands ahead of the address. The
 buffer goes back to the producer when every consumer has written it back.
@@ -640,8 +647,8 @@ event meets them. The TX channels to the groups start 400 cycles later,
 after the channels have cleared. The reset and the release of channel 5
 are written 3,500 cycles after a change of ``RX_FRAMES``. The program ends
 when both output ports have played 24 buffers. It then checks that
-channels 0 to 6 read LOCKED and that ``CH_STATUS`` of channel 7 answers
-with an error, and writes its result word.
+channels 0 to 6 and 8 to 11 read LOCKED and that ``CH_STATUS`` of channel 7
+answers with an error, and writes its result word.
 
 Model replay
 ------------
@@ -674,20 +681,32 @@ takes it as an underflow first and, if any frame then differs, as a pop.
 The run passes when one of the two matches every frame, and the log names
 the one that matched. In the runs below the underflow matched.
 
+The events of generator 0 do not appear at the ports of the converter, and
+the model takes port events only. The replay makes the generator events as
+the specification defines them, from the ``GEN_PERIOD`` value and the
+``GEN_EN`` write seen at the converter, and drives the model's channels
+with them. It takes them to reach the channel queues the same number of
+cycles after their timestamps as the port events do. The specification
+does not give the cycle at which an enabled generator reads the cycle
+count, so the replay tries the count of the cycle after the write's
+acknowledge first and then a few cycles around it. The run passes when one
+of them matches every frame, and the log names it. In the runs below the
+first one matched, and any other gives hundreds of differing samples.
+
 Checks
 ------
 
 The checks are listed below. The converter, data memory and port checks
-each fail the run when they see fewer than 150 samples with sound in
-group 0 or in group 1.
+each fail the run when they see fewer than 150 samples with sound in any
+of groups 0 to 2.
 
 ======================  ======================================================
 Check                   Rule
 ======================  ======================================================
-converter output        every frame taken from groups 0 and 1 equals the
+converter output        every frame taken from groups 0 to 2 equals the
                         model's frame in data and parity, with zero at the
                         positions of channels that are not active
-data memory             every word the DMA writes into the two output rings
+data memory             every word the DMA writes into the three output rings
                         lies at the next address in ring order and equals the
                         model's sample
 ports 1 and 2           after leading silent frames, the frames of the played
@@ -696,7 +715,8 @@ ports 1 and 2           after leading silent frames, the frames of the played
                         follows
 group inputs            every non-silent input frame is the next codec frame
                         in slots 0 to 3, and silent frames, sent by the DMA
-                        without a buffer, come only before the first
+                        without a buffer, come only before the first one or
+                        after the program's end
 handshakes              input ``ready`` held inside a frame, ``last`` on the
                         fourth sample in both directions, output ``valid``
                         held and payload stable until taken, even parity and
@@ -704,17 +724,11 @@ handshakes              input ``ready`` held inside a frame, ``last`` on the
 descriptors             DONE without DATA_ERR or AXI_ERR on the output rings
                         and port TX rings, no output frame dropped, no port
                         underrun after the first port descriptor
-unused groups           groups 2 and 3 move no frame
-program                 channels 0 to 6 locked at the end, exactly one
-                        register error answer, from channel 7
+unused group            group 3 moves no frame
+program                 channels 0 to 6 and 8 to 11 locked at the end,
+                        exactly one register error answer, from channel 7
 fault outputs           ``fault_uncorrectable`` stays low
 ======================  ======================================================
-
-The rate generators are not used. Their events do not appear at the ports
-of the converter, and the specification does not give the cycle at which a
-generator takes its first event time relative to the ``GEN_EN`` write, so
-the replay could not place them to the cycle. The output events come from
-the frame events of ports 1 and 2 instead.
 
 Results
 -------

@@ -31,6 +31,15 @@ An event, sample or frame near a channel control write also depends on
 timing the specification leaves open. It is reported and fails the run,
 because the test is laid out to avoid it.
 
+Rate generator events do not appear at the converter's ports. The replay
+makes them as the specification defines them, from the GEN_PERIOD value and
+the GEN_EN write. It takes them to reach the channel queues the same number
+of cycles after their timestamp as the port events do. The specification
+does not give the cycle at which an enabled generator reads the cycle
+count, so the replay tries the count of the write's acknowledge cycle and a
+few cycles around it, and the run passes when one of them matches every
+frame. The log names the one that matched.
+
 Exit status: 0 when every frame matched, 1 on a mismatch, an undecided case
 or a trace the replay can't read."""
 
@@ -42,6 +51,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import asrc_model  # noqa: E402
 
 LATENCY = 1000          # specification, section Latency
+GEN_MIN_PERIOD = 1024 << 8
+GEN_SHIFTS = (1, 2, 0, 3, -1, 4, 5, -2)
+M32 = (1 << 32) - 1
 CTRL_MARGIN = 2         # cycles around a CH_CTRL write
 CLEAR_MARGIN = 80       # cycles after a channel starts, its 64-cycle clearing
 WINDOW_MASK = 0xFFF
@@ -50,8 +62,10 @@ MAX_REPORTS = 12
 
 
 class Replay:
-    def __init__(self, choices):
+    def __init__(self, choices, shift=0):
         self.choices = choices
+        self.shift = shift
+        self.generated = 0
         self.undecided = []
         self.early = [0] * asrc_model.CHANNELS
         self.inputs_seen = [0] * asrc_model.CHANNELS
@@ -151,11 +165,66 @@ class Replay:
     # -------------------------------------------------------------------------
     # run
     # -------------------------------------------------------------------------
+    @staticmethod
+    def uses_generators(items):
+        return any(kind == "W" and (addr & WINDOW_MASK) == 0 and data & 0xF
+                   for _, _, kind, addr, data in items)
+
+    def generator_events(self, items):
+        """Events of the rate generators, as source 4 + g, with the enable
+        reading the count self.shift cycles after the write's acknowledge."""
+        delays = sorted({(cycle - stamp) & M32 for cycle, _, kind, _, stamp in items if kind == "E"})
+        if not delays:
+            self.problem("no port event to relate the cycle count to the trace")
+            return []
+        if len(delays) > 1:
+            self.problem("port events reach the converter %s cycles after their timestamps" % delays)
+        delay = delays[0]
+        last = items[-1][0]
+        periods = [0] * 4
+        started = [None] * 4
+        runs = []
+        for cycle, _, kind, addr, data in items:
+            if kind != "W":
+                continue
+            offset = addr & WINDOW_MASK
+            if 0x010 <= offset < 0x020:
+                generator = (offset - 0x010) >> 2
+                if started[generator] is not None:
+                    self.problem("cycle %d: period of running generator %d changed" % (cycle, generator))
+                periods[generator] = data
+            elif offset == 0x000:
+                for generator in range(4):
+                    on = (data >> generator) & 1
+                    if on and started[generator] is None:
+                        started[generator] = cycle
+                    elif not on and started[generator] is not None:
+                        runs.append((generator, started[generator], cycle))
+                        started[generator] = None
+        runs += [(generator, start, last) for generator, start in enumerate(started) if start is not None]
+
+        events = []
+        for generator, start, stop in runs:
+            period = periods[generator]
+            if period < GEN_MIN_PERIOD:
+                self.problem("generator %d runs with period %#x, below 1,024 cycles" % (generator, period))
+                continue
+            count = (start + self.shift - delay) & M32
+            position = (count << 8) + period
+            while True:
+                stamp = position >> 8
+                arrival = start + self.shift + (stamp - count)
+                if arrival > stop:
+                    break
+                events.append((arrival, 0, "E", 4 + generator, stamp & M32))
+                position += period
+        self.generated = len(events)
+        return events
+
     def run(self, items):
+        if self.uses_generators(items):
+            items = sorted(items + self.generator_events(items), key=lambda item: (item[0], item[1]))
         self.check_timing(items)
-        gen_writes = [item for item in items if item[2] == "W" and (item[3] & WINDOW_MASK) == 0 and item[4] & 0xF]
-        if gen_writes:
-            self.problem("rate generators are enabled, and their events are not in the trace")
 
         # samples still to come, for the underflow check
         pending = [[] for _ in range(asrc_model.CHANNELS)]
@@ -185,6 +254,10 @@ class Replay:
                 index += 1
 
     def events_of_cycle(self, cycle, stamps, pending):
+        """Events of one cycle by source, the input event of a channel first.
+        The unit model takes port events only, so the channels are driven
+        one by one as its port_events does."""
+        self.unit.settle()
         for ch in self.unit.channels:
             if not ch.active:
                 continue
@@ -195,11 +268,13 @@ class Replay:
                 if ch.in_fifo.count == 0:
                     self.underflows[ch.index] += 1
                 self.inputs_seen[ch.index] += 1
+                ch.input_event(stamps[ch.in_src])
             if ch.out_src in stamps:
                 self.events[ch.index][1] += 1
                 if ch.out_fifo.full():
                     self.problem("cycle %d: channel %d output FIFO full at an output event" % (cycle, ch.index))
-        self.unit.port_events(stamps)
+                ch.output_event(stamps[ch.out_src])
+        self.unit.settle()
 
     def take_input(self, cycle, group, sample, pending):
         channel = GROUP_SIZE * group + self.in_position[group]
@@ -280,6 +355,36 @@ class Replay:
               % (sum(self.frames), self.mismatches))
 
 
+def run_quietly(replay, items, quiet):
+    if not quiet:
+        replay.run(items)
+        return
+    with open(os.devnull, "w") as sink:
+        stdout, sys.stdout = sys.stdout, sink
+        try:
+            replay.run(items)
+        finally:
+            sys.stdout = stdout
+
+
+def attempt(items, shift, quiet=False):
+    """One replay, and again with each undecided pop the other way, alone
+    and then all together, while frames differ."""
+    replay = Replay({}, shift)
+    run_quietly(replay, items, quiet)
+    if replay.mismatches and replay.undecided:
+        keys = [key for key, _, _, _ in replay.undecided][:MAX_REPORTS]
+        tries = [{key: True} for key in keys] + ([{key: True for key in keys}] if len(keys) > 1 else [])
+        for choices in tries:
+            other = Replay(choices, shift)
+            run_quietly(other, items, True)
+            if not other.mismatches:
+                print("asrc_replay: %d samples differ with the undecided pops as underflows, none with %s"
+                      % (replay.mismatches, ", ".join("channel %d event %d popping" % key for key in choices)))
+                return other
+    return replay
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("trace")
@@ -287,26 +392,22 @@ def main():
     args = parser.parse_args()
 
     items = Replay.read(args.trace)
-    replay = Replay({})
-    replay.run(items)
-
-    # each undecided pop the other way, alone and then all together
-    if replay.mismatches and replay.undecided:
-        keys = [key for key, _, _, _ in replay.undecided][:MAX_REPORTS]
-        tries = [{key: True} for key in keys] + ([{key: True for key in keys}] if len(keys) > 1 else [])
-        for choices in tries:
-            other = Replay(choices)
-            with open(os.devnull, "w") as quiet:
-                stdout, sys.stdout = sys.stdout, quiet
-                try:
-                    other.run(items)
-                finally:
-                    sys.stdout = stdout
-            if not other.mismatches:
-                print("asrc_replay: %d samples differ with the undecided pops as underflows, none with %s"
-                      % (replay.mismatches, ", ".join("channel %d event %d popping" % key for key in choices)))
-                replay = other
+    if not Replay.uses_generators(items):
+        replay = attempt(items, 0)
+    else:
+        tries = []
+        for shift in GEN_SHIFTS:
+            replay = attempt(items, shift, quiet=True)
+            tries.append("%d: %d" % (shift, replay.mismatches))
+            if not replay.mismatches:
                 break
+        print("asrc_replay: generator events with the enable reading the count a number of cycles after the "
+              "write's acknowledge, samples differing: " + ", ".join(tries))
+        if replay.mismatches:
+            replay = attempt(items, GEN_SHIFTS[0])
+        else:
+            print("asrc_replay: %d generator events, the enable reading the count %d cycles after the "
+                  "acknowledge" % (replay.generated, replay.shift))
     with open(args.expected, "w") as handle:
         for group, frame, words in replay.expected:
             handle.write("%d %d %s\n" % (group, frame, " ".join("%08x" % word for word in words)))

@@ -18,14 +18,15 @@ module tb_asrc_top;
   localparam int          GROUPS       = 4;
   localparam int          FRAME        = 4;      // samples of a group frame
   localparam int          SOURCE_PORT  = 0;
-  localparam int          USED_GROUPS  = 2;      // group g plays on port g + 1
+  localparam int          USED_GROUPS  = 3;      // groups 0 to 2 run
+  localparam int          PLAYED       = 2;      // group g < 2 plays on port g + 1
   localparam logic [31:0] RESULT_ADDR  = 32'h0003_FF00;
   localparam logic [31:0] RESULT_PASS  = 32'h0000_600D;
 
   // layout of the program's output rings: eight buffers of four frames
-  localparam logic [31:0] OUT_BUF[USED_GROUPS]  = '{32'h5200, 32'h5400};
-  localparam logic [31:0] TX_RING[USED_GROUPS]  = '{32'h4180, 32'h4280};
-  localparam logic [31:0] OUT_RING[USED_GROUPS] = '{32'h4100, 32'h4200};
+  localparam logic [31:0] OUT_BUF[USED_GROUPS]  = '{32'h5200, 32'h5400, 32'h5600};
+  localparam logic [31:0] OUT_RING[USED_GROUPS] = '{32'h4100, 32'h4200, 32'h4300};
+  localparam logic [31:0] TX_RING[PLAYED]       = '{32'h4180, 32'h4280};
   localparam int          RING_BYTES            = 512;
   localparam int          TX_RING_BYTES         = 32;
 
@@ -340,6 +341,7 @@ module tb_asrc_top;
   longint      cycle;
   bit          test_failed;
   bit          program_done;
+  longint      program_end;
   bit          recording;
   logic [31:0] program_result;
   bit          program_result_seen;
@@ -355,6 +357,7 @@ module tb_asrc_top;
 
   // frames seen at the converter, one entry a frame
   bit [127:0]  in_frames[GROUPS][$];
+  longint      in_frame_cycle[GROUPS][$];
   bit [127:0]  out_frames[GROUPS][$];
   bit [127:0]  in_partial[GROUPS];
   bit [127:0]  out_partial[GROUPS];
@@ -370,9 +373,9 @@ module tb_asrc_top;
   bit [31:0]   landed_data[USED_GROUPS][$];
 
   // port TX descriptors written back, and their substitution counts
-  int unsigned tx_done[USED_GROUPS];
-  bit [31:0]   tx_status[USED_GROUPS];
-  int unsigned tx_late_subst[USED_GROUPS];
+  int unsigned tx_done[PLAYED];
+  bit [31:0]   tx_status[PLAYED];
+  int unsigned tx_late_subst[PLAYED];
   int unsigned rx_subst[USED_GROUPS];
 
   // model output, one frame a line
@@ -392,6 +395,7 @@ module tb_asrc_top;
       if (trace_valid === 1'b1 && trace_exc === 1'b1) begin
         if (trace_cause == `RDN_CAUSE_TRAP) begin
           program_done = 1;
+          program_end  = cycle;
           if (!program_result_seen || program_result != RESULT_PASS) begin
             fail($sformatf("program reported failure at PC %08h (result %08h)", trace_pc, program_result));
           end
@@ -500,6 +504,7 @@ module tb_asrc_top;
     end
     if (in_position[g] == FRAME - 1) begin
       in_frames[g].push_back(in_partial[g]);
+      in_frame_cycle[g].push_back(cycle);
       in_position[g] = 0;
     end else begin
       in_position[g]++;
@@ -573,7 +578,7 @@ module tb_asrc_top;
       end
 
       // status word, then word 1 with OWN clear
-      if (addr >= TX_RING[g] && addr < TX_RING[g] + TX_RING_BYTES) begin
+      if (g < PLAYED && addr >= TX_RING[g] && addr < TX_RING[g] + TX_RING_BYTES) begin
         if (addr[3:0] == 4'hC) tx_status[g] = value;
         if (addr[3:0] == 4'h4 && !value[`RDN_DMA_DESC_OWN]) begin
           if (!tx_status[g][`RDN_DMA_DSTAT_DONE] || tx_status[g][`RDN_DMA_DSTAT_DATA_ERR] ||
@@ -726,7 +731,7 @@ module tb_asrc_top;
   endfunction
 
   // group inputs: the codec's frames in order, with silent frames where the
-  // DMA had no buffer
+  // DMA had no buffer; after the program's end no buffer is handed over
   function automatic int check_inputs(input int g, output int silent, output int silent_late);
     int next;
     int checked;
@@ -738,7 +743,7 @@ module tb_asrc_top;
       bit [127:0] want;
       if (frame_zero(in_frames[g][k])) begin
         silent++;
-        if (next >= 0) silent_late++;
+        if (next >= 0 && in_frame_cycle[g][k] < program_end) silent_late++;
         continue;
       end
       if (next < 0) begin
@@ -802,7 +807,7 @@ module tb_asrc_top;
   initial begin
     int checked_converter[USED_GROUPS];
     int checked_landed[USED_GROUPS];
-    int checked_port[USED_GROUPS];
+    int checked_port[PLAYED];
     int checked_inputs[USED_GROUPS];
     int silent_inputs[USED_GROUPS];
     int silent_late[USED_GROUPS];
@@ -895,10 +900,12 @@ module tb_asrc_top;
       for (int g = 0; g < USED_GROUPS; g++) begin
         checked_converter[g] = check_converter(g);
         checked_landed[g]    = check_landed(g);
-        checked_port[g]      = g == 0 ? check_port(g, u_sink1.words, u_sink1.driven) :
-                                        check_port(g, u_sink2.words, u_sink2.driven);
         checked_inputs[g]    = check_inputs(g, silent_inputs[g], silent_late[g]);
-        if (tx_late_subst[g] != 0) fail($sformatf("port %0d TX underran inside the stream", g + 1));
+        if (g < PLAYED) begin
+          checked_port[g] = g == 0 ? check_port(g, u_sink1.words, u_sink1.driven) :
+                                     check_port(g, u_sink2.words, u_sink2.driven);
+          if (tx_late_subst[g] != 0) fail($sformatf("port %0d TX underran inside the stream", g + 1));
+        end
         if (silent_late[g] != 0) fail($sformatf("group %0d input got %0d silent frames inside the stream", g,
                                                 silent_late[g]));
         if (rx_subst[g] != 0) fail($sformatf("group %0d output frames dropped: %0d", g, rx_subst[g]));
@@ -911,9 +918,10 @@ module tb_asrc_top;
     // a check that saw too little fails
     if (!test_failed) begin
       for (int g = 0; g < USED_GROUPS; g++) begin
-        if (checked_converter[g] < min_sound || checked_landed[g] < min_sound || checked_port[g] < min_sound) begin
+        if (checked_converter[g] < min_sound || checked_landed[g] < min_sound ||
+            (g < PLAYED && checked_port[g] < min_sound)) begin
           fail($sformatf("group %0d: too few samples with sound checked (%0d, %0d, %0d; %0d needed)", g,
-                         checked_converter[g], checked_landed[g], checked_port[g], min_sound));
+                         checked_converter[g], checked_landed[g], g < PLAYED ? checked_port[g] : 0, min_sound));
         end
         if (checked_inputs[g] == 0) fail($sformatf("group %0d: no input frame checked against the codec", g));
       end
@@ -932,8 +940,10 @@ module tb_asrc_top;
       $display("tb_asrc_top: group %0d: output offered and not taken %0d cycles", g, out_waits[g]);
       $display("tb_asrc_top: group %0d: %0d words in data memory, %0d with sound checked", g,
                landed_data[g].size(), checked_landed[g]);
-      $display("tb_asrc_top: port %0d: %0d buffers played, %0d samples with sound checked", g + 1, tx_done[g],
-               checked_port[g]);
+      if (g < PLAYED) begin
+        $display("tb_asrc_top: port %0d: %0d buffers played, %0d samples with sound checked", g + 1, tx_done[g],
+                 checked_port[g]);
+      end
     end
     if (!test_failed) $display("TEST PASSED");
     $finish;

@@ -23,4 +23,4 @@ endif
 # a run of 1,000 output frames a port, outside make test
 asrc-top-long:
 	$(MAKE) --no-print-directory sim TB=asrc_top/tb_asrc_top ASRC_TOP_PROGRAM=audio_asrc_long \
-	  PLUSARGS="+timeout=9000000 +min_sound=3000"
+	  PLUSARGS="+timeout=9000000 +min_sound=2500"

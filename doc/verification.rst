@@ -735,19 +735,26 @@ Results
 
 The runs of ``make sim``, ``make sim4`` and ``make sim4 RANDINIT=1`` with
 ``TB=asrc_top/tb_asrc_top`` and seed 1 are listed below. Each run takes
-about 897,000 cycles. The converter gives 112 frames on group 0 and 124 on
-group 1, all equal to the model. The checks see 396 and 308 samples with
-sound at the converter, the same in DMEM, and 332 and 224 on ports 1 and 2.
-Times are wall-clock on one core and include the model replay, which takes
-about 1.5 s, but not the Verilator build of about 2 minutes.
+about 897,000 cycles. The converter gives 112 frames on group 0, 124 on
+group 1 and 212 on group 2, all equal to the model, and the replay places
+219 generator events. The checks see about 395, 308 and 748 samples with
+sound at the converter and the same in DMEM, and about 330 and 224 on ports
+1 and 2. Times are the user CPU time of the simulator process, because the
+machine ran many other jobs at the time. They include the model replay, of
+about 1 s, and the four-state compile, but not the Verilator build of about
+2 minutes.
 
-====================================  ======  =======
-Run                                   Result  Time
-====================================  ======  =======
-Verilator, from reset                 pass    25 s
-four-state, from reset                pass    20 s
-four-state, random start              pass    16 s
-====================================  ======  =======
+====================================  ======  ========
+Run                                   Result  CPU time
+====================================  ======  ========
+Verilator, from reset                 pass    22 s
+four-state, from reset                pass    21 s
+four-state, random start              pass    17 s
+four-state, random start, seeds 2, 3  pass    not measured
+====================================  ======  ========
+
+``scripts/run_tests.py`` runs the three runs of ``make test`` for this test
+alone, and all three pass.
 
 ``make asrc-top-long`` runs ``audio_asrc_long`` in Verilator, with 250
 buffers played on each port (1,000 frames), outside ``make test``.

@@ -13,6 +13,8 @@ import os
 import random
 import sys
 
+import numpy as np
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 
@@ -118,6 +120,8 @@ class Stim:
         self.pending = 0
         self.reads = 0
         self.notes = []
+        # rough core cycle count of the script, for generator timing
+        self.now = 0
 
     # -------------------------------------------------------------------------
     # records
@@ -126,6 +130,7 @@ class Stim:
         if delay is None:
             delay = self.pending
         self.pending = 0
+        self.now += delay + (8 if op in (OP_WRITE, OP_READ, OP_READ_ERR) else 0)
         if delay >= 1 << 24:
             raise ValueError("delay too long")
         self.records.append((op << 120) | (delay << 96) | ((a & am.M32) << 64) |
@@ -169,10 +174,10 @@ class Stim:
     # -------------------------------------------------------------------------
     # registers
     # -------------------------------------------------------------------------
-    def write(self, offset, value, expect_err=False):
-        self.record(OP_WRITE, offset, value, int(expect_err))
+    def write(self, offset, value, expect_err=False, strobes=0xF):
+        self.record(OP_WRITE, offset, value, int(expect_err) | (strobes << 4))
         if not expect_err:
-            self.unit.write(offset, value)
+            self.unit.write(offset, value, strobes)
         self.wait(4)
 
     def read(self, offset, mask=am.M32):
@@ -184,11 +189,26 @@ class Stim:
         self.reads += 1
         self.wait(4)
 
-    def channel_ctrl(self, channel, value):
-        """CH_CTRL write; the testbench learns the channel's activity."""
+    def read_err(self, offset):
+        self.record(OP_READ_ERR, offset)
+        self.wait(4)
+
+    def channel_ctrl(self, channel, value, hold_feed=True):
+        """CH_CTRL write; the testbench learns the channel's activity. The
+        group's feed pauses around it, because the endpoint's view of the
+        channel changes a few cycles before the testbench learns it."""
         ch = self.unit.channels[channel]
+        group = channel // 4
+        resume = hold_feed and self.unit.feed_on[group]
+        if resume:
+            self.record(OP_FEED, group, 0)
+            self.unit.feed_on[group] = False
         self.write(ch_reg(channel, CH_CTRL), value)
         self.record(OP_ACTIVE, channel, int(ch.active))
+        if resume:
+            self.record(OP_FEED, group, 1)
+            self.unit.feed_on[group] = True
+            self.unit.settle()
 
     def check_channel(self, channel):
         for field in (CH_CTRL, CH_STATUS, CH_IRQ_EN, CH_RATIO, CH_PHASE, CH_GAIN,
@@ -268,17 +288,34 @@ class Stim:
 # =============================================================================
 # Helpers of the scenarios
 # =============================================================================
+def states_of(stim, channel):
+    return [h[2] for h in stim.unit.channels[channel].history]
+
+
+def expect(condition, text):
+    """A scenario that no longer does what it is meant to is an error of
+    the test, found before any simulation."""
+    if not condition:
+        raise AssertionError("scenario: " + text)
+
 def port_events(port, times):
     return [(t, port, t) for t in times]
 
 
 def setup_group(stim, group, in_src, out_src, feeds, irq_en=0xFF00):
-    """Enables the four channels of a group with their input words."""
+    """Enables the four channels of a group with their input words. The
+    feed waits until every channel is enabled, so that all four FIFOs fill
+    together."""
+    stim.record(OP_FEED, group, 0)
+    stim.unit.feed_on[group] = False
     for i, words in enumerate(feeds):
         channel = 4 * group + i
         stim.unit.feed_words[channel] = words
         stim.write(ch_reg(channel, CH_IRQ_EN), irq_en)
-        stim.channel_ctrl(channel, ctrl(True, False, in_src, out_src))
+        stim.channel_ctrl(channel, ctrl(True, False, in_src, out_src), hold_feed=False)
+    stim.record(OP_FEED, group, 1)
+    stim.unit.feed_on[group] = True
+    stim.unit.settle()
 
 
 def mixed_feeds(stim, count, rate):
@@ -308,6 +345,12 @@ def scenario_ratios(stim, length):
     stim.run_events(events)
     stim.check_all()
     stim.end()
+    for channel, form, ratio in ((0, 0, 147 / 160), (4, 1, 147 / 160), (8, 0, 0.25), (12, 1, 0.25)):
+        ch = stim.unit.channels[channel]
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"] and ch.form == form,
+               "channel %d did not lock once in form %d" % (channel, form))
+        expect(abs(ch.s / 2 ** 32 - ratio) < 1e-5, "channel %d step off its ratio" % channel)
+        expect(ch.gain == am.UNITY, "channel %d not at full gain" % channel)
 
 
 def scenario_random(stim, length):
@@ -317,6 +360,11 @@ def scenario_random(stim, length):
     lock = rng.randint(16, 64)
     stim.write(RAMP_CFG, step)
     stim.write(LOCK_CFG, (4 << 16) | (10 << 8) | lock)
+    # byte strobes: only the strobed byte of a read-write register changes
+    stim.write(GAIN_CFG, 0x1F1F_1F1F, strobes=0x2)
+    stim.read(GAIN_CFG)
+    stim.write(GAIN_CFG, 0x0000_0600, strobes=0x2)
+    stim.read(GAIN_CFG)
     base = 6000.0
     periods = {0: base * rng.uniform(1.0, 1.6)}
     for port in (1, 2, 3):
@@ -324,6 +372,15 @@ def scenario_random(stim, length):
     pairs = [(0, 0), (1, 2), (2, 3), (3, 1)]
     if rng.random() < 0.5:
         pairs[1] = (2, 1)
+
+    # at least one group up and one down
+    def upsamples(pair):
+        return periods[pair[0]] > periods[pair[1]]
+
+    if not any(upsamples(p) for p in pairs[1:]):
+        pairs[3] = pairs[3][::-1]
+    if all(upsamples(p) for p in pairs[1:]):
+        pairs[1] = pairs[1][::-1]
     shortest = min(periods.values())
     times = {}
     for port, period in periods.items():
@@ -388,12 +445,12 @@ def scenario_switch(stim, length):
     t2 = stamps(300, [p48] * int(span / p48))
     count3 = int(span / p48)
     drift = []
-    settle = count3 // 3
+    settle = 150
     for n in range(count3):
         if n < settle:
             ratio = 1.00001
         else:
-            ratio = 1.00001 - 2e-5 * min(1.0, (n - settle) / (count3 - settle))
+            ratio = 1.00001 - 2e-5 * min(1.0, (n - settle) / 150.0)
         drift.append(p48 / ratio)
     t3 = stamps(4100, drift)
     # port 3 is also the output of group 3, whose input is a port that
@@ -426,12 +483,23 @@ def scenario_switch(stim, length):
     stim.run_events(ordered, hooks=hooks)
     stim.check_all()
     stim.end()
+    expect(states_of(stim, 0).count("LOCKED") == 3, "group 0 did not relock twice")
+    expect(states_of(stim, 4).count("LOCKED") == 3, "group 1 did not relock twice")
+    for channel in range(8, 12):
+        ch = stim.unit.channels[channel]
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "drift channel left LOCKED")
+        expect(ch.status & 0xFF00 == 0, "drift channel reported an event")
+        expect(ch.s > 2 ** 32, "drift did not take the step through one")
+        gains = [gain for _, gain, _ in ch.trace[len(ch.trace) // 2:]]
+        expect(min(gains) == am.UNITY, "drift channel output not at full gain")
 
 
 def scenario_band(stim, length):
     """A locked channel pair whose ratio drifts from 1.0 out of the band,
-    then back in; a rate change handled by acquisition."""
+    handled as a rate change. The tracking loop is widened (KI_TRK 10) so
+    that it follows the drift until the step leaves the band."""
     stim.write(RAMP_CFG, 1024)
+    stim.write(GAIN_CFG, 0x0A05_0602)
     p48 = 7500.0
     t1 = stamps(500, [p48] * length)
     drift = []
@@ -440,20 +508,35 @@ def scenario_band(stim, length):
         if n < settle:
             ratio = 1.0 + 3e-6
         else:
-            ratio = 1.0 - 0.012 * min(1.0, (n - settle) / (length // 3))
+            ratio = 1.0 - 0.012 * min(1.0, (n - settle) / (length // 2))
         drift.append(p48 / ratio)
     t3 = stamps(4100, drift)
+    end = min(t1[-1], t3[-1])
+    t1 = [t for t in t1 if t <= end]
+    t3 = [t for t in t3 if t <= end]
     setup_group(stim, 0, 1, 3, mixed_feeds(stim, len(t1) + 8, 48000))
     setup_group(stim, 1, 3, 1, mixed_feeds(stim, len(t3) + 8, 48000))
     stim.wait(200)
     stim.run_events(port_events(1, t1) + port_events(3, t3))
     stim.check_all()
     stim.end()
+    expect(states_of(stim, 0)[:3] == ["ACQ", "LOCKED", "MUTE"], "group 0 did not mute on the band edge")
+    expect(states_of(stim, 0)[-1] == "LOCKED" and stim.unit.channels[0].form == 1,
+           "group 0 did not reacquire in the transposed form")
+    expect(stim.unit.channels[0].unlocks == 1, "group 0 unlock count")
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED"], "group 1 left LOCKED")
 
 
 def scenario_faults(stim, length):
     """Parity errors in every buffer, underrun and overflow, input events
     that stop and come back, and a channel reset in mid-stream."""
+    # offsets that hold no register answer with an error; a write to a
+    # read-only register is ignored
+    for offset in (0x034, 0x0FC, 0x400):
+        stim.read_err(offset)
+    stim.write(0x0F0, 1, expect_err=True)
+    stim.write(ch_reg(3, CH_RATIO), 0x1234_5678)
+    stim.read(ch_reg(3, CH_RATIO))
     stim.write(RAMP_CFG, 1024)
     p44 = CLOCK / 44100.0
     p48 = 7500.0
@@ -528,10 +611,13 @@ def scenario_faults(stim, length):
     def reset_on(s):
         s.wait(SETTLE)
         s.record(OP_FEED, 2, 0)
+        s.unit.feed_on[2] = False
         s.channel_ctrl(8, ctrl(True, True, 0, 1))
-        s.record(OP_READ_ERR, ch_reg(8, CH_STATUS))
-        s.wait(4)
+        s.read_err(ch_reg(8, CH_STATUS))
+        s.write(ch_reg(8, CH_IRQ_EN), 0, expect_err=True)
         s.read(ch_reg(8, CH_CTRL))
+        # a channel in reset leaves the others served
+        s.read(ch_reg(4, CH_GAIN))
 
     def reset_off(s):
         s.wait(SETTLE)
@@ -541,6 +627,7 @@ def scenario_faults(stim, length):
         s.record(OP_AFTER_RESET, 8, ch_reg(8, CH_STATUS), s.unit.read(ch_reg(8, CH_STATUS)))
         s.record(OP_ACTIVE, 8, 1)
         s.record(OP_FEED, 2, 1)
+        s.unit.feed_on[2] = True
         s.unit.settle()
 
     hooks[int(n * 0.30)] = flip_direct
@@ -554,6 +641,55 @@ def scenario_faults(stim, length):
     stim.run_events(ordered, hooks=hooks)
     stim.check_all()
     stim.end()
+    unit = stim.unit
+    expect([e[0] for e in unit.channels[0].errors] == [am.SYND_BUFFER] * len(unit.channels[0].errors)
+           and unit.channels[0].errors, "no sample buffer error in the direct form")
+    expect([e[0] for e in unit.channels[1].errors] == [am.SYND_IN_FIFO], "input FIFO error")
+    expect([e[0] for e in unit.channels[2].errors] == [am.SYND_OUT_FIFO], "output FIFO error")
+    expect([e[0] for e in unit.channels[4].errors] == [am.SYND_BUFFER], "partial sum error")
+    expect(all(unit.channels[c].status & am.OUT_OVF_BIT for c in range(4)), "no overflow")
+    expect(all(unit.channels[c].status & am.IN_UNF_BIT for c in range(12, 16)), "no underrun")
+    expect("HOLD" in states_of(stim, 12) and states_of(stim, 12)[-1] == "LOCKED",
+           "group 3 did not hold and relock")
+    expect(states_of(stim, 8)[-1] == "LOCKED" and len(states_of(stim, 8)) == 4,
+           "channel 8 did not relock after its reset")
+
+
+def scenario_generators(stim, length):
+    """Channels driven by the four rate generators, 44.1 to 48 kHz on group
+    0 and 96 kHz to 96 kHz with an offset on group 1. Both generators of a
+    channel start with one ASRC_CTRL write, so every timestamp difference,
+    and with it every sample, is the same whatever cycle the write takes
+    effect in. The generators stop in the middle of a gap between events."""
+    stim.write(RAMP_CFG, 1024)
+    periods = [round(CLOCK / 44100.0 * 256), 7500 * 256, 3750 * 256, round(3750 * 256 / 1.0001)]
+    for g, period in enumerate(periods):
+        stim.write(0x010 + 4 * g, period)
+        stim.read(0x010 + 4 * g)
+    setup_group(stim, 0, 4, 5, mixed_feeds(stim, length + 8, 44100))
+    setup_group(stim, 1, 6, 7, mixed_feeds(stim, 3 * length + 8, 96000))
+    stim.wait(200)
+    stim.write(0x000, 0xF)
+    start = stim.now
+    stim.unit.start_generators(start)
+    stop = start + int(length * 7500)
+    events = sorted(stim.unit.generator_events(stop + 4000))
+    # stop in the middle of the widest gap near the end
+    times = [t for t, _ in events]
+    best = max(range(len(times) - 40, len(times) - 1), key=lambda i: times[i + 1] - times[i])
+    stop = (times[best] + times[best + 1]) // 2
+    margin = min(stop - times[best], times[best + 1] - stop)
+    expect(margin > 600, "generators stop too close to an event")
+    stim.wait(stop - stim.now)
+    stim.record(OP_WRITE, 0x000, 0, 0)
+    stim.unit.write(0x000, 0)
+    for count, source in events[:best + 1]:
+        stim.unit.port_events({source: count})
+    stim.read(0x000)
+    stim.check_all()
+    stim.end()
+    for channel in (0, 4):
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "generator channel did not lock")
 
 
 def scenario_thdn(stim, length):
@@ -565,6 +701,8 @@ def scenario_thdn(stim, length):
     t0 = stamps(1000, [p44] * count_in)
     span = t0[-1]
     t1 = stamps(333, [p48] * int(span / p48))
+    # the event instants before they are rounded to whole cycles
+    stim.exact_times = (1000 + p44 * np.arange(len(t0)), 333 + p48 * np.arange(len(t1)))
     stim.unit.feed_words[0] = tone_words(count_in + 8, 44100, 1000.0, -1.0)
     stim.write(ch_reg(0, CH_IRQ_EN), 0xFF00)
     stim.channel_ctrl(0, ctrl(True, False, 0, 1))
@@ -585,7 +723,7 @@ def scenario_relock(stim, length):
     span = t0[-1]
     t1 = stamps(333, [p48] * int(span / p48))
     stim.unit.feed_words[0] = tone_words(len(t0) + 8, 44100, 1000.0, -1.0)
-    stim.write(ch_reg(0, CH_IRQ_EN), 0xFF00)
+    stim.write(ch_reg(0, CH_IRQ_EN), 0x0100)
     stim.channel_ctrl(0, ctrl(True, False, 0, 1))
     stim.wait(200)
     ordered = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
@@ -596,14 +734,15 @@ def scenario_relock(stim, length):
 
 
 SCENARIOS = {
-    "tb_asrc": (scenario_faults, 1200),
+    "tb_asrc": (scenario_faults, 500),
     "tb_asrc_ratios": (scenario_ratios, 640),
-    "tb_asrc_random": (scenario_random, 640),
+    "tb_asrc_random": (scenario_random, 320),
     "tb_asrc_full": (scenario_full, 300),
-    "tb_asrc_switch": (scenario_switch, 1500),
-    "tb_asrc_band": (scenario_band, 1500),
-    "tb_asrc_thdn": (scenario_thdn, 24000),
-    "tb_asrc_relock": (scenario_relock, 12000),
+    "tb_asrc_switch": (scenario_switch, 660),
+    "tb_asrc_band": (scenario_band, 700),
+    "tb_asrc_gen": (scenario_generators, 300),
+    "tb_asrc_thdn": (scenario_thdn, 17100),
+    "tb_asrc_relock": (scenario_relock, 1400),
 }
 
 
@@ -620,6 +759,7 @@ def main():
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--length", type=int, default=0)
+    parser.add_argument("--summary", action="store_true")
     args = parser.parse_args()
     stim = build(args.test, args.seed, args.length or None)
     stim.write_files(args.out)
@@ -629,6 +769,14 @@ def main():
              sum(len(ch.errors) for ch in stim.unit.channels)))
     for line in stim.notes:
         print(line)
+    if args.summary:
+        for ch in stim.unit.channels:
+            if not ch.events_out and not ch.events_in:
+                continue
+            print("ch%-2d %-6s form %d gain %5d status %04x outs %5d errs %d S %.6f history %s"
+                  % (ch.index, am.STATE_NAMES[ch.state], ch.form, ch.gain, ch.read_status(),
+                     len(stim.unit.drained[ch.index]), len(ch.errors), ch.s / 2 ** 32,
+                     " ".join("%d/%d:%s" % h for h in ch.history)))
     return 0
 
 

@@ -856,15 +856,13 @@ takes it as an underflow first and, if any frame then differs, as a pop.
 The run passes when one of the two matches every frame, and the log names
 the one that matched. In the runs below the underflow matched.
 
-The events of generator 0 do not appear at the ports of the converter, and
-the model takes port events only. The replay makes the generator events as
-the specification defines them, from the ``GEN_PERIOD`` value and the
-``GEN_EN`` write seen at the converter, and drives the model's channels
-with them. It takes them to reach the channel queues the same number of
-cycles after their timestamps as the port events do. The specification
-does not give the cycle at which an enabled generator reads the cycle
-count, so the replay tries the count of the cycle after the write's
-acknowledge first and then a few cycles around it. The run passes when one
+The events of generator 0 do not appear at the ports of the converter. The
+model makes them from the ``GEN_PERIOD`` and ``GEN_EN`` writes seen at the
+converter, and the replay takes them to reach the channel queues the same
+number of cycles after their timestamps as the port events do. The
+specification does not give the cycle at which an enabled generator reads
+the cycle count, so the replay tries the count of the cycle after the
+write's acknowledge first and then a few cycles around it. The run passes when one
 of them matches every frame, and the log names it. In the runs below the
 first one matched, and any other gives hundreds of differing samples.
 

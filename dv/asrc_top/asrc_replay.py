@@ -31,10 +31,10 @@ An event, sample or frame near a channel control write also depends on
 timing the specification leaves open. It is reported and fails the run,
 because the test is laid out to avoid it.
 
-Rate generator events do not appear at the converter's ports. The replay
-makes them as the specification defines them, from the GEN_PERIOD value and
-the GEN_EN write. It takes them to reach the channel queues the same number
-of cycles after their timestamp as the port events do. The specification
+Rate generator events do not appear at the converter's ports. The model
+makes them from the GEN_PERIOD and GEN_EN writes, and the replay takes them
+to reach the channel queues the same number of cycles after their timestamp
+as the port events do. The specification
 does not give the cycle at which an enabled generator reads the cycle
 count, so the replay tries the count of the write's acknowledge cycle and a
 few cycles around it, and the run passes when one of them matches every
@@ -171,8 +171,9 @@ class Replay:
                    for _, _, kind, addr, data in items)
 
     def generator_events(self, items):
-        """Events of the rate generators, as source 4 + g, with the enable
-        reading the count self.shift cycles after the write's acknowledge."""
+        """Events of the rate generators from the model, as source 4 + g,
+        with an enable or disable taking effect at the count self.shift
+        cycles after the write's acknowledge."""
         delays = sorted({(cycle - stamp) & M32 for cycle, _, kind, _, stamp in items if kind == "E"})
         if not delays:
             self.problem("no port event to relate the cycle count to the trace")
@@ -180,46 +181,25 @@ class Replay:
         if len(delays) > 1:
             self.problem("port events reach the converter %s cycles after their timestamps" % delays)
         delay = delays[0]
-        last = items[-1][0]
-        periods = [0] * 4
-        started = [None] * 4
-        runs = []
+        timing = asrc_model.Unit()
+        counts = []
         for cycle, _, kind, addr, data in items:
-            if kind != "W":
-                continue
             offset = addr & WINDOW_MASK
-            if 0x010 <= offset < 0x020:
-                generator = (offset - 0x010) >> 2
-                if started[generator] is not None:
-                    self.problem("cycle %d: period of running generator %d changed" % (cycle, generator))
-                periods[generator] = data
-            elif offset == 0x000:
-                for generator in range(4):
-                    on = (data >> generator) & 1
-                    if on and started[generator] is None:
-                        started[generator] = cycle
-                    elif not on and started[generator] is not None:
-                        runs.append((generator, started[generator], cycle))
-                        started[generator] = None
-        runs += [(generator, start, last) for generator, start in enumerate(started) if start is not None]
-
-        events = []
-        for generator, start, stop in runs:
-            period = periods[generator]
-            if period < GEN_MIN_PERIOD:
-                self.problem("generator %d runs with period %#x, below 1,024 cycles" % (generator, period))
+            if kind != "W" or not (offset == 0x000 or 0x010 <= offset < 0x020):
                 continue
-            count = (start + self.shift - delay) & M32
-            position = (count << 8) + period
-            while True:
-                stamp = position >> 8
-                arrival = start + self.shift + (stamp - count)
-                if arrival > stop:
-                    break
-                events.append((arrival, 0, "E", 4 + generator, stamp & M32))
-                position += period
-        self.generated = len(events)
-        return events
+            count = cycle + self.shift - delay
+            counts += timing.generator_events(count - 1)
+            started = data & 0xF & ~timing.cfg.gen_en if offset == 0x000 else 0
+            timing.write(offset, data)
+            if started:
+                for generator in range(4):
+                    if started >> generator & 1 and timing.gen_period[generator] < GEN_MIN_PERIOD:
+                        self.problem("generator %d starts with period %#x, below 1,024 cycles"
+                                     % (generator, timing.gen_period[generator]))
+                timing.start_generators(count)
+        counts += timing.generator_events(items[-1][0] - delay)
+        self.generated = len(counts)
+        return [(count + delay, 0, "E", source, count) for count, source in counts]
 
     def run(self, items):
         if self.uses_generators(items):
@@ -254,10 +234,7 @@ class Replay:
                 index += 1
 
     def events_of_cycle(self, cycle, stamps, pending):
-        """Events of one cycle by source, the input event of a channel first.
-        The unit model takes port events only, so the channels are driven
-        one by one as its port_events does."""
-        self.unit.settle()
+        """Events of one cycle by source, ports 0 to 3 and generators 4 to 7."""
         for ch in self.unit.channels:
             if not ch.active:
                 continue
@@ -268,13 +245,11 @@ class Replay:
                 if ch.in_fifo.count == 0:
                     self.underflows[ch.index] += 1
                 self.inputs_seen[ch.index] += 1
-                ch.input_event(stamps[ch.in_src])
             if ch.out_src in stamps:
                 self.events[ch.index][1] += 1
                 if ch.out_fifo.full():
                     self.problem("cycle %d: channel %d output FIFO full at an output event" % (cycle, ch.index))
-                ch.output_event(stamps[ch.out_src])
-        self.unit.settle()
+        self.unit.port_events(stamps)
 
     def take_input(self, cycle, group, sample, pending):
         channel = GROUP_SIZE * group + self.in_position[group]

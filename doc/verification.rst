@@ -295,7 +295,9 @@ The items below are not yet covered.
   ports and the DMA in the end-to-end audio test below; FSYNC and BCLK
   faults are covered by the port's own testbench only.
 * The converter is verified in its own testbenches (section
-  `Sample-rate converter`_) and not yet by a program in ``tb_top``.
+  `Sample-rate converter`_) and in the whole subsystem by its own
+  testbench (section `End-to-end converter test`_), but not yet by a
+  program in ``tb_top``.
 * ``mclk_rst_n`` is driven alone while the core runs, but with no audio
   traffic, and no program makes an access in the first cycle after the core
   soft reset ends. The first APB access after ``rst_n`` is made in its first

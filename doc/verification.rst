@@ -915,16 +915,17 @@ group 1 and 212 on group 2, all equal to the model, and the replay places
 219 generator events. The checks see about 395, 308 and 748 samples with
 sound at the converter and the same in DMEM, and about 330 and 224 on ports
 1 and 2. Times are the user CPU time of the simulator process, because the
-machine ran many other jobs at the time. They include the model replay, of
+machine ran many other jobs at the time, and they varied by half between
+runs. They include the model replay, of
 about 1 s, and the four-state compile, but not the Verilator build of about
 2 minutes.
 
 ====================================  ======  ========
 Run                                   Result  CPU time
 ====================================  ======  ========
-Verilator, from reset                 pass    22 s
-four-state, from reset                pass    21 s
-four-state, random start              pass    17 s
+Verilator, from reset                 pass    32 s
+four-state, from reset                pass    36 s
+four-state, random start              pass    22 s
 four-state, random start, seeds 2, 3  pass    not measured
 ====================================  ======  ========
 

@@ -739,7 +739,7 @@ module tb_asrc_top;
     checked     = 0;
     silent      = 0;
     silent_late = 0;
-    foreach (in_frames[g][k]) begin
+    for (int k = 0; k < in_frames[g].size(); k++) begin
       bit [127:0] want;
       if (frame_zero(in_frames[g][k])) begin
         silent++;

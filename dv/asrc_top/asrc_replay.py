@@ -311,9 +311,9 @@ class Replay:
             if not inputs and not outputs:
                 continue
             print("asrc_replay: channel %2d: %d input and %d output events, %d empty pops, state %s, form %d, "
-                  "%d samples with sound from frame %s"
+                  "%d unlocks, %d samples with sound from frame %s"
                   % (ch.index, inputs, outputs, self.underflows[ch.index], asrc_model.STATE_NAMES[ch.state],
-                     ch.form, self.sound[ch.index], self.first_sound[ch.index]))
+                     ch.form, ch.unlocks, self.sound[ch.index], self.first_sound[ch.index]))
         for group in range(asrc_model.GROUPS):
             if self.out_frame[group]:
                 print("asrc_replay: group %d: %d samples of an unfinished frame left out"

@@ -46,8 +46,9 @@ of ``rdn_ctrl``, which the diagram leaves out.
                                                                |
                                                     BCLK, FSYNC, SDIN, SDOUT
 
-The sample-rate converter (``rdn_asrc``) is not part of the design yet. Its
-register window answers with an error and its DMA endpoints are idle.
+The sample-rate converter (``rdn_asrc``) sits on register window 9 and
+serves DMA endpoints 4 to 7 as four groups of four channels. Its events
+come from the frame events of the ports and from four rate generators.
 
 Core pipeline
 =============
@@ -207,12 +208,12 @@ as given in Redondo-DSP Synthesis. No placement and routing has been run.
      - Measured by
    * - Core clock
      - 360 MHz (2.78 ns), slow corner
-     - missed by 68 ps in the path report of the whole design (108
-       endpoints, EX1 redirect into the L1 tags and DMA scheduler). Decode,
-       issue, register file, MAC/ALU, divider and load-store unit meet it
-       with 68 ps or more to spare. The layout estimate misses by 68 ps on
-       a serial clock path of the TDM ports and gives no separate figure
-       for the core clock.
+     - missed by 164 ps in the path report of the whole design (146
+       endpoints, all in the core: divider start, dual MAC into IS, aligner
+       offset into IS, address-register loop). The layout estimate misses
+       by 31 ps on a serial clock path of the TDM ports and gives no
+       separate figure for the core clock. Fetch, L2, DMA, converter and the
+       other units meet the core clock.
      - ``make synth``
    * - FIR kernel
      - 64 taps from locked L1 lines, at least 95 % of peak MAC issue
@@ -229,12 +230,14 @@ as given in Redondo-DSP Synthesis. No placement and routing has been run.
      - ``tb_divsqrt`` and ``rdn_divsqrt_sva``
    * - Converter THD+N and relock
      - below -115 dB, relock within 4,096 output samples
-     - not measured, the converter is not built
-     - none
+     - -131.8 dB from the RTL's samples with the loop locked on its own;
+       relock in 196 output samples after a 44.1 to 48 kHz source change,
+       with ramps of 128 samples each way
+     - ``make asrc-measure``
    * - Converter MAC load
      - at most 50 % of two lanes at 16 channels x 96 kHz
-     - not measured, the converter is not built
-     - none
+     - 11.5 % (``LANE_BUSY0`` and ``LANE_BUSY1`` against ``CYCLES``)
+     - ``make asrc-measure``
    * - TDM
      - 24.576 MHz BCLK, 16 x 32-bit slots at 48 kHz
      - every slot count and width at bit clock periods of 40 to 100 ns

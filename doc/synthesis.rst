@@ -103,40 +103,41 @@ Results
 =======
 
 The figures in this section were measured by ``make synth`` on the design
-as committed, after the cuts of the divider start, the address-register
-bypass and the MAC partial products. The path report gives the slacks of
-the netlist under ideal clocks, with wires estimated from fan-out and with
-no buffers added on large nets. Synthesis also gives an estimate that
-includes the buffers, wires and clock tree of a layout.
+as committed, with the converter and after two rounds of cuts. The path
+report gives the slacks of the netlist under ideal clocks, with wires
+estimated from fan-out and with no buffers added on large nets. Synthesis
+also gives an estimate that includes the buffers, wires and clock tree of
+a layout. Synthesis builds for 90 % of each period, as described with the
+flow tools, and every slack below counts against the full period of the
+constraints. Runs after small RTL changes elsewhere in the design have
+moved single paths by 50 to 250 ps, so a margin below that is not firm.
 
 Totals
 ------
 
 The totals of the whole design are listed below. The macros are 48 of
-2048x39, 2 of 256x256 and 8 of 256x32.
+2048x39, 2 of 256x256, 8 of 256x32 and 8 register files of 128x64 (the
+converter's sample buffer).
 
 =================================  ============================
 Figure                             Value
 =================================  ============================
-cells                              391,640
-registers                          72,921
-area, all cells and macros         223,846 µm²
-worst slack, ``clk``               -68 ps
-total negative slack, ``clk``      -1,693 ps
-failing endpoints, ``clk``         108
-worst slack, estimate with layout  -68 ps, TDM serial clocks
+cells                              472,911
+registers                          90,395
+area, all cells and macros         237,895 µm²
+worst slack, ``clk``               -164 ps
+total negative slack, ``clk``      -10,600 ps
+failing endpoints, ``clk``         146
+worst slack, estimate with layout  -31 ps, TDM serial clocks
 =================================  ============================
 
 The core clock is therefore still missed at the slow corner, by the paths
-listed in the Failing paths section. Every endpoint of the decode, issue,
-register file, MAC/ALU, divider and load-store units meets it.
-
-The worst path of the layout estimate runs in the serial clock domain of a
-TDM port, from ``g_tdm[0].u_tdm.u_serial.good_reg`` into the level
-synchronizer ``u_level_sync``, and misses by 68 ps. The estimate lists
-only the worst paths of the whole design, all of which lie in that domain,
-so it gives no separate figure for the core clock. The summary line of the
-synthesis log adds the 10 % aim to the miss and reads 692 ps.
+listed in section `Failing paths`_. Every failing endpoint lies in the
+core. The worst path of the layout estimate runs in the serial clock
+domain of each TDM port, from the slave reset synchronizer
+(``u_slave_rst.stage_reg[1]``) into the reset pin of the clock mux, and
+misses by 31 ps. The estimate lists only the worst paths of the whole
+design, so it gives no separate figure for the core clock.
 
 Worst path per unit
 -------------------
@@ -148,39 +149,41 @@ Depth is the number of cells after the launching register. ``u_decode``
 holds no register, and its logic appears in the paths that end in
 ``u_issue``.
 
-====================  ==========  =====  ======================================  =============================================
-Unit                  Slack (ps)  Depth  Start                                   End
-====================  ==========  =====  ======================================  =============================================
-``u_core.u_fetch``    -68         41     ``u_issue.ex1_syl[120]``                ``u_fetch.u_l1i.tag1_reg[117][1]``
-``u_dma``             -3          38     ``u_dma.job_chan_reg[3]``               ``u_dma.cur_ptr_reg[7][14]``
-``u_core.u_issue``    68          51     ``u_issue.ex1_areg_op[0]``              ``u_issue.ex1_areg_op[17]``
-``u_core.g_mac``      103         41     ``u_issue.ex1_mul_op[154]``             ``g_mac[1].u_mac_alu.ex2_pp_hh_reg[32]``
-``u_core.u_divsqrt``  194         32     ``u_divsqrt.carry_reg[28]``             ``u_divsqrt.quotient_reg[8]``
-``u_dmem``            325         36     ``u_dmem.u_scrub_evq.rd_ptr_reg``       ``u_dmem.u_csr.corr_count_reg[6]``
-``u_core.u_lsu``      355         29     ``u_lsu.u_sb.count_reg[0]``             ``u_lsu.u_sb.mask_reg[0][6]``
-``u_l2``              378         35     ``u_l2.c_line_reg[0]``                  ``u_l2.u_ctrl.next_line_reg[2]``
-``u_ctrl``            513         40     ``u_ctrl.u_irq.pending_reg[23]``        ``u_ctrl.u_irq.claim_id_reg[0]``
-``u_core.u_regfile``  726         26     ``u_lsu.g_slot[0].u_slot.ex2_ea_reg``   ``u_regfile.ex3_base_reg[88]``
-``u_axi``             784         7      ``m_axi_wready``                        ``u_axi.u_w_slice.main_data_reg[2]``
-``g_tdm``             1054        20     ``u_ctrl.addr_reg[2]``                  ``g_tdm[3].u_tdm.u_core.rb_rdata[9]``
-====================  ==========  =====  ======================================  =============================================
+====================  ==========  =====  ===========================================  ===========================================
+Unit                  Slack (ps)  Depth  Start                                        End
+====================  ==========  =====  ===========================================  ===========================================
+``u_core.u_divsqrt``  -164        30     ``u_issue.ex1_syl[98]``                      ``u_divsqrt.dividend_low_reg[13]``
+``u_core.u_issue``    -89         43     ``g_mac[0].u_mac_alu.ex2_dual_reg``          ``u_issue.ex1_op[0]``
+``u_core.u_fetch``    61          40     ``u_fetch.u_align.offset_hot_reg[0]``        ``u_fetch.u_align.offset_hot_reg[0]``
+``u_core.g_mac``      79          44     ``u_issue.ex1_mul_op[18]``                   ``g_mac[0].u_mac_alu.ex2_pp_hh_reg[32]``
+``u_dmem``            98          37     ``u_dmem.u_scrub_evq.rd_ptr_reg``            ``u_dmem.u_csr.uncorr_count_reg[29]``
+``u_core.u_lsu``      169         39     ``u_lsu.u_sb.count_reg[0]``                  ``u_lsu.u_sb.data_reg[4][22]``
+``u_asrc``            191         43     ``g_lane[1].u_lane.state_reg[2]``            ``u_regs.lane_busy1_reg[31]``
+``u_dma``             324         36     ``u_dmem`` bank 5 ``read_done_reg``          ``u_dma.u_mover.buf_reg[36][32]``
+``u_ctrl``            454         46     ``u_ctrl.u_irq.enable_reg[8]``               ``u_ctrl.u_irq.claim_id_reg[0]``
+``u_core.u_regfile``  473         19     ``u_lsu.u_sb.count_reg[0]``                  ``u_regfile.areg_reg[19][17]``
+``u_l2``              516         23     ``u_l2.u_data`` bank 3 ``read_done_reg``     ``u_l2.e_synd_reg[0]``
+``u_axi``             568         21     ``u_dma.u_mover.drain_ptr_reg[0]``           ``u_axi.u_w_slice.main_data_reg[120]``
+``g_tdm``             665         20     ``u_ctrl.addr_reg[3]``                       ``g_tdm[3].u_tdm.u_core.rb_rdata[14]``
+====================  ==========  =====  ===========================================  ===========================================
 
 Cuts
 ----
 
-The paths that missed the core clock before the cuts are listed below,
-with the slack that ``make synth`` gave them on the design before the cuts,
-built for the full period. That run missed by 252 ps in the path report
+The paths that missed the core clock before the cuts of the first two
+rounds are listed below, with the slack that ``make synth`` gave them on
+the design before the cuts, built for the full period. That run missed by 252 ps in the path report
 (2,220 failing endpoints) and by 158 ps in the layout estimate, whose worst
 path was the address-register loop.
 
 ====================================  ==========  =================================================================
 Path                                  Slack (ps)  Cut
 ====================================  ==========  =================================================================
-EX1 redirect into the L1 tag and      -252        take the same-cycle flush out of the L1 demand miss and cancel
-valid writes                                      the request one cycle later
-DMA scheduler pick into the channel   -248        register the scheduler's pick one cycle ahead
-pointers
+EX1 redirect into the L1 tag and      -252        a demand miss no longer looks at the same-cycle redirect; its
+valid writes                                      way is claimed a cycle later and a miss redirected in F2 is
+                                                  dropped there, built in ``rdn_l1i``
+DMA scheduler pick into the channel   -248        the scheduler and the descriptor engine pick their channel a
+pointers                                          cycle ahead, built in ``rdn_dma``
 EX3 accumulate into ``wb_acc_data``   -247        none, it meets once synthesis builds for 90 % of the period
 address-register loop through the     -211        one-hot selects from registered indices with one AND-OR level,
 IS bypass (``ex1_areg_op``)                       also for the GPR bypass, built in ``rdn_regfile``
@@ -197,10 +200,19 @@ EX1 operands into the divider start   -23         the leading zeros are counted 
 Failing paths
 -------------
 
-Two groups of paths still miss the core clock, and both lie outside the
-core execution units. The EX1 redirect reaches the L1 tags (105 endpoints,
--68 ps) and the DMA scheduler reaches the channel pointers (3 endpoints,
--3 ps). Their cuts are those of the table above and are not built yet. The
-serial-clock paths of the TDM ports that set the layout estimate were
-already 83 ps short in that estimate before the cuts, and they meet in the
-path report.
+Four groups of paths still miss the core clock after two rounds of cuts.
+The groups are listed below by the register where they start.
+
+====================================  ==========  =========  =================================================
+Start                                 Slack (ps)  Endpoints  End
+====================================  ==========  =========  =================================================
+``u_issue.ex1_syl[98]``               -164        64         divider start (``dividend_low_reg``, ``sum_reg``)
+``g_mac[0].u_mac_alu.ex2_dual_reg``   -89         22         ``u_issue.ex1_op`` (dual MAC into the IS stage)
+``u_fetch.u_align.offset_hot_reg``    -46         36         ``u_issue.is_badaddr`` and IS write enables
+``u_issue.ex1_areg_op``               -43         24         address-register loop
+====================================  ==========  =========  =================================================
+
+The divider start misses again on a different register after its cut: the
+syllable decode in EX1 still sits in front of the negation and shift. The
+next cut is to decode the operation at IS and register it beside the
+operands. These misses are listed in the known issues of the README.

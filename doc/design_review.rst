@@ -122,7 +122,7 @@ The table below lists the findings.
      - The form is chosen only while the channel is muted for acquisition;
        once locked it is kept through a band around one, and leaving the
        band is handled as a rate change.
-     - Not built: the converter is not part of the design. The rule is in the Sample-Rate Converter document, section Filter form, and the case is in the verification plan.
+     - ``asrc/tb_asrc_switch`` (a locked ratio drifting from 1.00001 to 0.99999: no mute, no event bit, no interrupt, form kept), ``asrc/tb_asrc_form`` (a ratio drifting slowly through one in both forms) and ``asrc/tb_asrc_band`` (a drift out of the band, handled as a rate change and reacquired in the other form), each against the converter's bit-exact model; all pass in ``make test``. An abrupt 0.1 % rate step unlocks a locked channel with the reset gains, so the rule holds for drift only.
    * - SR-2
      - A spurious BCLK edge in slot 3 shifted the rest of a received frame by
        one bit; the frame was published before the late FSYNC revealed it.

@@ -724,25 +724,25 @@ The converter window (window 9) holds the global registers listed below.
 The design of the converter, with the arithmetic that these registers
 steer, is given in the Sample-Rate Converter document.
 
-=============  ============  ======  ==========  ==============================================
-Offset         Name          Access  Reset       Fields
-=============  ============  ======  ==========  ==============================================
-0x000          ASRC_CTRL     RW      0x0         3:0 GEN_EN, rate generator enables
-0x004          LOCK_CFG      RW      0x0004_0A40 7:0 LOCK_COUNT (1 to 255), 12:8 LOCK_SH,
-                                                 20:16 UNLOCK_SH
-0x008          GAIN_CFG      RW      0x1007_0602 4:0 KP_ACQ, 12:8 KI_ACQ, 20:16 KP_TRK,
-                                                 28:24 KI_TRK (each 1 to 31)
-0x00C          RAMP_CFG      RW      0x100       16:0 STEP (1 to 32768)
-0x010 + 4g     GEN_PERIOD    RW      0x0         31:0 period of rate generator g in core
-                                                 cycles, eight fractional bits
-0x020          LANE_BUSY0    WC      0x0         31:0 cycles in which lane 0 started a
-                                                 multiplication, wrapping
-0x024          LANE_BUSY1    WC      0x0         31:0 the same for lane 1
-0x028          CYCLES        WC      0x0         31:0 core cycles, wrapping
-0x02C          IRQ_SUMMARY   RO      0x0         15:0 channel has a pending event bit that
-                                                 is enabled
-0x030          PAR_CNT       WC      0x0         15:0 parity errors, saturating
-=============  ============  ======  ==========  ==============================================
+=============  ============  ======  ===========  ==============================================
+Offset         Name          Access  Reset        Fields
+=============  ============  ======  ===========  ==============================================
+0x000          ASRC_CTRL     RW      0x0          3:0 GEN_EN, rate generator enables
+0x004          LOCK_CFG      RW      0x0004_0A40  7:0 LOCK_COUNT (1 to 255), 12:8 LOCK_SH,
+                                                  20:16 UNLOCK_SH
+0x008          GAIN_CFG      RW      0x1007_0602  4:0 KP_ACQ, 12:8 KI_ACQ, 20:16 KP_TRK,
+                                                  28:24 KI_TRK (each 1 to 31)
+0x00C          RAMP_CFG      RW      0x100        16:0 STEP (1 to 32768)
+0x010 + 4g     GEN_PERIOD    RW      0x0          31:0 period of rate generator g in core
+                                                  cycles, eight fractional bits
+0x020          LANE_BUSY0    WC      0x0          31:0 cycles in which lane 0 started a
+                                                  multiplication, wrapping
+0x024          LANE_BUSY1    WC      0x0          31:0 the same for lane 1
+0x028          CYCLES        WC      0x0          31:0 core cycles, wrapping
+0x02C          IRQ_SUMMARY   RO      0x0          15:0 channel has a pending event bit that
+                                                  is enabled
+0x030          PAR_CNT       WC      0x0          15:0 parity errors, saturating
+=============  ============  ======  ===========  ==============================================
 
 A write of any value to a WC register clears it. The registers of channel
 ``c`` are at ``0x100 + 0x20c`` and are listed below.

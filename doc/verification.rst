@@ -790,7 +790,7 @@ test does not check the filter arithmetic against a model of its own. The
 lockstep comparison of every MAC and AEXT result covers it instead.
 
 System tests under faults and resets
-=============================
+====================================
 
 Four testbenches in ``dv/system`` run audio through the top level with no
 program on the core, except for the soft reset test. The host side of the
@@ -982,8 +982,7 @@ reset of the Redondo-DSP Interface Specification, in which ``rst_n`` starts
 the initialization walk and a soft reset keeps committed stores and
 completes or answers a register-space access. A store counts as committed
 when the commit trace reports it, and the bundle at WB in the first cycle
-of the soft reset is not reported. ``tb_system_rst`` still fails on the
-design and is listed in ``dv/known_failures.txt``.
+of the soft reset is not reported.
 
 Results
 -------
@@ -1028,23 +1027,21 @@ Test                    State
 ======================  ==============================================================
 ``tb_system_faults``    passes in Verilator, in the four-state simulator and from a
                         random start
-``tb_system_reset``     fails: a TX channel reset that lands as a frame is about to be
-                        offered sends that frame as four zero samples to the port, a
-                        silent frame counted neither as an underflow nor in
-                        ``SUBST``; every other check passes
-``tb_system_rst``       fails: ``rst_n`` does not start the initialization walk and
-                        the data memory keeps its words; the AXI and APB checks
-                        across the reset, the register values and the restart pass
+``tb_system_reset``     passes in Verilator, in the four-state simulator and from a
+                        random start, after the DMA drops a sink frame whose first
+                        sample was not yet offered when its channel is reset
+``tb_system_rst``       passes in Verilator, in the four-state simulator and from a
+                        random start
 ``tb_system_soft``      passes in Verilator, in the four-state simulator and from a
                         random start
 ======================  ==============================================================
 
-The two failing tests are listed in ``dv/known_failures.txt``. Two bits
+All four pass in ``make test`` on the design as committed. Two bits
 flipped in one word of a frame FIFO or of a mover entry cancel in its
 parity and pass unnoticed, because those arrays carry one parity bit a
 sample. The TX mover case does not check the logged address, because the
 destination of a TX frame is an endpoint.
-=======
+
 Sample-rate converter
 =====================
 

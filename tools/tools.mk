@@ -22,3 +22,8 @@ TOOL_VERSIONS  = $(SIM4) --version; $(SYNTH) --version; $(ROUTER) -version; $(EQ
 # synthesis: $(1) top, $(2) file list, $(3) constraints, $(4) output folder,
 # $(5) black boxes, $(6) instance patterns of the units timed apart
 SYNTH_RUN      = tools/synth.sh $(1) $(2) $(3) $(4) "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(DONT_USE)" "$(5)" "$(6)"
+
+# netlist run from X with the kit's cell models, without timing
+# $(1) file lists, $(2) top, $(3) seed, $(4) plusargs
+GATE_THREADS  ?= 2
+GATE_SIM_RUN   = $(SIM4) sim -nospecify --threads $(GATE_THREADS) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3) $(4)

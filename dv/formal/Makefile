@@ -2,33 +2,32 @@
 # Makefile : SymbiYosys proofs
 # =============================================================================
 
-SBY     ?= sby
-BUILD   ?= $(abspath ../../build)
-OUT     := $(BUILD)/formal
+SBY      ?= sby
+SBY_JOBS ?= 2
+BUILD    ?= $(abspath ../../build)
+OUT      := $(BUILD)/formal
 
 # Yosys's abc stalls when TMPDIR is a long path, so keep it short.
 export TMPDIR := /tmp
 
 # -----------------------------------------------------------------------------
-# Proofs and the tasks that CI runs
+# Proofs and their tasks
 # -----------------------------------------------------------------------------
-L1_LOCK_TASKS ?= prove bmc cover
-L2_FILL_TASKS ?= prove bmc cover
-FIFO_PROOFS   := $(basename $(notdir $(wildcard fifo/*.sby)))
+# Every task has a time limit in its .sby file, and sby exits nonzero on a
+# failure, a time-out or an undecided proof, which stops make.
+PROOFS        := l1_lock l2_fill fifo slotmap
 
-PROOFS := l1_lock l2_fill $(if $(FIFO_PROOFS),fifo)
+l1_lock_TASKS ?= prove bmc cover
+l2_fill_TASKS ?= prove prove_once bmc cover
+fifo_TASKS    ?= prove cover
+slotmap_TASKS ?= prove cover
 
 .PHONY: all $(PROOFS)
 
 all: $(PROOFS)
 
-l1_lock:
-	cd l1_lock && $(SBY) -f --prefix $(OUT)/l1_lock l1_lock.sby $(L1_LOCK_TASKS)
-
-l2_fill:
-	cd l2_fill && $(SBY) -f --prefix $(OUT)/l2_fill l2_fill.sby $(L2_FILL_TASKS)
-
-fifo:
-	@set -e; for proof in $(FIFO_PROOFS); do \
-	  (cd fifo && $(SBY) -f --prefix $(OUT)/fifo_$$proof $$proof.sby); \
-	done
+$(PROOFS):
+	@mkdir -p $(OUT)
+	cd $@ && start=$$(date +%s); \
+	  $(SBY) -j $(SBY_JOBS) -f --prefix $(OUT)/$@ $@.sby $($@_TASKS); rc=$$?; \
+	  echo "$@: sby exit $$rc after $$(( $$(date +%s) - start )) s"; exit $$rc

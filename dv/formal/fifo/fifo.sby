@@ -1,25 +1,28 @@
 # =============================================================================
-# fifo.sby : frame FIFO proof, no drop and no duplicate
+# fifo.sby : frame FIFO proof, no drop and no duplicate, k-induction
 # =============================================================================
 [tasks]
 prove
-bmc
+cover
 
 [options]
 multiclock on
+timeout 240
 prove: mode prove
-bmc: mode bmc
-bmc: depth 40
+prove: depth 8
+cover: mode cover
+cover: depth 36
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
+smtbmc yices
 
 [script]
+read_rtlil rdn_step_delay.il
 read_slang -D FORMAL fifo_formal.sv rdn_sync_skew.sv rdn_frame_fifo.v rdn_parity.v
 prep -top fifo_formal
 
 [files]
+rdn_step_delay.il
 fifo_formal.sv
 rdn_sync_skew.sv
 ../../../rtl/common/rdn_frame_fifo.v

@@ -1,5 +1,5 @@
 // =============================================================================
-// rdn_sync_skew.sv : synchronizer model with per-bit capture skew
+// rdn_sync_skew.sv : synchronizer model, edge-adjacent bits resolve either way
 // =============================================================================
 
 module rdn_sync #(
@@ -12,16 +12,26 @@ module rdn_sync #(
     output [WIDTH-1:0] q
 );
 
-  // A bit that changed since the previous edge may still resolve to its old
-  // value, each bit on its own. Bits that were stable for a whole cycle are
-  // always taken correctly.
+  // A bit that changed in the proof step just before the capturing edge may
+  // resolve to its old or its new value, each bit on its own. Earlier changes
+  // are always taken correctly, however many there were since the last edge.
   (* anyseq *) reg [WIDTH-1:0] late;
 
-  reg [WIDTH-1:0] stage_reg[0:STAGES-1];
-  reg [WIDTH-1:0] last_reg;
+  wire [WIDTH-1:0] d_before;
 
-  wire [WIDTH-1:0] change = d ^ last_reg;
-  wire [WIDTH-1:0] keep = late & change;
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_step
+      rdn_step_delay u_step (
+          .d(d[bit_index]),
+          .q(d_before[bit_index])
+      );
+    end
+  endgenerate
+
+  wire [WIDTH-1:0] keep = late & (d ^ d_before);
+
+  reg [WIDTH-1:0] stage_reg[0:STAGES-1];
 
   integer index;
   always @(posedge clk) begin
@@ -29,10 +39,8 @@ module rdn_sync #(
       for (index = 0; index < STAGES; index = index + 1) begin
         stage_reg[index] <= {WIDTH{1'b0}};
       end
-      last_reg <= d;
     end else begin
-      last_reg     <= d;
-      stage_reg[0] <= (d & ~keep) | (last_reg & keep);
+      stage_reg[0] <= (d & ~keep) | (d_before & keep);
       for (index = 1; index < STAGES; index = index + 1) begin
         stage_reg[index] <= stage_reg[index-1];
       end

@@ -7,7 +7,9 @@ bmc
 cover
 
 [options]
-timeout 600
+prove: timeout 180
+bmc: timeout 300
+cover: timeout 120
 prove: mode prove
 bmc: mode bmc
 bmc: depth 16

@@ -2,13 +2,18 @@
 # l2_fill.sby : L2 exactly-once fill delivery proof
 # =============================================================================
 [tasks]
-prove
+prove flat
+prove_once flat
 bmc
 cover
 
 [options]
-timeout 600
+prove: timeout 300
+prove_once: timeout 300
+bmc: timeout 300
+cover: timeout 180
 prove: mode prove
+prove_once: mode prove
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
@@ -16,6 +21,7 @@ cover: depth 24
 
 [engines]
 prove: abc pdr
+prove_once: abc pdr
 bmc: smtbmc boolector
 cover: smtbmc boolector
 
@@ -26,11 +32,12 @@ setundef -undriven -anyseq
 prep -top l2_fill_formal
 memory_map
 opt -fast
-prove: flatten
-prove: techmap
-prove: setundef -anyseq
-prove: opt -fast
+flat: flatten
+flat: techmap
+flat: setundef -anyseq
+flat: opt -fast
 prove: chformal -assert -remove */cpl_grant_once */req_ready_idle */rsp_line */rsp_requested */g_id?2?.id_beats
+prove_once: chformal -assert -remove */*id_busy */*id_beats */alloc_free */ar_once */cpl_after_read */cpl_leave_once */rsp_requested */rsp_first */rsp_second */rsp_line
 
 [files]
 l2_fill_formal.sv

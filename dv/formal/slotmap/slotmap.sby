@@ -1,12 +1,20 @@
 # =============================================================================
-# slotmap.sby : slot map after resync, bounded check
+# slotmap.sby : slot map after frame resync, k-induction proof
 # =============================================================================
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 64
+timeout 120
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 48
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I. slotmap_formal.sv rdn_tdm_serial.v

@@ -14,9 +14,10 @@ module slotmap_formal (
 );
 
   // ===========================================================================
-  // Static configuration, any legal value
+  // Static configuration, any value
   // ===========================================================================
-  // registers without reset or initial value hold an arbitrary constant
+  // Registers without reset or initial value hold an arbitrary constant. The
+  // reserved slot width 3 is included and counts as 32 bits on both sides.
   reg        cfg_fs_delay;
   reg [ 3:0] cfg_slots;
   reg [ 1:0] cfg_slot_w;
@@ -36,8 +37,6 @@ module slotmap_formal (
 
   always @(*) begin
     assume (srst_n == started);
-    assume (cfg_slots <= 4'd3);
-    assume (cfg_slot_w != 2'd3);
   end
 
   // ===========================================================================
@@ -91,9 +90,44 @@ module slotmap_formal (
   always @(posedge sclk) begin
     if (srst_n && started) begin
       if (rx_wr_en) begin
-        assert (expect_write_reg);
-        assert (rx_wr_slot == expect_pos_reg);
+        write_expected : assert (expect_write_reg);
+        write_position : assert (rx_wr_slot == expect_pos_reg);
       end
+    end
+  end
+
+  // ===========================================================================
+  // Invariants for induction
+  // ===========================================================================
+  // While the port tracks, its position is the reference position, and a
+  // frame is only live while the port tracks.
+  wire tracking = u_serial.state_reg;
+
+  always @(posedge sclk) begin
+    if (srst_n && started) begin
+      if (tracking) begin
+        track_valid : assert (ref_valid_reg);
+        track_bit : assert (u_serial.bit_reg == ref_bit_reg);
+        track_slot : assert (u_serial.slot_reg == ref_slot_reg);
+      end
+      live_tracking : assert (!u_serial.rx_live_reg || tracking);
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+  // A frame taken after an early FSYNC or after a missed one is a resync.
+  reg resynced_reg;
+
+  always @(posedge sclk) begin
+    if (!srst_n) resynced_reg <= 1'b0;
+    else if (tracking && (u_serial.sync_early || u_serial.sync_miss)) resynced_reg <= 1'b1;
+  end
+
+  always @(*) begin
+    if (srst_n && started) begin
+      write_after_resync : cover (resynced_reg && rx_wr_en && (rx_wr_slot != 4'd0));
     end
   end
 

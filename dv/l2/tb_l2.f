@@ -3,5 +3,6 @@
 -f rtl/axi/axi.f
 dv/l2/rdn_l2_sva.sv
 dv/l2/rdn_axi_sva.sv
+dv/formal/l2_fill/rdn_l2_props_sva.sv
 dv/l2/l2_axi_dut.sv
 dv/l2/tb_l2.sv

@@ -33,7 +33,11 @@ module rdn_l1i_props_sva #(
     input               fill_complete,
     input               fill_way,
     input [  SET_W-1:0] fill_set,
-    input [       25:0] fill_line
+    input [       25:0] fill_line,
+    input               l1_req_valid,
+    input               l1_req_ready,
+    input               l1_rsp_valid,
+    input               l1_rsp_beat
 );
 
   wire [SETS-1:0] valid[0:1];
@@ -48,6 +52,21 @@ module rdn_l1i_props_sva #(
   reg run_reg;
 
   always @(posedge clk) run_reg <= rst_n;
+
+  // ===========================================================================
+  // One request outstanding
+  // ===========================================================================
+  // A request taken waits for both beats of its answer.
+  reg request_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) request_open_reg <= 1'b0;
+    else if (l1_req_valid && l1_req_ready) request_open_reg <= 1'b1;
+    else if (l1_rsp_valid && l1_rsp_beat) request_open_reg <= 1'b0;
+  end
+
+  one_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !run_reg) l1_req_valid |-> !request_open_reg);
 
   genvar set;
   genvar way;
@@ -137,5 +156,9 @@ bind rdn_l1i rdn_l1i_props_sva #(
     .fill_complete (fill_complete),
     .fill_way      (fill_way_reg),
     .fill_set      (fill_set_reg),
-    .fill_line     (fill_line_reg)
+    .fill_line     (fill_line_reg),
+    .l1_req_valid  (l1_req_valid),
+    .l1_req_ready  (l1_req_ready),
+    .l1_rsp_valid  (l1_rsp_valid),
+    .l1_rsp_beat   (l1_rsp_beat)
 );

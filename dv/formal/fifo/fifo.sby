@@ -7,7 +7,8 @@ cover
 
 [options]
 multiclock on
-timeout 240
+prove: timeout 120
+cover: timeout 480
 prove: mode prove
 prove: depth 8
 cover: mode cover

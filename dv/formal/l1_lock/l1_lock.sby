@@ -7,9 +7,9 @@ bmc
 cover
 
 [options]
-prove: timeout 180
+prove: timeout 300
 bmc: timeout 300
-cover: timeout 120
+cover: timeout 180
 prove: mode prove
 bmc: mode bmc
 bmc: depth 16

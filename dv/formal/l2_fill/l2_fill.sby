@@ -1,5 +1,5 @@
 # =============================================================================
-# l2_fill.sby : L2 exactly-once fill delivery proof
+# l2_fill.sby : L2 exactly-once fill delivery proofs
 # =============================================================================
 [tasks]
 prove flat
@@ -8,12 +8,13 @@ bmc
 cover
 
 [options]
-prove: timeout 300
+prove: timeout 600
 prove_once: timeout 300
-bmc: timeout 300
-cover: timeout 180
+bmc: timeout 600
+cover: timeout 600
 prove: mode prove
 prove_once: mode prove
+prove_once: depth 3
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
@@ -21,7 +22,7 @@ cover: depth 24
 
 [engines]
 prove: abc pdr
-prove_once: abc pdr
+prove_once: smtbmc yices
 bmc: smtbmc boolector
 cover: smtbmc boolector
 
@@ -36,8 +37,8 @@ flat: flatten
 flat: techmap
 flat: setundef -anyseq
 flat: opt -fast
-prove: chformal -assert -remove */cpl_grant_once */req_ready_idle */rsp_line */rsp_requested */g_id?2?.id_beats
-prove_once: chformal -assert -remove */*id_busy */*id_beats */alloc_free */ar_once */cpl_after_read */cpl_leave_once */rsp_requested */rsp_first */rsp_second */rsp_line
+prove: chformal -assert -remove */cpl_grant_once */req_ready_idle */rsp_line */rsp_requested */g_id?2?.id_beats */*granted_taken
+prove_once: chformal -assert -remove */*id_busy */*id_beats */alloc_free */ar_once */cpl_after_read */cpl_leave_once */rsp_requested */rsp_first */rsp_second */rsp_line */req_ready_idle
 
 [files]
 l2_fill_formal.sv

@@ -333,6 +333,21 @@ module l2_fill_formal (
   end
 
   // ===========================================================================
+  // Invariants for induction
+  // ===========================================================================
+  // A granted completion is taken in its MSHR until the MSHR is freed.
+  generate
+    for (id = 0; id < MSHRS; id = id + 1) begin : g_taken
+      always @(*) begin
+        if (rst_n && run_reg) begin
+          granted_taken :
+          assert (!cpl_granted_reg[id] || (dut.u_mshr.taken_reg[id] && dut.u_mshr.busy_reg[id]));
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
   // Reachability
   // ===========================================================================
   always @(*) begin

@@ -1445,3 +1445,98 @@ passes in 7,889,000 cycles and 312 s of CPU time. The converter gives
 1,016, 1,118 and 1,925 frames on groups 0 to 2, all equal to the model, with
 1,932 generator events and no unlock, and ports 1 and 2 play 3,948 and
 2,936 samples with sound that equal the model.
+
+Formal proofs
+=============
+
+``make formal`` runs the SymbiYosys proofs of the four properties listed
+below. The Redondo-DSP Formal Proofs document describes them with their
+engines, depths, time limits and run times.
+
+=============================================  =================================  ===============================
+Property                                       Proof                              Status
+=============================================  =================================  ===============================
+Locked lines are never evicted or lost on      ``l1_lock`` on ``rdn_l1i``         lock kept and one lock per set
+refetch                                                                           and fill into an empty way
+                                                                                  unbounded, tag kept, refill into
+                                                                                  the locked way and install
+                                                                                  rules to depth 16
+Each fill response is delivered exactly once   ``l2_fill`` on ``rdn_l2``          MSHR life, completion granted
+                                                                                  and freed once unbounded, answer
+                                                                                  requested, answer line and
+                                                                                  request taken when idle to
+                                                                                  depth 20
+The asynchronous FIFOs neither drop nor        ``fifo`` on ``rdn_frame_fifo``     unbounded, any clock ratio
+duplicate samples
+Slot mapping survives resync                   ``slotmap`` on ``rdn_tdm_serial``  unbounded, full configuration
+                                                                                  range
+=============================================  =================================  ===============================
+
+Each property also runs as concurrent SVA in a bound checker in the unit
+testbenches ``fetch/tb_fetch``, ``fetch/tb_l1_race``, ``fetch/tb_l1_replace``,
+``l2/tb_l2`` and ``tdm/tb_tdm_port``, in both simulators and from a random
+start in the four-state simulator.
+
+Gate-level checks
+=================
+
+The netlist of ``make synth`` is simulated in the four-state simulator from
+unknown register values, with the kit's cell models, the RAM macros' models
+of ``rtl/common/macros`` and no timing. ``make gate`` runs both tests below,
+and ``make gate-fir`` or ``make gate-reset`` runs one. Each synthesizes first
+when the netlist is missing or older than the RTL. The runs are outside CI.
+
+Tests
+-----
+
+``tb_top`` and ``tb_audio`` compare the commit trace of the core with the
+ISS and read unit ports inside the design, which the netlist does not keep.
+The gate-level tests therefore use the top-level ports alone.
+
+``dv/gate/tb_gate_fir`` runs the 64-tap FIR program ``fir64`` on the whole
+netlist. The ISS first runs the program alone to its end trap. The testbench
+then boots the core over APB from the AXI memory model, as ``tb_top`` does,
+polls the program's result word in the data memory over APB until the
+program has ended, and compares the FIR output buffer (``0x5FF0`` to
+``0x623F``, 148 words) read over APB with the ISS memory. The fault outputs
+and the host interrupt must stay low. ``make sim4 TB=gate/tb_gate_fir`` runs
+the same testbench on the RTL.
+
+``dv/gate/tb_gate_reset`` starts the netlist with every register unknown,
+holds ``rst_n`` and ``mclk_rst_n`` low for 64 core cycles with both clocks
+running and every input idle, releases them, and samples the control
+outputs on every falling core clock edge for 200 cycles. It names each of
+the 22 outputs it checks: ``fault_correctable``, ``fault_uncorrectable``,
+``irq_host``, ``s_apb_pready``, ``s_apb_pslverr``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``, and
+``tdm_bclk_oe``, ``tdm_fsync_oe`` and ``tdm_sdout_oe`` of each of the four
+ports. An output that is unknown in any of these cycles fails the test.
+
+Results
+-------
+
+The runs below used the netlist of ``make synth`` (472,911 cells, 404 s of
+synthesis), seed 1,
+on the machine shared with other jobs. The times are wall-clock times of
+compile and run together, as the make targets print them.
+
+====================  ======  ========  ==============================================
+Target                Result  Time      Figures
+====================  ======  ========  ==============================================
+``make gate-fir``     pass    91 s      6,913 bundles in the ISS, data memory
+                                        initialized at cycle 4,102, program ended
+                                        within 8,032 cycles of the start, all 148
+                                        words (64 of them nonzero) equal to the
+                                        ISS, 13,328 cycles in all
+``make gate-reset``   fail    8 s       18 of 22 outputs known in every cycle,
+                                        ``tdm_sdout_oe`` of all four ports unknown up
+                                        to cycle 127 after the release
+====================  ======  ========  ==============================================
+
+The same testbenches pass on the RTL with ``make sim4 TB=gate/tb_gate_fir``
+(18 s), and ``make sim4 TB=gate/tb_gate_reset`` fails in the same way, with
+``tdm_sdout_oe`` unknown up to cycle 69. The serial side of a TDM port is
+clocked only once ``rst_n`` has risen, because the port's clock mux is
+forced to the divider clock after the release, and its reset reaches the
+falling-edge launch flops of SDOUT and its enable only then. Until that
+point the four output enables of the SDOUT pins are not defined.

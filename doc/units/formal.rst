@@ -1,5 +1,5 @@
 .. ===========================================================================
-.. formal.rst : SymbiYosys proofs of the instruction caches
+.. formal.rst : SymbiYosys proofs of caches, frame FIFO and slot map
 .. ===========================================================================
 
 ==========================
@@ -12,58 +12,123 @@ Design
 ======
 
 Each proof wraps one unit in a harness that drives every input freely within
-the documented handshakes, binds a property module into the unit, and runs
-three SymbiYosys tasks. The ``prove`` task uses ABC's PDR engine and is
-unbounded. The ``bmc`` task uses SMT-based model checking with Boolector from
-reset to a stated depth. The ``cover`` task shows that the traffic the
-properties talk about is reachable. A property that PDR does not settle within
-the time limit is removed from ``prove`` and checked by ``bmc`` only, to its
-depth.
+the documented handshakes and states the properties as immediate assertions,
+because Yosys reads only immediate assertions and a clocked
+``assert property`` of one expression. The same properties are written again
+as concurrent SVA in bound checkers, which run in the unit testbenches in
+both simulators (section `Simulation checkers`_).
+
+A ``prove`` task is unbounded. It uses ABC's PDR engine, or k-induction with
+Yices where the harness carries the invariants that make the induction step
+hold. A ``bmc`` task checks from reset to a stated depth, and a ``cover``
+task shows that the traffic the properties speak of is reachable. A property
+that no unbounded engine settles within the time limit is checked by ``bmc``
+only, and its depth and the reason are given with it.
 
 The proofs are listed below.
 
-=========  ============  =================================  ===================
-Folder     Unit          Size in the proof                  Tasks
-=========  ============  =================================  ===================
-l1_lock    ``rdn_l1i``   2 sets (``SET_W`` 1), 2 ways       prove, bmc, cover
-l2_fill    ``rdn_l2``    4 sets (``SET_W`` 2), 4 ways,      prove, bmc, cover
-                         4 MSHRs
-fifo       TDM FIFOs     set by its own harness             those of its files
-=========  ============  =================================  ===================
+=========  ==================  ==============================  =====================
+Folder     Unit                Size in the proof               Tasks
+=========  ==================  ==============================  =====================
+l1_lock    ``rdn_l1i``         2 sets (``SET_W`` 1), 2 ways    prove, bmc, cover
+l2_fill    ``rdn_l2``          4 sets (``SET_W`` 2), 4 ways,   prove, prove_once,
+                               4 MSHRs                         bmc, cover
+fifo       ``rdn_frame_fifo``  4 frames of 2 slots, 4 bits     prove, cover
+slotmap    ``rdn_tdm_serial``  full size                       prove, cover
+=========  ==================  ==============================  =====================
 
-Every proven property is also written as concurrent SVA in a bound checker
-(``rdn_l1i_props_sva.sv`` and ``rdn_l2_props_sva.sv``), which runs in the unit
-testbenches.
+Results
+=======
+
+``make formal BUILD=build`` ran every task below with ``sby -j 2``. The
+times are wall-clock times of each task as sby reports them. The machine ran
+the jobs of other users at the same time (load average 65 to 80 on eight
+cores), so the times are long against an idle machine.
+
+======================  ====================  ================  =====  =========  =====  ======
+Task                    Properties            Engine            Depth  Unbounded  Time   Result
+======================  ====================  ================  =====  =========  =====  ======
+``l1_lock`` prove       4 of 8                abc pdr           none   yes        91 s   pass
+``l1_lock`` bmc         all 8                 smtbmc boolector  16     no         237 s  pass
+``l1_lock`` cover       2 cover points        smtbmc boolector  20     no         106 s  pass
+``l2_fill`` prove       13 of 18              abc pdr           none   yes        322 s  pass
+``l2_fill`` prove_once  1 of 18, 1 invariant  smtbmc yices      3      yes        76 s   pass
+``l2_fill`` bmc         all 18                smtbmc boolector  20     no         483 s  pass
+``l2_fill`` cover       3 cover points        smtbmc boolector  24     no         253 s  pass
+``fifo`` prove          3, 27 invariants      smtbmc yices      8      yes        2 s    pass
+``fifo`` cover          3 cover points        smtbmc yices      36     no         45 s   pass
+``slotmap`` prove       2, 4 invariants       smtbmc yices      4      yes        2 s    pass
+``slotmap`` cover       1 cover point         smtbmc yices      48     no         2 s    pass
+======================  ====================  ================  =====  =========  =====  ======
+
+The depth of a k-induction task is the induction length. Its base case runs
+to the same depth, and the two together cover every depth. The whole
+``make formal`` took 12 minutes 53 seconds and 10 minutes 21 seconds of
+processor time, with at most two tasks at once.
+
+The time limits are set in each ``.sby`` file: 300 s for the L1 prove and
+bmc tasks and 180 s for its cover, 600 s for the L2 prove, bmc and cover
+tasks and 300 s for ``prove_once``, 120 s and 480 s for the FIFO prove and
+cover, and 120 s for both slot map tasks.
+
+The properties that stay bounded are listed below, each with its depth.
+
+============================  =====  ================================================
+Property                      Depth  Reason
+============================  =====  ================================================
+``tag_kept``                  16     PDR proved the other four L1 properties and
+``refill_own_way``                   left these undecided after 900 s. The induction
+``install_tag``                      step needs invariants on the check bits of the
+``install_not_locked_twice``         tags, which the cache never resets, on the way
+                                     claim and on the fill state, which the harness
+                                     does not state.
+``rsp_requested``             20     PDR did not settle them within the limit. The
+``rsp_line``                         induction step needs invariants that tie every
+``req_ready_idle``                   answer in the decide and response stages, and
+                                     every MSHR that waits for L1, to the one
+                                     outstanding request. ``req_ready_idle`` rests
+                                     on ``rsp_requested``.
+``id_beats`` of ID 2          20     PDR settles the other three IDs but not this one
+                                     within the limit.
+============================  =====  ================================================
 
 Running
 =======
 
-``make -C dv/formal`` runs every proof, and ``make -C dv/formal l1_lock`` (or
-``l2_fill``, ``fifo``) runs one. Results go to ``build/formal/<proof>_<task>``.
-Each task is stopped after 600 seconds, and a make target fails unless every
-task passes, so an undecided proof or a time-out fails the run. The
-``l1_lock`` and ``l2_fill`` targets took 2 minutes 12 seconds together on
-two cores. The ``fifo`` target runs every ``.sby`` file in its folder.
+``make formal`` runs every proof, and ``make -C dv/formal l1_lock`` (or
+``l2_fill``, ``fifo``, ``slotmap``) runs one. ``SBY_JOBS`` sets the tasks run
+at once (2 by default). Results go to ``build/formal/<proof>_<task>``. Every
+task has a time limit in its ``.sby`` file, and sby exits nonzero on a
+failed property, an undecided proof or a time-out, so each of them fails
+``make formal``.
 
 Abstractions
 ============
 
 The RAM wrappers ``rdn_ram_sp`` and ``rdn_ram_1r1w`` are replaced by
 ``rdn_ram_free.sv`` and ``rdn_ram_1r1w_free.sv``, which ignore writes and
-return a free value on every read. A property that holds
-with it holds for every RAM content, including single- and double-bit errors
-in the L2 tags and data. L1 packets read as zero, because the free parity
-array already produces every parity result and a free 256-bit word only
-slows the solver.
+return a free value on every read. A property that holds with them holds
+for every RAM content, including single- and double-bit errors in the L2
+tags and data. L1 packets read as zero, because the free parity array
+already produces every parity result and a free 256-bit word only slows the
+solver.
 
 ``rdn_l1i`` and ``rdn_l2`` take a ``SET_W`` parameter for the proofs, with
 the default sizes unchanged (128 and 512 sets). At full size, bounded model
 checking of the L1 reached 9 cycles in three minutes, which is shorter than
 one lock preload and its fill. At full size the L2 model was still being
-built after three minutes. Sets share nothing but invalidate-all and unlock-all,
-which two sets already exercise. In the L1 harness the addresses use the two
-low tag bits only, giving four lines per set. Tags are only compared and
-protected, so four lines show every case.
+built after three minutes. Sets share nothing but invalidate-all and
+unlock-all, which two sets already exercise. In the L1 harness the addresses
+use the two low tag bits only, giving four lines per set. Tags are only
+compared and protected, so four lines show every case.
+
+The FIFO proof replaces ``rdn_sync`` with ``rdn_sync_skew.sv``. A bit that
+changed in the proof step just before a capturing edge may resolve to its
+old or its new value, each bit on its own, and earlier changes are always
+taken correctly. The model keeps the value of one step earlier in a
+global-clock flop (``rdn_step_delay.il``), because the Verilog reader has no
+global clock. Either side may step any number of times between two edges
+of the other, so the proof holds for every ratio of the two clocks.
 
 L1 lock retention
 =================
@@ -114,33 +179,17 @@ Property                      Statement                                         
 ``one_request``               L1 has one request outstanding (harness)          prove
 ============================  ================================================  ============
 
-Results
--------
-
-The runs are listed below, on two cores with the three tasks in parallel.
-
-=========  ====================  ========  ====================================
-Task       Engine                Time      Result
-=========  ====================  ========  ====================================
-prove      abc pdr               11 s      pass, unbounded, four properties
-bmc        smtbmc boolector      35 s      pass to depth 16, all properties
-cover      smtbmc boolector      3 s       a lock preload installed (8
-                                           cycles), a refetch of a locked
-                                           way (9)
-=========  ====================  ========  ====================================
-
 Depth 16 covers a lock preload with its fill, or a demand fill followed by a
 parity repair. It does not cover a lock fill followed by a refetch and a
-further fill (about 30 cycles), which is where the case below lies. PDR did
-not settle ``tag_kept``, ``refill_own_way`` and ``install_not_locked_twice``
-within 180 seconds, also in a run limited to these three.
+further fill (about 30 cycles). The cover task reaches a lock preload
+installed in 8 cycles and a refetch of a locked way in 9.
 
 Counterexample
 --------------
 
-``install_tag`` fails in a directed simulation of ``rdn_l1i`` with the bound
-checker. A parity repair that is registered in the same cycle as a lock
-preload request takes the way that the preload has just chosen.
+``install_tag`` failed in a directed simulation of ``rdn_l1i`` with the bound
+checker. A parity repair that was registered in the same cycle as a lock
+preload request took the way that the preload had just chosen.
 
 * Stimulus: line X is locked in way 0 of a set. Line Y of the same set is
   filled into way 1, and a parity bit of its first packet is flipped. A lock
@@ -149,17 +198,17 @@ preload request takes the way that the preload has just chosen.
   state.
 * Expected: Y is repaired into way 1 or dropped, and a later lookup of Z
   returns the packet of Z.
-* Seen: the preload chooses way 1 (way 0 is locked) and writes tag Z, and the
-  repair of Y is registered in the same cycle, because it checks only fills
-  already in flight. After the Z fill, the repair refetches Y into way 1
-  without writing its tag. Way 1 ends valid with tag Z and the data of Y, so
-  a lookup of Z returns Y's packet with good parity.
+* Seen: the preload chose way 1 (way 0 is locked) and wrote tag Z, and the
+  repair of Y was registered in the same cycle, because it checked only
+  fills already in flight. After the Z fill, the repair refetched Y into way
+  1 without writing its tag. Way 1 ended valid with tag Z and the data of Y,
+  so a lookup of Z returned Y's packet with good parity.
 
 The repair now yields to a request issued to its way in the same cycle, and
 the fetch replays as an ordinary miss. The directed test
-``dv/fetch/tb_l1_race`` reproduces the case, fails on the earlier design and
-passes on the current one. The bounded proof does not reach the case, so the
-simulation checker covers it.
+``dv/fetch/tb_l1_race`` reproduces the case and passes on the current design.
+The bounded proof does not reach the case, so the simulation checker covers
+it.
 
 L2 fill delivery
 ================
@@ -192,19 +241,19 @@ Properties
 The harness follows every MSHR through allocation, read address, four beats,
 completion grant and completion. The properties are listed below.
 
-=======================  ======================================================  =====
+=======================  ======================================================  ==========
 Property                 Statement                                               Task
-=======================  ======================================================  =====
+=======================  ======================================================  ==========
 ``id_busy``              an MSHR is busy exactly from allocation to the end of   prove
                          its completion (one per ID)
-``id_beats``             each read beat is counted once by its MSHR (one per     prove,
-                         ID)                                                     bmc
+``id_beats``             each read beat is counted once by its MSHR (one per     prove, bmc
+                         ID)                                                     for ID 2
 ``alloc_free``           only a free MSHR is allocated                           prove
 ``ar_once``              one read address per allocation, so one read per ID     prove
                          is in flight and at most four
 ``cpl_after_read``       a completion enters the pipeline only after its last    prove
                          beat
-``cpl_grant_once``       a completion enters the pipeline once                   bmc
+``cpl_grant_once``       a completion enters the pipeline once                   prove_once
 ``cpl_leave_once``       a completion leaves the pipeline once, after entering   prove
 ``rsp_requested``        L1 beats only for an outstanding request                bmc
 ``rsp_first``            the first beat of an answer is beat 0                   prove
@@ -212,50 +261,113 @@ Property                 Statement                                              
                          status
 ``rsp_line``             the answer carries the requested line                   bmc
 ``req_ready_idle``       a new request is taken only after the last answer       bmc
-=======================  ======================================================  =====
+=======================  ======================================================  ==========
 
-PDR proved ``id_beats`` for IDs 0, 1 and 3 but not for ID 2 within the
-limit, so that instance is checked by ``bmc`` only. In a run of their own,
-PDR proved ``cpl_grant_once`` and ``req_ready_idle`` as well, but together
-with the other 13 properties it did not finish within 180 seconds, so CI
-checks them by ``bmc`` only. ``rsp_line`` and ``rsp_requested`` were not
-settled in either run.
-
-Results
--------
-
-The runs are listed below, on two cores with the three tasks in parallel.
-
-=========  ====================  ========  ====================================
-Task       Engine                Time      Result
-=========  ====================  ========  ====================================
-prove      abc pdr               23 s      pass, unbounded, 13 properties
-bmc        smtbmc boolector      96 s      pass to depth 20, all properties
-cover      smtbmc boolector      43 s      four MSHRs busy (12 cycles), an L1
-                                           miss answered (14), a bus-error
-                                           answer (17)
-=========  ====================  ========  ====================================
-
+``prove_once`` proves ``cpl_grant_once`` by k-induction with one invariant
+(``granted_taken``: a granted completion stays marked as taken in its MSHR
+until the MSHR is freed). PDR did not settle it within the limit, neither
+with the other 13 properties nor in a task of its own with
+``req_ready_idle`` (300 s).
 Depth 20 covers misses of all four MSHRs and their answers. Traffic that
 needs more cycles from reset, such as a request retried after all four MSHRs
-were busy, is checked only by the properties that ``prove`` holds. That every
-request is eventually answered is a liveness property and is not proven
-here.
+were busy, is checked only by the properties that the prove tasks hold. That
+every request is eventually answered is a liveness property and is not
+proven here. The cover task reaches four MSHRs busy (12 cycles), an L1 miss
+answered (14) and a bus-error answer (17).
+
+Frame FIFO
+==========
+
+The harness drives ``rdn_frame_fifo`` with two free clocks (sby's
+``multiclock``). A writer fills two-slot frames with a sequence number and
+its complement, with parity, and commits each frame. A reader checks each
+slot of the head frame against the next expected number and releases the
+frame. Both sides are held in reset until each has been clocked in reset
+after the other has settled, as the port reset handshake holds them, and
+``wr_go`` and ``rd_go`` let each side idle in any cycle.
+
+The properties are listed below.
+
+=================  ============================================================
+Property           Statement
+=================  ============================================================
+``read_in_order``  every slot read is the next frame in order, so no frame is
+                   dropped or read twice, and its data is the data written
+``read_parity``    the parity check of the head frame finds no error
+``occupancy``      the frames written and not yet released never exceed four
+=================  ============================================================
+
+The FIFOs of a port hold 4 frames of 16 slots of 33 bits. The pointers, the
+full and empty flags and the crossing do not depend on the slot count or
+the sample width, so two slots of four bits show every case.
+
+The invariants that the induction step needs are assertions of the harness
+as well. They tie the harness counters to the FIFO counters and the Gray
+codes to the binary counters, keep each synchronizer stage between the
+older and the newer pointer of the other side, bound the writer's view of
+the reader by the room it found, and state that every committed frame, and
+the first slot of the frame being written, holds its expected data. The
+cover task reaches a full FIFO (31 steps), two commits between two read
+edges (25) and two releases between two write edges (27). With a full flag
+that compares one pointer bit too few, so that the writer may overrun the
+reader, the proof fails.
+
+Slot map after resync
+=====================
+
+The harness runs ``rdn_tdm_serial`` as a slave with FSYNC and SDIN free in
+every cycle and every configuration register free but constant: 1 to 16
+slots, every slot width including the reserved value, either FSYNC delay,
+any enables and any slot-to-position map. A reference position restarts at
+every FSYNC edge (at the FSYNC bit, or at the last bit of the last slot with
+the one-bit delay) and counts on from there. Each sample write must be
+expected by the reference (``write_expected``: the reference is at the end
+of an enabled slot) and land on the position that the map gives for the
+reference slot (``write_position``). An early, late or missing FSYNC
+restarts the reference, so the proof covers every resync.
+
+The invariants state that a tracking port is at the reference position and
+that a frame is live only while the port tracks. The cover task reaches a
+write to a position other than 0 after a resync in 20 cycles. With the bit
+count restarted one bit late after an acquire with the one-bit FSYNC delay,
+the proof fails.
 
 Simulation checkers
 ===================
 
-The bound checkers were compiled into the unit testbenches with their
-existing file lists and the checker added. The runs are listed below.
+The bound checkers below carry the same properties as concurrent SVA. The
+FIFO checker keeps a queue of committed frames, checks that the head frame
+read equals the oldest committed frame slot by slot and that no frame is
+released before it is committed. A stored sample may differ from the one
+written only by an odd number of bits, which its parity shows, because
+``tb_tdm_port`` flips stored bits on purpose. The slot map checker checks a
+slave port only, because a master port makes its own frame timing.
 
-==========================  ====================  ===============================
-Checker                     Testbench             Result
-==========================  ====================  ===============================
-``rdn_l1i_props_sva.sv``    ``fetch/tb_fetch``    pass in both simulators, seed 1,
-                                                  and from a random start
-``rdn_l2_props_sva.sv``     ``l2/tb_l2``          pass in both simulators, seed 1,
-                                                  and from a random start
-==========================  ====================  ===============================
+==================================  ====================  ===================================
+Checker                             Bound to              Testbenches
+==================================  ====================  ===================================
+``rdn_l1i_props_sva.sv``            ``rdn_l1i``           ``fetch/tb_fetch``,
+                                                          ``fetch/tb_l1_race``,
+                                                          ``fetch/tb_l1_replace``
+``rdn_l2_props_sva.sv``             ``rdn_l2``            ``l2/tb_l2``
+``rdn_frame_fifo_props_sva.sv``     ``rdn_frame_fifo``    ``tdm/tb_tdm_port``
+``rdn_tdm_slotmap_sva.sv``          ``rdn_tdm_serial``    ``tdm/tb_tdm_port``
+==================================  ====================  ===================================
 
-The random-start runs used the two-state simulator. ``install_tag`` passed in
-``tb_fetch``, which did not produce the case of the L1 counterexample.
+The unit testbenches were run with the checkers, seed 1, by ``make sim``,
+``make sim4`` and ``make sim4 RANDINIT=1``. They are listed below.
+
+==========================  ===================================================
+Testbench                   Result
+==========================  ===================================================
+``fetch/tb_fetch``          pass in Verilator, four-state and random start
+``fetch/tb_l1_race``        pass in Verilator, four-state and random start
+``fetch/tb_l1_replace``     pass in Verilator, four-state and random start
+``l2/tb_l2``                pass in Verilator, four-state and random start
+``tdm/tb_tdm_port``         pass in Verilator, four-state and random start
+==========================  ===================================================
+
+To show that the two new checkers are not vacuous, each was run once in
+``tb_tdm_port`` with a fault of its own: the slot map checker with every
+expected position one higher, and the FIFO checker comparing the data with
+two bits flipped. Both failed at once, 2,197 and 179,654 times.

@@ -11,7 +11,7 @@ GATE_RTL     := $(sort $(wildcard rtl/*/*.v rtl/include/*.vh rtl/common/macros/*
 
 .PHONY: gate gate-fir gate-reset
 
-gate: gate-reset gate-fir
+gate: gate-fir gate-reset
 
 # the netlist of make synth, made again when the RTL is newer
 $(GATE_NETLIST): $(GATE_RTL)

@@ -1461,11 +1461,12 @@ refetch                                                                         
                                                                                   unbounded, tag kept, refill into
                                                                                   the locked way and install
                                                                                   rules to depth 16
-Each fill response is delivered exactly once   ``l2_fill`` on ``rdn_l2``          MSHR life, completion granted
-                                                                                  and freed once unbounded, answer
-                                                                                  requested, answer line and
-                                                                                  request taken when idle to
-                                                                                  depth 20
+Each fill response is delivered exactly once   ``l2_fill`` on ``rdn_l2``          MSHR life, read beats, answer
+                                                                                  beats in order, completion
+                                                                                  granted and freed once
+                                                                                  unbounded, answer requested,
+                                                                                  answer line and request taken
+                                                                                  when idle to depth 20
 The asynchronous FIFOs neither drop nor        ``fifo`` on ``rdn_frame_fifo``     unbounded, any clock ratio
 duplicate samples
 Slot mapping survives resync                   ``slotmap`` on ``rdn_tdm_serial``  unbounded, full configuration

@@ -18,9 +18,9 @@ because Yosys reads only immediate assertions and a clocked
 as concurrent SVA in bound checkers, which run in the unit testbenches in
 both simulators (section `Simulation checkers`_).
 
-A ``prove`` task is unbounded. It uses ABC's PDR engine, or k-induction with
-Yices where the harness carries the invariants that make the induction step
-hold. A ``bmc`` task checks from reset to a stated depth, and a ``cover``
+A prove task (``prove``, ``prove_mshr``, ``prove_answer``) is unbounded. It
+uses ABC's PDR engine, or k-induction with Yices where the harness carries
+the invariants that make the induction step hold. A ``bmc`` task checks from reset to a stated depth, and a ``cover``
 task shows that the traffic the properties speak of is reachable. A property
 that no unbounded engine settles within the time limit is checked by ``bmc``
 only, and its depth and the reason are given with it.
@@ -31,8 +31,9 @@ The proofs are listed below.
 Folder     Unit                Size in the proof               Tasks
 =========  ==================  ==============================  =====================
 l1_lock    ``rdn_l1i``         2 sets (``SET_W`` 1), 2 ways    prove, bmc, cover
-l2_fill    ``rdn_l2``          4 sets (``SET_W`` 2), 4 ways,   prove, prove_once,
-                               4 MSHRs                         bmc, cover
+l2_fill    ``rdn_l2``          4 sets (``SET_W`` 2), 4 ways,   prove_mshr,
+                               4 MSHRs                         prove_answer, bmc,
+                                                               cover
 fifo       ``rdn_frame_fifo``  4 frames of 2 slots, 4 bits     prove, cover
 slotmap    ``rdn_tdm_serial``  full size                       prove, cover
 =========  ==================  ==============================  =====================
@@ -42,34 +43,36 @@ Results
 
 ``make formal BUILD=build`` ran every task below with ``sby -j 2``. The
 times are wall-clock times of each task as sby reports them. The machine ran
-the jobs of other users at the same time (load average 65 to 80 on eight
+the jobs of other users at the same time (load average about 70 on eight
 cores), so the times are long against an idle machine.
 
-======================  ====================  ================  =====  =========  =====  ======
-Task                    Properties            Engine            Depth  Unbounded  Time   Result
-======================  ====================  ================  =====  =========  =====  ======
-``l1_lock`` prove       4 of 8                abc pdr           none   yes        91 s   pass
-``l1_lock`` bmc         all 8                 smtbmc boolector  16     no         237 s  pass
-``l1_lock`` cover       2 cover points        smtbmc boolector  20     no         106 s  pass
-``l2_fill`` prove       13 of 18              abc pdr           none   yes        322 s  pass
-``l2_fill`` prove_once  1 of 18, 1 invariant  smtbmc yices      3      yes        76 s   pass
-``l2_fill`` bmc         all 18                smtbmc boolector  20     no         483 s  pass
-``l2_fill`` cover       3 cover points        smtbmc boolector  24     no         253 s  pass
-``fifo`` prove          3, 27 invariants      smtbmc yices      8      yes        2 s    pass
-``fifo`` cover          3 cover points        smtbmc yices      36     no         45 s   pass
-``slotmap`` prove       2, 4 invariants       smtbmc yices      4      yes        2 s    pass
-``slotmap`` cover       1 cover point         smtbmc yices      48     no         2 s    pass
-======================  ====================  ================  =====  =========  =====  ======
+========================  =======================  ================  =====  =========  =====  ======
+Task                      Properties               Engine            Depth  Unbounded  Time   Result
+========================  =======================  ================  =====  =========  =====  ======
+``l1_lock`` prove         4 of 8                   abc pdr           none   yes        24 s   pass
+``l1_lock`` bmc           4 of 8                   smtbmc boolector  16     no         138 s  pass
+``l1_lock`` cover         2 cover points           smtbmc boolector  20     no         38 s   pass
+``l2_fill`` prove_mshr    13 of 18, 12 invariants  smtbmc yices      3      yes        68 s   pass
+``l2_fill`` prove_answer  2 of 18                  abc pdr           none   yes        220 s  pass
+``l2_fill`` bmc           3 of 18                  smtbmc boolector  20     no         337 s  pass
+``l2_fill`` cover         3 cover points           smtbmc boolector  24     no         219 s  pass
+``fifo`` prove            3, 27 invariants         smtbmc yices      8      yes        2 s    pass
+``fifo`` cover            3 cover points           smtbmc yices      36     no         41 s   pass
+``slotmap`` prove         2, 4 invariants          smtbmc yices      4      yes        2 s    pass
+``slotmap`` cover         1 cover point            smtbmc yices      48     no         2 s    pass
+========================  =======================  ================  =====  =========  =====  ======
 
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. The whole
-``make formal`` took 12 minutes 53 seconds and 10 minutes 21 seconds of
-processor time, with at most two tasks at once.
+``make formal`` took 8 minutes 42 seconds and 7 minutes 59 seconds of
+processor time, with at most two tasks at once. Of the 31 properties, 24
+are proven unbounded and 7 to a stated depth.
 
-The time limits are set in each ``.sby`` file: 300 s for the L1 prove and
-bmc tasks and 180 s for its cover, 600 s for the L2 prove, bmc and cover
-tasks and 300 s for ``prove_once``, 120 s and 480 s for the FIFO prove and
-cover, and 120 s for both slot map tasks.
+A bmc task checks only the properties that no prove task holds. The time
+limits are set in each ``.sby`` file: 300 s for the L1 prove and cover tasks
+and 600 s for its bmc, 300 s for ``prove_mshr``, 600 s for ``prove_answer``
+and the L2 cover and 900 s for the L2 bmc, 120 s and 480 s for the FIFO
+prove and cover, and 120 s for both slot map tasks.
 
 The properties that stay bounded are listed below, each with its depth.
 
@@ -86,10 +89,9 @@ Property                      Depth  Reason
 ``rsp_line``                         induction step needs invariants that tie every
 ``req_ready_idle``                   answer in the decide and response stages, and
                                      every MSHR that waits for L1, to the one
-                                     outstanding request. ``req_ready_idle`` rests
-                                     on ``rsp_requested``.
-``id_beats`` of ID 2          20     PDR settles the other three IDs but not this one
-                                     within the limit.
+                                     outstanding request, which the harness does not
+                                     state. ``req_ready_idle`` rests on
+                                     ``rsp_requested``.
 ============================  =====  ================================================
 
 Running
@@ -244,30 +246,37 @@ completion grant and completion. The properties are listed below.
 =======================  ======================================================  ==========
 Property                 Statement                                               Task
 =======================  ======================================================  ==========
-``id_busy``              an MSHR is busy exactly from allocation to the end of   prove
+``id_busy``              an MSHR is busy exactly from allocation to the end of   prove_mshr
                          its completion (one per ID)
-``id_beats``             each read beat is counted once by its MSHR (one per     prove, bmc
-                         ID)                                                     for ID 2
-``alloc_free``           only a free MSHR is allocated                           prove
-``ar_once``              one read address per allocation, so one read per ID     prove
+``id_beats``             each read beat is counted once by its MSHR (one per     prove_mshr
+                         ID)
+``alloc_free``           only a free MSHR is allocated                           prove_mshr
+``ar_once``              one read address per allocation, so one read per ID     prove_mshr
                          is in flight and at most four
-``cpl_after_read``       a completion enters the pipeline only after its last    prove
+``cpl_after_read``       a completion enters the pipeline only after its last    prove_mshr
                          beat
-``cpl_grant_once``       a completion enters the pipeline once                   prove_once
-``cpl_leave_once``       a completion leaves the pipeline once, after entering   prove
+``cpl_grant_once``       a completion enters the pipeline once                   prove_mshr
+``cpl_leave_once``       a completion leaves the pipeline once, after entering   prove_mshr
 ``rsp_requested``        L1 beats only for an outstanding request                bmc
-``rsp_first``            the first beat of an answer is beat 0                   prove
-``rsp_second``           beat 1 follows beat 0 in the next cycle with the same   prove
+``rsp_first``            the first beat of an answer is beat 0                   prove_answer
+``rsp_second``           beat 1 follows beat 0 in the next cycle with the same   prove_answer
                          status
 ``rsp_line``             the answer carries the requested line                   bmc
 ``req_ready_idle``       a new request is taken only after the last answer       bmc
 =======================  ======================================================  ==========
 
-``prove_once`` proves ``cpl_grant_once`` by k-induction with one invariant
-(``granted_taken``: a granted completion stays marked as taken in its MSHR
-until the MSHR is freed). PDR did not settle it within the limit, neither
-with the other 13 properties nor in a task of its own with
-``req_ready_idle`` (300 s).
+``prove_mshr`` proves the 13 MSHR and completion properties by k-induction.
+Its invariants are assertions of the harness. Per ID, the harness's read
+state agrees with its open read and its beat count is zero outside a read,
+an allocated MSHR has zero beats and its read address still pending or on
+the bus, a pending address belongs to an allocated MSHR, a finished read
+is in the done state, and a granted completion is in the done state and
+marked as taken in its MSHR until the MSHR is freed. Across the IDs, a read
+address on the bus belongs to an allocated MSHR, and a completion in stage
+B or C of the pipeline was granted, for a different MSHR in each stage.
+``prove_answer`` proves ``rsp_first`` and ``rsp_second`` with PDR. PDR
+alone did not settle ``cpl_grant_once`` and ``req_ready_idle`` together
+within 300 s, and took 414 s for ``id_beats`` of ID 2 on its own.
 Depth 20 covers misses of all four MSHRs and their answers. Traffic that
 needs more cycles from reset, such as a request retried after all four MSHRs
 were busy, is checked only by the properties that the prove tasks hold. That

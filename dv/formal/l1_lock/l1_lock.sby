@@ -8,8 +8,8 @@ cover
 
 [options]
 prove: timeout 300
-bmc: timeout 300
-cover: timeout 180
+bmc: timeout 600
+cover: timeout 300
 prove: mode prove
 bmc: mode bmc
 bmc: depth 16
@@ -29,6 +29,7 @@ prep -top l1_lock_formal
 memory_map
 opt -fast
 prove: chformal -assert -remove */*tag_kept */*refill_own_way */*install_tag */*install_not_locked_twice
+bmc: chformal -assert -remove */*one_lock */*lock_kept */*beat_empty_way */*one_request
 
 [files]
 l1_lock_formal.sv

@@ -2,27 +2,27 @@
 # l2_fill.sby : L2 exactly-once fill delivery proofs
 # =============================================================================
 [tasks]
-prove flat
-prove_once flat
+prove_mshr flat
+prove_answer flat
 bmc
 cover
 
 [options]
-prove: timeout 600
-prove_once: timeout 300
-bmc: timeout 600
+prove_mshr: timeout 300
+prove_answer: timeout 600
+bmc: timeout 900
 cover: timeout 600
-prove: mode prove
-prove_once: mode prove
-prove_once: depth 3
+prove_mshr: mode prove
+prove_mshr: depth 3
+prove_answer: mode prove
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
-prove_once: smtbmc yices
+prove_mshr: smtbmc yices
+prove_answer: abc pdr
 bmc: smtbmc boolector
 cover: smtbmc boolector
 
@@ -37,8 +37,9 @@ flat: flatten
 flat: techmap
 flat: setundef -anyseq
 flat: opt -fast
-prove: chformal -assert -remove */cpl_grant_once */req_ready_idle */rsp_line */rsp_requested */g_id?2?.id_beats */*granted_taken
-prove_once: chformal -assert -remove */*id_busy */*id_beats */alloc_free */ar_once */cpl_after_read */cpl_leave_once */rsp_requested */rsp_first */rsp_second */rsp_line */req_ready_idle
+prove_mshr: chformal -assert -remove */rsp_requested */rsp_first */rsp_second */rsp_line */req_ready_idle
+prove_answer: chformal -assert -remove */* */rsp_first %d */rsp_second %d
+bmc: chformal -assert -remove */* */rsp_requested %d */rsp_line %d */req_ready_idle %d
 
 [files]
 l2_fill_formal.sv

@@ -342,10 +342,37 @@ module l2_fill_formal (
         if (rst_n && run_reg) begin
           granted_taken :
           assert (!cpl_granted_reg[id] || (dut.u_mshr.taken_reg[id] && dut.u_mshr.busy_reg[id]));
+
+          // an ID reads only between its read address and its last beat,
+          // and its beat count starts at zero
+          read_open : assert (ar_open_reg[id] == (id_state_reg[id] == ID_READ));
+          count_clear : assert ((id_state_reg[id] == ID_READ) || (r_count_reg[id] == 2'd0));
+          alloc_beat : assert ((id_state_reg[id] != ID_ALLOC) || (dut.u_mshr.beat_reg[id] == 2'd0));
+          pend_alloc : assert (!dut.u_mshr.ar_pend_reg[id] || (id_state_reg[id] == ID_ALLOC));
+          granted_done : assert (!cpl_granted_reg[id] || (id_state_reg[id] == ID_DONE));
+          read_done :
+          assert (!(dut.u_mshr.busy_reg[id] && dut.u_mshr.done_reg[id]) || (id_state_reg[id] == ID_DONE));
+          alloc_pending :
+          assert ((id_state_reg[id] != ID_ALLOC) || dut.u_mshr.ar_pend_reg[id] ||
+                  (dut.u_mshr.ar_valid_reg && (dut.u_mshr.ar_id_reg == id)));
         end
       end
     end
   endgenerate
+
+  always @(*) begin
+    if (rst_n && run_reg) begin
+      // a completion in the pipeline was granted
+      b_granted : assert (!(dut.b_valid_reg && dut.b_src_reg[0]) || cpl_granted_reg[dut.b_mshr_reg]);
+      c_granted : assert (!(dut.c_valid_reg && dut.c_src_reg[0]) || cpl_granted_reg[dut.c_mshr_reg]);
+      bc_distinct :
+      assert (!(dut.b_valid_reg && dut.b_src_reg[0] && dut.c_valid_reg && dut.c_src_reg[0]) ||
+              (dut.b_mshr_reg != dut.c_mshr_reg));
+      ar_sent_once :
+      assert (!dut.u_mshr.ar_valid_reg || ((id_state_reg[dut.u_mshr.ar_id_reg] == ID_ALLOC) &&
+                                           !dut.u_mshr.ar_pend_reg[dut.u_mshr.ar_id_reg]));
+    end
+  end
 
   // ===========================================================================
   // Reachability

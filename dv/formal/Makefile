@@ -17,7 +17,7 @@ export TMPDIR := /tmp
 # failure, a time-out or an undecided proof, which stops make.
 PROOFS        := l1_lock l2_fill fifo slotmap
 
-l1_lock_TASKS ?= prove bmc cover
+l1_lock_TASKS ?= prove prove_refill cover
 l2_fill_TASKS ?= prove_mshr prove_answer bmc cover
 fifo_TASKS    ?= prove cover
 slotmap_TASKS ?= prove cover

@@ -1,24 +1,24 @@
 # =============================================================================
-# l1_lock.sby : L1 lock retention proof
+# l1_lock.sby : L1 lock retention proofs
 # =============================================================================
 [tasks]
 prove
-bmc
+prove_refill
 cover
 
 [options]
 prove: timeout 300
-bmc: timeout 600
+prove_refill: timeout 600
 cover: timeout 300
 prove: mode prove
-bmc: mode bmc
-bmc: depth 16
+prove_refill: mode prove
+prove_refill: depth 4
 cover: mode cover
 cover: depth 20
 
 [engines]
 prove: abc pdr
-bmc: smtbmc boolector
+prove_refill: smtbmc boolector
 cover: smtbmc boolector
 
 [script]
@@ -28,8 +28,10 @@ setundef -undriven -anyseq
 prep -top l1_lock_formal
 memory_map
 opt -fast
-prove: chformal -assert -remove */*tag_kept */*refill_own_way */*install_tag */*install_not_locked_twice
-bmc: chformal -assert -remove */*one_lock */*lock_kept */*beat_empty_way */*one_request
+prove: chformal -assert -remove */* */*one_lock %d */*lock_kept %d */*beat_empty_way %d */*one_request %d
+# PDR proves one_lock for every set (set_one_lock) and the other three, so
+# they hold in every reachable state and the induction may take them as given
+prove_refill: chformal -assert2assume */*one_lock */*lock_kept */*beat_empty_way */*one_request
 
 [files]
 l1_lock_formal.sv

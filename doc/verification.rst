@@ -1456,11 +1456,8 @@ engines, depths, time limits and run times.
 =============================================  =================================  ===============================
 Property                                       Proof                              Status
 =============================================  =================================  ===============================
-Locked lines are never evicted or lost on      ``l1_lock`` on ``rdn_l1i``         lock kept and one lock per set
-refetch                                                                           and fill into an empty way
-                                                                                  unbounded, tag kept, refill into
-                                                                                  the locked way and install
-                                                                                  rules to depth 16
+Locked lines are never evicted or lost on      ``l1_lock`` on ``rdn_l1i``         unbounded, every property
+refetch
 Each fill response is delivered exactly once   ``l2_fill`` on ``rdn_l2``          MSHR life, read beats, answer
                                                                                   beats in order, completion
                                                                                   granted and freed once

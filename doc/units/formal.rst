@@ -18,19 +18,21 @@ because Yosys reads only immediate assertions and a clocked
 as concurrent SVA in bound checkers, which run in the unit testbenches in
 both simulators (section `Simulation checkers`_).
 
-A prove task (``prove``, ``prove_mshr``, ``prove_answer``) is unbounded. It
-uses ABC's PDR engine, or k-induction with Yices where the harness carries
-the invariants that make the induction step hold. A ``bmc`` task checks from reset to a stated depth, and a ``cover``
-task shows that the traffic the properties speak of is reachable. A property
-that no unbounded engine settles within the time limit is checked by ``bmc``
-only, and its depth and the reason are given with it.
+A prove task (``prove``, ``prove_refill``, ``prove_mshr``,
+``prove_answer``) is unbounded. It uses ABC's PDR engine, or k-induction
+with Yices or Boolector where the harness carries the invariants that make
+the induction step hold. A ``bmc`` task checks from reset to a stated depth,
+and a ``cover`` task shows that the traffic the properties speak of is
+reachable. A property that no unbounded engine settles within the time limit
+is checked by ``bmc`` only, and its depth and the reason are given with it.
 
 The proofs are listed below.
 
 =========  ==================  ==============================  =====================
 Folder     Unit                Size in the proof               Tasks
 =========  ==================  ==============================  =====================
-l1_lock    ``rdn_l1i``         2 sets (``SET_W`` 1), 2 ways    prove, bmc, cover
+l1_lock    ``rdn_l1i``         2 sets (``SET_W`` 1), 2 ways    prove, prove_refill,
+                                                               cover
 l2_fill    ``rdn_l2``          4 sets (``SET_W`` 2), 4 ways,   prove_mshr,
                                4 MSHRs                         prove_answer, bmc,
                                                                cover
@@ -43,48 +45,43 @@ Results
 
 ``make formal BUILD=build`` ran every task below with ``sby -j 2``. The
 times are wall-clock times of each task as sby reports them. The machine ran
-the jobs of other users at the same time (load average about 70 on eight
+the jobs of other users at the same time (load average 30 to 60 on eight
 cores), so the times are long against an idle machine.
 
 ========================  =======================  ================  =====  =========  =====  ======
 Task                      Properties               Engine            Depth  Unbounded  Time   Result
 ========================  =======================  ================  =====  =========  =====  ======
-``l1_lock`` prove         4 of 8                   abc pdr           none   yes        24 s   pass
-``l1_lock`` bmc           4 of 8                   smtbmc boolector  16     no         138 s  pass
-``l1_lock`` cover         2 cover points           smtbmc boolector  20     no         38 s   pass
-``l2_fill`` prove_mshr    13 of 18, 12 invariants  smtbmc yices      3      yes        68 s   pass
-``l2_fill`` prove_answer  2 of 18                  abc pdr           none   yes        220 s  pass
-``l2_fill`` bmc           3 of 18                  smtbmc boolector  20     no         337 s  pass
-``l2_fill`` cover         3 cover points           smtbmc boolector  24     no         219 s  pass
-``fifo`` prove            3, 27 invariants         smtbmc yices      8      yes        2 s    pass
-``fifo`` cover            3 cover points           smtbmc yices      36     no         41 s   pass
+``l1_lock`` prove         4 of 8                   abc pdr           none   yes        25 s   pass
+``l1_lock`` prove_refill  4 of 8, 23 invariants    smtbmc boolector  4      yes        124 s  pass
+``l1_lock`` cover         2 cover points           smtbmc boolector  20     no         35 s   pass
+``l2_fill`` prove_mshr    13 of 18, 12 invariants  smtbmc yices      3      yes        209 s  pass
+``l2_fill`` prove_answer  2 of 18                  abc pdr           none   yes        210 s  pass
+``l2_fill`` bmc           3 of 18                  smtbmc boolector  20     no         288 s  pass
+``l2_fill`` cover         3 cover points           smtbmc boolector  24     no         198 s  pass
+``fifo`` prove            3, 27 invariants         smtbmc yices      8      yes        1 s    pass
+``fifo`` cover            3 cover points           smtbmc yices      36     no         35 s   pass
 ``slotmap`` prove         2, 4 invariants          smtbmc yices      4      yes        2 s    pass
 ``slotmap`` cover         1 cover point            smtbmc yices      48     no         2 s    pass
 ========================  =======================  ================  =====  =========  =====  ======
 
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. The whole
-``make formal`` took 8 minutes 42 seconds and 7 minutes 59 seconds of
-processor time, with at most two tasks at once. Of the 31 properties, 24
-are proven unbounded and 7 to a stated depth.
+``make formal`` took 7 minutes 33 seconds and 7 minutes 35 seconds of
+processor time, with at most two tasks at once. Of the 31 properties, 28
+are proven unbounded and 3 to a stated depth.
 
 A bmc task checks only the properties that no prove task holds. The time
 limits are set in each ``.sby`` file: 300 s for the L1 prove and cover tasks
-and 600 s for its bmc, 300 s for ``prove_mshr``, 600 s for ``prove_answer``
+and 600 s for ``prove_refill``, 600 s for ``prove_mshr``, ``prove_answer``
 and the L2 cover and 900 s for the L2 bmc, 120 s and 480 s for the FIFO
 prove and cover, and 120 s for both slot map tasks.
 
-The properties that stay bounded are listed below, each with its depth.
+The properties that stay bounded are listed below, with their depth. All
+three are of the L2.
 
 ============================  =====  ================================================
 Property                      Depth  Reason
 ============================  =====  ================================================
-``tag_kept``                  16     PDR proved the other four L1 properties and
-``refill_own_way``                   left these undecided after 900 s. The induction
-``install_tag``                      step needs invariants on the check bits of the
-``install_not_locked_twice``         tags, which the cache never resets, on the way
-                                     claim and on the fill state, which the harness
-                                     does not state.
 ``rsp_requested``             20     PDR did not settle them within the limit. The
 ``rsp_line``                         induction step needs invariants that tie every
 ``req_ready_idle``                   answer in the decide and response stages, and
@@ -170,21 +167,37 @@ Property                      Statement                                         
 ``one_lock``                  at most one locked way per set                    prove
 ``lock_kept``                 a locked way stays locked unless dropped as       prove
                               above
-``tag_kept``                  a locked way keeps its tag under the same rule    bmc
-``refill_own_way``            a request for a line that has a locked way        bmc
+``tag_kept``                  a locked way keeps its tag under the same rule    prove_refill
+``refill_own_way``            a request for a line that has a locked way        prove_refill
                               fills that way
-``install_tag``               a way becomes valid only in the cycle after a     bmc
+``install_tag``               a way becomes valid only in the cycle after a     prove_refill
                               fill of the line its tag names completes in it
-``install_not_locked_twice``  a line is never installed beside a locked         bmc
+``install_not_locked_twice``  a line is never installed beside a locked         prove_refill
                               copy of itself
 ``beat_empty_way``            fill data is never written into a valid way       prove
 ``one_request``               L1 has one request outstanding (harness)          prove
 ============================  ================================================  ============
 
-Depth 16 covers a lock preload with its fill, or a demand fill followed by a
-parity repair. It does not cover a lock fill followed by a refetch and a
-further fill (about 30 cycles). The cover task reaches a lock preload
-installed in 8 cycles and a refetch of a locked way in 9.
+``prove`` proves four properties with PDR, and ``one_lock`` for every set at
+once (``set_one_lock``). ``prove_refill`` proves the other four by
+k-induction and takes the first four and ``set_one_lock`` as assumptions,
+which is sound because PDR shows that they hold in every reachable state. PDR alone had left
+these four undecided after 900 s. The invariants of ``prove_refill`` are
+assertions of the harness and hold for every set and way. Each tag of a
+valid or locked way, of the way of a fill in flight and of a waiting repair
+carries correct check bits, because the tags are never reset and only the
+cache writes them. A set holds a line in at most one of its ways that are
+valid or locked. The way of a fill in flight
+holds the fill's tag and the other way holds no copy of that line, the same
+holds for a way claimed in this cycle, and a claim of a locked way keeps
+its tag. A waiting repair keeps the tag of its way, has no copy in the other
+way and is not the line being filled. The F2 tag copies equal the stored
+tags unless one was written in the F1 cycle, and a miss in F2 found no valid
+copy of its line. Fill beats wait only for the fill in flight after its
+request was taken, and beat 1 comes after beat 0. With the same-cycle yield
+of the repair taken out of the RTL, which is the case of the counterexample
+below, ``prove_refill`` fails on ``repair_tag_kept``. The cover task reaches
+a lock preload installed in 8 cycles and a refetch of a locked way in 9.
 
 Counterexample
 --------------
@@ -208,9 +221,8 @@ preload request took the way that the preload had just chosen.
 
 The repair now yields to a request issued to its way in the same cycle, and
 the fetch replays as an ordinary miss. The directed test
-``dv/fetch/tb_l1_race`` reproduces the case and passes on the current design.
-The bounded proof does not reach the case, so the simulation checker covers
-it.
+``dv/fetch/tb_l1_race`` reproduces the case and passes on the current design,
+and ``prove_refill`` now covers it.
 
 L2 fill delivery
 ================

@@ -8,7 +8,7 @@ bmc
 cover
 
 [options]
-prove_mshr: timeout 300
+prove_mshr: timeout 600
 prove_answer: timeout 600
 bmc: timeout 900
 cover: timeout 600

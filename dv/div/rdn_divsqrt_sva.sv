@@ -19,7 +19,8 @@ module rdn_divsqrt_sva (
     input [31:0] divisor_reg,
     input [ 6:0] first_estimate,
     input [ 6:0] second_estimate,
-    input        stepping
+    input        stepping,
+    input        normalized
 );
 
   localparam LATENCY = 20;
@@ -83,7 +84,7 @@ module rdn_divsqrt_sva (
   // ===========================================================================
   a_divide_residual_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && !sqrt_reg && !zero_reg |-> (residual < divisor_wide) && (residual > -divisor_wide));
+      normalized && !sqrt_reg && !zero_reg |-> (residual < divisor_wide) && (residual > -divisor_wide));
 
   a_estimate_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) stepping && !zero_reg |-> ($signed(
@@ -127,5 +128,6 @@ bind rdn_divsqrt rdn_divsqrt_sva u_sva (
     .divisor_reg    (divisor_reg),
     .first_estimate (u_step_first.estimate),
     .second_estimate(u_step_second.estimate),
-    .stepping       (state_reg == STATE_STEP)
+    .stepping       (state_reg == STATE_STEP),
+    .normalized     (busy && (state_reg != STATE_NORM))
 );

@@ -40,9 +40,9 @@ module rdn_divsqrt (
   // ===========================================================================
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
-  localparam [STATE_W-1:0] STATE_STEP = 2'd1;
-  localparam [STATE_W-1:0] STATE_FIX = 2'd2;
-  localparam [STATE_W-1:0] STATE_SIGN = 2'd3;
+  localparam [STATE_W-1:0] STATE_NORM = 2'd1;
+  localparam [STATE_W-1:0] STATE_STEP = 2'd2;
+  localparam [STATE_W-1:0] STATE_FINISH = 2'd3;
 
   reg  [   STATE_W-1:0] state_reg;
   reg  [   STATE_W-1:0] state_next;
@@ -58,6 +58,8 @@ module rdn_divsqrt (
   reg                   zero_reg;
   reg                   negate_reg;
   reg  [   SHIFT_W-1:0] shift_reg;
+  reg  [   SHIFT_W-1:0] norm_shift_reg;
+  reg  [   SHIFT_W-1:0] count_value_reg;
   reg  [    DEST_W-1:0] dest_reg;
 
   // recurrence
@@ -67,7 +69,6 @@ module rdn_divsqrt (
   reg  [QUOTIENT_W-1:0] quotient_minus_reg;
   reg  [    DATA_W-1:0] dividend_low_reg;
   reg  [    DATA_W-1:0] divisor_reg;
-  reg  [    DATA_W-1:0] magnitude_reg;
 
   wire                  accept = start && !kill;
 
@@ -107,7 +108,7 @@ module rdn_divsqrt (
   endfunction
 
   // ===========================================================================
-  // Normalization (start cycle)
+  // Sign removal and count (start cycle)
   // ===========================================================================
   // Codes 5 to 7 are never issued and run as SQRT.
   wire start_signed = (func == `RDN_DIV_DIV) || (func == `RDN_DIV_REM);
@@ -119,11 +120,11 @@ module rdn_divsqrt (
   wire [DATA_W-1:0] abs_a = sign_a ? (~a + 1'b1) : a;
   wire [DATA_W-1:0] abs_b = sign_b ? (~b + 1'b1) : b;
 
-  // The count is taken from the operand itself, beside the sign removal, so
-  // that only the negation and the shift are in series. A negative operand
-  // is counted in its complement, which has the leading zeros of its
-  // magnitude unless the magnitude is a power of two. Its complement is then
-  // a run of low ones, and the magnitude has one leading zero less.
+  // The count is taken from the operand itself, beside the sign removal. A
+  // negative operand is counted in its complement, which has the leading
+  // zeros of its magnitude unless the magnitude is a power of two. Its
+  // complement is then a run of low ones, and the magnitude has one leading
+  // zero less.
   wire count_sign = start_sqrt ? sign_a : sign_b;
   wire [DATA_W-1:0] count_operand = start_sqrt ? a : b;
   wire [DATA_W-1:0] count_input = count_operand ^ {DATA_W{count_sign}};
@@ -137,28 +138,30 @@ module rdn_divsqrt (
                                    count_result[SHIFT_W-1:0] - {{(SHIFT_W - 1) {1'b0}}, count_power};
 
   // The radicand moves by an even amount, so its root moves by half.
-  wire [   SHIFT_W-1:0] norm_shift = count_zero ? {SHIFT_W{1'b0}} :
-                                      start_sqrt ? {count_value[SHIFT_W-1:1], 1'b0} : count_value;
+  wire [SHIFT_W-1:0] norm_shift = count_zero ? {SHIFT_W{1'b0}} :
+                                  start_sqrt ? {count_value[SHIFT_W-1:1], 1'b0} : count_value;
 
-  // Each shifter takes its amount from its own net, so that no amount bit
-  // drives all 96 multiplexers. The upper dividend word is a shifted right
-  // by 32 - s, taken as a shift of a/2 by the complement of s. The divisor
-  // is shifted by the raw count, which differs from s only where the
-  // divisor is zero or unused.
-  wire [DATA_W-1:0] dividend_high = (abs_a >> 1) >> (~norm_shift);
-  wire [DATA_W-1:0] dividend_low = abs_a << norm_shift;
-  wire [2*DATA_W-1:0] dividend_wide = {dividend_high, dividend_low};
-  wire [DATA_W-1:0] divisor_norm = abs_b << count_value;
-
-  // A square root starts from S = 1 with residual x - 1.
-  wire [RESIDUAL_W-1:0] start_residual = start_sqrt ? {4'hF, dividend_wide[DATA_W-1:0]} :
-                                                      {4'h0, dividend_wide[2*DATA_W-1:DATA_W]};
-
-  wire [   SHIFT_W-1:0] start_final_shift = start_sqrt      ? {1'b0, count_value[SHIFT_W-1:1]} :
-                                            start_remainder ? norm_shift : {SHIFT_W{1'b0}};
+  wire [SHIFT_W-1:0] start_final_shift = start_sqrt      ? {1'b0, count_value[SHIFT_W-1:1]} :
+                                         start_remainder ? norm_shift : {SHIFT_W{1'b0}};
 
   // The ISA gives all ones for any quotient by zero, unsigned or not.
   wire start_negate = start_remainder ? sign_a : (!start_sqrt && !count_zero && (sign_a ^ sign_b));
+
+  // ===========================================================================
+  // Normalizing shift (second cycle)
+  // ===========================================================================
+  // The magnitudes wait in the dividend and divisor registers for one cycle,
+  // because the negation, the count and the shift do not fit one cycle in
+  // series. The upper dividend word is the magnitude shifted right by 32 - s,
+  // taken as a shift of half the magnitude by the complement of s. The
+  // divisor is shifted by the raw count, which differs from s only where the
+  // divisor is zero or unused.
+  wire [DATA_W-1:0] dividend_high = (dividend_low_reg >> 1) >> (~norm_shift_reg);
+  wire [DATA_W-1:0] dividend_low = dividend_low_reg << norm_shift_reg;
+  wire [DATA_W-1:0] divisor_norm = divisor_reg << count_value_reg;
+
+  // A square root starts from S = 1 with residual x - 1.
+  wire [RESIDUAL_W-1:0] norm_residual = sqrt_reg ? {4'hF, dividend_low} : {4'h0, dividend_high};
 
   // ===========================================================================
   // Double step
@@ -206,32 +209,28 @@ module rdn_divsqrt (
   );
 
   // ===========================================================================
-  // Remainder and quotient correction
+  // Correction, scaling and sign (last cycle)
   // ===========================================================================
+  // Both corrections are carried to the end, scaled and signed, and the sign
+  // of the residual picks one of them last, because its carry chain is the
+  // longest input of this cycle.
   wire [RESIDUAL_W-1:0] residual = sum_reg + carry_reg;
   wire [DATA_W-1:0] residual_restored = sum_reg[DATA_W-1:0] + carry_reg[DATA_W-1:0] + divisor_reg;
   wire residual_negative = residual[RESIDUAL_W-1];
 
-  wire [    DATA_W-1:0] quotient_final = residual_negative ? quotient_minus_reg[DATA_W-1:0] :
-                                                             quotient_reg[DATA_W-1:0];
-  wire [DATA_W-1:0] remainder_final = residual_negative ? residual_restored : residual[DATA_W-1:0];
-
   // A zero divisor leaves the residual a plain shift of the dividend, so the
   // remainder comes out as the dividend and only the quotient is forced.
-  reg [DATA_W-1:0] magnitude_next;
+  wire [DATA_W-1:0] forced = sqrt_reg ? {DATA_W{1'b0}} : ALL_ONES;
+  wire [DATA_W-1:0] kept_magnitude = remainder_reg ? residual[DATA_W-1:0] :
+                                     zero_reg ? forced : quotient_reg[DATA_W-1:0];
+  wire [DATA_W-1:0] restored_magnitude = remainder_reg ? residual_restored :
+                                         zero_reg ? forced : quotient_minus_reg[DATA_W-1:0];
 
-  always @(*) begin
-    if (remainder_reg) magnitude_next = remainder_final;
-    else if (!zero_reg) magnitude_next = quotient_final;
-    else if (sqrt_reg) magnitude_next = {DATA_W{1'b0}};
-    else magnitude_next = ALL_ONES;
-  end
-
-  // ===========================================================================
-  // Scaling and sign
-  // ===========================================================================
-  wire [DATA_W-1:0] magnitude_scaled = magnitude_reg >> shift_reg;
-  wire [DATA_W-1:0] result_next = negate_reg ? (~magnitude_scaled + 1'b1) : magnitude_scaled;
+  wire [DATA_W-1:0] kept_scaled = kept_magnitude >> shift_reg;
+  wire [DATA_W-1:0] restored_scaled = restored_magnitude >> shift_reg;
+  wire [DATA_W-1:0] kept_result = negate_reg ? (~kept_scaled + 1'b1) : kept_scaled;
+  wire [DATA_W-1:0] restored_result = negate_reg ? (~restored_scaled + 1'b1) : restored_scaled;
+  wire [DATA_W-1:0] result_next = residual_negative ? restored_result : kept_result;
 
   // ===========================================================================
   // Control
@@ -240,16 +239,15 @@ module rdn_divsqrt (
     state_next = state_reg;
     count_next = count_reg;
     case (state_reg)
+      STATE_NORM: state_next = STATE_STEP;
       STATE_STEP: begin
         count_next = count_reg + 1'b1;
-        if (count_reg == LAST_DOUBLE_STEP) state_next = STATE_FIX;
+        if (count_reg == LAST_DOUBLE_STEP) state_next = STATE_FINISH;
       end
-      STATE_FIX:  state_next = STATE_SIGN;
-      STATE_SIGN: state_next = STATE_IDLE;
-      default:    state_next = STATE_IDLE;
+      default: state_next = STATE_IDLE;
     endcase
     if (accept) begin
-      state_next = STATE_STEP;
+      state_next = STATE_NORM;
       count_next = {COUNT_W{1'b0}};
     end else if (kill) begin
       state_next = STATE_IDLE;
@@ -266,8 +264,8 @@ module rdn_divsqrt (
     end else begin
       state_reg <= state_next;
       count_reg <= count_next;
-      done_reg  <= (state_reg == STATE_SIGN) && !kill;
-      if (state_reg == STATE_SIGN) begin
+      done_reg  <= (state_reg == STATE_FINISH) && !kill;
+      if (state_reg == STATE_FINISH) begin
         done_dest_reg <= dest_reg;
         result_reg    <= result_next;
       end
@@ -279,17 +277,22 @@ module rdn_divsqrt (
   // ===========================================================================
   always @(posedge clk) begin
     if (start) begin
-      sqrt_reg           <= start_sqrt;
-      remainder_reg      <= start_remainder;
-      zero_reg           <= count_zero;
-      negate_reg         <= start_negate;
-      shift_reg          <= start_final_shift;
-      dest_reg           <= dest;
-      sum_reg            <= start_residual;
+      sqrt_reg         <= start_sqrt;
+      remainder_reg    <= start_remainder;
+      zero_reg         <= count_zero;
+      negate_reg       <= start_negate;
+      shift_reg        <= start_final_shift;
+      norm_shift_reg   <= norm_shift;
+      count_value_reg  <= count_value;
+      dest_reg         <= dest;
+      dividend_low_reg <= abs_a;
+      divisor_reg      <= abs_b;
+    end else if (state_reg == STATE_NORM) begin
+      sum_reg            <= norm_residual;
       carry_reg          <= {RESIDUAL_W{1'b0}};
-      quotient_reg       <= start_sqrt ? ONE : {QUOTIENT_W{1'b0}};
+      quotient_reg       <= sqrt_reg ? ONE : {QUOTIENT_W{1'b0}};
       quotient_minus_reg <= {QUOTIENT_W{1'b0}};
-      dividend_low_reg   <= start_sqrt ? {DATA_W{1'b0}} : dividend_wide[DATA_W-1:0];
+      dividend_low_reg   <= sqrt_reg ? {DATA_W{1'b0}} : dividend_low;
       divisor_reg        <= divisor_norm;
     end else if (state_reg == STATE_STEP) begin
       sum_reg            <= step_sum;
@@ -298,8 +301,6 @@ module rdn_divsqrt (
       quotient_minus_reg <= step_quotient_minus;
       dividend_low_reg   <= {dividend_low_reg[DATA_W-3:0], 2'b00};
     end
-
-    if (state_reg == STATE_FIX) magnitude_reg <= magnitude_next;
   end
 
   assign busy      = (state_reg != STATE_IDLE);

@@ -50,10 +50,11 @@ which ``start`` is presented.
 Cycle  State        Work
 =====  ===========  ========================================================
 0      idle         sign removal and leading-zero count side by side,
-                    normalizing shift, operands loaded
-1-16   ``STEP``     two radix-2 steps each, digits 1 to 32
-17     ``FIX``      residual added, negative residual corrected
-18     ``SIGN``     right shift by the normalization, sign applied
+                    magnitudes and count registered
+1      ``NORM``     normalizing shift, recurrence registers loaded
+2-17   ``STEP``     two radix-2 steps each, digits 1 to 32
+18     ``FINISH``   residual added, negative residual corrected, right
+                    shift by the normalization, sign applied
 19     idle         ``done`` asserted with ``result`` and ``done_dest``
 =====  ===========  ========================================================
 
@@ -73,9 +74,21 @@ steps the quotient is Q, or QM when the residual is negative. The remainder
 is the residual (plus the divisor when negative) shifted right by s. The
 signs of the quotient and remainder are applied last.
 
+Both corrections are formed side by side in ``FINISH``, scaled and signed,
+and the sign of the residual selects one of them at the end. The sign is
+folded into the sums so that no incrementer follows the shift. The
+on-the-fly registers keep QM equal to Q less one unit in the low word, so
+the negated quotient -Q is the complement of QM and -QM is the complement
+of QM plus one, which is formed from the register beside the residual
+sum. A negated remainder r is taken as the complement of r - 1, where the
+-1 is one more operand of the residual sum. Its low s bits are zero, so an
+arithmetic right shift by s scales it exactly.
+
 The leading zeros are counted on the operand itself rather than on its
-magnitude, so that the count runs beside the negation and only the negation
-and the shift are in series in the start cycle. A negative operand is
+magnitude, so that the count runs beside the negation in the start cycle.
+The magnitudes wait in the dividend and divisor registers, and the shift
+takes ``NORM``, because the negation, the count and the shift do not fit
+one cycle in series. A negative operand is
 counted in its one's complement, which has the leading zeros of the
 magnitude, except when the magnitude is a power of two. The complement is
 then a run of low ones (zero for -1), which is detected without a carry
@@ -93,7 +106,7 @@ Registers
 ---------
 
 The datapath registers are listed below. They are loaded by ``start`` and
-are not reset. The control state, ``done``, ``done_dest`` and ``result`` are
+in ``NORM`` and are not reset. The control state, ``done``, ``done_dest`` and ``result`` are
 reset.
 
 ======================  =====  ===============================================
@@ -104,11 +117,13 @@ Register                Width  Contents
 ``carry_reg``           36     residual carry word
 ``quotient_reg``        33     Q, 1 integer and 32 fraction bits
 ``quotient_minus_reg``  33     QM
-``dividend_low_reg``    32     dividend bits not yet in the residual
-``divisor_reg``         32     normalized divisor
-``magnitude_reg``       32     corrected quotient, remainder or root before
-                               scaling and sign
-``state_reg``           2      ``IDLE``, ``STEP``, ``FIX``, ``SIGN``
+``dividend_low_reg``    32     magnitude of a until ``NORM``, then dividend
+                               bits not yet in the residual
+``divisor_reg``         32     magnitude of b until ``NORM``, then normalized
+                               divisor
+``norm_shift_reg``      5      dividend shift s for ``NORM``
+``count_value_reg``     5      divisor shift for ``NORM``
+``state_reg``           2      ``IDLE``, ``NORM``, ``STEP``, ``FINISH``
 ``count_reg``           4      double step in ``STEP``
 ======================  =====  ===============================================
 

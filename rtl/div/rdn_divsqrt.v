@@ -215,21 +215,37 @@ module rdn_divsqrt (
   // of the residual picks one of them last, because its carry chain is the
   // longest input of this cycle.
   wire [RESIDUAL_W-1:0] residual = sum_reg + carry_reg;
-  wire [DATA_W-1:0] residual_restored = sum_reg[DATA_W-1:0] + carry_reg[DATA_W-1:0] + divisor_reg;
   wire residual_negative = residual[RESIDUAL_W-1];
+
+  // A negative remainder is taken as ~(r - 1), so the negation costs a
+  // constant in the same sum instead of an incrementer after the shift. Its
+  // low bits are zero, so an arithmetic shift scales it exactly.
+  wire [RESIDUAL_W-1:0] borrow = {RESIDUAL_W{negate_reg}};
+  wire [RESIDUAL_W-1:0] divisor_wide = {{(RESIDUAL_W - DATA_W) {1'b0}}, divisor_reg};
+  wire [RESIDUAL_W-1:0] kept_sum = sum_reg + carry_reg + borrow;
+  wire [RESIDUAL_W-1:0] restored_sum = sum_reg + carry_reg + divisor_wide + borrow;
+  wire signed [RESIDUAL_W-1:0] kept_signed = kept_sum ^ borrow;
+  wire signed [RESIDUAL_W-1:0] restored_signed = restored_sum ^ borrow;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the remainder fits the low word once scaled
+  wire [RESIDUAL_W-1:0] kept_remainder = kept_signed >>> shift_reg;
+  wire [RESIDUAL_W-1:0] restored_remainder = restored_signed >>> shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The decremented quotient is the quotient less one unit in the low word,
+  // so the negated quotient is its complement.
+  wire [DATA_W-1:0] quotient_low = quotient_reg[DATA_W-1:0];
+  wire [DATA_W-1:0] quotient_minus_low = quotient_minus_reg[DATA_W-1:0];
+  wire [DATA_W-1:0] kept_quotient = negate_reg ? ~quotient_minus_low : quotient_low;
+  wire [DATA_W-1:0] restored_quotient = negate_reg ? (~quotient_minus_low + 1'b1) : quotient_minus_low;
 
   // A zero divisor leaves the residual a plain shift of the dividend, so the
   // remainder comes out as the dividend and only the quotient is forced.
   wire [DATA_W-1:0] forced = sqrt_reg ? {DATA_W{1'b0}} : ALL_ONES;
-  wire [DATA_W-1:0] kept_magnitude = remainder_reg ? residual[DATA_W-1:0] :
-                                     zero_reg ? forced : quotient_reg[DATA_W-1:0];
-  wire [DATA_W-1:0] restored_magnitude = remainder_reg ? residual_restored :
-                                         zero_reg ? forced : quotient_minus_reg[DATA_W-1:0];
-
-  wire [DATA_W-1:0] kept_scaled = kept_magnitude >> shift_reg;
-  wire [DATA_W-1:0] restored_scaled = restored_magnitude >> shift_reg;
-  wire [DATA_W-1:0] kept_result = negate_reg ? (~kept_scaled + 1'b1) : kept_scaled;
-  wire [DATA_W-1:0] restored_result = negate_reg ? (~restored_scaled + 1'b1) : restored_scaled;
+  wire [DATA_W-1:0] kept_result = remainder_reg ? kept_remainder[DATA_W-1:0] :
+                                  zero_reg ? forced : (kept_quotient >> shift_reg);
+  wire [DATA_W-1:0] restored_result = remainder_reg ? restored_remainder[DATA_W-1:0] :
+                                      zero_reg ? forced : (restored_quotient >> shift_reg);
   wire [DATA_W-1:0] result_next = residual_negative ? restored_result : kept_result;
 
   // ===========================================================================

@@ -81,7 +81,9 @@ on-the-fly registers keep QM equal to Q less one unit in the low word, so
 the negated quotient -Q is the complement of QM and -QM is the complement
 of QM plus one, which is formed from the register beside the residual
 sum. A negated remainder r is taken as the complement of r - 1, where the
--1 is one more operand of the residual sum. Its low s bits are zero, so an
+-1 is one more operand of the residual sum. The restoring operand, the
+divisor less one for a negated remainder, is added during the steps into
+``restore_reg``, so each correction is a sum of three words. Its low s bits are zero, so an
 arithmetic right shift by s scales it exactly.
 
 The leading zeros are counted on the operand itself rather than on its
@@ -121,6 +123,7 @@ Register                Width  Contents
                                bits not yet in the residual
 ``divisor_reg``         32     magnitude of b until ``NORM``, then normalized
                                divisor
+``restore_reg``         36     divisor, less one for a negated remainder
 ``norm_shift_reg``      5      dividend shift s for ``NORM``
 ``count_value_reg``     5      divisor shift for ``NORM``
 ``state_reg``           2      ``IDLE``, ``NORM``, ``STEP``, ``FINISH``

@@ -69,6 +69,7 @@ module rdn_divsqrt (
   reg  [QUOTIENT_W-1:0] quotient_minus_reg;
   reg  [    DATA_W-1:0] dividend_low_reg;
   reg  [    DATA_W-1:0] divisor_reg;
+  reg  [RESIDUAL_W-1:0] restore_reg;
 
   wire                  accept = start && !kill;
 
@@ -163,6 +164,11 @@ module rdn_divsqrt (
   // A square root starts from S = 1 with residual x - 1.
   wire [RESIDUAL_W-1:0] norm_residual = sqrt_reg ? {4'hF, dividend_low} : {4'h0, dividend_high};
 
+  // The divisor that restores a negative residual, less one for a negated
+  // remainder, is summed during the steps, where the divisor stands still.
+  wire [RESIDUAL_W-1:0] restore_next = {{(RESIDUAL_W - DATA_W) {1'b0}}, divisor_reg} +
+                                       {RESIDUAL_W{negate_reg}};
+
   // ===========================================================================
   // Double step
   // ===========================================================================
@@ -221,9 +227,8 @@ module rdn_divsqrt (
   // constant in the same sum instead of an incrementer after the shift. Its
   // low bits are zero, so an arithmetic shift scales it exactly.
   wire [RESIDUAL_W-1:0] borrow = {RESIDUAL_W{negate_reg}};
-  wire [RESIDUAL_W-1:0] divisor_wide = {{(RESIDUAL_W - DATA_W) {1'b0}}, divisor_reg};
   wire [RESIDUAL_W-1:0] kept_sum = sum_reg + carry_reg + borrow;
-  wire [RESIDUAL_W-1:0] restored_sum = sum_reg + carry_reg + divisor_wide + borrow;
+  wire [RESIDUAL_W-1:0] restored_sum = sum_reg + carry_reg + restore_reg;
   wire signed [RESIDUAL_W-1:0] kept_signed = kept_sum ^ borrow;
   wire signed [RESIDUAL_W-1:0] restored_signed = restored_sum ^ borrow;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -311,6 +316,7 @@ module rdn_divsqrt (
       dividend_low_reg   <= sqrt_reg ? {DATA_W{1'b0}} : dividend_low;
       divisor_reg        <= divisor_norm;
     end else if (state_reg == STATE_STEP) begin
+      restore_reg        <= restore_next;
       sum_reg            <= step_sum;
       carry_reg          <= step_carry;
       quotient_reg       <= step_quotient;

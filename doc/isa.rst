@@ -431,8 +431,7 @@ result is ready for a dependent bundle issued that many cycles later.
 Producer                               Latency
 =====================================  =========
 ALU, AMOV, address register            1
-MUL to a general register, AEXT        2
-load                                   3
+load, MUL to a general register, AEXT  3
 MAC into the same accumulator          1
 MAC to AEXT or AMOV of that acc        4
 MFSR, register-space load              at commit

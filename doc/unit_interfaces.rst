@@ -214,7 +214,7 @@ ex1_a, ex1_b      32     >      GPR ra, rb
 ex1_acc           72     >      accumulator read at IS (AEXT, AMOV)
 ex3_acc           72     >      accumulator value at EX3 (MAC, ASET)
 ex1_result        32     <      ALU, AMOVLO/HI/G (latency 1)
-ex2_result        32     <      MUL, AEXT (latency 2)
+ex2_result        32     <      MUL, AEXT (latency 3)
 ex3_acc_result    72     <      MAC, ACLR, ASET (written at WB)
 ================  =====  =====  ==============================================
 

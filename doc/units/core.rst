@@ -66,7 +66,11 @@ Every illegal-bundle rule and every illegal-syllable check of the
 instruction set is made in D. The cause is chosen by the priority order of
 the instruction set, and a fetch fault (``fd_fault``) outranks both. A
 bundle with a cause carries it to WB and has empty read and write sets, so
-it never interlocks and writes nothing.
+it never interlocks and writes nothing. D hands on the sets unmasked, and
+IS clears them from its registered cause, so that the cause, which is the
+deepest output of D, ends in a few IS registers only. The address that an
+exception reports (``badaddr``) is likewise chosen at IS from the
+registered PC and the registered TRAP code.
 
 The source fields follow the assembler and the instruction-set simulator
 where the instruction set leaves them open. ``Bcc`` compares the register in
@@ -85,10 +89,10 @@ to the issue of a dependent bundle.
 Producer                            Bypassed from                Latency
 ==================================  ===========================  =======
 ALU, AMOV, MOVRA, link of CALL      EX1 output                   1
-MUL, AEXT                           EX2 output                   2
+MUL, AEXT                           EX3 register                 3
 DMEM load                           EX3 output                   3
-address register (post-modify,      EX1 output                   1
-MOVAR, AADDI)
+address register (post-modify,      EX2 register, beside the     1
+MOVAR, AADDI)                       address units
 accumulator to AEXT or AMOV         WB register                  4
 accumulator to MAC or ASET          WB register, read in EX3     1
 MFSR, register-space load           regfile after commit         5
@@ -97,7 +101,9 @@ divide                              divider write port           20
 
 Results in EX2 and later are taken from the core's own stage registers, so
 the EX1 output of an ALU is the only combinational result on the IS bypass
-besides the EX2 multiply and the EX3 load data. An MMIO load is known only in
+besides the EX3 load data. A multiply is forwarded from its EX3 register
+and not from the EX2 product sum, because the sum and the bypass select do
+not fit one cycle together. An MMIO load is known only in
 EX1, where its class changes from load to late.
 
 A bundle waits in IS while any source is not ready, while an AEXT or AMOV
@@ -209,11 +215,20 @@ two accumulators and the p, m, b and l registers of both LS slots at IS, and
 the accumulators of both MAC slots at EX3. The GPR bypass takes the youngest
 matching write of EX1, EX2, EX3 and WB and reports whether its class has
 reached its bypass point. The address-register bypass does the same over
-the two address-register ports of each stage, where port 1 wins within a
-stage. Both bypasses select with one-hot terms built from registered
-indices only and combine the data with a single AND-OR level, so a result
-formed in EX1 (an ALU result or a post-modified p register) passes one
-select on its way back into the EX1 operand registers.
+the two address-register ports of EX2, EX3 and WB, where port 1 wins within
+a stage. Both bypasses select with one-hot terms built from registered
+indices only and combine the data with a single AND-OR level, so an ALU
+result formed in EX1 passes one select on its way back into the EX1
+operand registers.
+
+An address register written by the bundle in EX1 does not pass the
+bypass. The issue stage compares the address-register indices of the
+bundle in IS with the writes of the bundle in EX1 and registers a one-hot
+select with the operands. In EX1 the p, m, b and l operands of each LS slot
+then take the EX2 address-register data of the bundle ahead instead of the
+value read at IS. The post-modify sum (circular and bit-reversed included)
+therefore goes straight into the EX2 register, and the loop from one
+post-modify to the next holds the address unit and one select only.
 
 Verification
 ============

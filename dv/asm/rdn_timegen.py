@@ -48,7 +48,7 @@ CHECKS = [
     ("MAC chain, two slots", "mac_pair_chain", "base8", 0),
     ("post-modify chain", "post_modify_chain", "base8", 0),
     ("load to use, latency 3", "load_use", "base8", 8),
-    ("multiply to use, latency 2", "mul_use", "base8", 4),
+    ("multiply to use, latency 3", "mul_use", "base8", 8),
     ("MAC to AEXT, latency 4", "mac_aext", "base8", 12),
     ("AMOV to use, latency 1", "amov_use", "base8", 0),
     ("address register to load, latency 1", "areg_use", "base8", 0),

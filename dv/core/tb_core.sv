@@ -15,6 +15,7 @@ module tb_core;
   localparam integer MMIO_WORDS = 256;
   localparam integer EXC_MAX = 64;
   localparam integer ISS_ERRORS_MAX = 10;
+  localparam integer RESET_SWEEP = 60;
   localparam integer INSTANCE_ID = 2;
   localparam [19:0] REG_DONE = 20'h00F00;
   localparam [19:0] REG_IRQ_SET = 20'h00F04;
@@ -30,6 +31,7 @@ module tb_core;
   reg            rst_n = 1'b0;
   reg            core_run = 1'b0;
   reg            core_soft_reset = 1'b0;
+  integer        resets_on_divide = 0;
   reg     [31:0] core_boot_addr = 32'd0;
   reg            core_irq = 1'b0;
   integer        seed = 1;
@@ -562,7 +564,11 @@ module tb_core;
           trace_acc_data[143:72]
       );
     if (rst_n && !core_soft_reset && trace_valid && iss_on) iss_compare;
-    if (rst_n && !core_soft_reset && trace_div_we && iss_on) begin
+    // A core soft reset discards every divide in flight, so a divide write
+    // traced in its first cycle has no match in the simulator.
+    if (rst_n && core_soft_reset) div_expect.delete();
+    if (rst_n && core_soft_reset && dut.rf_div_we) resets_on_divide <= resets_on_divide + 1;
+    if (rst_n && trace_div_we && iss_on) begin
       if (div_expect.size() == 0) begin
         iss_mismatch($sformatf("divide write of r%0d not in the simulator", trace_div_idx));
       end else begin
@@ -771,7 +777,10 @@ module tb_core;
 
   // reset in mid-traffic, then a restart in the first cycle after it
   task automatic run_reset_mid(input integer id, input reg hard);
-    integer delay;
+    run_reset_at(id, hard, 40 + ($urandom % 400));
+  endtask
+
+  task automatic run_reset_at(input integer id, input reg hard, input integer delay);
     begin
       rst_n    = 1'b0;
       core_run = 1'b0;
@@ -785,14 +794,18 @@ module tb_core;
       repeat (5) @(posedge clk);
       #1 rst_n = 1'b1;
       core_run = 1'b1;
-      delay = 40 + ($urandom % 400);
       repeat (delay) @(posedge clk);
+      if (show_trace) $display("%0d %s reset at cycle %0d", cycle, hard ? "hard" : "soft", delay);
       #1 core_run = 1'b0;
       if (hard) rst_n = 1'b0;
       else core_soft_reset = 1'b1;
       repeat (3) @(posedge clk);
       #1 rst_n = 1'b1;
       core_soft_reset = 1'b0;
+      // A register access begun before a soft reset still finishes, and its
+      // doorbell check needs the memory of the run that made it.
+      while (mmio_req) @(posedge clk);
+      #1;
       check_zero_state;
       clear_models;
       core_iss_start(INSTANCE_ID);
@@ -840,6 +853,15 @@ module tb_core;
     run_reset_mid(prog_id("mmio"), 1'b0);
     run_reset_mid(prog_id("mmio"), 1'b1);
     run_reset_mid(prog_id("faults"), 1'b1);
+
+    // soft resets swept over the divide program, so that some land in the
+    // cycle of a divide write
+    for (p = 0; p < RESET_SWEEP; p = p + 1) run_reset_at(prog_id("div"), 1'b0, 40 + p);
+    if (resets_on_divide == 0) begin
+      $error("no soft reset landed in the cycle of a divide write");
+      errors = errors + 1;
+    end
+    $display("div: %0d soft resets landed on a divide write", resets_on_divide);
 
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);

@@ -182,7 +182,6 @@ module rdn_core (
   wire                          dec_div;
   wire [                   4:0] dec_div_idx;
   wire [                   4:0] dec_cause;
-  wire [                  31:0] dec_badaddr;
   wire [                  31:0] dec_seq_pc;
 
   rdn_decode #(
@@ -212,7 +211,6 @@ module rdn_core (
       .dec_div       (dec_div),
       .dec_div_idx   (dec_div_idx),
       .dec_cause     (dec_cause),
-      .dec_badaddr   (dec_badaddr),
       .dec_seq_pc    (dec_seq_pc)
   );
 
@@ -344,7 +342,6 @@ module rdn_core (
       .dec_div           (dec_div),
       .dec_div_idx       (dec_div_idx),
       .dec_cause         (dec_cause),
-      .dec_badaddr       (dec_badaddr),
       .dec_seq_pc        (dec_seq_pc),
       .rf_rd_gpr_idx     (rf_rd_gpr_idx),
       .rf_rd_gpr_data    (rf_rd_gpr_data),

@@ -31,7 +31,6 @@ module rdn_decode #(
     output reg                                          dec_div,
     output reg  [                   `RDN_GPR_IDX_W-1:0] dec_div_idx,
     output reg  [                     `RDN_CAUSE_W-1:0] dec_cause,
-    output reg  [                                 31:0] dec_badaddr,
     output wire [                                 31:0] dec_seq_pc
 );
 
@@ -409,36 +408,25 @@ module rdn_decode #(
   // ===========================================================================
   // Exception and outputs
   // ===========================================================================
+  // The read and write sets leave unmasked. The issue stage clears them for
+  // a bundle with a cause, from its registered cause, to keep the cause off
+  // the path into the IS enables.
   always @* begin
-    dec_cause   = `RDN_CAUSE_NONE;
-    dec_badaddr = fd_pc;
+    dec_cause = `RDN_CAUSE_NONE;
     if (fd_fault == `RDN_FILL_BUS_ERROR) dec_cause = `RDN_CAUSE_FETCH_BUS;
     else if (fd_fault == `RDN_FILL_POISONED) dec_cause = `RDN_CAUSE_FETCH_MC;
     else if (over || fd_nostop || dup) dec_cause = `RDN_CAUSE_BUNDLE;
     else if (any_undef || any_illegal) dec_cause = `RDN_CAUSE_ILLEGAL;
-    else if (dec_ctrl && (op3 == `RDN_OP_SYS) && (s3[3:0] == `RDN_SYS_TRAP)) begin
-      dec_cause   = `RDN_CAUSE_TRAP;
-      dec_badaddr = {20'd0, s3[15:4]};
-    end
+    else if (dec_ctrl && (op3 == `RDN_OP_SYS) && (s3[3:0] == `RDN_SYS_TRAP))
+      dec_cause = `RDN_CAUSE_TRAP;
 
-    // a faulting bundle reads and writes nothing, so it never interlocks
-    if (dec_cause != `RDN_CAUSE_NONE) begin
-      dec_src_en    = {`RDN_CORE_GPR_SRC{1'b0}};
-      dec_acc_rd_en = 2'b00;
-      dec_gpr_we    = {`RDN_CORE_GPR_WP{1'b0}};
-      dec_acc_we    = 2'b00;
-      dec_mac       = 2'b00;
-      dec_areg_we   = 2'b00;
-      dec_div       = 1'b0;
-    end else begin
-      dec_src_en    = src_en;
-      dec_acc_rd_en = acc_rd_en;
-      dec_gpr_we    = gpr_we;
-      dec_acc_we    = acc_we;
-      dec_mac       = mac;
-      dec_areg_we   = areg_we;
-      dec_div       = div;
-    end
+    dec_src_en     = src_en;
+    dec_acc_rd_en  = acc_rd_en;
+    dec_gpr_we     = gpr_we;
+    dec_acc_we     = acc_we;
+    dec_mac        = mac;
+    dec_areg_we    = areg_we;
+    dec_div        = div;
     dec_src_idx    = src_idx;
     dec_acc_rd_idx = acc_rd_idx;
     dec_gpr_idx    = gpr_idx;

@@ -48,7 +48,6 @@ module rdn_issue (
     input  wire                                                              dec_div,
     input  wire [                                        `RDN_GPR_IDX_W-1:0] dec_div_idx,
     input  wire [                                          `RDN_CAUSE_W-1:0] dec_cause,
-    input  wire [                                                      31:0] dec_badaddr,
     input  wire [                                                      31:0] dec_seq_pc,
     // register file
     output wire [                      `RDN_CORE_GPR_SRC*`RDN_GPR_IDX_W-1:0] rf_rd_gpr_idx,
@@ -178,6 +177,7 @@ module rdn_issue (
   localparam integer SLOT3 = 3;
   localparam integer MUL_HALF_W = GW / 2 + 1;
   localparam integer MUL_OP_W = 8 * MUL_HALF_W;
+  localparam integer AREG_KINDS = 4;
 
   genvar g;
   integer i;
@@ -218,22 +218,21 @@ module rdn_issue (
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [         1:0] is_ls;
   reg                 is_ctrl;
-  reg  [    GSRC-1:0] is_src_en;
+  reg  [    GSRC-1:0] is_src_en_raw;
   reg  [ GSRC*GI-1:0] is_src_idx;
-  reg  [     AWP-1:0] is_acc_rd_en;
+  reg  [     AWP-1:0] is_acc_rd_en_raw;
   reg  [  AWP*AI-1:0] is_acc_rd_idx;
-  reg  [     GWP-1:0] is_gpr_we;
+  reg  [     GWP-1:0] is_gpr_we_raw;
   reg  [  GWP*GI-1:0] is_gpr_idx;
   reg  [  GWP*CW-1:0] is_gpr_cls;
-  reg  [     AWP-1:0] is_acc_we;
+  reg  [     AWP-1:0] is_acc_we_raw;
   reg  [  AWP*AI-1:0] is_acc_idx;
-  reg  [     AWP-1:0] is_mac;
-  reg  [     RWP-1:0] is_areg_we;
+  reg  [     AWP-1:0] is_mac_raw;
+  reg  [     RWP-1:0] is_areg_we_raw;
   reg  [  RWP*RI-1:0] is_areg_idx;
-  reg                 is_div;
+  reg                 is_div_raw;
   reg  [      GI-1:0] is_div_idx;
   reg  [      XW-1:0] is_cause;
-  reg  [        31:0] is_badaddr;
   reg  [        31:0] is_next_pc;
   reg                 is_pred_taken;
   reg  [      LW-1:0] is_loop_state;
@@ -256,27 +255,40 @@ module rdn_issue (
       is_slot_valid <= dec_slot_valid;
       is_ls         <= dec_ls;
       is_ctrl       <= dec_ctrl;
-      is_src_en     <= dec_src_en;
+      is_src_en_raw <= dec_src_en;
       is_src_idx    <= dec_src_idx;
-      is_acc_rd_en  <= dec_acc_rd_en;
+      is_acc_rd_en_raw <= dec_acc_rd_en;
       is_acc_rd_idx <= dec_acc_rd_idx;
-      is_gpr_we     <= dec_gpr_we;
+      is_gpr_we_raw <= dec_gpr_we;
       is_gpr_idx    <= dec_gpr_idx;
       is_gpr_cls    <= dec_gpr_cls;
-      is_acc_we     <= dec_acc_we;
+      is_acc_we_raw <= dec_acc_we;
       is_acc_idx    <= dec_acc_idx;
-      is_mac        <= dec_mac;
-      is_areg_we    <= dec_areg_we;
+      is_mac_raw    <= dec_mac;
+      is_areg_we_raw <= dec_areg_we;
       is_areg_idx   <= dec_areg_idx;
-      is_div        <= dec_div;
+      is_div_raw    <= dec_div;
       is_div_idx    <= dec_div_idx;
       is_cause      <= dec_cause;
-      is_badaddr    <= dec_badaddr;
       is_next_pc    <= fd_next_pc;
       is_pred_taken <= fd_pred_taken;
       is_loop_state <= fd_loop_state;
     end
   end
+
+  // a bundle with a cause reads and writes nothing, so it never interlocks
+  wire                is_clean = (is_cause == `RDN_CAUSE_NONE);
+  wire [    GSRC-1:0] is_src_en = is_src_en_raw & {GSRC{is_clean}};
+  wire [     AWP-1:0] is_acc_rd_en = is_acc_rd_en_raw & {AWP{is_clean}};
+  wire [     GWP-1:0] is_gpr_we = is_gpr_we_raw & {GWP{is_clean}};
+  wire [     AWP-1:0] is_acc_we = is_acc_we_raw & {AWP{is_clean}};
+  wire [     AWP-1:0] is_mac = is_mac_raw & {AWP{is_clean}};
+  wire [     RWP-1:0] is_areg_we = is_areg_we_raw & {RWP{is_clean}};
+  wire                is_div = is_div_raw && is_clean;
+
+  // the trap code stands in for the address of a TRAP
+  wire [        31:0] is_badaddr = (is_cause == `RDN_CAUSE_TRAP) ?
+                                   {20'd0, is_syl[SLOT3*32+4+:12]} : is_pc;
 
   assign rf_rd_gpr_idx = is_src_idx;
   assign rf_rd_acc_idx = is_acc_rd_idx;
@@ -361,6 +373,9 @@ module rdn_issue (
     end
   endgenerate
 
+  // select of address-register forwarding, formed below
+  reg     [2*AREG_KINDS*RWP-1:0] is_areg_fwd;
+
   // ===========================================================================
   // EX1 stage
   // ===========================================================================
@@ -392,6 +407,8 @@ module rdn_issue (
   reg [31:0] ex1_loop_end;
   reg ex1_redir_done;
   reg ex1_div_started;
+  reg [2*AREG_KINDS*RWP-1:0] ex1_areg_fwd;
+  reg [2*AREG_KINDS*32-1:0] ex1_areg_val;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -416,6 +433,7 @@ module rdn_issue (
       ex1_mul_op      <= is_mul_op;
       ex1_acc_op      <= rf_rd_acc_data;
       ex1_areg_op     <= rf_rd_areg_data;
+      ex1_areg_fwd    <= is_areg_fwd;
       ex1_gpr_we      <= is_gpr_we;
       ex1_gpr_idx     <= is_gpr_idx;
       ex1_gpr_cls     <= is_gpr_cls;
@@ -432,6 +450,30 @@ module rdn_issue (
       ex1_loop_state  <= is_loop_state;
       ex1_br_target   <= is_br_target;
       ex1_loop_end    <= is_loop_end;
+    end
+  end
+
+  // Address registers written by the bundle in EX1 reach the next bundle
+  // from the EX2 register, beside the address units. The select is built
+  // here from registered indices, and port 1 wins as in the bypass.
+  reg     [              RI-1:0] areg_fwd_idx;
+  reg                            areg_fwd_taken;
+  integer                        areg_slot;
+  integer                        areg_kind;
+  integer                        areg_port;
+
+  always @* begin
+    for (areg_slot = 0; areg_slot < 2; areg_slot = areg_slot + 1) begin
+      for (areg_kind = 0; areg_kind < AREG_KINDS; areg_kind = areg_kind + 1) begin
+        areg_fwd_idx   = {areg_kind[1:0], is_syl[(2+areg_slot)*32+16+:3]};
+        areg_fwd_taken = 1'b0;
+        for (areg_port = RWP - 1; areg_port >= 0; areg_port = areg_port - 1) begin
+          is_areg_fwd[(areg_slot*AREG_KINDS+areg_kind)*RWP+areg_port] =
+              ex1_valid && ex1_areg_we[areg_port] && !areg_fwd_taken &&
+              (ex1_areg_idx[areg_port*RI+:RI] == areg_fwd_idx);
+          if (is_areg_fwd[(areg_slot*AREG_KINDS+areg_kind)*RWP+areg_port]) areg_fwd_taken = 1'b1;
+        end
+      end
     end
   end
 
@@ -465,10 +507,10 @@ module rdn_issue (
     for (g = 0; g < 2; g = g + 1) begin : g_lsu_ops
       assign lsu_ex1_valid[g]        = ex1_clean && ex1_ls[g];
       assign lsu_ex1_syl[g*32+:32]   = ex1_syl[(2+g)*32+:32];
-      assign lsu_ex1_p[g*32+:32]     = ex1_areg_op[(g*4+0)*32+:32];
-      assign lsu_ex1_m[g*32+:32]     = ex1_areg_op[(g*4+1)*32+:32];
-      assign lsu_ex1_b[g*32+:32]     = ex1_areg_op[(g*4+2)*32+:32];
-      assign lsu_ex1_l[g*32+:32]     = ex1_areg_op[(g*4+3)*32+:32];
+      assign lsu_ex1_p[g*32+:32]     = ex1_areg_val[(g*4+0)*32+:32];
+      assign lsu_ex1_m[g*32+:32]     = ex1_areg_val[(g*4+1)*32+:32];
+      assign lsu_ex1_b[g*32+:32]     = ex1_areg_val[(g*4+2)*32+:32];
+      assign lsu_ex1_l[g*32+:32]     = ex1_areg_val[(g*4+3)*32+:32];
       assign lsu_ex1_gpr[g*32+:32]   = ex1_op[(4+2*g)*GW+:GW];
       assign lsu_ex1_sdata[g*64+:64] = {ex1_op[(5+2*g)*GW+:GW], ex1_op[(4+2*g)*GW+:GW]};
     end
@@ -615,6 +657,21 @@ module rdn_issue (
   reg [127:0] ex2_st_data, ex3_st_data, wb_st_data;
   reg [5:0] ex2_st_size, ex3_st_size, wb_st_size;
   reg ex2_div, ex3_div, wb_div;
+
+  // address-register operands of EX1, forwarded or as read at IS
+  integer op_index;
+  integer op_port;
+
+  always @* begin
+    for (op_index = 0; op_index < 2 * AREG_KINDS; op_index = op_index + 1) begin
+      ex1_areg_val[op_index*32+:32] = ex1_areg_op[op_index*32+:32] &
+                                      {32{!(|ex1_areg_fwd[op_index*RWP+:RWP])}};
+      for (op_port = 0; op_port < RWP; op_port = op_port + 1) begin
+        ex1_areg_val[op_index*32+:32] = ex1_areg_val[op_index*32+:32] |
+            (ex2_areg_data[op_port*32+:32] & {32{ex1_areg_fwd[op_index*RWP+op_port]}});
+      end
+    end
+  end
 
   // EX2 and EX3 results
   reg [GWP*GW-1:0] ex2_gpr_out;
@@ -799,7 +856,9 @@ module rdn_issue (
   // A load is never ready in EX1, so the MMIO class change is left out of the
   // EX1 bypass entry to keep the address decode off the interlock path.
   assign rf_byp_gpr_cls = {wb_gpr_cls, ex3_gpr_cls, ex2_gpr_cls, ex1_gpr_cls};
-  assign rf_byp_gpr_data = {wb_gpr_data, ex3_gpr_out, ex2_gpr_out, ex1_gpr_data};
+  // An EX2 result is forwarded from the EX3 register only, because the
+  // product sum and the bypass select do not fit one cycle together.
+  assign rf_byp_gpr_data = {wb_gpr_data, ex3_gpr_out, ex2_gpr_data, ex1_gpr_data};
 
   assign rf_fly_acc_we = {
     ex3_valid ? ex3_acc_we : {AWP{1'b0}},
@@ -948,7 +1007,8 @@ module rdn_issue (
   assign trace_st_addr   = wb_ea;
   assign trace_st_data   = wb_st_data;
   assign trace_st_size   = wb_st_size;
-  assign trace_div_we    = div_write && (div_idx_reg != 5'd0);
+  // the write in the first cycle of a core soft reset is discarded
+  assign trace_div_we    = div_write && rst_n && (div_idx_reg != 5'd0);
   assign trace_div_idx   = div_idx_reg;
   assign trace_div_data  = rf_div_data;
 

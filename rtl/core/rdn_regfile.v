@@ -43,9 +43,12 @@ module rdn_regfile (
     // address registers of the LS slots, {p, m, b, l} of index n
     input  wire [                                  `RDN_CORE_LS_SLOTS*3-1:0] rd_areg_n,
     output reg  [                               `RDN_CORE_LS_SLOTS*4*32-1:0] rd_areg_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the EX1 results are forwarded beside the address units instead
     input  wire [                `RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP-1:0] byp_areg_we,
     input  wire [`RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP*`RDN_AREG_IDX_W-1:0] byp_areg_idx,
     input  wire [             `RDN_CORE_BYP_STAGES*`RDN_CORE_AREG_WP*32-1:0] byp_areg_data
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ===========================================================================
@@ -118,7 +121,8 @@ module rdn_regfile (
   // built from registered indices only, so the EX1 result passes a single
   // select level. The youngest stage with a matching write wins, and a legal
   // bundle has at most one write per register, so the ports of one stage
-  // are combined by OR.
+  // are combined by OR. EX1 and EX2 forward only EX1 results, and an EX2
+  // result waits for its EX3 register.
   reg     [STAGES*GWP-1:0] match;
   reg     [STAGES*GWP-1:0] gpr_sel;
   reg     [    STAGES-1:0] stage_hit;
@@ -157,7 +161,7 @@ module rdn_regfile (
           rd_gpr_data[j*GW+:GW] = rd_gpr_data[j*GW+:GW] |
               (byp_gpr_data[(s*GWP+p)*GW+:GW] & {GW{gpr_sel[s*GWP+p]}});
           if (gpr_sel[s*GWP+p] &&
-              (byp_gpr_cls[(s*GWP+p)*CW+:CW] > ((s < 2) ? s[1:0] : `RDN_CLS_EX3)))
+              (byp_gpr_cls[(s*GWP+p)*CW+:CW] > ((s < 2) ? `RDN_CLS_EX1 : `RDN_CLS_EX3)))
             rd_gpr_ready[j] = 1'b0;
         end
       end
@@ -229,9 +233,11 @@ module rdn_regfile (
   // Address-register bypass
   // ===========================================================================
   // Every address-register result is ready after EX1, so this path never
-  // interlocks. The selects are one-hot and come from registered indices, so
-  // the post-modified value of EX1 passes one AND-OR level on its way back
-  // to IS. The youngest stage wins, and port 1 wins within a stage.
+  // interlocks. A result still in EX1 is left out here: the issue stage
+  // forwards it to the next bundle from its EX2 register, so the post-modify
+  // sum never passes this bypass. The selects are one-hot and come from
+  // registered indices. The youngest stage wins, and port 1 wins within a
+  // stage.
   reg     [        RI-1:0] ridx;
   reg     [STAGES*RWP-1:0] areg_match;
   reg     [STAGES*RWP-1:0] areg_sel;
@@ -247,7 +253,7 @@ module rdn_regfile (
       for (kind = 0; kind < AREG_KINDS; kind = kind + 1) begin
         ridx = {kind[1:0], rd_areg_n[k*3+:3]};
         for (t = 0; t < STAGES * RWP; t = t + 1) begin
-          areg_match[t] = byp_areg_we[t] && (byp_areg_idx[t*RI+:RI] == ridx);
+          areg_match[t] = (t >= RWP) && byp_areg_we[t] && (byp_areg_idx[t*RI+:RI] == ridx);
         end
 
         // entries ordered youngest first: EX1 port 1, EX1 port 0, EX2 port 1

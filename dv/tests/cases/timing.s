@@ -66,9 +66,9 @@ check_3_ok:
     beq r6, r7, check_4_ok
     addi r28, r28, 1
 check_4_ok:
-// check 5: multiply to use, latency 2
+// check 5: multiply to use, latency 3
     ldw r1, [p5+32] || ldw r2, [p5+0]
-    sub r6, r1, r2 || addi r7, r0, 4
+    sub r6, r1, r2 || addi r7, r0, 8
     std r6, [p6+40]
     beq r6, r7, check_5_ok
     addi r28, r28, 1

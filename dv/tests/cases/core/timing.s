@@ -257,9 +257,9 @@ halt:
 # expect mem 0x1004 = 18
 # expect mem 0x1008 = 4
 # expect mem 0x100C = 18
-# expect mem 0x1010 = 4
+# expect mem 0x1010 = 5
 # expect mem 0x1014 = 18
-# expect mem 0x1018 = 4
+# expect mem 0x1018 = 5
 # expect mem 0x101C = 18
 # expect mem 0x1020 = 5
 # expect mem 0x1024 = 0x11111114
@@ -291,7 +291,7 @@ halt:
 # expect mem 0x108C = 60
 # expect mem 0x1090 = 9
 # expect mem 0x1094 = 8
-# expect mem 0x1098 = 4
+# expect mem 0x1098 = 5
 # expect mem 0x109C = 63
 # expect r6 = 0xDDDDDDDD
 # expect r7 = 0xEEEEEEEE

@@ -208,12 +208,12 @@ as given in Redondo-DSP Synthesis. No placement and routing has been run.
      - Measured by
    * - Core clock
      - 360 MHz (2.78 ns), slow corner
-     - missed by 164 ps in the path report of the whole design (146
-       endpoints, all in the core: divider start, dual MAC into IS, aligner
-       offset into IS, address-register loop). The layout estimate misses
-       by 31 ps on a serial clock path of the TDM ports and gives no
-       separate figure for the core clock. Fetch, L2, DMA, converter and the
-       other units meet the core clock.
+     - met at every endpoint in the path report of the whole design, with
+       a worst slack of +42 ps on the address-register loop, which is below
+       the 50 to 250 ps by which runs have moved single paths. The layout
+       estimate misses by 31 ps on the reset pins of the TDM clock muxes and
+       reports a miss of 128 ps on the handshake inside the slave edge mux.
+       Timing after routing is measured by the layout flow.
      - ``make synth``
    * - FIR kernel
      - 64 taps from locked L1 lines, at least 95 % of peak MAC issue
@@ -226,7 +226,7 @@ as given in Redondo-DSP Synthesis. No placement and routing has been run.
      - ``tb_fetch``, repair phase, 40 seeds
    * - Divide and square root
      - at most 20 cycles
-     - exactly 20 cycles
+     - exactly 20 cycles, with a cycle of its own for the normalizing shift
      - ``tb_divsqrt`` and ``rdn_divsqrt_sva``
    * - Converter THD+N and relock
      - below -115 dB, relock within 4,096 output samples

@@ -103,14 +103,16 @@ Results
 =======
 
 The figures in this section were measured by ``make synth`` on the design
-as committed, with the converter and after two rounds of cuts. The path
-report gives the slacks of the netlist under ideal clocks, with wires
-estimated from fan-out and with no buffers added on large nets. Synthesis
-also gives an estimate that includes the buffers, wires and clock tree of
-a layout. Synthesis builds for 90 % of each period, as described with the
-flow tools, and every slack below counts against the full period of the
+as committed, after the third round of cuts in the core. The path report
+gives the slacks of the netlist under ideal clocks, with wires estimated
+from fan-out and with no buffers added on large nets. Synthesis also gives
+an estimate that includes the buffers, wires and clock tree of a layout.
+Synthesis builds for 90 % of each period, as described with the flow
+tools, and every slack below counts against the full period of the
 constraints. Runs after small RTL changes elsewhere in the design have
 moved single paths by 50 to 250 ps, so a margin below that is not firm.
+The timing after routing is measured by the layout flow and is not given
+here.
 
 Totals
 ------
@@ -119,25 +121,24 @@ The totals of the whole design are listed below. The macros are 48 of
 2048x39, 2 of 256x256, 8 of 256x32 and 8 register files of 128x64 (the
 converter's sample buffer).
 
-=================================  ============================
+=================================  ==============================================
 Figure                             Value
-=================================  ============================
-cells                              472,911
-registers                          90,395
-area, all cells and macros         237,895 µm²
-worst slack, ``clk``               -164 ps
-total negative slack, ``clk``      -10,600 ps
-failing endpoints, ``clk``         146
-worst slack, estimate with layout  -31 ps, TDM serial clocks
-=================================  ============================
+=================================  ==============================================
+cells                              476,973
+registers                          90,390
+area, all cells and macros         238,024 µm²
+worst slack, ``clk``               +42 ps
+total negative slack, ``clk``      0 ps
+failing endpoints, ``clk``         0
+worst slack, estimate with layout  -31 ps, TDM serial clocks (reset pins of the
+                                   clock muxes, see `Serial clock estimate`_)
+clock miss of the estimate         128 ps (``FLOW-040``), see
+                                   `Serial clock estimate`_
+=================================  ==============================================
 
-The core clock is therefore still missed at the slow corner, by the paths
-listed in section `Failing paths`_. Every failing endpoint lies in the
-core. The worst path of the layout estimate runs in the serial clock
-domain of each TDM port, from the slave reset synchronizer
-(``u_slave_rst.stage_reg[1]``) into the reset pin of the clock mux, and
-misses by 31 ps. The estimate lists only the worst paths of the whole
-design, so it gives no separate figure for the core clock.
+The path report meets the core clock at every endpoint, but the worst
+margin, 42 ps on the address-register loop, is below the spread that runs
+have shown, so the core clock is not closed with a firm margin.
 
 Worst path per unit
 -------------------
@@ -149,32 +150,59 @@ Depth is the number of cells after the launching register. ``u_decode``
 holds no register, and its logic appears in the paths that end in
 ``u_issue``.
 
-====================  ==========  =====  ===========================================  ===========================================
-Unit                  Slack (ps)  Depth  Start                                        End
-====================  ==========  =====  ===========================================  ===========================================
-``u_core.u_divsqrt``  -164        30     ``u_issue.ex1_syl[98]``                      ``u_divsqrt.dividend_low_reg[13]``
-``u_core.u_issue``    -89         43     ``g_mac[0].u_mac_alu.ex2_dual_reg``          ``u_issue.ex1_op[0]``
-``u_core.u_fetch``    61          40     ``u_fetch.u_align.offset_hot_reg[0]``        ``u_fetch.u_align.offset_hot_reg[0]``
-``u_core.g_mac``      79          44     ``u_issue.ex1_mul_op[18]``                   ``g_mac[0].u_mac_alu.ex2_pp_hh_reg[32]``
-``u_dmem``            98          37     ``u_dmem.u_scrub_evq.rd_ptr_reg``            ``u_dmem.u_csr.uncorr_count_reg[29]``
-``u_core.u_lsu``      169         39     ``u_lsu.u_sb.count_reg[0]``                  ``u_lsu.u_sb.data_reg[4][22]``
-``u_asrc``            191         43     ``g_lane[1].u_lane.state_reg[2]``            ``u_regs.lane_busy1_reg[31]``
-``u_dma``             324         36     ``u_dmem`` bank 5 ``read_done_reg``          ``u_dma.u_mover.buf_reg[36][32]``
-``u_ctrl``            454         46     ``u_ctrl.u_irq.enable_reg[8]``               ``u_ctrl.u_irq.claim_id_reg[0]``
-``u_core.u_regfile``  473         19     ``u_lsu.u_sb.count_reg[0]``                  ``u_regfile.areg_reg[19][17]``
-``u_l2``              516         23     ``u_l2.u_data`` bank 3 ``read_done_reg``     ``u_l2.e_synd_reg[0]``
-``u_axi``             568         21     ``u_dma.u_mover.drain_ptr_reg[0]``           ``u_axi.u_w_slice.main_data_reg[120]``
-``g_tdm``             665         20     ``u_ctrl.addr_reg[3]``                       ``g_tdm[3].u_tdm.u_core.rb_rdata[14]``
-====================  ==========  =====  ===========================================  ===========================================
+====================  ==========  =====  =======================================================  =======================================================
+Unit                  Slack (ps)  Depth  Start                                                    End
+====================  ==========  =====  =======================================================  =======================================================
+``u_core.u_issue``    +42         49     ``u_issue.ex1_areg_fwd[0]``                              ``u_issue.ex2_areg_data[4]``
+``u_core.u_divsqrt``  +106        54     ``u_divsqrt.carry_reg[0]``                               ``u_divsqrt.result_reg[1]``
+``u_core.g_mac``      +115        42     ``u_issue.ex1_mul_op[18]``                               ``g_mac[0].u_mac_alu.ex2_pp_hh_reg[32]``
+``u_asrc``            +235        43     ``u_asrc.u_proc.output_reg``                             ``u_asrc.u_proc.period_reg[31]``
+``u_core.u_lsu``      +311        42     ``u_issue.ex1_areg_fwd[0]``                              ``u_lsu.g_slot[0].u_slot.ex2_mmio_write_reg``
+``u_core.u_fetch``    +312        40     ``u_fetch.u_align.loop_state_reg[34]``                   ``u_fetch.f1_word_reg[29]``
+``u_dma``             +400        33     ``u_dma.sched_pick_reg[2]``                              ``u_dma.cur_ptr2_reg[2][31]``
+``u_ctrl``            +416        47     ``u_ctrl.u_irq.pending_reg[1]``                          ``u_ctrl.u_irq.claim_id_reg[0]``
+``u_dmem``            +503        34     ``u_dmem.g_bank[6].u_bank.u_ram.g_macros.read_row_reg``  ``u_dmem.u_load_evq.entry_reg[0][40]``
+``u_l2``              +558        24     ``u_l2.u_data.g_bank[1].u_ram.g_macros.read_done_reg``   ``u_l2.e_synd_reg[0]``
+``u_core.u_regfile``  +702        22     ``u_lsu.u_sb.count_reg[2]``                              ``u_regfile.gpr_reg[26][1]``
+``u_axi``             +863        22     ``u_dma.u_mover.drain_ptr_reg[0]``                       ``u_axi.u_w_slice.main_data_reg[5]``
+``g_tdm``             +950        16     ``u_ctrl.addr_reg[7]``                                   ``g_tdm[2].u_tdm.u_core.tx_map_reg[32]``
+====================  ==========  =====  =======================================================  =======================================================
 
 Cuts
 ----
 
-The paths that missed the core clock before the cuts of the first two
-rounds are listed below, with the slack that ``make synth`` gave them on
-the design before the cuts, built for the full period. That run missed by 252 ps in the path report
-(2,220 failing endpoints) and by 158 ps in the layout estimate, whose worst
-path was the address-register loop.
+The cuts of the third round are listed below with the slack that
+``make synth`` gave each path on the design before them. That run missed
+the core clock by 164 ps in the path report over 146 endpoints.
+
+====================================  ==========  =================================================================
+Path                                  Slack (ps)  Cut
+====================================  ==========  =================================================================
+EX1 operands and syllable into the    -164        the signs are removed and the leading zeros counted in the start
+divider start                                     cycle, and the normalizing shift takes a cycle of its own from
+                                                  registers. The correction, the scaling and the sign then share
+                                                  one last cycle, with the sign folded into the correction sums and
+                                                  the restoring divisor summed during the steps, so the latency
+                                                  stays 20 cycles. Built in ``rdn_divsqrt``.
+dual MAC (``ex2_dual_reg``) into the  -89         a multiply result is forwarded from its EX3 register and no
+EX1 operands                                      longer from the EX2 product sum, so no operand path passes the
+                                                  MAC pipeline and the bypass in one cycle. MUL and AEXT results
+                                                  now have a latency of 3. Built in ``rdn_issue`` and
+                                                  ``rdn_regfile``.
+aligner offset into ``is_badaddr``    -46         decode hands on the read and write sets unmasked, IS clears them
+and the IS write enables                          from its registered cause, and the exception address is chosen
+                                                  at IS from the registered PC and TRAP code. Built in
+                                                  ``rdn_decode`` and ``rdn_issue``.
+address-register loop                 -43         an address register written in EX1 is forwarded to the next
+                                                  bundle from its EX2 register beside the address units, with a
+                                                  one-hot select registered at IS, and no longer passes the IS
+                                                  bypass. Built in ``rdn_issue`` and ``rdn_regfile``.
+====================================  ==========  =================================================================
+
+The cuts of the first two rounds are listed below, with the slack that
+``make synth`` gave each path on the design before them, built for the full
+period. That run missed by 252 ps in the path report (2,220 failing
+endpoints) and by 158 ps in the layout estimate.
 
 ====================================  ==========  =================================================================
 Path                                  Slack (ps)  Cut
@@ -197,22 +225,34 @@ EX1 operands into the divider start   -23         the leading zeros are counted 
                                                   ``rdn_divsqrt`` with the latency kept at 20 cycles
 ====================================  ==========  =================================================================
 
-Failing paths
--------------
+The run between the cuts (the divider with one last cycle but the sign
+still applied by an incrementer) left 14 ps short in the F1 fetch address
+loop (``u_fetch.f1_word_reg``) and 20 ps of margin in the divider's last
+cycle, both below the spread of runs.
 
-Four groups of paths still miss the core clock after two rounds of cuts.
-The groups are listed below by the register where they start.
+Serial clock estimate
+---------------------
 
-====================================  ==========  =========  =================================================
-Start                                 Slack (ps)  Endpoints  End
-====================================  ==========  =========  =================================================
-``u_issue.ex1_syl[98]``               -164        64         divider start (``dividend_low_reg``, ``sum_reg``)
-``g_mac[0].u_mac_alu.ex2_dual_reg``   -89         22         ``u_issue.ex1_op`` (dual MAC into the IS stage)
-``u_fetch.u_align.offset_hot_reg``    -46         36         ``u_issue.is_badaddr`` and IS write enables
-``u_issue.ex1_areg_op``               -43         24         address-register loop
-====================================  ==========  =========  =================================================
+The layout estimate reports its worst paths in the serial clock domains,
+from the slave reset synchronizers (``u_slave_rst`` and ``u_fall_rst``)
+into the ``rst1_n`` pins of the clock muxes, short by 30 to 31 ps. The
+clock muxes are built apart, so the estimate gives their pins a time of
+their own. The path report times the same nets at the data pins of the
+mux registers, at the half period of the slave bit clock through the
+inverted branch of the edge mux, and there they meet by 20.1 ns. The path
+from ``u_fall_rst`` into ``u_edge_mux`` has one clock net at both ends,
+so no pair of edges through a mux is involved in it. These are reset nets
+timed before placement, which buffers them, and before placement only
+data pins are timed. They were not changed, and the estimate is reported
+as the tool gives it.
 
-The divider start misses again on a different register after its cut: the
-syllable decode in EX1 still sits in front of the negation and shift. The
-next cut is to decode the operation at IS and register it beside the
-operands. These misses are listed in the known issues of the README.
+``FLOW-040`` reports that the estimate misses a clock by 128 ps, and
+``FLOW-046`` names the path behind that figure: the handshake from
+``enable0_reg`` to ``enable0_seen_meta_reg`` inside ``rdn_clk_mux``,
+between a falling and a rising edge. In ``u_edge_mux`` of each TDM port,
+``clk1`` is the inverse of ``clk0``, so this handshake, which is meant as
+a crossing between two unrelated clocks, is timed from one edge of the
+slave bit clock to the same edge seen through the inverter. That is a
+real structure of the serial clock path and was not changed in this
+round. The same figure of 128 ps was reported before and after every cut
+in the core.

@@ -1,0 +1,128 @@
+#!/usr/bin/env bash
+# =============================================================================
+# pnr.sh : synthesis, layout and equivalence of one layout unit
+# =============================================================================
+# usage: pnr.sh UNIT OUTDIR STEPS   (STEPS: any of synth flow eq)
+# The libraries, black boxes and flow settings come from the environment
+# that tools/pnr.mk exports.
+set -uo pipefail
+unit=$1; out=$2; steps=${3:-synth flow eq}
+repo=$(pwd -P)
+here=$repo/tools
+mkdir -p "$out"
+out=$(cd "$out" && pwd -P)
+
+line=$(awk -v u="$unit" '$1 == u' syn/pnr/units.txt)
+[ -n "$line" ] || { echo "pnr: unit $unit is not in syn/pnr/units.txt"; exit 2; }
+read -r _ top filelist keeps params <<< "$line"
+[ "$keeps" = "-" ] && keeps=""
+[ "$params" = "-" ] && params=""
+params=${params//,/ }
+
+for lib in $SLOW_LIBS $MACRO_LIBS; do
+  [ -r "$lib" ] || { echo "pnr: library $lib is missing"; exit 1; }
+done
+command -v "$SYNTH" > /dev/null && command -v "$ROUTER" > /dev/null && command -v "$EQUIV" > /dev/null \
+  || { echo "pnr: $SYNTH, $ROUTER or $EQUIV is not installed"; exit 1; }
+
+netlist=$out/synth/$top.v
+results=$out/flow/results/asap7/$unit/base
+times=$out/time.txt
+
+elapsed() { echo "$1 $(( $(date +%s) - $2 ))" >> "$times"; }
+
+# -----------------------------------------------------------------------------
+# synthesis at the slow corner
+# -----------------------------------------------------------------------------
+if [[ " $steps " == *" synth "* ]]; then
+  rm -rf "$out/synth" "$times"
+  mkdir -p "$out/synth"
+  start=$(date +%s)
+  TMPDIR=/tmp $SYNTH --run-record "$out/synth/run.json" "$here/pnr_synth.tcl" \
+    "$top" "$filelist" "$params" syn/pnr/unit.sdc "$out/synth" "$NUM_CORES" \
+    "$SLOW_LIBS" "$MACRO_LIBS" "$DONT_USE" "$BLACKBOXES" "$keeps" > "$out/synth/synth.log" 2>&1
+  rc=$?
+  elapsed synth "$start"
+  echo "pnr: $unit synthesis exit $rc, log in $out/synth/synth.log"
+  [ $rc -eq 0 ] || { tail -20 "$out/synth/synth.log"; exit $rc; }
+  if grep -E "\[SDC-00[23]\]" "$out/synth/synth.log"; then
+    echo "pnr: the constraints do not cover $unit"
+    exit 1
+  fi
+  grep -E "^ *(Cell count|Chip area|cells)" "$out/synth/cells.txt" | head -3
+fi
+
+# -----------------------------------------------------------------------------
+# place and route, both corners
+# -----------------------------------------------------------------------------
+# The netlist and constraints are put where the flow's synthesis step would
+# leave them, and make is told not to rebuild them.
+if [[ " $steps " == *" flow "* ]]; then
+  [ -s "$netlist" ] || { echo "pnr: $netlist is missing"; exit 1; }
+  rm -rf "$out/flow"
+  mkdir -p "$results"
+  cp -p "$netlist" "$results/1_2_yosys.v"
+  cp -p syn/pnr/unit.sdc "$results/1_2_yosys.sdc"
+  start=$(date +%s)
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/pnr/config.mk" \
+    WORK_HOME="$out/flow" DESIGN_NAME="$top" DESIGN_NICKNAME="$unit" \
+    OPENROAD_EXE="$(command -v "$ROUTER")" SYNTH_NETLIST_FILES="$netlist" \
+    NUM_CORES="$NUM_CORES" \
+    -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$out/flow.log" 2>&1
+  rc=$?
+  elapsed flow "$start"
+  echo "pnr: $unit layout exit $rc, log in $out/flow.log"
+  [ $rc -eq 0 ] || { tail -30 "$out/flow.log"; exit $rc; }
+fi
+
+# -----------------------------------------------------------------------------
+# routed netlist against the RTL
+# -----------------------------------------------------------------------------
+# eqcheck refuses inputs in its working folder and paths through links, so
+# every input is copied one folder below it.
+if [[ " $steps " == *" eq "* ]]; then
+  [ -s "$results/6_final.v" ] || { echo "pnr: $results/6_final.v is missing"; exit 1; }
+  eq=$out/eq
+  rm -rf "$eq"
+  mkdir -p "$eq/in"
+  cp "$results/6_final.v" "$eq/in/net.v"
+  cp -r "$out/synth/stages" "$eq/in/stages"
+  start=$(date +%s)
+  ref_args=(--top "$top")
+  for lib in $SLOW_LIBS $MACRO_LIBS; do ref_args+=(--lib "$lib"); done
+  for box in $BLACKBOXES; do ref_args+=(--blackbox "$box"); done
+  for param in $params; do ref_args+=(-G "$param"); done
+  $SYNTH ref "${ref_args[@]}" --findings "$eq/in/ref.found" -o "$eq/in/ref.v" -f "$filelist" \
+    > "$eq/ref.log" 2>&1 || { echo "pnr: reference of $unit failed"; tail -20 "$eq/ref.log"; exit 1; }
+
+  clocks="clk"
+  [ -n "$keeps" ] && clocks="clk, mclk, tdm_bclk_i"
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo -n "liberty_files: ["
+    sep=""
+    for lib in $SLOW_LIBS $MACRO_LIBS; do echo -n "$sep'$lib'"; sep=", "; done
+    echo "]"
+    echo "mode: replace"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    echo "clock: [$clocks]"
+    [ "$clocks" != "clk" ] && echo "control_rule: off"
+    echo "hints: ['in/stages']"
+    echo "budget_wall_s: $EQUIV_BUDGET"
+    echo "threads: $NUM_CORES"
+    echo "report_json: 'eq.json'"
+    echo "log_file: 'eq.log'"
+  } > "$eq/job.yaml"
+  (cd "$eq" && $EQUIV --config job.yaml > run.log 2>&1)
+  rc=$?
+  elapsed eq "$start"
+  echo "eq $rc" > "$eq/result.txt"
+  echo "pnr: $unit equivalence exit $rc, log in $eq/run.log"
+  tail -5 "$eq/run.log"
+  exit $rc
+fi

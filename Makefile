@@ -11,6 +11,7 @@ SLANG        ?= slang
 PYTHON       ?= python3
 
 include tools/tools.mk
+include tools/pnr.mk
 
 # ------------------------------------------------------------------------------
 # test list
@@ -31,7 +32,8 @@ VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style 
                 -CFLAGS -O1 +incdir+rtl/include
 VL_COV_FLAGS := --coverage-line --coverage-user
 
-.PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth header-test formal
+.PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth header-test formal \
+        pnr pnr-eq pnr-report
 
 all: lint test elab
 
@@ -145,6 +147,30 @@ synth:
 	@test -n "$(SLOW_LIBS)" || { echo "synth: no slow-corner library found under $(ASAP7_LIB)"; exit 1; }
 	@test -n "$(MACRO_LIBS)" || { echo "synth: no macro library found under $(ASAP7_LIB)"; exit 1; }
 	$(call SYNTH_RUN,rdn_dsp_top,rtl/top/top.f,syn/rdn_dsp_top.sdc,$(BUILD)/synth,$(BLACKBOXES),$(SYNTH_UNITS))
+
+# ------------------------------------------------------------------------------
+# layout of one unit at both corners, and its routed netlist against the RTL
+# (outside CI)
+# ------------------------------------------------------------------------------
+# UNIT names a line of syn/pnr/units.txt; PNR_STEPS picks among synth, flow
+# and eq
+PNR_UNITS    := $(shell sed -e 's/\#.*//' syn/pnr/units.txt | awk 'NF {print $$1}')
+PNR_STEPS    ?= synth flow eq
+PNR_DIR       = $(BUILD)/pnr
+
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: UNIT is not set, one of: $(PNR_UNITS)"; exit 2; }
+	@test -n "$(SLOW_LIBS)" || { echo "pnr: no slow-corner library found under $(ASAP7_LIB)"; exit 1; }
+	$(call PNR_RUN,$(UNIT),$(PNR_DIR)/$(UNIT),$(PNR_STEPS))
+	$(PYTHON) scripts/pnr_report.py --build $(PNR_DIR) $(UNIT)
+
+pnr-eq:
+	@test -n "$(UNIT)" || { echo "pnr-eq: UNIT is not set"; exit 2; }
+	$(call PNR_RUN,$(UNIT),$(PNR_DIR)/$(UNIT),eq)
+
+# table of every unit that has been laid out
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --build $(PNR_DIR) $(PNR_UNITS)
 
 # ------------------------------------------------------------------------------
 # protocol models (outside CI)

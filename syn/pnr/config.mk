@@ -1,0 +1,47 @@
+# =============================================================================
+# config.mk : layout settings of every unit
+# =============================================================================
+# DESIGN_NAME and DESIGN_NICKNAME name the unit on the make command line,
+# and the netlist comes from synthesis through SYNTH_NETLIST_FILES.
+
+export PLATFORM         = asap7
+export SDC_FILE         = $(dir $(DESIGN_CONFIG))unit.sdc
+
+# corners
+export CORNER           = WC
+export CORNERS          = WC BC
+
+# every RAM macro of the design, each with one Liberty model for both corners
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                          $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                          $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                          $(PLATFORM_DIR)/lef/fakeram7_256x34.lef \
+                          $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                          $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                          $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x34.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# floorplan and placement
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY    = 0.60
+
+# per-corner slack and routing figures after the final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_corners.tcl

@@ -1,0 +1,48 @@
+# =============================================================================
+# final_corners.tcl : slack per corner and routing faults after routing
+# =============================================================================
+# Runs after the flow's final report, on the extracted parasitics. The
+# flow's own figures take the worst of both corners, so each corner is
+# reported here by itself.
+
+set report $::env(REPORTS_DIR)/6_corners.rpt
+set channel [open $report w]
+close $channel
+
+proc section {report title} {
+  set channel [open $report a]
+  puts $channel "== $title"
+  close $channel
+}
+
+# -----------------------------------------------------------------------------
+# Slack per corner
+# -----------------------------------------------------------------------------
+# worst path of each group, then every failing endpoint for the total
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    section $report "$corner $delay worst"
+    report_checks -corner $corner -path_delay $delay -format end -group_path_count 1 \
+      -endpoint_path_count 1 -digits 2 >> $report
+    section $report "$corner $delay failing"
+    report_checks -corner $corner -path_delay $delay -format end -group_path_count 1000000 \
+      -endpoint_path_count 1 -slack_max 0 -digits 2 >> $report
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Routing
+# -----------------------------------------------------------------------------
+# A signal net with two or more pins and no wire is unrouted.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} continue
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} continue
+  if {[$net getWire] eq "NULL"} { incr unrouted }
+}
+section $report "unrouted nets"
+set channel [open $report a]
+puts $channel "unrouted $unrouted"
+puts $channel "wiring faults [check_wiring]"
+close $channel
+section $report "end"

@@ -1,0 +1,106 @@
+# =============================================================================
+# unit.sdc : clocks and port delays of every layout unit
+# =============================================================================
+# Times in picoseconds, as the ASAP7 libraries give them. The clocks are
+# those of the subsystem's constraints. Every unit is read with this file,
+# and each section applies where the unit has the ports it names.
+
+set core_period 2778
+set mclk_period 20345
+set bclk_period 40690
+
+# share of the core period outside a unit at an inner boundary
+set unit_max_share 0.3
+set unit_min_share 0.1
+
+# =============================================================================
+# Clocks
+# =============================================================================
+if {[llength [get_ports -quiet clk]]} {
+  create_clock -name clk -period $core_period [get_ports clk]
+}
+
+# TDM port: master clock, slave bit clock and the clocks the port derives
+set tdm_port [expr {[llength [get_ports -quiet mclk]] > 0}]
+if {$tdm_port} {
+  create_clock -name mclk -period $mclk_period [get_ports mclk]
+  create_clock -name bclk -period $bclk_period [get_ports tdm_bclk_i]
+
+  # Master bit clock from the divider on the falling edge of mclk. DIV = 0
+  # is the fastest setting, so every other divider is timed by it.
+  set divider_pin [get_pins -of_objects [get_cells u_div.bclk_reg*] -filter "direction==output"]
+  create_generated_clock -name bclk_div -source [get_ports mclk] -edges {2 4 6} $divider_pin
+
+  # copy of the master clock that drives tdm_bclk_o
+  set pin_copy [get_pins -of_objects [get_cells u_div.pin_reg*] -filter "direction==output"]
+  create_generated_clock -name bclk_pin -source [get_ports mclk] -edges {2 4 6} $pin_copy
+
+  # Both sources of the serial clock at the mux output. The layout reads
+  # the netlist flat, where the mux port is gone, so the clocks go on the
+  # cell that drives the serial clock net there.
+  set mux_out [get_pins -quiet u_clk_mux/clk_out]
+  if {![llength $mux_out]} {
+    set mux_out [get_pins -of_objects [get_nets sclk] -filter "direction==output"]
+  }
+  create_generated_clock -name sclk_master -source $divider_pin -master_clock bclk_div \
+    -divide_by 1 $mux_out
+  create_generated_clock -name sclk_slave -source [get_ports tdm_bclk_i] \
+    -master_clock bclk -divide_by 1 -add $mux_out
+
+  # Every crossing between these groups passes a synchronizer or a Gray
+  # counter, and the mux passes one of its two clocks at a time.
+  set_clock_groups -asynchronous -group clk \
+    -group {mclk bclk_div bclk_pin sclk_master} -group {bclk sclk_slave}
+  set_clock_groups -physically_exclusive -group sclk_master -group sclk_slave
+}
+
+# =============================================================================
+# Core-domain ports
+# =============================================================================
+# Inner boundaries and the APB and AXI pins get the same share of the
+# period, which is also the figure of the top-level constraints.
+set outside {clk mclk tdm_bclk_i mclk_rst_n tdm_fsync_i tdm_sdin tdm_fsync_o tdm_sdout
+  tdm_sdout_oe tdm_bclk_o}
+set core_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $outside [get_full_name $port]] < 0} { lappend core_inputs $port }
+}
+set core_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $outside [get_full_name $port]] < 0} { lappend core_outputs $port }
+}
+
+if {[llength $core_inputs]} {
+  set_input_delay  -clock clk -max [expr {$unit_max_share * $core_period}] $core_inputs
+  set_input_delay  -clock clk -min [expr {$unit_min_share * $core_period}] $core_inputs
+}
+if {[llength $core_outputs]} {
+  set_output_delay -clock clk -max [expr {$unit_max_share * $core_period}] $core_outputs
+  set_output_delay -clock clk -min [expr {-$unit_min_share * $core_period}] $core_outputs
+}
+
+# =============================================================================
+# Serial pins
+# =============================================================================
+# Top-level figures. The partner launches on the BCLK edge opposite the one
+# that samples, so inputs count from the falling edge and outputs are due
+# at the rising one. Each pin is timed against the slave pin clock and
+# against the forwarded master clock.
+if {$tdm_port} {
+  set_input_delay -clock mclk -max [expr {0.3 * $mclk_period}] [get_ports mclk_rst_n]
+  set_input_delay -clock mclk -min 0                           [get_ports mclk_rst_n]
+
+  set serial_in  [get_ports {tdm_fsync_i tdm_sdin}]
+  set serial_out [get_ports {tdm_fsync_o tdm_sdout tdm_sdout_oe}]
+  foreach reference {bclk bclk_pin} {
+    set_input_delay  -clock $reference -clock_fall -add_delay \
+      -max [expr {0.25 * $bclk_period}] $serial_in
+    set_input_delay  -clock $reference -clock_fall -add_delay \
+      -min [expr {0.05 * $bclk_period}] $serial_in
+    set_output_delay -clock $reference -add_delay \
+      -max [expr {0.25 * $bclk_period}] $serial_out
+    set_output_delay -clock $reference -add_delay \
+      -min [expr {-0.05 * $bclk_period}] $serial_out
+  }
+  # tdm_bclk_o is the forwarded master clock itself and carries no delay
+}

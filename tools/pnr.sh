@@ -45,7 +45,9 @@ if [[ " $steps " == *" synth "* ]]; then
   elapsed synth "$start"
   echo "pnr: $unit synthesis exit $rc, log in $out/synth/synth.log"
   [ $rc -eq 0 ] || { tail -20 "$out/synth/synth.log"; exit $rc; }
-  if grep -E "\[SDC-00[23]\]" "$out/synth/synth.log"; then
+  # gatesyn infers no clock-gating checks, so it passes over the line
+  # that turns off those of the layout
+  if grep -E "\[SDC-00[23]\]" "$out/synth/synth.log" | grep -v "set_disable_inferred_clock_gating is not read"; then
     echo "pnr: the constraints do not cover $unit"
     exit 1
   fi

@@ -43,5 +43,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
-# per-corner slack and routing figures after the final report
+# hold repair after the clock tree, and per-corner slack and routing
+# figures after the final report
+export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_corners.tcl

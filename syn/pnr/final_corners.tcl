@@ -23,10 +23,10 @@ foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     section $report "$corner $delay worst"
     report_checks -corner $corner -path_delay $delay -format end -group_path_count 1 \
-      -endpoint_path_count 1 -digits 2 >> $report
+      -endpoint_path_count 1 -digits 2 -no_line_splits >> $report
     section $report "$corner $delay failing"
     report_checks -corner $corner -path_delay $delay -format end -group_path_count 1000000 \
-      -endpoint_path_count 1 -slack_max 0 -digits 2 >> $report
+      -endpoint_path_count 1 -slack_max 0 -digits 2 -no_line_splits >> $report
   }
 }
 

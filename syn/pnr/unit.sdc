@@ -9,9 +9,8 @@ set core_period 2778
 set mclk_period 20345
 set bclk_period 40690
 
-# share of the core period outside a unit at an inner boundary
+# share of the core period outside a unit, for setup
 set unit_max_share 0.3
-set unit_min_share 0.1
 
 # =============================================================================
 # Clocks
@@ -37,15 +36,30 @@ if {$tdm_port} {
 
   # Both sources of the serial clock at the mux output. The layout reads
   # the netlist flat, where the mux port is gone, so the clocks go on the
-  # cell that drives the serial clock net there.
+  # output of the mux cell whose net leaves the mux.
   set mux_out [get_pins -quiet u_clk_mux/clk_out]
   if {![llength $mux_out]} {
-    set mux_out [get_pins -of_objects [get_nets sclk] -filter "direction==output"]
+    foreach pin [get_pins -of_objects [get_cells u_clk_mux/*] -filter "direction==output"] {
+      foreach load [get_pins -of_objects [get_nets -of_objects $pin] -filter "direction==input"] {
+        if {![string match u_clk_mux/* [get_full_name $load]]} { set mux_out $pin }
+      }
+    }
   }
   create_generated_clock -name sclk_master -source $divider_pin -master_clock bclk_div \
     -divide_by 1 $mux_out
   create_generated_clock -name sclk_slave -source [get_ports tdm_bclk_i] \
     -master_clock bclk -divide_by 1 -add $mux_out
+
+  # The gating checks that the timer infers on the gates of the edge mux
+  # and the clock mux in the flat netlist of the layout are turned off.
+  # They pair the rising and the falling bit clock, which the edge mux never
+  # passes together, and each mux switches only while its inputs are low,
+  # because its enables move on the falling edge of their own clock behind
+  # two-stage handshakes. Synthesis keeps both muxes whole and infers none.
+  set mux_cells [get_cells -quiet {u_clk_mux/* u_edge_mux/*}]
+  if {[llength $mux_cells]} {
+    set_disable_inferred_clock_gating $mux_cells
+  }
 
   # Every crossing between these groups passes a synchronizer or a Gray
   # counter, and the mux passes one of its two clocks at a time.
@@ -57,26 +71,46 @@ if {$tdm_port} {
 # =============================================================================
 # Core-domain ports
 # =============================================================================
-# Inner boundaries and the APB and AXI pins get the same share of the
-# period, which is also the figure of the top-level constraints.
-set outside {clk mclk tdm_bclk_i mclk_rst_n tdm_fsync_i tdm_sdin tdm_fsync_o tdm_sdout
+# APB, AXI, interrupt and fault pins of the subsystem get the figures of the
+# top-level constraints: 30 % of the period outside for setup, and 10 % for
+# hold on inputs and as a hold need on outputs.
+#
+# Every other port is an inner boundary between units. It gets the same 30 %
+# for setup. For hold, an input may change at the clock edge and an output
+# must not change before it, so units that meet hold alone also meet it
+# together, whatever the unit on the other side.
+set top_inputs  {s_apb_* m_axi_*}
+set top_outputs {s_apb_* m_axi_* irq_host fault_* tdm_bclk_oe tdm_fsync_oe}
+set serial_pins {clk mclk tdm_bclk_i mclk_rst_n tdm_fsync_i tdm_sdin tdm_fsync_o tdm_sdout
   tdm_sdout_oe tdm_bclk_o}
-set core_inputs {}
-foreach port [all_inputs] {
-  if {[lsearch -exact $outside [get_full_name $port]] < 0} { lappend core_inputs $port }
-}
-set core_outputs {}
-foreach port [all_outputs] {
-  if {[lsearch -exact $outside [get_full_name $port]] < 0} { lappend core_outputs $port }
+
+proc matches {name patterns} {
+  foreach pattern $patterns {
+    if {[string match $pattern $name]} { return 1 }
+  }
+  return 0
 }
 
-if {[llength $core_inputs]} {
-  set_input_delay  -clock clk -max [expr {$unit_max_share * $core_period}] $core_inputs
-  set_input_delay  -clock clk -min [expr {$unit_min_share * $core_period}] $core_inputs
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $serial_pins $name] >= 0} continue
+  set_input_delay -clock clk -max [expr {$unit_max_share * $core_period}] $port
+  if {[matches $name $top_inputs]} {
+    set_input_delay -clock clk -min [expr {0.1 * $core_period}] $port
+  } else {
+    set_input_delay -clock clk -min 0 $port
+  }
 }
-if {[llength $core_outputs]} {
-  set_output_delay -clock clk -max [expr {$unit_max_share * $core_period}] $core_outputs
-  set_output_delay -clock clk -min [expr {-$unit_min_share * $core_period}] $core_outputs
+
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $serial_pins $name] >= 0} continue
+  set_output_delay -clock clk -max [expr {$unit_max_share * $core_period}] $port
+  if {[matches $name $top_outputs]} {
+    set_output_delay -clock clk -min [expr {-0.1 * $core_period}] $port
+  } else {
+    set_output_delay -clock clk -min 0 $port
+  }
 }
 
 # =============================================================================

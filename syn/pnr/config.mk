@@ -43,6 +43,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY    = 0.60
 
+# Units inside the core have thousands of port bits on a small die, so pins
+# take every track on two layers each way.
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+
 # hold repair after the clock tree, and per-corner slack and routing
 # figures after the final report
 export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))cts_hold.tcl

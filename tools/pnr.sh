@@ -31,6 +31,10 @@ times=$out/time.txt
 
 elapsed() { echo "$1 $(( $(date +%s) - $2 ))" >> "$times"; }
 
+# the commit that each step ran from, with a mark for uncommitted changes
+commit=$(git rev-parse --short HEAD)
+git diff --quiet HEAD -- rtl syn tools || commit="$commit+"
+
 # -----------------------------------------------------------------------------
 # synthesis at the slow corner
 # -----------------------------------------------------------------------------
@@ -43,6 +47,7 @@ if [[ " $steps " == *" synth "* ]]; then
     "$SLOW_LIBS" "$MACRO_LIBS" "$DONT_USE" "$BLACKBOXES" "$keeps" > "$out/synth/synth.log" 2>&1
   rc=$?
   elapsed synth "$start"
+  echo "synth $commit" > "$out/commit.txt"
   echo "pnr: $unit synthesis exit $rc, log in $out/synth/synth.log"
   [ $rc -eq 0 ] || { tail -20 "$out/synth/synth.log"; exit $rc; }
   # gatesyn infers no clock-gating checks, so it passes over the line
@@ -73,6 +78,7 @@ if [[ " $steps " == *" flow "* ]]; then
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$out/flow.log" 2>&1
   rc=$?
   elapsed flow "$start"
+  echo "flow $commit" >> "$out/commit.txt"
   echo "pnr: $unit layout exit $rc, log in $out/flow.log"
   [ $rc -eq 0 ] || { tail -30 "$out/flow.log"; exit $rc; }
 fi
@@ -123,6 +129,7 @@ if [[ " $steps " == *" eq "* ]]; then
   (cd "$eq" && $EQUIV --config job.yaml > run.log 2>&1)
   rc=$?
   elapsed eq "$start"
+  echo "eq $commit" >> "$out/commit.txt"
   echo "eq $rc" > "$eq/result.txt"
   echo "pnr: $unit equivalence exit $rc, log in $eq/run.log"
   tail -5 "$eq/run.log"

@@ -39,8 +39,9 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# floorplan and placement
-export CORE_UTILIZATION = 45
+# Top-level output pins must hold for a tenth of the period, which takes
+# delay cells on every path to them, so the core is left with room for them.
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.60
 
 # Units inside the core have thousands of port bits on a small die, so pins

@@ -100,7 +100,19 @@ def unit_figures(build, unit):
     if set(times) != {"synth", "flow", "eq"}:
         raise Miss(f"{time_file}: a step time is missing")
 
-    common = {"drc": int(counts[-1]), "unrouted": routing["unrouted"] + routing["wiring faults"],
+    commits = {}
+    commit_file = base / "commit.txt"
+    if not commit_file.is_file():
+        raise Miss(f"{commit_file} is missing")
+    for line in commit_file.read_text().splitlines():
+        match = re.match(r"^(synth|flow|eq) ([0-9a-f]+\+?)$", line)
+        if not match:
+            raise Miss(f"{commit_file}: cannot read {line!r}")
+        commits[match.group(1)] = match.group(2)
+    if set(commits) != {"synth", "flow", "eq"} or len(set(commits.values())) != 1:
+        raise Miss(f"{commit_file}: the steps ran from different commits: {commits}")
+
+    common = {"commit": commits["flow"], "drc": int(counts[-1]), "unrouted": routing["unrouted"] + routing["wiring faults"],
               "eq": equivalence,
               "minutes": sum(times.values()) / 60}
     return [dict(row, **common) for row in rows]
@@ -127,7 +139,7 @@ def main():
     args = parser.parse_args()
 
     print(f"{'unit':10} {'corner':6} {'setup WS':>9} {'setup TNS':>10} {'hold WS':>8} {'hold TNS':>9} "
-          f"{'DRC':>4} {'unrouted':>8} {'eq':>3} {'minutes':>7}")
+          f"{'DRC':>4} {'unrouted':>8} {'eq':>3} {'minutes':>7}  commit")
     failed = []
     for unit in args.units:
         try:
@@ -139,7 +151,7 @@ def main():
         for row in rows:
             print(f"{unit:10} {row['corner']:6} {row['setup_ws']:9.1f} {row['setup_tns']:10.1f} "
                   f"{row['hold_ws']:8.1f} {row['hold_tns']:9.1f} {row['drc']:4d} {row['unrouted']:8d} "
-                  f"{row['eq']:3d} {row['minutes']:7.1f}")
+                  f"{row['eq']:3d} {row['minutes']:7.1f}  {row['commit']}")
             if misses(row):
                 print(f"{'':10} {row['corner']:6} miss: {', '.join(misses(row))}")
                 failed.append(unit)

@@ -50,6 +50,10 @@ export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export IO_PLACER_H      = M4 M6
 export IO_PLACER_V      = M5 M7
 
+# Hold is repaired to 20 ps over the need, because the slack after
+# extraction moves by about that much from the estimate that repair uses.
+export HOLD_SLACK_MARGIN = 20
+
 # hold repair after the clock tree, and per-corner slack and routing
 # figures after the final report
 export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))cts_hold.tcl

@@ -5,6 +5,6 @@
 # takes more delay cells than the flow's own repair may add (a fifth of the
 # design). The repair is run again here without that limit, and the new
 # cells are legalized before the clock tree result is written.
-repair_timing -hold -hold_margin 0 -max_buffer_percent 100 -verbose
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 100 -verbose
 detailed_placement
 check_placement -verbose

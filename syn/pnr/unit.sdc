@@ -9,8 +9,10 @@ set core_period 2778
 set mclk_period 20345
 set bclk_period 40690
 
-# share of the core period outside a unit, for setup
-set unit_max_share 0.3
+# Share of the core period outside a unit at an inner boundary, for setup.
+# The two units on either side of a boundary take half the period each, so
+# units that meet setup alone also meet it when they are joined.
+set inner_share 0.5
 
 # =============================================================================
 # Clocks
@@ -75,10 +77,9 @@ if {$tdm_port} {
 # top-level constraints: 30 % of the period outside for setup, and 10 % for
 # hold on inputs and as a hold need on outputs.
 #
-# Every other port is an inner boundary between units. It gets the same 30 %
-# for setup. For hold, an input may change at the clock edge and an output
-# must not change before it, so units that meet hold alone also meet it
-# together, whatever the unit on the other side.
+# Every other port is an inner boundary between units. For hold, an input
+# may change at the clock edge and an output must not change before it, so
+# units that meet hold alone also meet it together.
 set top_inputs  {s_apb_* m_axi_*}
 set top_outputs {s_apb_* m_axi_* irq_host fault_* tdm_bclk_oe tdm_fsync_oe}
 set serial_pins {clk mclk tdm_bclk_i mclk_rst_n tdm_fsync_i tdm_sdin tdm_fsync_o tdm_sdout
@@ -94,10 +95,11 @@ proc matches {name patterns} {
 foreach port [all_inputs] {
   set name [get_full_name $port]
   if {[lsearch -exact $serial_pins $name] >= 0} continue
-  set_input_delay -clock clk -max [expr {$unit_max_share * $core_period}] $port
   if {[matches $name $top_inputs]} {
+    set_input_delay -clock clk -max [expr {0.3 * $core_period}] $port
     set_input_delay -clock clk -min [expr {0.1 * $core_period}] $port
   } else {
+    set_input_delay -clock clk -max [expr {$inner_share * $core_period}] $port
     set_input_delay -clock clk -min 0 $port
   }
 }
@@ -105,10 +107,11 @@ foreach port [all_inputs] {
 foreach port [all_outputs] {
   set name [get_full_name $port]
   if {[lsearch -exact $serial_pins $name] >= 0} continue
-  set_output_delay -clock clk -max [expr {$unit_max_share * $core_period}] $port
   if {[matches $name $top_outputs]} {
+    set_output_delay -clock clk -max [expr {0.3 * $core_period}] $port
     set_output_delay -clock clk -min [expr {-0.1 * $core_period}] $port
   } else {
+    set_output_delay -clock clk -max [expr {$inner_share * $core_period}] $port
     set_output_delay -clock clk -min 0 $port
   }
 }

@@ -62,6 +62,13 @@ def unit_figures(build, unit):
             failing = slacks(found, f"{corner} {delay} failing", report)
             row[f"{name}_ws"] = min(worst)
             row[f"{name}_tns"] = sum(s for s in failing if s < 0)
+
+        # register-to-register slack is shown beside the table and decides
+        # nothing, so runs before it was reported still read
+        internal = None
+        if f"{corner} max internal" in found:
+            internal = slacks(found, f"{corner} max internal", report)
+        row["internal"] = min(internal) if internal else None
         rows.append(row)
 
     routing = {}
@@ -139,7 +146,7 @@ def main():
     args = parser.parse_args()
 
     print(f"{'unit':10} {'corner':6} {'setup WS':>9} {'setup TNS':>10} {'hold WS':>8} {'hold TNS':>9} "
-          f"{'DRC':>4} {'unrouted':>8} {'eq':>3} {'minutes':>7}  commit")
+          f"{'DRC':>4} {'unrouted':>8} {'eq':>3} {'minutes':>7} {'reg WS':>7}  commit")
     failed = []
     for unit in args.units:
         try:
@@ -149,9 +156,10 @@ def main():
             failed.append(unit)
             continue
         for row in rows:
+            internal = "-" if row["internal"] is None else f"{row['internal']:.1f}"
             print(f"{unit:10} {row['corner']:6} {row['setup_ws']:9.1f} {row['setup_tns']:10.1f} "
                   f"{row['hold_ws']:8.1f} {row['hold_tns']:9.1f} {row['drc']:4d} {row['unrouted']:8d} "
-                  f"{row['eq']:3d} {row['minutes']:7.1f}  {row['commit']}")
+                  f"{row['eq']:3d} {row['minutes']:7.1f} {internal:>7}  {row['commit']}")
             if misses(row):
                 print(f"{'':10} {row['corner']:6} miss: {', '.join(misses(row))}")
                 failed.append(unit)

@@ -30,6 +30,14 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Register-to-register paths inside the unit do not depend on the share of
+# the period given to its ports.
+foreach corner $::env(CORNERS) {
+  section $report "$corner max internal"
+  report_checks -corner $corner -path_delay max -from [all_registers] -to [all_registers] \
+    -format end -group_path_count 1 -endpoint_path_count 1 -digits 2 -no_line_splits >> $report
+}
+
 # -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------

@@ -17,8 +17,12 @@ set inner_share 0.5
 # =============================================================================
 # Clocks
 # =============================================================================
+# A unit without a clock port (decode) times its ports on a virtual core
+# clock.
 if {[llength [get_ports -quiet clk]]} {
   create_clock -name clk -period $core_period [get_ports clk]
+} else {
+  create_clock -name clk -period $core_period
 }
 
 # TDM port: master clock, slave bit clock and the clocks the port derives

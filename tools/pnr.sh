@@ -103,8 +103,11 @@ if [[ " $steps " == *" eq "* ]]; then
   $SYNTH ref "${ref_args[@]}" --findings "$eq/in/ref.found" -o "$eq/in/ref.v" -f "$filelist" \
     > "$eq/ref.log" 2>&1 || { echo "pnr: reference of $unit failed"; tail -20 "$eq/ref.log"; exit 1; }
 
-  clocks="clk"
-  [ -n "$keeps" ] && clocks="clk, mclk, tdm_bclk_i"
+  # every clock port of the unit: none for decode, three for a TDM port
+  clocks=""
+  for port in clk mclk tdm_bclk_i; do
+    grep -qE "^\s*input $port;" "$netlist" && clocks="$clocks${clocks:+, }$port"
+  done
   {
     echo "input_paths:"
     echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -118,8 +121,8 @@ if [[ " $steps " == *" eq "* ]]; then
     echo "mode: replace"
     echo "golden_x: free"
     echo "coarse_cells: true"
-    echo "clock: [$clocks]"
-    [ "$clocks" != "clk" ] && echo "control_rule: off"
+    [ -n "$clocks" ] && echo "clock: [$clocks]"
+    [[ "$clocks" == *,* ]] && echo "control_rule: off"
     echo "hints: ['in/stages']"
     echo "budget_wall_s: $EQUIV_BUDGET"
     echo "threads: $NUM_CORES"

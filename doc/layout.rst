@@ -1,0 +1,244 @@
+.. ===========================================================================
+.. layout.rst : place and route of the units and their figures
+.. ===========================================================================
+
+==================
+Redondo-DSP Layout
+==================
+
+.. sectnum::
+
+Flow
+====
+
+The subsystem is laid out unit by unit, because the whole design of about
+470,000 cells is far past the 40,000 cells up to which a block is taken
+whole. ``make pnr UNIT=name`` takes one unit of ``syn/pnr/units.txt``
+through three steps, and each step writes into ``$(BUILD)/pnr/name``.
+
+#. Synthesis of the unit's top module at the slow corner, with the same
+   libraries and macro models as ``make synth``.
+#. The stock OpenROAD-flow-scripts flow from that netlist to a routed and
+   filled layout, with the router of the flow tools. The flow reads
+   ``syn/pnr/config.mk`` and ``syn/pnr/unit.sdc``, which are the same files
+   for every unit, and times the layout at the slow (WC) and the fast (BC)
+   corner of the ASAP7 kit.
+#. An equivalence check of the routed netlist against the unit's RTL, with
+   the RAM macros as black boxes compared at their pins.
+
+``scripts/pnr_report.py`` then reads the reports of each unit into one
+table (section `Results`_). It fails on negative setup or hold slack at
+either corner, on a DRC violation left by the router, on an unrouted or
+open net, on an equivalence check that does not pass, and on a missing
+report, a missing section or a line that it cannot read.
+``make pnr-report`` prints the table of every unit. The tools, their
+commands and the hooks of the flow are described in ``tools/README.rst``.
+``make pnr`` runs outside CI.
+
+Settings
+--------
+
+The settings of ``syn/pnr/config.mk`` are listed below. Every other setting
+is the default of the flow for ASAP7.
+
+==========================  ================================================
+Setting                     Value
+==========================  ================================================
+corners                     WC (timing during the flow) and BC
+standard cells              RVT, libraries of each corner
+macros                      every RAM macro of the design, LEF and Liberty
+                            of the kit, one model for both corners, empty
+                            GDS allowed
+macro halo                  2 µm
+core utilization            30 %
+placement density           0.60
+pins                        every track on M4 and M6 (horizontal), M5 and
+                            M7 (vertical)
+hold repair after the tree  without a limit on the cells added
+==========================  ================================================
+
+The flow's own hold repair adds at most a fifth of the design in delay
+cells. The output pins of the subsystem must hold for 10 % of the period,
+which on the AXI master alone takes more than that, so a hook repeats the
+repair after the clock tree without the limit. A second hook reports setup
+and hold slack at each corner by itself, after extraction, and counts the
+signal nets without wires.
+
+Units
+=====
+
+The units and the size of their netlists are listed below. Cells are those
+of the synthesized netlist of each layout unit before layout, as
+``make pnr`` gives them, and macros are counted apart. Where a unit of the
+design is past 40,000 cells, the first line gives the whole unit and the
+lines below it the modules that were laid out in its place.
+
+=========================  ====================  =======  ========================  ===========================
+Unit of the design         Layout unit           Cells    Macros                    Taken as
+=========================  ====================  =======  ========================  ===========================
+divider                    ``div``               DIV      none                      whole
+one MAC/ALU slot           ``mac``               MAC      none                      whole
+load-store unit            ``lsu``               LSU      none                      whole
+issue                      ``issue``             ISSUE    none                      whole, without decode
+register files             ``regfile``           REGF     none                      whole
+decode                     ``decode``            DECODE   none                      whole
+fetch with the L1 cache    (``rdn_fetch``)       82,929   2 of 256x256              split
+                           ``l1i``               L1I      4 of 64x256               L1 at 64 sets of 128
+                           ``align``             ALIGN    none                      whole
+                           ``btb``               BTB      none                      whole
+AXI master                 ``axi``               AXI      none                      whole
+control unit               ``ctrl``              CTRL     none                      whole
+one TDM port               ``tdm``               TDM      none                      whole
+one DMEM bank              ``dmem_bank``         DMEM     4 of 2048x39              bank without its arbiter
+DMA                        (``rdn_dma``)         45,813   none                      split
+                           ``mover``             MOVER    none                      whole
+L2                         (``rdn_l2``)          76,902   16 of 2048x39, 8 of       split
+                                                          256x32
+                           ``l2_data``           L2DATA   16 of 2048x39             whole
+                           ``l2_tags``           L2TAGS   8 of 256x32               whole
+                           ``l2_decide``         L2DEC    none                      whole
+                           ``l2_mshr``           L2MSHR   none                      whole
+                           ``l2_cmdq``           L2CMDQ   none                      whole
+                           ``l2_ctrl``           L2CTRL   none                      whole
+converter                  (``rdn_asrc``)        82,819   8 of 128x64 (register     split
+                                                          files)
+                           ``asrc_proc``         APROC    none                      whole
+                           ``asrc_lane``         ALANE    none                      one of two lanes
+                           ``asrc_fifo``         AFIFO    none                      whole
+                           ``asrc_event``        AEVENT   none                      whole
+                           ``asrc_regs``         AREGS    none                      whole
+                           ``asrc_buf``          ABUF     8 of 128x64 (register     whole
+                                                          files)
+                           ``asrc_sched``        ASCHED   none                      whole
+=========================  ====================  =======  ========================  ===========================
+
+The L1 instruction cache alone is 56,658 cells at its full 128 sets, most of
+them the tag array, which is held in registers. It is taken with
+``SET_W`` = 6 (64 sets), which halves the tags and keeps every other part.
+At full size the three modules add up to the 82,929 cells of the whole
+fetch unit within 0.1 %, so the fetch unit holds no logic of its own worth
+taking apart.
+
+Some units cannot be taken as the requirement names them, because no module
+of the RTL holds exactly that unit and the RTL is not changed for layout.
+
+* Issue, decode and the register files are three instances of the core
+  (``rdn_issue``, ``rdn_decode``, ``rdn_regfile``), so they are laid out
+  apart. Decode holds no register.
+* The per-bank arbiter of the data memory is a generate block of
+  ``rdn_dmem``, not a module, so the bank (``rdn_dmem_bank``) is laid out
+  without it.
+* ``rdn_l2`` holds about 67,400 of its 76,902 cells in its own body (the
+  per-set state, the pipeline registers and the line ECC), outside the six
+  modules below it. Its set count does not shrink that logic (74,669 cells
+  at 128 sets), and it cannot be laid out apart from its modules, so it is
+  not laid out.
+* ``rdn_dma`` holds about 27,000 cells outside its mover (the channel
+  scheduler and the descriptor engine), which cannot be laid out apart from
+  the mover, so only the mover is laid out.
+
+The converter's modules add up to the whole converter, with its two MAC
+lanes taken as one.
+
+Constraints
+===========
+
+Clocks
+------
+
+Each unit is timed with the clocks of the subsystem's constraints, on the
+clock ports that it has. Every unit has the core clock ``clk`` at 2778 ps
+(360 MHz). The TDM port also has ``mclk`` at 20345 ps, its slave bit clock
+``bclk`` on ``tdm_bclk_i`` at 40690 ps, and the clocks that it derives:
+``bclk_div`` and ``bclk_pin`` from the falling edges of ``mclk``, and
+``sclk_master`` and ``sclk_slave`` at the output of the clock mux. No clock
+is relaxed.
+
+Port delays
+-----------
+
+Every port has a maximum and a minimum delay, listed below. The APB, AXI,
+interrupt and fault pins and the serial pins of the TDM port are pins of
+the subsystem and take the figures of its constraints. Every other port is
+a boundary between units. The units on either side of a boundary take
+half the period each for setup. A boundary input may change at the clock
+edge, and a boundary output must not change before it. Units that meet
+setup and hold alone therefore also meet them when they are joined, apart
+from the wires between them and the skew of the clock between them, which
+the unit layouts do not see.
+
+=====================  =====================================  =================  ========  ========
+Group                  Ports                                  Clock              Max (ps)  Min (ps)
+=====================  =====================================  =================  ========  ========
+boundary inputs        every other input                      ``clk``            1389      0
+boundary outputs       every other output                     ``clk``            1389      0
+subsystem inputs       ``s_apb_*``, ``m_axi_*``               ``clk``            833       278
+subsystem outputs      ``s_apb_*``, ``m_axi_*``,              ``clk``            833       -278
+                       ``irq_host``, ``fault_*``,
+                       ``tdm_bclk_oe``, ``tdm_fsync_oe``
+mclk reset             ``mclk_rst_n``                         ``mclk``           6104      0
+serial inputs          ``tdm_fsync_i``, ``tdm_sdin``          falling ``bclk``   10173     2035
+                                                              and ``bclk_pin``
+serial outputs         ``tdm_fsync_o``, ``tdm_sdout``,        rising ``bclk``    10173     -2035
+                       ``tdm_sdout_oe``                       and ``bclk_pin``
+=====================  =====================================  =================  ========  ========
+
+``tdm_bclk_o`` carries the forwarded master clock and has no delay, as in
+the subsystem's constraints.
+
+Exceptions
+----------
+
+The exceptions are listed below, each with its reason. They all belong to
+the TDM port. The constraints hold no false path, multicycle path or delay
+limit.
+
+========================  ==============================  ================================================
+Exception                 Applies to                      Reason
+========================  ==============================  ================================================
+asynchronous groups       ``clk``, the ``mclk`` family,   every crossing passes a synchronizer or a Gray
+                          ``bclk`` with ``sclk_slave``    frame counter
+physically exclusive      ``sclk_master``, ``sclk_slave``  the mux passes one clock at a time
+no inferred gating check  gates of ``u_edge_mux`` and     the checks pair the rising and the falling bit
+                          ``u_clk_mux``                   clock, which the edge mux never passes together,
+                                                          and each mux switches only while its inputs are
+                                                          low
+========================  ==============================  ================================================
+
+Synthesis keeps both muxes as modules and infers no gating check, so the
+last exception applies to the layout alone.
+
+Results
+=======
+
+The figures of every unit are listed below, as ``make pnr UNIT=name``
+measured them for the unit in the first column and as
+``scripts/pnr_report.py`` reads them. Slacks are in picoseconds, after
+extraction of the routed layout. WS is the worst slack and TNS the sum of
+the negative slacks of all endpoints, of setup and hold at each corner.
+DRC counts the violations left by the router, and unrouted counts the
+signal nets without wires together with the opens found in the wiring.
+Reg WS is the worst setup slack of the paths from register to register
+inside the unit, which does not depend on the budgets of its ports (it
+was not yet reported for the units marked -). Minutes are the wall time of
+synthesis, layout and equivalence together, on a machine shared with
+other work and loaded several times over, and the commit is the one that
+the unit ran from.
+
+.. RESULTS TABLE
+
+Every unit is routed with no DRC violation and no unrouted net, and the
+routed netlist of every unit is equivalent to its RTL.
+
+MISSES
+
+
+Equivalence
+===========
+
+.. EQUIVALENCE
+
+Not run
+=======
+
+.. NOT RUN

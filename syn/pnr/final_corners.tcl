@@ -32,10 +32,17 @@ foreach corner $::env(CORNERS) {
 
 # Register-to-register paths inside the unit do not depend on the share of
 # the period given to its ports.
+# A unit without registers (decode) has none of these paths.
 foreach corner $::env(CORNERS) {
   section $report "$corner max internal"
-  report_checks -corner $corner -path_delay max -from [all_registers] -to [all_registers] \
-    -format end -group_path_count 1 -endpoint_path_count 1 -digits 2 -no_line_splits >> $report
+  if {[llength [all_registers]]} {
+    report_checks -corner $corner -path_delay max -from [all_registers] -to [all_registers] \
+      -format end -group_path_count 1 -endpoint_path_count 1 -digits 2 -no_line_splits >> $report
+  } else {
+    set channel [open $report a]
+    puts $channel "No paths found."
+    close $channel
+  }
 }
 
 # -----------------------------------------------------------------------------

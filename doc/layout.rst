@@ -54,13 +54,17 @@ core utilization            30 %
 placement density           0.60
 pins                        every track on M4 and M6 (horizontal), M5 and
                             M7 (vertical)
+hold margin                 20 ps over the need, in every repair
 hold repair after the tree  without a limit on the cells added
 ==========================  ================================================
 
 The flow's own hold repair adds at most a fifth of the design in delay
 cells. The output pins of the subsystem must hold for 10 % of the period,
 which on the AXI master alone takes more than that, so a hook repeats the
-repair after the clock tree without the limit. A second hook reports setup
+repair after the clock tree without the limit. Hold is repaired to 20 ps
+over the need, because the slack after extraction moved by about that
+much from the estimate that the repair works on (``ctrl`` missed by 13 ps
+without the margin). A second hook reports setup
 and hold slack at each corner by itself, after extraction, and counts the
 signal nets without wires.
 
@@ -76,40 +80,40 @@ lines below it the modules that were laid out in its place.
 =========================  ====================  =======  ========================  ===========================
 Unit of the design         Layout unit           Cells    Macros                    Taken as
 =========================  ====================  =======  ========================  ===========================
-divider                    ``div``               DIV      none                      whole
-one MAC/ALU slot           ``mac``               MAC      none                      whole
-load-store unit            ``lsu``               LSU      none                      whole
-issue                      ``issue``             ISSUE    none                      whole, without decode
-register files             ``regfile``           REGF     none                      whole
-decode                     ``decode``            DECODE   none                      whole
+divider                    ``div``               2,881    none                      whole
+one MAC/ALU slot           ``mac``               7,052    none                      whole
+load-store unit            ``lsu``               12,529   none                      whole
+issue                      ``issue``             19,429   none                      whole, without decode
+register files             ``regfile``           27,147   none                      whole
+decode                     ``decode``            1,298    none                      whole
 fetch with the L1 cache    (``rdn_fetch``)       82,929   2 of 256x256              split
-                           ``l1i``               L1I      4 of 64x256               L1 at 64 sets of 128
-                           ``align``             ALIGN    none                      whole
-                           ``btb``               BTB      none                      whole
-AXI master                 ``axi``               AXI      none                      whole
-control unit               ``ctrl``              CTRL     none                      whole
-one TDM port               ``tdm``               TDM      none                      whole
-one DMEM bank              ``dmem_bank``         DMEM     4 of 2048x39              bank without its arbiter
+                           ``l1i``               31,733   4 of 64x256               L1 at 64 sets of 128
+                           ``align``             15,832   none                      whole
+                           ``btb``               10,534   none                      whole
+AXI master                 ``axi``               2,542    none                      whole
+control unit               ``ctrl``              5,892    none                      whole
+one TDM port               ``tdm``               22,192   none                      whole
+one DMEM bank              ``dmem_bank``         1,417    4 of 2048x39              bank without its arbiter
 DMA                        (``rdn_dma``)         45,813   none                      split
-                           ``mover``             MOVER    none                      whole
+                           ``mover``             18,881   none                      whole
 L2                         (``rdn_l2``)          76,902   16 of 2048x39, 8 of       split
                                                           256x32
-                           ``l2_data``           L2DATA   16 of 2048x39             whole
-                           ``l2_tags``           L2TAGS   8 of 256x32               whole
-                           ``l2_decide``         L2DEC    none                      whole
-                           ``l2_mshr``           L2MSHR   none                      whole
-                           ``l2_cmdq``           L2CMDQ   none                      whole
-                           ``l2_ctrl``           L2CTRL   none                      whole
+                           ``l2_data``           5,631    16 of 2048x39             whole
+                           ``l2_tags``           1,081    8 of 256x32               whole
+                           ``l2_decide``         803      none                      whole
+                           ``l2_mshr``           777      none                      whole
+                           ``l2_cmdq``           604      none                      whole
+                           ``l2_ctrl``           1,278    none                      whole
 converter                  (``rdn_asrc``)        82,819   8 of 128x64 (register     split
                                                           files)
-                           ``asrc_proc``         APROC    none                      whole
-                           ``asrc_lane``         ALANE    none                      one of two lanes
-                           ``asrc_fifo``         AFIFO    none                      whole
-                           ``asrc_event``        AEVENT   none                      whole
-                           ``asrc_regs``         AREGS    none                      whole
-                           ``asrc_buf``          ABUF     8 of 128x64 (register     whole
+                           ``asrc_proc``         24,347   none                      whole
+                           ``asrc_lane``         10,504   none                      one of two lanes
+                           ``asrc_fifo``         16,628   none                      whole
+                           ``asrc_event``        11,426   none                      whole
+                           ``asrc_regs``         9,512    none                      whole
+                           ``asrc_buf``          294      8 of 128x64 (register     whole
                                                           files)
-                           ``asrc_sched``        ASCHED   none                      whole
+                           ``asrc_sched``        9        none                      whole
 =========================  ====================  =======  ========================  ===========================
 
 The L1 instruction cache alone is 56,658 cells at its full 128 sets, most of
@@ -193,17 +197,17 @@ The exceptions are listed below, each with its reason. They all belong to
 the TDM port. The constraints hold no false path, multicycle path or delay
 limit.
 
-========================  ==============================  ================================================
-Exception                 Applies to                      Reason
-========================  ==============================  ================================================
-asynchronous groups       ``clk``, the ``mclk`` family,   every crossing passes a synchronizer or a Gray
-                          ``bclk`` with ``sclk_slave``    frame counter
-physically exclusive      ``sclk_master``, ``sclk_slave``  the mux passes one clock at a time
-no inferred gating check  gates of ``u_edge_mux`` and     the checks pair the rising and the falling bit
-                          ``u_clk_mux``                   clock, which the edge mux never passes together,
-                                                          and each mux switches only while its inputs are
-                                                          low
-========================  ==============================  ================================================
+========================  ================================  ================================================
+Exception                 Applies to                        Reason
+========================  ================================  ================================================
+asynchronous groups       ``clk``, the ``mclk`` family,     every crossing passes a synchronizer or a Gray
+                          ``bclk`` with ``sclk_slave``      frame counter
+physically exclusive      ``sclk_master``, ``sclk_slave``   the mux passes one clock at a time
+no inferred gating check  gates of ``u_edge_mux`` and       the checks pair the rising and the falling bit
+                          ``u_clk_mux``                     clock, which the edge mux never passes together,
+                                                            and each mux switches only while its inputs are
+                                                            low
+========================  ================================  ================================================
 
 Synthesis keeps both muxes as modules and infers no gating check, so the
 last exception applies to the layout alone.
@@ -230,15 +234,63 @@ the unit ran from.
 Every unit is routed with no DRC violation and no unrouted net, and the
 routed netlist of every unit is equivalent to its RTL.
 
-MISSES
+Most units miss setup, and the misses are listed in the known issues of
+the README. Almost every failing endpoint is an output port, whose path
+starts at a register of the unit or at one of its inputs and must arrive
+within half the period (1389 ps). The register-to-register paths inside
+every unit where they were reported meet the core clock at both corners. A miss of this kind says
+that the unit spends more than half of the period on its side of a
+boundary, and the unit on the other side may well spend less. Whether the
+joined path meets is decided by the whole-design timing of ``make synth``,
+not by these figures. The misses of another kind are these:
+
+* ``mac`` also misses on 40 registers that its inputs reach (the operands
+  of EX1), within half the period as well.
+* ``l2_data`` misses hold at the write-data pins of its 2048x39 macros, by
+  up to 280 ps at WC, after its repair had filled the rows it could reach,
+  and setup on 3 macro pins by up to 24 ps.
+* ``asrc_buf`` ends routing with 451 violations on M4 and M5 around the
+  pins of its eight register files, whose rows the floorplan packs close
+  together. Extraction then refuses its 6 shorts, so no slack is reported
+  for it.
+* ``decode`` and ``l2_decide`` hold no register, so all of their paths run
+  from an input to an output, and the budgets leave them no time at all.
+
+An earlier set of runs gave the boundaries 30 % of the period outside the
+unit, as the subsystem's constraints do for its pins. Under that share
+``div``, ``mac``, ``lsu``, ``issue``, ``ctrl``, ``axi``, ``dmem_bank`` and
+``tdm`` met setup at both corners (commits 593491d and 7437ca7). Shares of
+30 % on both sides of a boundary leave 140 % of the period to the joined
+path, so they are not kept.
 
 
 Equivalence
 ===========
 
-.. EQUIVALENCE
+The routed netlist (``6_final.v``) of each unit is compared with its RTL
+by the equivalence checker. The RAM macros are black boxes, compared at
+their pins. The check runs in mode ``replace`` with free registers: each
+power-up state of the netlist must act as some power-up state of the RTL,
+and registers may be merged, copied or moved by synthesis and by the repair
+steps of the layout. Every clock port of the unit is listed. The TDM port
+has three clocks, so its check runs with the rule on clock and reset pulses
+off, which leaves glitches and crossings unchecked. Only a pass counts, and an undecided check
+fails the unit. No check was undecided.
 
 Not run
 =======
 
-.. NOT RUN
+The parts of the design below are not laid out, and nothing is claimed
+for them.
+
+* The own logic of ``rdn_l2`` (about 67,400 cells) and of ``rdn_dma``
+  outside its mover (about 27,000 cells), for the reasons given in section
+  `Units`_.
+* The arbiter of each data memory bank, which is a generate block of
+  ``rdn_dmem``.
+* The logic of ``rdn_core`` and ``rdn_dsp_top`` outside their units, the
+  wires between units and the clock tree of the whole design.
+* The second MAC/ALU slot, the other seven data memory banks and the other
+  three TDM ports, which are copies of the units laid out.
+
+No gate-level simulation of a routed netlist is part of ``make pnr``.

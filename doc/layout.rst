@@ -229,10 +229,76 @@ synthesis, layout and equivalence together, on a machine shared with
 other work and loaded several times over, and the commit is the one that
 the unit ran from.
 
-.. RESULTS TABLE
+==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
+Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrouted  Equiv  Minutes  Reg WS    Commit
+==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
+``div``         WC      200.3      0           66.7      0          0     0         pass   3.2      374.1     496698d
+                BC      832.6      0           28.4      0          0     0                         1,612
+``mac``         WC      -709.5     -83,455     77.8      0          0     0         pass   4.6      -         4ab52f9
+                BC      -347.6     -33,808     27.5      0          0     0                         -
+``lsu``         WC      -766.9     -165,169    15.2      0          0     0         pass   6.2      -         4ab52f9
+                BC      -373.7     -80,818     8.1       0          0     0                         -
+``issue``       WC      -285.4     -138,508    36.7      0          0     0         pass   6        637.3     496698d
+                BC      -144.9     -68,470     19        0          0     0                         1,751
+``regfile``     WC      -651       -359,212    72.7      0          0     0         pass   7.5      2,270     496698d
+                BC      -333.7     -177,915    30.8      0          0     0                         2,539
+``decode``      WC      -701.2     -128,521    17.7      0          0     0         pass   1.7      -         496698d
+                BC      -344.7     -62,776     9.2       0          0     0                         -
+``l1i``         WC      -652.7     -1,922      31.5      0          0     0         pass   11.8     559.9     78ec4ff
+                BC      -327.6     -965.8      35.1      0          0     0                         1,715
+``align``       WC      -78        -152.2      52.7      0          0     0         pass   5.8      698       74ba02c
+                BC      -37.9      -74         27.3      0          0     0                         1,777
+``btb``         WC      -1,148     -42,329     76.1      0          0     0         pass   4.5      1,263     45b3cc8
+                BC      -570.8     -20,886     34.3      0          0     0                         2,033
+``axi``         WC      -84.9      -236.1      53.4      0          0     0         pass   3.3      -         4ab52f9
+                BC      -41.5      -116.5      16.7      0          0     0                         -
+``ctrl``        WC      568.3      0           79.6      0          0     0         pass   4.2      -         4ab52f9
+                BC      1,002      0           24.2      0          0     0                         -
+``tdm``         WC      557.4      0           51.2      0          0     0         pass   5.3      1,104     496698d
+                BC      1,006      0           24        0          0     0                         1,996
+``dmem_bank``   WC      -53.1      -53.1       48.6      0          0     0         pass   3.6      -         4ab52f9
+                BC      -26.6      -26.6       24.1      0          0     0                         -
+``mover``       WC      -265.4     -21,707     74.6      0          0     0         pass   9.8      851.7     4ab52f9
+                BC      -137.8     -10,970     33.7      0          0     0                         1,846
+``l2_data``     WC      -23.9      -41.6       -279.6    -1,694     0     0         pass   9.3      2,322     78ec4ff
+                BC      613.8      0           -184.2    -2,185     0     0                         2,484
+``l2_tags``     WC      323.3      0           101.5     0          0     0         pass   2.6      2,439     78ec4ff
+                BC      788.5      0           31.6      0          0     0                         2,537
+``l2_decide``   WC      -744.6     -62,745     51        0          0     0         pass   2.4      -         45b3cc8
+                BC      -360.8     -30,605     25.5      0          0     0                         -
+``l2_mshr``     WC      -146.6     -1,859      57.6      0          0     0         pass   3.1      2,111     78ec4ff
+                BC      -73.6      -931.7      23.7      0          0     0                         2,455
+``l2_cmdq``     WC      -69.1      -135.1      56        0          0     0         pass   2.5      2,164     78ec4ff
+                BC      -32.1      -63.9       22.4      0          0     0                         2,480
+``l2_ctrl``     WC      513.9      0           59.6      0          0     0         pass   3.5      1,600     74ba02c
+                BC      975.4      0           23.1      0          0     0                         2,215
+``asrc_proc``   WC      208.2      0           74.3      0          0     0         pass   6.3      487.8     496698d
+                BC      843.7      0           33.9      0          0     0                         1,675
+``asrc_lane``   WC      394.9      0           71.7      0          0     0         pass   4.9      776.1     74ba02c
+                BC      896.5      0           32.3      0          0     0                         1,822
+``asrc_fifo``   WC      -399.7     -13,863     74.7      0          0     0         pass   4.8      1,706     496698d
+                BC      -202.2     -6,988      31.5      0          0     0                         2,255
+``asrc_event``  WC      345.6      0           78.8      0          0     0         pass   4.5      1,561     45b3cc8
+                BC      904.4      0           34.8      0          0     0                         2,198
+``asrc_regs``   WC      -84.2      -272.2      38.8      0          0     0         pass   4.7      1,412     45b3cc8
+                BC      -42.5      -135        21        0          0     0                         2,114
+                -       not read
+``asrc_buf``    WC      -          -           -         -          451   -         none   2.7      -         74ba02c
+                BC      -          -           -         -          451   -                         -
+``asrc_sched``  WC      -112.5     -312.4      60.4      0          0     0         pass   1.8      2,532     74ba02c
+                BC      -52.5      -145.3      25.4      0          0     0                         2,659
+==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
 
-Every unit is routed with no DRC violation and no unrouted net, and the
-routed netlist of every unit is equivalent to its RTL.
+Every unit but ``asrc_buf`` is routed with no DRC violation and no
+unrouted net, and the routed netlist of each of them is equivalent to its
+RTL. Of the 27 units, 8 meet every figure at both corners (``div``,
+``ctrl``, ``tdm``, ``l2_tags``, ``l2_ctrl``, ``asrc_proc``,
+``asrc_lane`` and ``asrc_event``). The units at commits 4ab52f9, 78ec4ff
+and 74ba02c ran before the third round of core cuts was merged (88263f1).
+That round changed only issue, decode, the register files and the
+divider, which ran after it. The commits after 4ab52f9 change only the
+reports, the units without a clock port and the clock list of the
+equivalence check.
 
 Most units miss setup, and the misses are listed in the known issues of
 the README. Almost every failing endpoint is an output port, whose path

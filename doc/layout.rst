@@ -223,8 +223,9 @@ the negative slacks of all endpoints, of setup and hold at each corner.
 DRC counts the violations left by the router, and unrouted counts the
 signal nets without wires together with the opens found in the wiring.
 Reg WS is the worst setup slack of the paths from register to register
-inside the unit, which does not depend on the budgets of its ports (it
-was not yet reported for the units marked -). Minutes are the wall time of
+inside the unit, which does not depend on the budgets of its ports. It
+is marked - for the units without registers (``decode``, ``l2_decide``)
+and for those that ran before it was reported. Minutes are the wall time of
 synthesis, layout and equivalence together, on a machine shared with
 other work and loaded several times over, and the commit is the one that
 the unit ran from.

@@ -1,0 +1,147 @@
+# =============================================================================
+# unit.sdc : clocks and port delays of every layout unit
+# =============================================================================
+# Times in picoseconds, as the ASAP7 libraries give them. The clocks are
+# those of the subsystem's constraints. Every unit is read with this file,
+# and each section applies where the unit has the ports it names.
+
+set core_period 2778
+set mclk_period 20345
+set bclk_period 40690
+
+# Share of the core period outside a unit at an inner boundary, for setup.
+# The two units on either side of a boundary take half the period each, so
+# units that meet setup alone also meet it when they are joined.
+set inner_share 0.5
+
+# =============================================================================
+# Clocks
+# =============================================================================
+# A unit without a clock port (decode) times its ports on a virtual core
+# clock.
+if {[llength [get_ports -quiet clk]]} {
+  create_clock -name clk -period $core_period [get_ports clk]
+} else {
+  create_clock -name clk -period $core_period
+}
+
+# TDM port: master clock, slave bit clock and the clocks the port derives
+set tdm_port [expr {[llength [get_ports -quiet mclk]] > 0}]
+if {$tdm_port} {
+  create_clock -name mclk -period $mclk_period [get_ports mclk]
+  create_clock -name bclk -period $bclk_period [get_ports tdm_bclk_i]
+
+  # Master bit clock from the divider on the falling edge of mclk. DIV = 0
+  # is the fastest setting, so every other divider is timed by it.
+  set divider_pin [get_pins -of_objects [get_cells u_div.bclk_reg*] -filter "direction==output"]
+  create_generated_clock -name bclk_div -source [get_ports mclk] -edges {2 4 6} $divider_pin
+
+  # copy of the master clock that drives tdm_bclk_o
+  set pin_copy [get_pins -of_objects [get_cells u_div.pin_reg*] -filter "direction==output"]
+  create_generated_clock -name bclk_pin -source [get_ports mclk] -edges {2 4 6} $pin_copy
+
+  # Both sources of the serial clock at the mux output. The layout reads
+  # the netlist flat, where the mux port is gone, so the clocks go on the
+  # output of the mux cell whose net leaves the mux.
+  set mux_out [get_pins -quiet u_clk_mux/clk_out]
+  if {![llength $mux_out]} {
+    foreach pin [get_pins -of_objects [get_cells u_clk_mux/*] -filter "direction==output"] {
+      foreach load [get_pins -of_objects [get_nets -of_objects $pin] -filter "direction==input"] {
+        if {![string match u_clk_mux/* [get_full_name $load]]} { set mux_out $pin }
+      }
+    }
+  }
+  create_generated_clock -name sclk_master -source $divider_pin -master_clock bclk_div \
+    -divide_by 1 $mux_out
+  create_generated_clock -name sclk_slave -source [get_ports tdm_bclk_i] \
+    -master_clock bclk -divide_by 1 -add $mux_out
+
+  # The gating checks that the timer infers on the gates of the edge mux
+  # and the clock mux in the flat netlist of the layout are turned off.
+  # They pair the rising and the falling bit clock, which the edge mux never
+  # passes together, and each mux switches only while its inputs are low,
+  # because its enables move on the falling edge of their own clock behind
+  # two-stage handshakes. Synthesis keeps both muxes whole and infers none.
+  set mux_cells [get_cells -quiet {u_clk_mux/* u_edge_mux/*}]
+  if {[llength $mux_cells]} {
+    set_disable_inferred_clock_gating $mux_cells
+  }
+
+  # Every crossing between these groups passes a synchronizer or a Gray
+  # counter, and the mux passes one of its two clocks at a time.
+  set_clock_groups -asynchronous -group clk \
+    -group {mclk bclk_div bclk_pin sclk_master} -group {bclk sclk_slave}
+  set_clock_groups -physically_exclusive -group sclk_master -group sclk_slave
+}
+
+# =============================================================================
+# Core-domain ports
+# =============================================================================
+# APB, AXI, interrupt and fault pins of the subsystem get the figures of the
+# top-level constraints: 30 % of the period outside for setup, and 10 % for
+# hold on inputs and as a hold need on outputs.
+#
+# Every other port is an inner boundary between units. For hold, an input
+# may change at the clock edge and an output must not change before it, so
+# units that meet hold alone also meet it together.
+set top_inputs  {s_apb_* m_axi_*}
+set top_outputs {s_apb_* m_axi_* irq_host fault_* tdm_bclk_oe tdm_fsync_oe}
+set serial_pins {clk mclk tdm_bclk_i mclk_rst_n tdm_fsync_i tdm_sdin tdm_fsync_o tdm_sdout
+  tdm_sdout_oe tdm_bclk_o}
+
+proc matches {name patterns} {
+  foreach pattern $patterns {
+    if {[string match $pattern $name]} { return 1 }
+  }
+  return 0
+}
+
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $serial_pins $name] >= 0} continue
+  if {[matches $name $top_inputs]} {
+    set_input_delay -clock clk -max [expr {0.3 * $core_period}] $port
+    set_input_delay -clock clk -min [expr {0.1 * $core_period}] $port
+  } else {
+    set_input_delay -clock clk -max [expr {$inner_share * $core_period}] $port
+    set_input_delay -clock clk -min 0 $port
+  }
+}
+
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  if {[lsearch -exact $serial_pins $name] >= 0} continue
+  if {[matches $name $top_outputs]} {
+    set_output_delay -clock clk -max [expr {0.3 * $core_period}] $port
+    set_output_delay -clock clk -min [expr {-0.1 * $core_period}] $port
+  } else {
+    set_output_delay -clock clk -max [expr {$inner_share * $core_period}] $port
+    set_output_delay -clock clk -min 0 $port
+  }
+}
+
+# =============================================================================
+# Serial pins
+# =============================================================================
+# Top-level figures. The partner launches on the BCLK edge opposite the one
+# that samples, so inputs count from the falling edge and outputs are due
+# at the rising one. Each pin is timed against the slave pin clock and
+# against the forwarded master clock.
+if {$tdm_port} {
+  set_input_delay -clock mclk -max [expr {0.3 * $mclk_period}] [get_ports mclk_rst_n]
+  set_input_delay -clock mclk -min 0                           [get_ports mclk_rst_n]
+
+  set serial_in  [get_ports {tdm_fsync_i tdm_sdin}]
+  set serial_out [get_ports {tdm_fsync_o tdm_sdout tdm_sdout_oe}]
+  foreach reference {bclk bclk_pin} {
+    set_input_delay  -clock $reference -clock_fall -add_delay \
+      -max [expr {0.25 * $bclk_period}] $serial_in
+    set_input_delay  -clock $reference -clock_fall -add_delay \
+      -min [expr {0.05 * $bclk_period}] $serial_in
+    set_output_delay -clock $reference -add_delay \
+      -max [expr {0.25 * $bclk_period}] $serial_out
+    set_output_delay -clock $reference -add_delay \
+      -min [expr {-0.05 * $bclk_period}] $serial_out
+  }
+  # tdm_bclk_o is the forwarded master clock itself and carries no delay
+}

@@ -348,6 +348,24 @@ below.
      - The bit stays set.
    * - Two RX slots mapped to one position of a port frame
      - The later slot wins.
+   * - Two DMA channels on one endpoint
+     - Refused. A ``CH_CTRL`` write that would enable an RX or TX channel on
+       an endpoint that another enabled channel of the same kind serves is
+       answered with PSLVERR, changes nothing and is logged on error source
+       12 as correctable with syndrome ``0x03`` (section `Audio DMA
+       window`_).
+   * - Redirect and an instruction fill in flight that ends poisoned or
+       with a bus error
+     - The fill belongs to the flushed path. It is not installed, its
+       status is dropped, and no bundle raises the instruction machine
+       check or bus error for it. The next fetch of the line requests it
+       again. L2 logs a poisoned line on ``L2_DATA`` when it reads it and
+       refetches it, whether a bundle uses it or not.
+   * - Next-line prefetch and a bus error answer to its fill
+     - The line is dropped, the error is not logged, and no bundle sees it.
+       An L1 or lock request that joined the prefetch's fill is answered
+       from a second read of the line, made at once as an ordinary fill. A
+       later demand for the line misses and reads it again.
    * - DMA channel reset and a data memory write of that channel
      - At most the one write already offered to the data memory lands after
        the reset request.
@@ -403,7 +421,9 @@ TDM port                        a data-path register (``STATUS``, the counters,
 audio DMA                       ``CH_DESC``, ``CH_STATUS``, ``CH_SUBST`` or
                                 ``CH_FRAMES`` of a channel whose reset is in
                                 progress, a write to ``CH_RING`` while
-                                ``CH_CTRL.ENABLE`` is set
+                                ``CH_CTRL.ENABLE`` is set, a ``CH_CTRL``
+                                write refused because its endpoint is
+                                served
 converter                       a channel register other than ``CH_CTRL`` of a
                                 channel that is in reset or clearing
 ==============================  ==================================================
@@ -507,14 +527,17 @@ Source    Name            Syndrome                     Address
 2         L2_DATA         SECDED syndrome of the       line byte address
                           lowest word in error
 3         L2_TAG          tag SECDED syndrome          byte address of the request
-4         L2_BUS          0                            line byte address
+4         L2_BUS          0, for a fill that L1 or     line byte address
+                          the lock walker asked for
 5         DMEM_LOAD       SECDED syndrome, ``0x03``    byte address of the word
                           for a poisoned word
 6         DMEM_DMA        as source 5                  as source 5
 7         DMEM_SCRUB      as source 5                  as source 5
 8 to 11   TDM0 to TDM3    section `TDM port windows`_  core cycle counter
 12        DMA             ``0x01`` data error,         destination address, or the
-                          ``0x02`` AXI error           channel number
+                          ``0x02`` AXI error,          channel number
+                          ``0x03`` endpoint served
+                          (correctable)
 13        ASRC            ``0x01`` sample buffer,      channel x 256 + entry
                           ``0x02`` input FIFO,
                           ``0x03`` output FIFO
@@ -662,6 +685,15 @@ only while ``tdm_bclk_i`` runs. ``CFG.I2S`` overrides SLOTS, FS_DELAY,
 FS_SLOT and FS_LOW with a two-slot frame, a one-bit delay and a one-slot,
 active-low FSYNC.
 
+A direction is enabled when its slot enable (RX_EN or TX_EN) has a bit set
+for a slot of the frame, below SLOTS (below 2 in I2S). A port may run with
+one direction enabled, or none. A direction that is not enabled moves no
+frame and reports no event. Without RX, no frame enters the RX FIFO, the RX
+endpoint is never valid and RX_OVF and RX_PAR are never reported. Without
+TX, the TX endpoint is never ready, SDOUT is never driven and TX_UNF, TX_PAR
+and TX_FRAME are never reported. Frame events, ``PERIOD`` and the FSYNC
+checks do not depend on the directions.
+
 Each ``STATUS`` event is also logged on error source 8 + ``p`` with the
 syndrome listed below. When events meet in one cycle, the first in the table
 is logged, and every event is still counted. The port interrupt (source
@@ -710,7 +742,20 @@ to 3. Endpoints 4 to 7 are the input sinks and output sources of converter
 groups 0 to 3, whose frames hold four samples, one for each channel of the
 group (Sample-Rate Converter, section Sample FIFOs and group endpoints).
 Setting ENABLE
-starts a descriptor fetch at ``CH_RING``. Writing ``CH_CTRL.RESET`` resets
+starts a descriptor fetch at ``CH_RING``.
+
+An endpoint is served by at most one channel. An enabled RX channel serves
+the source endpoint ``EP`` and an enabled TX channel the sink endpoint
+``EP``, so an RX and a TX channel may use one endpoint number, and a copy
+channel serves none. A ``CH_CTRL`` write that would leave ENABLE set on an
+RX or TX channel whose endpoint another enabled channel of the same kind
+serves is refused. ``CH_CTRL`` keeps its old value, the write is answered
+with PSLVERR, and the refusal is logged on error source 12 as correctable
+with syndrome ``0x03`` and the channel number of the write as address. A
+write that sets RESET is never refused. A channel stops serving its
+endpoint when ENABLE is cleared or the channel is reset, and a frame of it
+still in flight is moved before any frame of the next channel on that
+endpoint. Writing ``CH_CTRL.RESET`` resets
 the channel as given in section `Effect of each reset`_. An AXI error
 response stops the channel until it is reset. Channel ``c`` drives interrupt
 source ``c``, and the DMA logs its errors on error source 12. The rules for

@@ -145,6 +145,20 @@ channel interrupt and polls the ring once. The first frame after a poll that
 finds the descriptor owned goes to that descriptor, so the channel resumes at
 a frame boundary.
 
+Each endpoint is served by at most one channel. An enabled RX channel
+serves source endpoint ``EP`` and an enabled TX channel sink endpoint
+``EP``. An RX and a TX channel may therefore use one endpoint number, and a
+copy channel serves none. A ``CH_CTRL`` write that would leave ``ENABLE``
+set on an RX or TX channel whose endpoint another enabled channel of the
+same kind serves is refused, also when it only changes ``KIND`` or ``EP`` of
+an enabled channel. ``CH_CTRL`` keeps its old value, the write is answered
+with ``rb_err``, and the refusal is logged on ``RDN_ERR_DMA`` as correctable
+with syndrome 0x03 and the channel number of the write as address. A write
+that sets ``RESET`` is never refused. A channel stops serving its endpoint
+when ``ENABLE`` is cleared or the channel is reset. A frame of it that is
+still in the mover is moved before any frame of the next channel on the
+endpoint, because the mover keeps allocation order.
+
 Memory access
 -------------
 
@@ -175,6 +189,10 @@ set, the current descriptor is written back with ``AXI_ERR`` and without
 ``DONE``, the channel interrupt is raised and the error is logged with
 syndrome 0x02 and the channel number. The channel stays stopped until it is
 reset.
+
+The DMA logs one event a cycle. When an AXI error and a data error meet in
+one cycle, only the AXI error is logged. A refused ``CH_CTRL`` write is held
+and logged in the first cycle in which neither is logged.
 
 Writing ``CH_CTRL.RESET`` clears ``ENABLE`` and aborts the channel. An entry
 of the channel finishes every bus transfer it has started, so an AXI burst

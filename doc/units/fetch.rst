@@ -256,6 +256,14 @@ first bundle that uses a faulted packet leaves fetch with ``fd_fault`` set and
 a count of one, and fetch then stops until a redirect. A redirect clears the
 kept status, so the next fetch of the line requests it again.
 
+A fill still in flight at a redirect belongs to the flushed path. It is
+installed when its status is good or corrected, but a poisoned or bus-error
+status is dropped when it arrives, also in the cycle of the redirect, and
+is never kept. No bundle of the flushed path can commit, so such a fill
+raises no instruction machine check or bus error, and the next fetch of the
+line misses and requests it again. For a poisoned line the error is logged
+by L2 when it reads the line, and L2 refetches it.
+
 Errors and repair
 -----------------
 

@@ -84,7 +84,8 @@ pinned nor reserved. Hits are served while misses are outstanding.
 
 An L1 demand request (hit or miss) arms the prefetcher with the next line
 when ``CTRL.PF_EN`` is set. A prefetch that hits, joins or finds no free MSHR
-or way is dropped.
+or way is dropped. An MSHR allocated by the prefetcher is marked as such
+until its fill completes, also when L1 or the lock walker joins it.
 
 L2 is inclusive of L1. When a valid or refetch-pending line is evicted, L2
 queues ``RDN_L1_CMD_INV_LINE`` without force for it. L1 commands leave one
@@ -215,11 +216,25 @@ fourth lock or pin in a set       refused, STATUS.REFUSED set                   
                                                                                                     syndrome 0x02
 SLVERR or DECERR on a fill        status bus error to L1; not installed, a       RDN_ERR_L2_BUS     uncorrectable
                                   locked or pinned way stays refetch-pending
+SLVERR or DECERR on a fill that   not installed, nobody answered; a joined       none               none
+the prefetcher allocated          requester is served by a second read
 ================================  =============================================  =================  ==========
 
 Data errors are found only by reads: L1 requests, completions that answer L1
 and lock walker hits. A prefetch that hits does not read the line. The data
-syndrome reported is that of the lowest word in error.
+syndrome reported is that of the lowest word in error. L2 does not know
+whether the fetch that read a poisoned line is on the executed path, so the
+event is logged and the line refetched either way.
+
+A fill that the prefetcher allocated and that ends in a bus error is
+dropped without an event. Without a joined requester its way is released,
+and a later demand for the line misses and reads it again. When L1 or the
+lock walker has joined it, the MSHR keeps its way and its requesters, clears
+its prefetch mark and reads the line again with the same ID. That second
+read is an ordinary fill, so its answer, bus error included, reaches the
+requesters and is logged as above. A bus error therefore reaches L1 only
+from a read that L1 or the walker caused, however the demand and the
+prefetch meet in time.
 
 The refetch of a poisoned line is made by a one-entry register. While it is
 busy, a further poisoned line stays refetch-pending, and its next access

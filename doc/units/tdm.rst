@@ -93,6 +93,30 @@ to a position above ``TX_CH`` sends zero. SDOUT is not driven
 position, the later slot wins. The map is static while the port runs and is
 applied unchanged after every resync.
 
+Directions
+----------
+
+A direction is enabled when its slot enable (``RX_EN`` or ``TX_EN``) has a
+bit set for a slot of the frame, that is below ``SLOTS``, or below 2 in I2S.
+A port may run with one direction enabled, or with none for its frame
+events only. A direction that is not enabled moves no frame and reports no
+event, as listed below. Frame events, ``PERIOD``, the FSYNC checks and the
+timeouts do not depend on the directions.
+
+=========  ==================================================================
+Direction  When not enabled
+=========  ==================================================================
+RX         No frame is written to the RX FIFO. The RX endpoint is never
+           valid, ``RX_FRAMES`` stays zero, and ``RX_OVF`` and ``RX_PAR`` are
+           never reported.
+TX         The TX endpoint is never ready, so the FIFO stays empty, and
+           SDOUT is never driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME``
+           are never reported.
+=========  ==================================================================
+
+The serial side decodes both enables from the static configuration, and
+the core side holds the TX enable in a register that follows it.
+
 Frame FIFOs
 -----------
 
@@ -105,7 +129,7 @@ in each direction. A sample is written with its parity and checked on read.
 A frame is checked as a whole before its first sample leaves, so an error
 mutes the complete frame.
 
-The rules at the FIFO ends are listed below.
+The rules at the FIFO ends of an enabled direction are listed below.
 
 ===========================  ============================================
 Event                        Action

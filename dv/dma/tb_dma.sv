@@ -556,8 +556,15 @@ module tb_dma;
   longint irq_last[16];
   longint axi_err_at = -1;
 
+  int ep_refused_chan[$];
+  bit ep_refused_uncorr = 1'b0;
+
   always @(posedge clk) begin
     if (err_valid) err_events[err_synd]++;
+    if (err_valid && err_synd == `RDN_DMA_SYND_EP) begin
+      ep_refused_chan.push_back(int'(err_addr));
+      if (err_uncorr) ep_refused_uncorr = 1'b1;
+    end
     for (int c = 0; c < 16; c++)
       if (irq[c]) begin
         irq_events[c]++;
@@ -1124,6 +1131,57 @@ module tb_dma;
       if (err_events[`RDN_DMA_SYND_DATA] == mark) begin errors++; $error("poisoned DMEM read not reported"); end
       ch_read(5, `RDN_DMA_CH_STATUS, value);
       if (!value[`RDN_DMA_ST_DATA_ERR]) begin errors++; $error("data error not in channel status"); end
+    end
+
+    // ------------------------------------------------------------------------
+    // one channel per endpoint: channel 5 serves sink 1
+    // ------------------------------------------------------------------------
+    begin
+      automatic logic [31:0] tx_ep2 = ctrl_word(`RDN_DMA_KIND_TX, 2, 1'b0, 2);
+      automatic logic [31:0] tx_ep1 = ctrl_word(`RDN_DMA_KIND_TX, 1, 1'b0, 2);
+      automatic logic [31:0] rx_ep1 = ctrl_word(`RDN_DMA_KIND_RX, 1, 1'b0, 2);
+      put_desc(32'h0600, bufs_b[0], 1, 2, 1'b1, 1'b0);
+      ch_write(7, `RDN_DMA_CH_RING, 32'h0600);
+      snk_stall[2] = 1'b1;
+      ep_refused_chan.delete();
+
+      // a second TX channel on sink 1 is refused and changes nothing
+      ch_write(7, `RDN_DMA_CH_CTRL, tx_ep1, 1'b1);
+      ch_read(7, `RDN_DMA_CH_CTRL, value);
+      if (value != 0) begin errors++; $error("refused CH_CTRL write took effect: 0x%08h", value); end
+      ch_read(7, `RDN_DMA_CH_STATUS, value);
+      if (value[`RDN_DMA_ST_STARVED]) begin errors++; $error("refused channel started"); end
+
+      // an RX channel may share the endpoint number
+      ch_write(7, `RDN_DMA_CH_CTRL, rx_ep1);
+      ch_write(7, `RDN_DMA_CH_CTRL, 32'h2);
+
+      // an enabled channel may not move onto a served endpoint
+      ch_write(7, `RDN_DMA_CH_CTRL, tx_ep2);
+      ch_write(7, `RDN_DMA_CH_CTRL, tx_ep1, 1'b1);
+      ch_read(7, `RDN_DMA_CH_CTRL, value);
+      if (value != tx_ep2) begin errors++; $error("refused move took effect: 0x%08h", value); end
+
+      // a reset is never refused
+      ch_write(7, `RDN_DMA_CH_CTRL, tx_ep1 | 32'h2);
+      do ch_read(7, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      if (value != 0) begin errors++; $error("channel reset left CH_CTRL 0x%08h", value); end
+
+      // once channel 5 is disabled, sink 1 is free
+      ch_write(5, `RDN_DMA_CH_CTRL, tx_ep1 & ~32'h1);
+      ch_write(7, `RDN_DMA_CH_CTRL, tx_ep1);
+      ch_write(5, `RDN_DMA_CH_CTRL, tx_ep1, 1'b1);
+      ch_write(7, `RDN_DMA_CH_CTRL, 32'h2);
+      ch_write(5, `RDN_DMA_CH_CTRL, 32'h2);
+      repeat (50) @(posedge clk);
+      snk_stall[2] = 1'b0;
+
+      if (ep_refused_chan.size() != 3 || ep_refused_uncorr)
+        begin errors++; $error("%0d endpoint refusals logged, expected 3 correctable", ep_refused_chan.size()); end
+      else if (ep_refused_chan[0] != 7 || ep_refused_chan[1] != 7 || ep_refused_chan[2] != 5)
+        begin errors++; $error("endpoint refusals logged for channels %0d, %0d and %0d", ep_refused_chan[0],
+                               ep_refused_chan[1], ep_refused_chan[2]); end
+      $display("%0t endpoint refusals: %0d logged", $time, ep_refused_chan.size());
     end
 
     $display("AXI outstanding peak %0d, error events data %0d axi %0d", axi_max_outstanding,

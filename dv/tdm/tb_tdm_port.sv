@@ -713,6 +713,29 @@ module tb_tdm_port;
   end
 
   // ===========================================================================
+  // Quiet monitor for one-direction runs
+  // ===========================================================================
+  // A direction that is not enabled must report no event and must never offer
+  // or accept a sample or drive SDOUT.
+  bit quiet_on = 1'b0;
+  bit quiet_rx_off = 1'b0;
+  bit quiet_tx_off = 1'b0;
+  int quiet_events = 0;
+  int quiet_endpoint = 0;
+
+  always @(posedge clk) begin
+    if (quiet_on) begin
+      if (err_valid || irq) begin
+        quiet_events++;
+        if (quiet_events <= 3) $display("%0t quiet run: event valid %0b syndrome 0x%02h irq %0b", $time,
+                                        err_valid, err_synd, irq);
+      end
+      if (quiet_rx_off && m_rx_valid) quiet_endpoint++;
+      if (quiet_tx_off && (s_tx_ready || tdm_sdout_oe)) quiet_endpoint++;
+    end
+  end
+
+  // ===========================================================================
   // Frame timestamps
   // ===========================================================================
   // The stamp counter runs free, and consecutive stamps must differ by the
@@ -870,6 +893,51 @@ module tb_tdm_port;
     end
   endtask
 
+  // One direction enabled and served, the other disabled and left unserved,
+  // with every error and interrupt output watched for the whole run.
+  task automatic run_one_direction(bit rx_side, int frames);
+    int sync_cnt, ovf, unf, par;
+    int rx_before = rx_frames;
+    int tx_before = tx_frames;
+    logic [31:0] value;
+    if (rx_side) c_tx_en = '0;
+    else c_rx_en = '0;
+    rx_ready_pct = rx_side ? 70 : 0;
+    tx_hold = rx_side;
+    quiet_rx_off = !rx_side;
+    quiet_tx_off = rx_side;
+    quiet_events = 0;
+    quiet_endpoint = 0;
+    start_port();
+    quiet_on = 1'b1;
+    if (c_master) begin
+      int target = codec_fid + frames;
+      wait (codec_fid >= target);
+    end else begin
+      codec_frames(frames);
+      codec_close();
+      wait (cell_q.size() == 0);
+    end
+    quiet_on = 1'b0;
+    counters(sync_cnt, ovf, unf, par);
+    reg_read(`RDN_TDM_RX_FRAMES, value);
+    if (quiet_events != 0 || quiet_endpoint != 0)
+      begin errors++; $error("%s only: %0d events, %0d cycles of activity on the disabled side",
+                             rx_side ? "RX" : "TX", quiet_events, quiet_endpoint); end
+    if (ovf != 0 || unf != 0 || par != 0)
+      begin errors++; $error("%s only: overflow %0d, underflow %0d, parity %0d", rx_side ? "RX" : "TX",
+                             ovf, unf, par); end
+    if (rx_side && rx_frames - rx_before < frames - 4)
+      begin errors++; $error("RX only: %0d frames in a run of %0d", rx_frames - rx_before, frames); end
+    if (!rx_side && (value != 0 || rx_frames != rx_before))
+      begin errors++; $error("TX only: %0d RX frames delivered", value); end
+    if (!rx_side && tx_frames - tx_before < frames - 4)
+      begin errors++; $error("TX only: %0d frames in a run of %0d", tx_frames - tx_before, frames); end
+    if (!c_master) codec_drain();
+    rx_ready_pct = 70;
+    tx_hold = 1'b0;
+  endtask
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -912,6 +980,16 @@ module tb_tdm_port;
       end
     end
     $display("sweep done: %0d RX frames, %0d TX frames", rx_frames, tx_frames);
+
+    $display("%0t phase: one direction", $time);
+    for (int master = 0; master < 2; master++) begin
+      for (int i2s = 0; i2s < 2; i2s++) begin
+        for (int side = 0; side < 2; side++) begin
+          random_frame(master[0], i2s[0], i2s ? 2 : rnd(2, 6), 16 + 8 * rnd(0, 2));
+          run_one_direction(side[0], 40);
+        end
+      end
+    end
 
     // frame sync faults in slave mode
     for (int kind = DIS_LATE; kind <= DIS_SLOT_LATE; kind++) begin

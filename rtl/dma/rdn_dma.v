@@ -139,17 +139,38 @@ module rdn_dma #(
   wire is_frames = in_channels && (reg_field == `RDN_DMA_CH_FRAMES);
   wire is_datapath = is_desc || is_status || is_subst || is_frames;
 
-  wire access_err = !(is_ctrl || is_ring || is_datapath) ||
-      (is_datapath && resetting_reg[reg_chan]) ||
-      (is_ring && rb_write && ctrl_reg[reg_chan][`RDN_DMA_CTRL_ENABLE]);
-  wire write_ok = hit && rb_write && !access_err;
-
   wire [31:0] ctrl_old = {{(32 - `RDN_DMA_CTRL_W) {1'b0}}, ctrl_reg[reg_chan]};
   /* verilator lint_off UNUSEDSIGNAL */
   // merged words are wider than the registers they update
   wire [31:0] ctrl_new = (ctrl_old & ~wmask) | (rb_wdata & wmask);
   wire [31:0] ring_new = ({14'd0, ring_reg[reg_chan], 4'd0} & ~wmask) | (rb_wdata & wmask);
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // one channel per endpoint and direction
+  wire [1:0] new_kind = ctrl_new[`RDN_DMA_CTRL_KIND];
+  wire [2:0] new_ep = ctrl_new[`RDN_DMA_CTRL_EP];
+  reg        ep_served;
+  integer    other;
+
+  always @(*) begin
+    ep_served = 1'b0;
+    for (other = 0; other < CH; other = other + 1) begin
+      if ((other[3:0] != reg_chan) && ctrl_reg[other][`RDN_DMA_CTRL_ENABLE] &&
+          (ctrl_reg[other][`RDN_DMA_CTRL_KIND] == new_kind) &&
+          (ctrl_reg[other][`RDN_DMA_CTRL_EP] == new_ep)) begin
+        ep_served = 1'b1;
+      end
+    end
+  end
+
+  wire ctrl_refused = is_ctrl && rb_write && ctrl_new[`RDN_DMA_CTRL_ENABLE] &&
+      !ctrl_new[`RDN_DMA_CTRL_RESET] && ep_served &&
+      ((new_kind == `RDN_DMA_KIND_RX) || (new_kind == `RDN_DMA_KIND_TX));
+
+  wire access_err = !(is_ctrl || is_ring || is_datapath) ||
+      (is_datapath && resetting_reg[reg_chan]) ||
+      (is_ring && rb_write && ctrl_reg[reg_chan][`RDN_DMA_CTRL_ENABLE]) || ctrl_refused;
+  wire write_ok = hit && rb_write && !access_err;
   wire ctrl_write = write_ok && is_ctrl;
   wire reset_request = ctrl_write && ctrl_new[`RDN_DMA_CTRL_RESET];
   wire        enable_rise = ctrl_write && ctrl_new[`RDN_DMA_CTRL_ENABLE] &&
@@ -559,6 +580,10 @@ module rdn_dma #(
   // Channel state updates
   // ===========================================================================
   integer c;
+  reg refuse_pend_reg;
+  reg [3:0] refuse_chan_reg;
+  wire axi_err_logged = ret_valid && ret_axi_err && !resetting_reg[ret_chan];
+  wire data_err_logged = data_err_event && !(ret_valid && ret_axi_err);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -587,6 +612,8 @@ module rdn_dma #(
       err_uncorr       <= 1'b0;
       err_synd         <= 8'd0;
       err_addr         <= 32'd0;
+      refuse_pend_reg  <= 1'b0;
+      refuse_chan_reg  <= 4'd0;
       for (c = 0; c < CH; c = c + 1) begin
         ctrl_reg[c]        <= {`RDN_DMA_CTRL_W{1'b0}};
         ring_reg[c]        <= 14'd0;
@@ -695,6 +722,19 @@ module rdn_dma #(
         err_uncorr <= 1'b1;
         err_synd   <= `RDN_DMA_SYND_DATA;
         err_addr   <= data_err_addr;
+      end
+
+      // a refused CH_CTRL write waits for a cycle with no other event
+      if (refuse_pend_reg && !axi_err_logged && !data_err_logged) begin
+        refuse_pend_reg <= 1'b0;
+        err_valid       <= 1'b1;
+        err_uncorr      <= 1'b0;
+        err_synd        <= `RDN_DMA_SYND_EP;
+        err_addr        <= {28'd0, refuse_chan_reg};
+      end
+      if (hit && ctrl_refused) begin
+        refuse_pend_reg <= 1'b1;
+        refuse_chan_reg <= reg_chan;
       end
 
       // ----------------------------------------------------------------------

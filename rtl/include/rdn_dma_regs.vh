@@ -76,5 +76,6 @@
 // error syndromes on the DMA error source
 `define RDN_DMA_SYND_DATA      8'h01
 `define RDN_DMA_SYND_AXI       8'h02
+`define RDN_DMA_SYND_EP        8'h03
 
 `endif

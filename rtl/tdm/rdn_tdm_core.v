@@ -348,8 +348,27 @@ module rdn_tdm_core #(
   wire       tx_take = s_tx_valid && s_tx_ready;
   wire       tx_pos_last = (tx_pos_reg == tx_ch);
 
+  // TX direction enable, registered from the static configuration
+  reg     [15:0] tx_frame_en;
+  reg            tx_enabled_reg;
+  integer        tx_slot;
+
+  always @(*) begin
+    for (tx_slot = 0; tx_slot < 16; tx_slot = tx_slot + 1) begin
+      tx_frame_en[tx_slot] = tx_en_reg[tx_slot] && (tx_slot[3:0] <= cfg_slots);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_enabled_reg <= 1'b0;
+    end else begin
+      tx_enabled_reg <= |tx_frame_en;
+    end
+  end
+
   // Hold off for one cycle after a commit, until the full flag has seen it.
-  assign s_tx_ready = running_reg && !tx_full && !tx_commit;
+  assign s_tx_ready = running_reg && tx_enabled_reg && !tx_full && !tx_commit;
 
   // A frame whose last flag disagrees with the configured channel count is
   // dropped, and the sink realigns on the sample after the next last flag.

@@ -154,6 +154,23 @@ module rdn_tdm_serial (
   assign locked = passing;
 
   // ===========================================================================
+  // Directions
+  // ===========================================================================
+  // A direction runs only with an enabled slot inside the frame. Both enables
+  // decode static configuration.
+  reg     [15:0] frame_slots;
+  integer        slot_index;
+
+  always @(*) begin
+    for (slot_index = 0; slot_index < 16; slot_index = slot_index + 1) begin
+      frame_slots[slot_index] = (slot_index[3:0] <= cfg_slots);
+    end
+  end
+
+  wire rx_enabled = |(cfg_rx_en & frame_slots);
+  wire tx_enabled = |(cfg_tx_en & frame_slots);
+
+  // ===========================================================================
   // Receive
   // ===========================================================================
   // The space check sits on bit 2 of slot 0. By then the registered commit of
@@ -192,8 +209,8 @@ module rdn_tdm_serial (
       if (abort) begin
         rx_live_reg <= 1'b0;
       end else if (space_check) begin
-        rx_live_reg  <= !rx_full;
-        rx_ovf_pulse <= rx_full && passing;
+        rx_live_reg  <= rx_enabled && !rx_full;
+        rx_ovf_pulse <= rx_enabled && rx_full && passing;
       end
 
       if (!abort && rx_live_reg && slot_end && cfg_rx_en[slot_reg]) begin
@@ -252,7 +269,7 @@ module rdn_tdm_serial (
       tx_par_pulse <= 1'b0;
 
       if (tx_frame_start) begin
-        tx_unf_pulse <= passing_next && tx_empty;
+        tx_unf_pulse <= tx_enabled && passing_next && tx_empty;
         tx_par_pulse <= passing_next && !tx_empty && tx_rd_err;
       end
 

@@ -456,6 +456,7 @@
 /* syndromes on RDN_ERR_DMA */
 #define RDN_DMA_SYND_DATA                   0x01u
 #define RDN_DMA_SYND_AXI                    0x02u
+#define RDN_DMA_SYND_EP                     0x03u
 
 /* =============================================================================
  * Sample-rate converter window

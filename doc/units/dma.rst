@@ -256,7 +256,12 @@ DMEM frame (at most one write after the request, none after completion) and
 in the middle of an AXI write burst (only an offered beat keeps its strobes,
 the rest go with zero strobes, and no transaction is left), runs four copies
 at once in both directions, copies frames across a 4 KiB boundary of system
-memory in both directions and checks that each is split there, flips a
+memory in both directions and checks that each is split there, refuses a
+second TX channel on a served sink and the move of an enabled channel onto
+it (``rb_err``, ``CH_CTRL`` unchanged, one correctable event each with the
+channel number), accepts an RX channel on the same endpoint number, a reset
+with the refused fields, and the second channel once the first is
+disabled, after which the first is refused, flips a
 stored bit in a filled mover entry and checks the muted frame, and poisons
 DMEM words under TX frames. The test
 passes in Verilator and in the four-state simulator, from reset and from a

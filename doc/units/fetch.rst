@@ -400,6 +400,16 @@ with a redirect in its F2 cycle and requires that no request reaches L2 and
 that A and C still hit, and that D is requested once when it is looked up
 without a redirect.
 
+``dv/fetch/tb_l1_wrong_path`` drives ``rdn_l1i`` alone with an L2 model that
+answers six cycles after each request, with a chosen status. A demand miss
+gets a poisoned or bus-error fill, and a redirect follows the miss after 2
+to 16 cycles, so that it comes before the fill, in the cycle the fill
+completes and after it. The line is then looked up again with no request in
+between, and the lookup must miss, request the line a second time and read
+it back, with no faulted packet. Without the redirect the lookup must get
+the kept status and make no request. The test fails unless a redirect met
+the completing fill in at least one case for each status.
+
 Every testbench runs in the simulator and the four-state simulator, also from
 a random initial state.
 

@@ -341,7 +341,8 @@ Phase  Checks
 3      bus errors on 15 % of fills: status bus error only for a line whose
        fill failed, event raised
 4      single-bit data error corrected and written back, double-bit error
-       poisoned and refetched
+       poisoned, logged once and refetched with one AXI read and no further
+       request, as after a wrong-path fetch, and then a hit
 5      single- and double-bit tag errors, L1 invalidated after a lost tag,
        lost lock reported
 6      three locks kept through thrashing and a non-forced invalidate, a
@@ -364,6 +365,11 @@ Phase  Checks
 13     replacement order: four fills of one set, a prefetch hit on way 1
        that leaves way 0 the victim, then an L1 hit on way 2 that makes way
        1 the next victim, observed by the invalidates sent to L1
+14     prefetch bus errors with ``PF_EN`` set: a failed prefetch that nobody
+       joined is dropped without an event and the next demand reads the
+       line again; an L1 demand and a lock walker that joined a slow failed
+       prefetch get the second read (good, and locked); a second read that
+       fails too reaches L1 as a bus error with exactly one event
 =====  ======================================================================
 
 ``rdn_l2_sva`` checks the L1, command and AXI handshakes, one line per ID,

@@ -308,7 +308,12 @@ width, and I2S at each width, with random FSYNC delay, width, polarity, BCLK
 edge, slot maps, divider and bit clock periods of 40 to 100 ns with 5 %
 jitter. In slave mode it injects an FSYNC that is late, early, missing,
 one slot late, and one extra BCLK edge in slot 3, and checks every frame
-delivered against the frame numbering rule above and the slot map. It
+delivered against the frame numbering rule above and the slot map. In
+each role, in TDM and in I2S, it runs a port with only RX enabled and one
+with only TX enabled for 40 frames each, with the other endpoint left
+unserved. The enabled direction is checked frame by frame, and the error,
+interrupt and counter outputs must stay quiet, the disabled endpoint must
+never offer or take a sample, and SDOUT must stay undriven without TX. It
 stalls the RX endpoint and starves the TX endpoint and compares the missing
 and silent frames with the counters, flips a stored bit in each FIFO and
 checks the muted frame and its log entry, stops BCLK in mid-frame and checks

@@ -333,6 +333,7 @@ module tb_l2;
   bit          [ 25:0] slow_line = 26'h3FF_FFFF;
 
   int unsigned         line_reads               [bit [25:0]];
+  int unsigned         line_fail                [bit [25:0]];
   longint              line_err_at              [bit [25:0]];
   bit                  line_open                [bit [25:0]];
   int                  l2_reads;
@@ -370,6 +371,10 @@ module tb_l2;
         burst.beats = int'(arlen) + 1;
         burst.beat = 0;
         burst.err = chance(err_pct);
+        if (line_fail.exists(araddr[31:6]) && (line_fail[araddr[31:6]] != 0)) begin
+          burst.err = 1'b1;
+          line_fail[araddr[31:6]]--;
+        end
         burst.ready_at = cycle + rnd_range(lat_min, lat_max) +
             ((araddr[31:6] == slow_line) ? 200 : 0);
         if (!arid[2]) begin
@@ -1067,11 +1072,17 @@ module tb_l2;
       if (ev_data_corr == corr_before) `TB_FAIL(("no correctable data event"))
       expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_GOOD, "after write-back");
 
+      // L2 cannot tell a wrong-path read, so it logs and refetches on its own
       inject_data(100, 1'b1);
+      corr_before = ev_data_uncorr;
+      reads_before_final = reads_of(line);
       expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_POISONED, "double data error");
       settle();
-      if (ev_data_uncorr == 0) `TB_FAIL(("no uncorrectable data event"))
+      if (ev_data_uncorr != corr_before + 1) `TB_FAIL(("%0d uncorrectable data events", ev_data_uncorr - corr_before))
+      if (reads_of(line) != reads_before_final + 1)
+        `TB_FAIL(("poisoned line read %0d times without a request", reads_of(line) - reads_before_final))
       expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_GOOD, "after refetch");
+      if (reads_of(line) != reads_before_final + 1) `TB_FAIL(("refetched line missed"))
       cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
       clear_allowances();
     end
@@ -1494,6 +1505,78 @@ module tb_l2;
       quiet_commands();
       if (set_evictions(300) != order_line[1])
         `TB_FAIL(("eviction after an L1 hit: %h, expected %h", set_evictions(300), order_line[1]))
+    end
+
+    // -------------------------------------------------------------------------
+    // 14. bus error on a prefetch: dropped unlogged, joined requesters read again
+    // -------------------------------------------------------------------------
+    $display("phase 14 at cycle %0d", cycle);
+    begin
+      bit [25:0] line;
+      int reads_before;
+      int bus_before;
+      int bus_status_before;
+      bit err;
+      reg_write(`RDN_L2_REG_CTRL, 32'h1, err);
+      quiet_commands();
+
+      // nobody joins: the line is dropped and a later demand reads it again
+      line = conflict_line(320, 90);
+      reads_before = reads_of(line);
+      bus_before = ev_bus;
+      line_fail[line] = 1;
+      fetch(line - 1, `RDN_L1_REQ_DEMAND);
+      settle();
+      if (reads_of(line) != reads_before + 1) `TB_FAIL(("prefetch of line %h not made", line))
+      expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_GOOD, "demand after a failed prefetch");
+      if (reads_of(line) != reads_before + 2) `TB_FAIL(("line %h not read again", line))
+      if (ev_bus != bus_before) `TB_FAIL(("failed prefetch logged"))
+
+      // L1 joins the prefetch in flight: it gets the second read
+      line = conflict_line(330, 90);
+      slow_line = line;
+      reads_before = reads_of(line);
+      bus_status_before = status_count[`RDN_FILL_BUS_ERROR];
+      line_fail[line] = 1;
+      fetch(line - 1, `RDN_L1_REQ_DEMAND);
+      expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_GOOD, "demand joined to a failed prefetch");
+      if (l1_last_latency < 300) `TB_FAIL(("line %h answered after %0d cycles, not joined", line, l1_last_latency))
+      if (reads_of(line) != reads_before + 2) `TB_FAIL(("joined line %h read %0d times", line, reads_of(line) - reads_before))
+      if (ev_bus != bus_before) `TB_FAIL(("failed prefetch logged"))
+
+      // the second read fails too: its error reaches L1 and is logged once
+      line = conflict_line(340, 90);
+      slow_line = line;
+      reads_before = reads_of(line);
+      line_fail[line] = 2;
+      fetch(line - 1, `RDN_L1_REQ_DEMAND);
+      expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_BUS_ERROR, "second read of a failed prefetch");
+      if (reads_of(line) != reads_before + 2) `TB_FAIL(("joined line %h read %0d times", line, reads_of(line) - reads_before))
+      settle();
+      if (ev_bus != bus_before + 1) `TB_FAIL(("%0d bus error events, expected 1", ev_bus - bus_before))
+      expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_GOOD, "demand after a failed demand");
+
+      // the lock walker joins a prefetch in flight and still locks the line
+      line = conflict_line(350, 90);
+      slow_line = line;
+      line_fail[line] = 1;
+      fork
+        fetch(line - 1, `RDN_L1_REQ_DEMAND);
+        begin
+          repeat (30) @(posedge clk);
+          cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
+        end
+      join
+      if (status[`RDN_L2_STATUS_FAILED] || status[`RDN_L2_STATUS_REFUSED])
+        `TB_FAIL(("lock joined to a failed prefetch: status %h", status))
+      reads_before = reads_of(line);
+      expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_GOOD, "locked line after a failed prefetch");
+      if (reads_of(line) != reads_before) `TB_FAIL(("locked line %h missed", line))
+      if (ev_bus != bus_before + 1) `TB_FAIL(("failed prefetch logged"))
+      if (status_count[`RDN_FILL_BUS_ERROR] != bus_status_before + 1)
+        `TB_FAIL(("%0d bus error answers, expected 1", status_count[`RDN_FILL_BUS_ERROR] - bus_status_before))
+      slow_line = 26'h3FF_FFFF;
+      cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
     end
 
     dma_on = 1'b0;

@@ -99,6 +99,7 @@ module rdn_l1i #(
   reg [   LINE_W-1:0] fill_line_reg;
   reg [          1:0] fill_kind_reg;
   reg                 fill_cancel_reg;
+  reg                 fill_flushed_reg;
   reg                 fill_lock_reg;
 
   // request of the previous cycle, claiming its way now or dropped
@@ -654,6 +655,7 @@ module rdn_l1i #(
       req_valid_reg    <= 1'b0;
       fill_active_reg  <= 1'b0;
       fill_cancel_reg  <= 1'b0;
+      fill_flushed_reg <= 1'b0;
       claim_valid_reg  <= 1'b0;
       claim_repair_reg <= 1'b0;
       claim_drop_reg   <= 1'b0;
@@ -693,10 +695,13 @@ module rdn_l1i #(
       end
       if (fill_complete) fill_active_reg <= 1'b0;
 
-      // failed fills wait for the fetch that asked for them
+      // Failed fills wait for the fetch that asked for them. A fill in flight
+      // at a redirect belongs to the flushed path, so its failure is dropped.
+      if (issue) fill_flushed_reg <= 1'b0;
+      if (lk_flush) fill_flushed_reg <= 1'b1;
       if (issue || lk_flush) failed_valid_reg <= 1'b0;
       if (lk_valid && !lk_hit && fault_match) failed_valid_reg <= 1'b0;
-      if (fill_complete && !fill_good && !fill_cancel_reg &&
+      if (fill_complete && !fill_good && !fill_cancel_reg && !fill_flushed_reg && !lk_flush &&
           (fill_kind_reg != `RDN_L1_REQ_LOCK)) begin
         failed_valid_reg <= 1'b1;
         failed_line_reg <= fill_line_reg;

@@ -116,6 +116,7 @@ module rdn_l2 #(
   wire [ MSHRS*WAY_W-1:0] mshr_way;
   wire [       MSHRS-1:0] mshr_no_install;
   wire [       MSHRS-1:0] mshr_bus_error;
+  wire [       MSHRS-1:0] mshr_prefetch;
   wire [       MSHRS-1:0] mshr_l1_wait;
   wire [       MSHRS-1:0] mshr_lock_wait;
   wire [       MSHRS-1:0] mshr_pin_wait;
@@ -162,6 +163,7 @@ module rdn_l2 #(
   localparam SRC_L1 = 1;
   localparam SRC_FIX = 2;
   localparam SRC_CTL = 3;
+  localparam SRC_PF = 4;
 
   reg                  b_valid_reg;
   reg  [    SRC_W-1:0] b_src_reg;
@@ -443,6 +445,7 @@ module rdn_l2 #(
   wire                     inv_bulk;
   wire    [     MSHRS-1:0] cancel;
   wire                     do_install;
+  wire                     do_again;
   wire    [      WAYS-1:0] tag_write;
   wire    [WAYS*TAG_W-1:0] tag_write_tag;
   wire                     tag_error;
@@ -511,6 +514,8 @@ module rdn_l2 #(
       .mshr_l1_wait   (mshr_l1_wait),
       .mshr_lock_wait (mshr_lock_wait),
       .mshr_pin_wait  (mshr_pin_wait),
+      .mshr_walk_wait (mshr_walk_wait),
+      .mshr_prefetch  (mshr_prefetch),
       .mshr_owned     (mshr_owned),
       .cmdq_full      (cmdq_full),
       .reserved       (reserved),
@@ -539,6 +544,7 @@ module rdn_l2 #(
       .inv_bulk       (inv_bulk),
       .cancel         (cancel),
       .do_install     (do_install),
+      .do_again       (do_again),
       .tag_write      (tag_write),
       .tag_write_tag  (tag_write_tag),
       .tag_error      (tag_error),
@@ -558,12 +564,14 @@ module rdn_l2 #(
   wire fire_evict;
   wire fire_tag_loss;
   wire fire_cpl;
+  wire fire_free;
   wire pipe_read;
 
   assign fire_alloc    = c_go && do_alloc;
   assign fire_evict    = c_go && evict;
   assign fire_tag_loss = c_go && (tag_bad != {WAYS{1'b0}});
   assign fire_cpl      = c_go && c_src_reg[SRC_CPL];
+  assign fire_free     = fire_cpl && !do_again;
   assign pipe_read     = c_go && do_read;
   assign tag_wr_en     = c_go ? tag_write : {WAYS{1'b0}};
   assign tag_wr_tag    = tag_write_tag;
@@ -818,7 +826,7 @@ module rdn_l2 #(
   assign l1_req_ready  = run_reg && !l1_busy_reg;
   assign l1_last_beat  = l1_rsp_valid && e_phase_reg;
   assign verdict_valid = c_go;
-  assign mshr_freed    = fire_cpl;
+  assign mshr_freed    = fire_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -884,46 +892,50 @@ module rdn_l2 #(
       .ID_W  (ID_W),
       .SLOT_W(SLOT_W)
   ) u_mshr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(fire_alloc),
-      .alloc_index(free_index),
-      .alloc_line (c_line_reg),
-      .alloc_way  (alloc_way),
-      .join_valid (c_go && do_join),
-      .join_index (match_index),
-      .set_l1     (set_l1),
-      .set_lock   (set_lock_wait),
-      .set_pin    (set_pin_wait),
-      .set_walk   (set_walk),
-      .set_slot   (c_slot_reg),
-      .cancel     (c_go ? cancel : {MSHRS{1'b0}}),
-      .free_valid (fire_cpl),
-      .free_index (c_mshr_reg),
-      .done       (mshr_done),
-      .done_take  (grant_cpl),
-      .done_index (cpl_pick),
-      .busy       (mshr_busy),
-      .line       (mshr_line),
-      .way        (mshr_way),
-      .no_install (mshr_no_install),
-      .bus_error  (mshr_bus_error),
-      .l1_wait    (mshr_l1_wait),
-      .lock_wait  (mshr_lock_wait),
-      .pin_wait   (mshr_pin_wait),
-      .walk_wait  (mshr_walk_wait),
-      .walk_slot  (mshr_walk_slot),
-      .ar_valid   (l2_ar_valid),
-      .ar_ready   (l2_ar_ready),
-      .ar_id      (l2_ar_id),
-      .ar_addr    (l2_ar_addr),
-      .r_accept   (r_accept),
-      .r_id       (l2_r_id),
-      .r_resp     (l2_r_resp),
-      .r_last     (l2_r_last),
-      .r_set      (r_set),
-      .r_way      (r_way),
-      .r_beat     (r_beat)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (fire_alloc),
+      .alloc_index (free_index),
+      .alloc_line  (c_line_reg),
+      .alloc_way   (alloc_way),
+      .join_valid  (c_go && do_join),
+      .join_index  (match_index),
+      .set_l1      (set_l1),
+      .set_lock    (set_lock_wait),
+      .set_pin     (set_pin_wait),
+      .set_walk    (set_walk),
+      .set_prefetch(c_src_reg[SRC_PF]),
+      .set_slot    (c_slot_reg),
+      .cancel      (c_go ? cancel : {MSHRS{1'b0}}),
+      .free_valid  (fire_free),
+      .free_index  (c_mshr_reg),
+      .again_valid (fire_cpl && do_again),
+      .again_index (c_mshr_reg),
+      .done        (mshr_done),
+      .done_take   (grant_cpl),
+      .done_index  (cpl_pick),
+      .busy        (mshr_busy),
+      .line        (mshr_line),
+      .way         (mshr_way),
+      .no_install  (mshr_no_install),
+      .bus_error   (mshr_bus_error),
+      .prefetch    (mshr_prefetch),
+      .l1_wait     (mshr_l1_wait),
+      .lock_wait   (mshr_lock_wait),
+      .pin_wait    (mshr_pin_wait),
+      .walk_wait   (mshr_walk_wait),
+      .walk_slot   (mshr_walk_slot),
+      .ar_valid    (l2_ar_valid),
+      .ar_ready    (l2_ar_ready),
+      .ar_id       (l2_ar_id),
+      .ar_addr     (l2_ar_addr),
+      .r_accept    (r_accept),
+      .r_id        (l2_r_id),
+      .r_resp      (l2_r_resp),
+      .r_last      (l2_r_last),
+      .r_set       (r_set),
+      .r_way       (r_way),
+      .r_beat      (r_beat)
   );
 
   // ===========================================================================
@@ -972,7 +984,7 @@ module rdn_l2 #(
   wire fill_notify;
 
   assign ctl_verdict = c_go && c_src_reg[SRC_CTL];
-  assign fill_notify = fire_cpl && mshr_walk_wait[c_mshr_reg];
+  assign fill_notify = fire_free && mshr_walk_wait[c_mshr_reg];
 
   rdn_l2_ctrl #(
       .LINE_W(LINE_W),
@@ -1042,7 +1054,7 @@ module rdn_l2 #(
     end else begin
       ev_data_valid_reg <= e_first && e_read_reg && (e_single_reg || e_double_reg);
       ev_tag_valid_reg  <= c_go && tag_error;
-      ev_bus_valid_reg  <= fire_cpl && mshr_bus_error[c_mshr_reg];
+      ev_bus_valid_reg  <= fire_cpl && mshr_bus_error[c_mshr_reg] && !mshr_prefetch[c_mshr_reg];
       ev_lock_valid_reg <= c_go && (lock_lost || verdict_refused);
     end
   end

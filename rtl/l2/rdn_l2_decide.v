@@ -41,6 +41,8 @@ module rdn_l2_decide #(
     input [       MSHRS-1:0] mshr_l1_wait,
     input [       MSHRS-1:0] mshr_lock_wait,
     input [       MSHRS-1:0] mshr_pin_wait,
+    input [       MSHRS-1:0] mshr_walk_wait,
+    input [       MSHRS-1:0] mshr_prefetch,
     input [       MSHRS-1:0] mshr_owned,
     input                    cmdq_full,
 
@@ -71,6 +73,7 @@ module rdn_l2_decide #(
     output reg                           inv_bulk,
     output reg [              MSHRS-1:0] cancel,
     output reg                           do_install,
+    output reg                           do_again,
     output     [               WAYS-1:0] tag_write,
     output     [WAYS*(LINE_W-SET_W)-1:0] tag_write_tag,
     output                               tag_error,
@@ -273,6 +276,10 @@ module rdn_l2_decide #(
   assign cpl_ok      = !mshr_bus_error[mshr_index] && !mshr_no_install[mshr_index];
   assign cpl_l1_wait = mshr_l1_wait[mshr_index];
 
+  // a prefetch fill that failed is read again for the requesters that joined it
+  wire cpl_again = mshr_prefetch[mshr_index] && mshr_bus_error[mshr_index] &&
+      (mshr_l1_wait[mshr_index] || mshr_walk_wait[mshr_index]);
+
   always @(*) begin
     do_alloc        = 1'b0;
     alloc_way       = victim;
@@ -300,10 +307,13 @@ module rdn_l2_decide #(
     inv_ways        = {WAYS{1'b0}};
     cancel          = {MSHRS{1'b0}};
     do_install      = 1'b0;
+    do_again        = 1'b0;
     do_keep         = 1'b0;
     do_release      = 1'b0;
 
-    if (src[SRC_CPL]) begin
+    if (src[SRC_CPL] && cpl_again) begin
+      do_again = 1'b1;
+    end else if (src[SRC_CPL]) begin
       // install the fill, keep a locked way refetch-pending, or release it
       do_install = cpl_ok;
       do_keep    = !cpl_ok && !mshr_no_install[mshr_index] && cpl_owned;

@@ -26,10 +26,13 @@ module rdn_l2_mshr #(
     input              set_lock,
     input              set_pin,
     input              set_walk,
+    input              set_prefetch,
     input [SLOT_W-1:0] set_slot,
     input [ MSHRS-1:0] cancel,
     input              free_valid,
     input [  ID_W-1:0] free_index,
+    input              again_valid,
+    input [  ID_W-1:0] again_index,
 
     // completion requests into the pipeline
     output [MSHRS-1:0] done,
@@ -42,6 +45,7 @@ module rdn_l2_mshr #(
     output [MSHRS*WAY_W-1:0] way,
     output [MSHRS-1:0] no_install,
     output [MSHRS-1:0] bus_error,
+    output [MSHRS-1:0] prefetch,
     output [MSHRS-1:0] l1_wait,
     output [MSHRS-1:0] lock_wait,
     output [MSHRS-1:0] pin_wait,
@@ -78,6 +82,7 @@ module rdn_l2_mshr #(
   reg                  lock_reg     [0:MSHRS-1];
   reg                  pin_reg      [0:MSHRS-1];
   reg                  walk_reg     [0:MSHRS-1];
+  reg                  pf_reg       [0:MSHRS-1];
   reg     [SLOT_W-1:0] slot_reg     [0:MSHRS-1];
 
   reg                  ar_valid_reg;
@@ -116,6 +121,7 @@ module rdn_l2_mshr #(
         lock_reg[index]    <= 1'b0;
         pin_reg[index]     <= 1'b0;
         walk_reg[index]    <= 1'b0;
+        pf_reg[index]      <= 1'b0;
         err_reg[index]     <= 1'b0;
         beat_reg[index]    <= 2'd0;
       end
@@ -134,6 +140,7 @@ module rdn_l2_mshr #(
           lock_reg[index]    <= set_lock;
           pin_reg[index]     <= set_pin;
           walk_reg[index]    <= set_walk;
+          pf_reg[index]      <= set_prefetch;
         end
 
         // join
@@ -163,6 +170,16 @@ module rdn_l2_mshr #(
 
         if (done_take && (done_index == index[ID_W-1:0])) taken_reg[index] <= 1'b1;
         if (free_valid && (free_index == index[ID_W-1:0])) busy_reg[index] <= 1'b0;
+
+        // a failed prefetch with joined requesters reads the line again
+        if (again_valid && (again_index == index[ID_W-1:0])) begin
+          ar_pend_reg[index] <= 1'b1;
+          done_reg[index]    <= 1'b0;
+          taken_reg[index]   <= 1'b0;
+          err_reg[index]     <= 1'b0;
+          beat_reg[index]    <= 2'd0;
+          pf_reg[index]      <= 1'b0;
+        end
       end
     end
   end
@@ -214,6 +231,7 @@ module rdn_l2_mshr #(
       assign way[entry*WAY_W+:WAY_W] = way_reg[entry];
       assign no_install[entry] = cancel_reg[entry];
       assign bus_error[entry] = err_reg[entry];
+      assign prefetch[entry] = pf_reg[entry];
       assign l1_wait[entry] = l1_reg[entry];
       assign lock_wait[entry] = lock_reg[entry];
       assign pin_wait[entry] = pin_reg[entry];

@@ -359,8 +359,9 @@ below.
      - The fill belongs to the flushed path. It is not installed, its
        status is dropped, and no bundle raises the instruction machine
        check or bus error for it. The next fetch of the line requests it
-       again. L2 logs a poisoned line on ``L2_DATA`` when it reads it and
-       refetches it, whether a bundle uses it or not.
+       again. L2 logs a poisoned line on ``L2_DATA`` when it reads it, whether
+       a bundle uses it or not, and refetches it at once, or at its next
+       access while another refetch is in progress.
    * - Next-line prefetch and a bus error answer to its fill
      - The line is dropped, the error is not logged, and no bundle sees it.
        An L1 or lock request that joined the prefetch's fill is answered

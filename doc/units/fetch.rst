@@ -262,7 +262,8 @@ status is dropped when it arrives, also in the cycle of the redirect, and
 is never kept. No bundle of the flushed path can commit, so such a fill
 raises no instruction machine check or bus error, and the next fetch of the
 line misses and requests it again. For a poisoned line the error is logged
-by L2 when it reads the line, and L2 refetches it.
+by L2 when it reads the line, and L2 refetches it (L2 Instruction Cache,
+section Errors).
 
 Errors and repair
 -----------------

@@ -300,8 +300,12 @@ module rdn_tdm_core #(
 
   assign rx_rd_slot = rx_pos_reg;
 
+  // The source closes on the reset request, one cycle ahead of the other
+  // data-path state, so that it offers nothing once IN_RESET reads 1.
+  wire rx_rst_n = dp_rst_n && running_next;
+
   always @(posedge clk) begin
-    if (!dp_rst_n) begin
+    if (!rx_rst_n) begin
       rx_pos_reg   <= 4'd0;
       rx_send_reg  <= 1'b0;
       rx_mute_reg  <= 1'b0;

@@ -26,6 +26,7 @@ module rdn_l2_props_sva (
     input        grant_cpl,
     input [ 1:0] grant_index,
     input        fire_cpl,
+    input        fire_again,
     input [ 1:0] cpl_index
 );
 
@@ -80,8 +81,9 @@ module rdn_l2_props_sva (
         if (l2_r_last) id_state_reg[l2_r_id] <= ID_DONE;
       end
       if (grant_cpl) cpl_granted_reg[grant_index] <= 1'b1;
+      // a failed prefetch with joined requesters reads its line again
       if (fire_cpl) begin
-        id_state_reg[cpl_index]    <= ID_FREE;
+        id_state_reg[cpl_index]    <= fire_again ? ID_ALLOC : ID_FREE;
         cpl_granted_reg[cpl_index] <= 1'b0;
       end
     end
@@ -169,5 +171,6 @@ bind rdn_l2 rdn_l2_props_sva u_l2_props_sva (
     .grant_cpl(grant_cpl),
     .grant_index(cpl_pick),
     .fire_cpl(fire_cpl),
+    .fire_again(fire_cpl && do_again),
     .cpl_index(c_mshr_reg)
 );

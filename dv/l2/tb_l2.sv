@@ -1380,6 +1380,10 @@ module tb_l2;
     $display("phase 11 at cycle %0d", cycle);
     begin
       bit [25:0] line;
+      // The traffic above may have left lines in set 320, and the tree order
+      // could then evict one of the four lines below, so the cache starts
+      // empty.
+      cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
       // locks by hit, a refused lock by hit, and a pin by hit
       for (int index = 0; index < 4; index++) fetch(conflict_line(320, index), `RDN_L1_REQ_DEMAND);
       for (int index = 0; index < 3; index++) begin

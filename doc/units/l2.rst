@@ -381,7 +381,7 @@ below.
 ==========================================  ===============================
 Run                                         Result
 ==========================================  ===============================
-Verilator, seeds 1 to 4                     pass
+Verilator, seeds 1 to 8                     pass
 Verilator, random initial state             pass
 four-state simulator, seed 1                pass
 four-state simulator, random start          pass
@@ -390,7 +390,9 @@ Line coverage of rtl/l2 and rtl/axi         97.7 % (1307 of 1338)
 Protocol model                              no error, 6.7 million states
 ==========================================  ===============================
 
-The lines not covered are retries that need an exact collision: an L1 or
+The coverage figure was measured before the second read of a failed
+prefetch was added, and has not been measured since. The lines not covered
+then were retries that need an exact collision: an L1 or
 refetch request to a refetch-pending line while every MSHR is busy, a walker
 lookup that meets a cancelled fill or is refused on a joined or
 refetch-pending line, and an invalidate that finds the L1 command queue

@@ -284,8 +284,9 @@ module l2_fill_formal (
       if (ar_take) id_state_reg[l2_ar_id] <= ID_READ;
       if (r_take && l2_r_last) id_state_reg[l2_r_id] <= ID_DONE;
       if (grant_cpl) cpl_granted_reg[grant_index] <= 1'b1;
+      // a failed prefetch with joined requesters reads its line again
       if (fire_cpl) begin
-        id_state_reg[cpl_index]    <= ID_FREE;
+        id_state_reg[cpl_index]    <= dut.do_again ? ID_ALLOC : ID_FREE;
         cpl_granted_reg[cpl_index] <= 1'b0;
       end
     end

@@ -256,6 +256,15 @@ first bundle that uses a faulted packet leaves fetch with ``fd_fault`` set and
 a count of one, and fetch then stops until a redirect. A redirect clears the
 kept status, so the next fetch of the line requests it again.
 
+A fill still in flight at a redirect belongs to the flushed path. It is
+installed when its status is good or corrected, but a poisoned or bus-error
+status is dropped when it arrives, also in the cycle of the redirect, and
+is never kept. No bundle of the flushed path can commit, so such a fill
+raises no instruction machine check or bus error, and the next fetch of the
+line misses and requests it again. For a poisoned line the error is logged
+by L2 when it reads the line, and L2 refetches it (L2 Instruction Cache,
+section Errors).
+
 Errors and repair
 -----------------
 
@@ -391,6 +400,16 @@ the test requires exactly three requests. It then looks up a fourth line D
 with a redirect in its F2 cycle and requires that no request reaches L2 and
 that A and C still hit, and that D is requested once when it is looked up
 without a redirect.
+
+``dv/fetch/tb_l1_wrong_path`` drives ``rdn_l1i`` alone with an L2 model that
+answers six cycles after each request, with a chosen status. A demand miss
+gets a poisoned or bus-error fill, and a redirect follows the miss after 2
+to 16 cycles, so that it comes before the fill, in the cycle the fill
+completes and after it. The line is then looked up again with no request in
+between, and the lookup must miss, request the line a second time and read
+it back, with no faulted packet. Without the redirect the lookup must get
+the kept status and make no request. The test fails unless a redirect met
+the completing fill in at least one case for each status.
 
 Every testbench runs in the simulator and the four-state simulator, also from
 a random initial state.

@@ -1066,9 +1066,11 @@ The models and scripts are listed below. They use NumPy 2.4.6 and SciPy
 File                           Function
 =============================  ==============================================
 ``dv/asrc/asrc_model.py``      bit-exact channel model: states, loop, both
-                               filter forms, gain ramp, FIFOs with parity,
-                               status, counters and rate generators; takes
-                               the events in the order they reach the unit
+                               filter forms and their choice, gain ramp,
+                               FIFOs with parity, status, counters, rate
+                               generators and events dropped by a full
+                               queue; takes the events in the order they
+                               reach the unit
 ``dv/asrc/asrc_ideal.py``      double-precision band-limited resampler from
                                the event times, with the converter's delay
 ``dv/asrc/asrc_thdn.py``       THD+N over 20 Hz to 20 kHz and the SciPy
@@ -1094,6 +1096,12 @@ reading wherever a test reached it.
   the last emptying.
 * ``CH_SAMPLES`` counts the samples that entered the output FIFO.
 * The event bits of ``CH_STATUS`` survive a channel reset.
+* A marked output event (the first event queued after a drop) enters WAIT
+  and counts in WAIT, like an event that enters WAIT by a lost input.
+
+The model does not hold the event queue, because the processing time is
+not specified. A test that overfills a queue tells the model which events
+were dropped (section `Tests`_).
 
 Stimulus and checks
 -------------------
@@ -1128,18 +1136,20 @@ listed below. The rate given is output over input.
 ====================  =========================================================
 Test                  What it shows
 ====================  =========================================================
-``tb_asrc``           groups at 160/147 and 147/160; a flipped sample buffer
-                      entry in each form, an input sample with bad parity
-                      and a flipped output FIFO entry; overflow while a
-                      group's output is stalled; underrun while its feed is
-                      stopped; input events that stop and come back (HOLD,
-                      LOSS, relock); a channel reset in mid-stream, with
-                      error answers while in reset and clearing, and a read
-                      in the first cycle the bus allows after it ends; bus
-                      errors at offsets that hold no register
-``tb_asrc_ratios``    ratios 160/147, 147/160, 4 and 1/4, each on a group of
-                      a 1 kHz tone, white noise at full scale, a 7 kHz tone
-                      and a full-scale square wave
+``tb_asrc``           groups at 48/32 kHz and 32/48 kHz (transposed form);
+                      a flipped sample buffer entry in each form, an input
+                      sample with bad parity and a flipped output FIFO
+                      entry; overflow while a group's output is stalled;
+                      underrun while its feed is stopped; input events that
+                      stop and come back (HOLD, LOSS, relock); a channel
+                      reset in mid-stream, with error answers while in
+                      reset and clearing, and a read in the first cycle the
+                      bus allows after it ends; bus errors at offsets that
+                      hold no register
+``tb_asrc_ratios``    ratios 160/147 and 147/160 (both direct form), 4 and
+                      1/4 (transposed), each on a group of a 1 kHz tone,
+                      white noise at full scale, a 7 kHz tone and a
+                      full-scale square wave
 ``tb_asrc_random``    ratio one (both sources one port) and three random
                       ratios, at least one up and one down, random ramp step
                       and lock count
@@ -1151,15 +1161,42 @@ Test                  What it shows
                       another; a locked group whose ratio drifts from
                       1.00001 to 0.99999 with no mute, no event bit and no
                       interrupt while its step crosses one
-``tb_asrc_band``      a locked ratio drifting from one to 0.988, so that the
-                      step leaves the band and the channel mutes, acquires
-                      again in the transposed form and ramps up, beside the
-                      inverse pair, which stays locked
+``tb_asrc_band``      a pair at 32 kHz drifting from 0.9998 to 1.012: the
+                      transposed channel leaves its band above 1.005, mutes,
+                      acquires again in the direct form and ramps up, and
+                      the inverse pair stays locked in the direct form
+                      while its ratio crosses one
+``tb_asrc_edge``      the form threshold at a 48 kHz input (44 kHz out): a
+                      group acquired above it (direct) and one below it
+                      (transposed) drift across it while locked and keep
+                      their form with no event bit and no interrupt; a
+                      third group acquires 1.2 cycles of period below it
+                      in the transposed form (review case SR-1)
+``tb_asrc_lock``      ``LOCK_COUNT`` of zero: ``CH_STATUS`` and
+                      ``CH_PHASE`` read at the driving event before the
+                      256th in the window and after it
+``tb_asrc_evt``       ``EVT_OVF``: an input and an output event in one
+                      cycle and another pair in the next, first on one
+                      channel and then on all 16; the flag, the slips, the
+                      interrupt, zero samples until the channel has locked
+                      again and every sample after it
 ``tb_asrc_gen``       channels driven by the four rate generators, whose
                       timestamp differences do not depend on the cycle in
                       which the enable takes effect
+``tb_asrc_form``      a channel at 1,100-cycle periods in the direct form
+                      and one at 11,000 cycles in the transposed form, each
+                      drifting through a ratio of one, keep their form
 ``tb_asrc_smoke``     smoke test kept with the design
 ====================  =========================================================
+
+In ``tb_asrc_evt`` the processor may have taken the first event of the
+burst before the second pair arrives, in which case the channel keeps the
+second input and drops only the second output. At most one channel can do
+so, because the processor serves one event at a time. The inputs are
+constant, so both outcomes give the same samples and the same register
+values, except ``CH_COUNT``, whose slip count (one or two) is compared in
+bits 31:18 only after it has been cleared before the burst. The test does
+not show which channel dropped one event.
 
 ``tb_asrc`` first found that a stalled output group kept five samples of
 the channel at its first position, because the offered sample had left
@@ -1270,25 +1307,29 @@ Port  Mode and format                        Frame rate  Use
 0     slave, FSYNC one bit early, 16 slots   48 kHz      input and input events
       of 32 bits, RX slots 0 to 3 to                     of groups 0 to 2
       positions 0 to 3
-1     master, BCLK ``mclk`` / 4, 11 slots    46.545 kHz  output and output
+1     master, BCLK ``mclk`` / 4, 12 slots    42.667 kHz  output and output
       of 24 bits, TX slots 0 to 3                        events of group 0
-2     master, BCLK ``mclk`` / 2, 15 slots    51.2 kHz    output and output
-      of 32 bits, TX slots 0 to 3                        events of group 1
+2     master, BCLK ``mclk`` / 2, 15 slots    51.2 kHz    output of group 1
+      of 32 bits, TX slots 0 to 3
 ====  =====================================  ==========  ======================
 
 The source codec plays a tone of 700 + 1,300 s Hz at -2 dBFS in slot s,
 with the slot number in bits 7:0, which the converter must ignore. Group 0
-converts from 48 kHz to 46.545 kHz in the transposed form, group 1 to
+converts from 48 kHz to 42.667 kHz in the transposed form, group 1 to
 51.2 kHz and group 2 to 88.2 kHz in the direct form. Generator 0 runs with
-``GEN_PERIOD`` = 1,044,898, a period of 4,081.63 cycles. The converter
-channels are listed below.
+``GEN_PERIOD`` = 1,044,898, a period of 4,081.63 cycles. Generators 1 and 2
+run at the frame rate of port 2 (``GEN_PERIOD`` = 1,799,940, 7,031.02
+cycles), generator 1 started 3,500 cycles after generator 2. Channel 5
+therefore holds each of its samples for about half a period before
+channels 4 and 6 complete the frame of group 1. The converter channels are
+listed below.
 
 =========  ======  =======  ================================================
 Channel    IN_SRC  OUT_SRC  Operation
 =========  ======  =======  ================================================
 0 to 3     0       1        run for the whole test
-4 and 6    0       2        run for the whole test
-5          0       2        reset once 6 port 2 buffers are handed over,
+4 and 6    0       5        run for the whole test
+5          0       6        reset once 6 port 2 buffers are handed over,
                             released at 9, then acquires again
 7          0       2        enabled and held in reset for the whole test
 8 to 11    0       4        run for the whole test
@@ -1324,15 +1365,22 @@ runs dry later. The converter's input FIFOs stay full, so the input
 endpoints hold ``ready`` low for most of the run and the TX channels wait on
 them.
 
-The timing of the control writes is chosen so that the specification
-decides the result. The channel enables follow a change of port 0
-``RX_FRAMES``, which comes shortly after a port 0 frame event, so no input
-event meets them. The TX channels to the groups start 400 cycles later,
-after the channels have cleared. The reset and the release of channel 5
-are written 3,500 cycles after a change of ``RX_FRAMES``. The program ends
-when both output ports have played 24 buffers. It then checks that
-channels 0 to 6 and 8 to 11 read LOCKED and that ``CH_STATUS`` of channel 7
-answers with an error, and writes its result word.
+The channel enables follow a change of port 0 ``RX_FRAMES``, which comes
+shortly after a port 0 frame event. The TX channels to the groups start 400
+cycles later, after the channels have cleared, because the specification
+does not say whether a sample that reaches a group while one of its
+channels clears goes to that channel. The reset of channel 5 is written
+4,700 cycles after the DMA has moved a frame of group 1 (a change of DMA
+channel 5 ``CH_FRAMES``), about 1,500 cycles after the channel's generator
+2 event, while the sample of that event waits in its output FIFO for the
+frame. The release is written 3,500 cycles after a change of
+``RX_FRAMES``, so no input sample meets the clearing that follows. The
+program then polls ``CH_CTRL`` of channel 5 until ``RESET`` reads 0 and
+reads its ``CH_STATUS`` in the next access, which must answer without an
+error in WAIT. The program ends when both output ports have played 24
+buffers. It then checks that channels 0 to 6 and 8 to 11 read LOCKED and
+that ``CH_STATUS`` of channel 7 answers with an error, and writes its
+result word.
 
 Model replay
 ------------
@@ -1347,33 +1395,31 @@ samples in the order of their cycles and writes the model's output frames,
 which the testbench reads back. It exits non-zero on any difference, so a
 mismatch fails the run in both simulators.
 
-The converter processes an event within 1,000 cycles of its arrival
-(Sample-Rate Converter, section Latency). The replay processes each event
-in its arrival cycle, after the samples taken in earlier cycles. This gives
-the converter's result whenever an input event finds its FIFO holding a
-sample taken before the event, or no sample taken within 1,000 cycles after
-it. An event, a sample or a frame within a few cycles of a ``CH_CTRL``
-write, and a sample within 80 cycles after one, depend on timing that the
-specification leaves open. They are reported and fail the run.
+The replay takes the items of one cycle in the order register writes,
+input samples, output samples, events. A write of ``CH_CTRL`` or
+``ASRC_CTRL`` takes effect in the cycle the converter acknowledges it, an
+input event is given the samples its group accepted in or before its
+arrival cycle, and a channel that is not active gives zero at its position
+from the cycle of the write, also inside a frame already on offer
+(Sample-Rate Converter, sections Sources, Order and queue, and Sample FIFOs
+and group endpoints). Each output sample is therefore decided in the cycle
+the DMA takes it, and the model gives one outcome for every sample: the
+first input event of channel 5 after its release finds its FIFO empty
+exactly when no sample of the channel was accepted in or before its
+arrival cycle.
 
-One such case can't be avoided. Channel 5 finds its input FIFO empty at its
-first input event after the release, and its first sample arrives only when
-channels 4 and 6 have popped theirs for that event. Whether channel 5 pops
-that sample or underflows depends on the order in which the converter
-serves the channels, which the specification does not give. The replay
-takes it as an underflow first and, if any frame then differs, as a pop.
-The run passes when one of the two matches every frame, and the log names
-the one that matched. In the runs below the underflow matched.
+The events of the generators do not appear at the ports of the converter.
+The model makes them from the ``GEN_PERIOD`` and ``GEN_EN`` writes seen at
+the converter: a generator enabled by a write reads the cycle count of the
+write's acknowledge, and an event reaches the channel queues in the cycle
+in which the count equals its time. The count is zero in the first cycle
+after ``rst_n``, which is cycle zero of the trace.
 
-The events of generator 0 do not appear at the ports of the converter. The
-model makes them from the ``GEN_PERIOD`` and ``GEN_EN`` writes seen at the
-converter, and the replay takes them to reach the channel queues the same
-number of cycles after their timestamps as the port events do. The
-specification does not give the cycle at which an enabled generator reads
-the cycle count, so the replay tries the count of the cycle after the
-write's acknowledge first and then a few cycles around it. The run passes when one
-of them matches every frame, and the log names it. In the runs below the
-first one matched, and any other gives hundreds of differing samples.
+The replay fails the run on any differing sample, on an input sample taken
+within 80 cycles after a channel was enabled or released (its clearing),
+and when no channel was stopped while it held a sample for its group,
+which the reset of channel 5 must do. The log gives the samples held at
+each stop and the positions given zero.
 
 Checks
 ------

@@ -6,8 +6,10 @@
 prints each figure against its target. THD+N is computed from the samples
 that the RTL delivered (the testbench also compares them with the model),
 and is cross-checked on the same input by SciPy's resample_poly at 160/147,
-by the bit-exact model and by the ideal resampler. Any run, file or figure
-that is missing fails the target."""
+by the bit-exact model and by the ideal resampler, and from 48 to 44.1 kHz
+by resample_poly at 147/160. Tones of 10 and 19 kHz, and 1 kHz from 96 and
+192 kHz, are reported without a target. Any run, file or figure that is
+missing fails the target."""
 
 import argparse
 import os
@@ -32,9 +34,10 @@ LOAD_LIMIT = 50.0
 
 RECORD = 16384
 RECORD_START = 2048
-THDN_INPUTS = 17100
+HIGH_RECORD = 4096
 RELOCK_INPUTS = 1400
 OUT_RATE = 48000.0
+DOWN_RATE = 44100.0
 
 
 def run_sim(test, build, extra, log):
@@ -47,41 +50,85 @@ def run_sim(test, build, extra, log):
     return result.returncode == 0
 
 
-def thdn_figures(build, failures):
+def samples_of(words):
+    return np.array([am.signed(w >> 8, 24) for w, _ in words], dtype=np.float64)
+
+
+def dumped_channels(dump):
+    """Output samples of every channel from a testbench dump."""
+    table = np.loadtxt(dump, dtype=np.int64, ndmin=2)
+    return {int(c): table[table[:, 0] == c, 1] for c in np.unique(table[:, 0])}
+
+
+def record_thdn(samples, start, length, rate):
+    if len(samples) < start + length:
+        return None
+    return th.thdn(samples[start:start + length] / float(1 << 23), rate)
+
+
+def run_record(test, build, failures):
+    """Runs a THD+N testbench and returns its dump and the model's run."""
     folder = os.path.join(build, "asrc_measure")
     os.makedirs(folder, exist_ok=True)
-    dump = os.path.join(folder, "thdn_out.txt")
-    log = os.path.join(folder, "thdn.log")
+    dump = os.path.join(folder, test + "_out.txt")
+    log = os.path.join(folder, test + ".log")
     if os.path.exists(dump):
         os.remove(dump)
-    passed = run_sim("tb_asrc_thdn", build, ["+dump=" + dump], log)
-    if not passed:
-        failures.append("THD+N run failed or differed from the model (%s)" % log)
+    if not run_sim(test, build, ["+dump=" + dump], log):
+        failures.append("%s failed or differed from the model (%s)" % (test, log))
     if not os.path.exists(dump):
-        failures.append("THD+N run wrote no output samples")
-        return None
-    rtl = np.loadtxt(dump, dtype=np.int64, ndmin=1)
-    if len(rtl) < RECORD_START + RECORD:
-        failures.append("THD+N run delivered %d samples, %d needed"
-                        % (len(rtl), RECORD_START + RECORD))
-        return None
-    record = rtl[RECORD_START:RECORD_START + RECORD] / float(1 << 23)
-    value, freq, level = th.thdn(record, OUT_RATE)
+        failures.append("%s wrote no output samples" % test)
+        return None, None
+    return dumped_channels(dump), st.build(test)
 
-    # same input through the model, the ideal resampler and resample_poly
-    stim = st.build("tb_asrc_thdn", length=THDN_INPUTS)
-    model = np.array([am.signed(w >> 8, 24) for w, _ in stim.unit.drained[0]], dtype=np.float64)
-    model_value = th.thdn(model[RECORD_START:RECORD_START + RECORD] / float(1 << 23), OUT_RATE)[0]
-    same = len(model) >= len(rtl) and np.array_equal(model[:len(rtl)], rtl)
-    inputs = np.array([am.signed(w >> 8, 24) for w, _ in stim.unit.feed_words[0]], dtype=np.float64)
-    poly = th.polyphase_reference(inputs)
-    poly_value = th.thdn(poly[RECORD_START:RECORD_START + RECORD] / float(1 << 23), OUT_RATE)[0]
+
+def channel_figure(rtl, stim, channel, rate, start, length, failures, label):
+    """THD+N of one channel from the RTL's samples, and the model's on the
+    same input, which must hold the same samples."""
+    got = rtl.get(channel, np.zeros(0))
+    model = samples_of(stim.unit.drained[channel])
+    value = record_thdn(got, start, length, rate)
+    if value is None:
+        failures.append("%s: %d samples delivered, %d needed" % (label, len(got), start + length))
+        return None
+    if len(got) > len(model) or not np.array_equal(model[:len(got)], got):
+        failures.append("%s: RTL samples differ from the model" % label)
+    return {"rtl": value[0], "freq": value[1], "level": value[2],
+            "model": record_thdn(model, start, length, rate)[0]}
+
+
+def thdn_figures(build, failures):
+    rtl, stim = run_record("tb_asrc_thdn", build, failures)
+    if rtl is None:
+        return None
+    figures = {}
+    for channel, freq in enumerate(st.THDN_TONES):
+        figures[("up", freq)] = channel_figure(rtl, stim, channel, OUT_RATE, RECORD_START, RECORD,
+                                               failures, "%g Hz, 44.1 to 48 kHz" % freq)
+        figures[("down", freq)] = channel_figure(rtl, stim, 4 + channel, DOWN_RATE, RECORD_START, RECORD,
+                                                 failures, "%g Hz, 48 to 44.1 kHz" % freq)
+
+    # same inputs through resample_poly and, upwards, the ideal resampler
+    up_in = samples_of(stim.unit.feed_words[0])
+    down_in = samples_of(stim.unit.feed_words[4])
+    poly_up = th.polyphase_reference(up_in, 160, 147)
+    poly_down = th.polyphase_reference(down_in, 147, 160)
+    figures["poly_up"] = record_thdn(poly_up, RECORD_START, RECORD, OUT_RATE)[0]
+    figures["poly_down"] = record_thdn(poly_down, RECORD_START, RECORD, DOWN_RATE)[0]
     in_times, out_times = stim.exact_times
-    ideal = asrc_ideal.resample(in_times, inputs[:len(in_times)],
+    ideal = asrc_ideal.resample(in_times, up_in[:len(in_times)],
                                 out_times[RECORD_START:RECORD_START + RECORD], am.DELAY)
-    ideal_value = th.thdn(ideal / float(1 << 23), OUT_RATE)[0]
-    return {"rtl": value, "freq": freq, "level": level, "model": model_value,
-            "same": same, "poly": poly_value, "ideal": ideal_value, "samples": len(rtl)}
+    figures["ideal_up"] = th.thdn(ideal / float(1 << 23), OUT_RATE)[0]
+    return figures
+
+
+def high_figures(build, failures):
+    rtl, stim = run_record("tb_asrc_thdn_high", build, failures)
+    if rtl is None:
+        return None
+    return {rate: channel_figure(rtl, stim, channel, OUT_RATE, RECORD_START, HIGH_RECORD, failures,
+                                 "1 kHz, %d to 48 kHz" % rate)
+            for channel, rate in ((8, 96), (12, 192))}
 
 
 def relock_figures(build, failures):
@@ -156,7 +203,7 @@ def load_figures(build, failures):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--only", choices=["thdn", "relock", "load"], default=None)
+    parser.add_argument("--only", choices=["thdn", "high", "relock", "load"], default=None)
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     failures = []
@@ -192,16 +239,30 @@ def main():
     if args.only in (None, "thdn"):
         thdn = thdn_figures(build, failures)
         if thdn:
-            ok = thdn["rtl"] < THDN_LIMIT
-            rows.append(("THD+N, 1 kHz at %.2f dBFS, 44.1 to 48 kHz, RTL" % thdn["level"],
-                         "%.1f dB" % thdn["rtl"], "below -115 dB", ok))
-            rows.append(("  same input, bit-exact model", "%.1f dB" % thdn["model"], "", True))
-            rows.append(("  same input, ideal resampler", "%.1f dB" % thdn["ideal"], "", True))
-            rows.append(("  same input, resample_poly 160/147", "%.1f dB" % thdn["poly"], "", True))
-            if not ok:
-                failures.append("THD+N above the target")
-            if not thdn["same"]:
-                failures.append("RTL samples of the THD+N run differ from the model")
+            for direction, name, limit in (("up", "44.1 to 48 kHz", THDN_LIMIT), ("down", "48 to 44.1 kHz", THDN_LIMIT)):
+                for freq in st.THDN_TONES:
+                    figure = thdn[(direction, freq)]
+                    if figure is None:
+                        continue
+                    target = freq == 1000.0
+                    ok = figure["rtl"] < limit if target else True
+                    rows.append(("THD+N, %g kHz at %.2f dBFS, %s, RTL" % (freq / 1000.0, figure["level"], name),
+                                 "%.1f dB (model %.1f dB)" % (figure["rtl"], figure["model"]),
+                                 "below -115 dB" if target else "none", ok))
+                    if not ok:
+                        failures.append("THD+N, 1 kHz, %s above the target" % name)
+            rows.append(("  1 kHz, 44.1 to 48 kHz, ideal resampler", "%.1f dB" % thdn["ideal_up"], "", True))
+            rows.append(("  1 kHz, 44.1 to 48 kHz, resample_poly 160/147", "%.1f dB" % thdn["poly_up"], "", True))
+            rows.append(("  1 kHz, 48 to 44.1 kHz, resample_poly 147/160", "%.1f dB" % thdn["poly_down"], "", True))
+
+    if args.only in (None, "high"):
+        high = high_figures(build, failures)
+        if high:
+            for rate, figure in sorted(high.items()):
+                if figure is None:
+                    continue
+                rows.append(("THD+N, 1 kHz at %.2f dBFS, %d to 48 kHz, RTL" % (figure["level"], rate),
+                             "%.1f dB (model %.1f dB)" % (figure["rtl"], figure["model"]), "none", True))
 
     print("%-48s %-52s %s" % ("Figure", "Measured", "Target"))
     for name, value, target, ok in rows:

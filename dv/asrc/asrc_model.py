@@ -25,6 +25,8 @@ DEPTH = 64
 FIFO = 4
 S_MIN = 1 << 30
 S_MAX = 0x1_0147_AE14
+S_MAX_DIR = 0x1_FFFF_FFFF
+EDGE = 18000
 UNITY = 32768
 CHANNELS = 16
 GROUPS = 4
@@ -97,7 +99,7 @@ class Config:
 
     @property
     def lock_count(self):
-        return self.lock_cfg & 0xFF
+        return (self.lock_cfg & 0xFF) or 256
 
     @property
     def lock_sh(self):
@@ -196,6 +198,7 @@ class Channel:
         self.history = []
         self.events_in = 0
         self.events_out = 0
+        self.marked = False
 
     # -------------------------------------------------------------------------
     # control
@@ -221,6 +224,7 @@ class Channel:
                 (self.out_src << 8))
 
     def restart(self):
+        self.marked = False
         self.in_cnt = 0
         self.out_cnt = 0
         self.in_fifo.clear()
@@ -240,6 +244,11 @@ class Channel:
         if bits & self.irq_en:
             self.irq_sets += 1
         self.status |= bits
+
+    def drop(self):
+        self.set_status(EVT_OVF_BIT)
+        self.slip()
+        self.marked = True
 
     def slip(self):
         self.slips = min(self.slips + 1, M16)
@@ -277,7 +286,10 @@ class Channel:
         self.in_t = [self.in_t[1], t & M32]
         self.in_cnt = (self.in_cnt + 1) & M16
 
-        if self.state in (ACQ, LOCKED, MUTE, HOLD):
+        if self.marked:
+            self.marked = False
+            self.enter_wait()
+        elif self.state in (ACQ, LOCKED, MUTE, HOLD):
             if self.lost(t, self.out_t):
                 self.set_status(LOSS_BIT)
                 self.enter_wait()
@@ -301,7 +313,15 @@ class Channel:
         self.out_t = [self.out_t[1], t & M32]
         self.out_cnt = (self.out_cnt + 1) & M16
 
-        if self.state in (ACQ, LOCKED, MUTE):
+        # a marked event's sample is zero and the buffer is cleared after it
+        clear_after = self.marked
+        if self.marked:
+            self.marked = False
+            self.state = WAIT
+            self.gain = 0
+            self.seen_in = 0
+            self.seen_out = 0
+        elif self.state in (ACQ, LOCKED, MUTE):
             if self.lost(t, self.in_t):
                 self.set_status(LOSS_BIT)
                 self.state = HOLD
@@ -321,6 +341,9 @@ class Channel:
         self.push_output(value)
         if self.state in (MUTE, HOLD) and self.gain == 0:
             self.enter_wait()
+        if clear_after:
+            self.buffer = [0] * DEPTH
+            self.buffer_bad = [False] * DEPTH
 
         if self.state == WAIT:
             self.seen_out += 1
@@ -353,8 +376,13 @@ class Channel:
             form = 0
             s0 = (t_out << 24) // t_in if t_in else 0
         else:
-            form = 1
-            s0 = (t_in << 24) // t_out
+            r0 = (t_in << 24) // t_out
+            if r0 > 1 << 23 and (t_in << 24) <= (r0 - (1 << 23)) * EDGE:
+                form = 0
+                s0 = (t_out << 24) // t_in
+            else:
+                form = 1
+                s0 = r0
         if s0 < (1 << 22):
             self.set_status(RANGE_BIT)
             return
@@ -391,7 +419,7 @@ class Channel:
         self.pos = (pred + (e >> kp)) & M48
 
         magnitude = abs(e)
-        in_band = S_MIN <= self.s <= S_MAX
+        in_band = S_MIN <= self.s <= (S_MAX_DIR if self.form == 0 else S_MAX)
         if self.state == ACQ:
             if not in_band:
                 self.set_status(RANGE_BIT)
@@ -539,16 +567,24 @@ class Unit:
     # -------------------------------------------------------------------------
     # events of one cycle: {source: timestamp}, ports 0 to 3, generators 4 to 7
     # -------------------------------------------------------------------------
-    def port_events(self, stamps):
+    def port_events(self, stamps, drops=None):
+        """drops maps a channel to the kinds of its events ("in", "out")
+        that find its queue full in this cycle."""
         self.settle()
         for ch in self.channels:
             if not ch.active:
                 continue
             before = ch.state
-            if ch.in_src in stamps:
-                ch.input_event(stamps[ch.in_src])
-            if ch.out_src in stamps:
-                ch.output_event(stamps[ch.out_src])
+            dropped = drops.get(ch.index, ()) if drops else ()
+            for kind, source in (("in", ch.in_src), ("out", ch.out_src)):
+                if source not in stamps:
+                    continue
+                if kind in dropped:
+                    ch.drop()
+                elif kind == "in":
+                    ch.input_event(stamps[source])
+                else:
+                    ch.output_event(stamps[source])
             if ch.state != before:
                 ch.history.append((ch.events_out, ch.events_in, STATE_NAMES[ch.state]))
         self.settle()

@@ -45,6 +45,9 @@ EVENT_GAP = 2100
 SETTLE = 1100
 
 MAX_SAMPLES = 32768
+
+# tones of the THD+N runs, Hz
+THDN_TONES = (1000.0, 10000.0, 19000.0)
 MAX_ERRORS = 256
 
 CHANNEL_BASE = 0x100
@@ -122,6 +125,8 @@ class Stim:
         self.notes = []
         # rough core cycle count of the script, for generator timing
         self.now = 0
+        # CH_COUNT bits compared with the model
+        self.count_mask = am.M32
 
     # -------------------------------------------------------------------------
     # records
@@ -213,7 +218,7 @@ class Stim:
     def check_channel(self, channel):
         for field in (CH_CTRL, CH_STATUS, CH_IRQ_EN, CH_RATIO, CH_PHASE, CH_GAIN,
                       CH_COUNT, CH_SAMPLES):
-            self.read(ch_reg(channel, field))
+            self.read(ch_reg(channel, field), self.count_mask if field == CH_COUNT else am.M32)
 
     def check_all(self, channels=range(16)):
         self.wait(SETTLE)
@@ -357,7 +362,7 @@ def scenario_ratios(stim, length):
     stim.run_events(events)
     stim.check_all()
     stim.end()
-    for channel, form, ratio in ((0, 0, 147 / 160), (4, 1, 147 / 160), (8, 0, 0.25), (12, 1, 0.25)):
+    for channel, form, ratio in ((0, 0, 147 / 160), (4, 0, 160 / 147), (8, 0, 0.25), (12, 1, 0.25)):
         ch = stim.unit.channels[channel]
         expect(states_of(stim, channel) == ["ACQ", "LOCKED"] and ch.form == form,
                "channel %d did not lock once in form %d" % (channel, form))
@@ -520,36 +525,223 @@ def scenario_switch(stim, length):
 
 
 def scenario_band(stim, length):
-    """A locked channel pair whose ratio drifts from 1.0 out of the band,
-    handled as a rate change. The tracking loop is widened (KI_TRK 10) so
-    that it follows the drift until the step leaves the band."""
+    """A locked channel pair at 32 kHz whose ratio drifts from 0.9998 to
+    1.012. Group 0 acquires in the transposed form, leaves its band
+    above 1.005, mutes, acquires again in the direct form and ramps up.
+    Group 1, the inverse pair, stays locked in the direct form. The
+    tracking loop is widened (KI_TRK 10) so that it follows the drift."""
     stim.write(RAMP_CFG, 1024)
     stim.write(GAIN_CFG, 0x0A05_0602)
-    p48 = 7500.0
-    t1 = stamps(500, [p48] * length)
+    p32 = CLOCK / 32000.0
+    t1 = stamps(500, [p32] * length)
     drift = []
     settle = length // 4
     for n in range(length):
         if n < settle:
-            ratio = 1.0 + 3e-6
+            ratio = 1.0 - 2e-4
         else:
-            ratio = 1.0 - 0.012 * min(1.0, (n - settle) / (length // 2))
-        drift.append(p48 / ratio)
+            ratio = 1.0 - 2e-4 + 0.0122 * min(1.0, (n - settle) / (length // 2))
+        drift.append(p32 / ratio)
     t3 = stamps(4100, drift)
     end = min(t1[-1], t3[-1])
     t1 = [t for t in t1 if t <= end]
     t3 = [t for t in t3 if t <= end]
-    setup_group(stim, 0, 1, 3, mixed_feeds(stim, len(t1) + 8, 48000))
-    setup_group(stim, 1, 3, 1, mixed_feeds(stim, len(t3) + 8, 48000))
+    setup_group(stim, 0, 1, 3, mixed_feeds(stim, len(t1) + 8, 32000))
+    setup_group(stim, 1, 3, 1, mixed_feeds(stim, len(t3) + 8, 32000))
     stim.wait(200)
     stim.run_events(port_events(1, t1) + port_events(3, t3))
     stim.check_all()
     stim.end()
+    history = stim.unit.channels[0].history
     expect(states_of(stim, 0)[:3] == ["ACQ", "LOCKED", "MUTE"], "group 0 did not mute on the band edge")
-    expect(states_of(stim, 0)[-1] == "LOCKED" and stim.unit.channels[0].form == 1,
-           "group 0 did not reacquire in the transposed form")
+    expect(states_of(stim, 0)[-1] == "LOCKED" and stim.unit.channels[0].form == 0,
+           "group 0 did not reacquire in the direct form")
     expect(stim.unit.channels[0].unlocks == 1, "group 0 unlock count")
-    expect(states_of(stim, 4) == ["ACQ", "LOCKED"], "group 1 left LOCKED")
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED"] and stim.unit.channels[4].form == 0,
+           "group 1 left LOCKED or the direct form")
+    stim.notes.append("group 0 history %s" % history)
+
+
+def scenario_edge(stim, length):
+    """The form threshold at a 48 kHz input (an output of 44 kHz, 8,181.8
+    cycles). Group 0 acquires above it in the direct form and group 1 below
+    it in the transposed form, then both drift across it while locked and
+    keep their form with no event. Group 2 acquires 1.2 cycles below it."""
+    stim.write(RAMP_CFG, 1024)
+    stim.write(GAIN_CFG, 0x0A05_0602)
+    p48 = 7500.0
+    high, low = 8150.0, 8215.0
+    settle = length // 4
+
+    def drifting(start, stop):
+        periods = []
+        for n in range(length):
+            share = min(1.0, max(0.0, (n - settle) / (length // 2)))
+            periods.append(start + (stop - start) * share)
+        return periods
+
+    t1 = stamps(4100, drifting(high, low))
+    t2 = stamps(2900, drifting(low, high))
+    end = min(t1[-1], t2[-1])
+    t0 = stamps(500, [p48] * int(end / p48))
+    t3 = stamps(1700, [8183.0] * int(end / 8183.0))
+    t1 = [t for t in t1 if t <= end]
+    t2 = [t for t in t2 if t <= end]
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 48000))
+    setup_group(stim, 1, 0, 2, mixed_feeds(stim, len(t0) + 8, 48000))
+    setup_group(stim, 2, 0, 3, mixed_feeds(stim, len(t0) + 8, 48000))
+    stim.wait(200)
+    ordered = sorted(port_events(0, t0) + port_events(1, t1) + port_events(2, t2) + port_events(3, t3),
+                     key=lambda e: (e[0], e[1]))
+    drift_start = next(i for i, e in enumerate(ordered) if e[1] == 1 and e[0] >= t1[settle])
+
+    def at_drift(s):
+        # both drift groups locked at full gain; their events cleared
+        s.wait(SETTLE)
+        for channel in range(0, 8):
+            s.read(ch_reg(channel, CH_STATUS))
+            s.write(ch_reg(channel, CH_STATUS), 0xFF00)
+        s.irq_check()
+
+    stim.run_events(ordered, hooks={drift_start: at_drift})
+    stim.check_all()
+    stim.end()
+    for channel, form in ((0, 0), (4, 1), (8, 1)):
+        ch = stim.unit.channels[channel]
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"] and ch.form == form,
+               "channel %d did not lock once in form %d" % (channel, form))
+    for channel in (0, 4):
+        ch = stim.unit.channels[channel]
+        expect(ch.status & 0xFF00 == 0, "drift channel %d reported an event" % channel)
+    expect(stim.unit.channels[0].s > (low / p48 - 0.001) * 2 ** 32, "group 0 did not drift across")
+    expect(stim.unit.channels[4].s > (p48 / high - 0.001) * 2 ** 32, "group 1 did not drift across")
+
+
+def dc_words(count, value):
+    return [word_of(value)] * count
+
+
+def scenario_lock(stim, length):
+    """LOCK_COUNT of zero: the channel locks after 256 consecutive driving
+    events inside the window, read in the cycles around the lock."""
+    stim.write(RAMP_CFG, 1024)
+    stim.write(LOCK_CFG, (4 << 16) | (4 << 8) | 0)
+    stim.read(LOCK_CFG)
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0 * (1.0 + 3e-6)
+    t0 = stamps(1000, [p44] * length)
+    t1 = stamps(333, [p48] * int(t0[-1] / p48))
+    events = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
+
+    # the event that locks channel 0, from a run of the model alone
+    probe = am.Unit()
+    probe.write(LOCK_CFG, (4 << 16) | (4 << 8) | 0)
+    probe.channels[0].write_ctrl(ctrl(True, False, 0, 1))
+    lock_at = None
+    for index, (_, port, stamp) in enumerate(events):
+        probe.port_events({port: stamp})
+        if probe.channels[0].state == am.LOCKED:
+            lock_at = index
+            break
+    expect(lock_at is not None, "channel 0 never locks")
+
+    def status(s):
+        s.wait(SETTLE)
+        s.read(ch_reg(0, CH_STATUS))
+        s.read(ch_reg(0, CH_PHASE))
+
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    stim.wait(200)
+    stim.run_events(events, hooks={lock_at: status, lock_at + 1: status})
+    stim.check_all()
+    stim.end()
+    ch = stim.unit.channels[0]
+    expect(states_of(stim, 0) == ["ACQ", "LOCKED"], "channel 0 did not lock once")
+    expect(ch.history[1][0] - ch.history[0][0] >= 256, "channel 0 locked before 256 driving events")
+
+
+def send_burst(stim, regular, drops):
+    """A regular input and output event in one cycle, and one more of each
+    in the next cycle, which find the queues full."""
+    (_, in_port, in_stamp), (_, out_port, out_stamp) = regular
+    stim.wait(EVENT_GAP)
+    stim.record(OP_EVENT, in_port, in_stamp)
+    stim.record(OP_EVENT, out_port, out_stamp, delay=0)
+    stim.unit.port_events({in_port: in_stamp, out_port: out_stamp})
+    extra = (out_stamp + 1) & am.M32
+    stim.record(OP_EVENT, in_port, extra, delay=1)
+    stim.record(OP_EVENT, out_port, extra, delay=0)
+    stim.unit.port_events({in_port: extra, out_port: extra}, drops)
+
+
+def scenario_overflow(stim, length, accepted=()):
+    """EVT_OVF: a burst of events closer than the processor takes them,
+    first on channel 0 alone, then on all 16 channels. A channel whose
+    first event of the burst was already taken keeps the second input, so
+    the channels in accepted drop only the second output; the inputs are
+    constant so that both outcomes give the same samples."""
+    # a burst drops one or two events of a channel: CH_COUNT is cleared
+    # before it, and its slips are compared in bits 31:18 only
+    stim.count_mask = 0xFFFC_FFFF
+    stim.write(RAMP_CFG, 4096)
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0 * (1.0 + 3e-6)
+    t0 = stamps(1000, [p44] * length)
+    t1 = stamps(333, [p48] * int(t0[-1] / p48))
+    events = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
+    for channel in range(16):
+        stim.unit.feed_words[channel] = dc_words(len(t0) + 8, (channel + 1) * 0x7_1234 - 0x40_0000)
+    stim.write(ch_reg(0, CH_IRQ_EN), 0xFF00)
+    stim.channel_ctrl(0, ctrl(True, False, 0, 1))
+    stim.wait(200)
+
+    def drops_for(channels):
+        return {c: ("out",) if c in accepted else ("in", "out") for c in channels}
+
+    def burst_at(index):
+        # an input followed directly by an output, both regular
+        while not (events[index][1] == 0 and events[index + 1][1] == 1):
+            index += 1
+        return index
+
+    first = burst_at(length // 4)
+    stim.run_events(events[:first])
+    stim.wait(SETTLE)
+    stim.write(ch_reg(0, CH_COUNT), 0)
+    send_burst(stim, events[first:first + 2], drops_for([0]))
+    stim.check_all()
+    stim.irq_check()
+
+    enable = burst_at(first + length // 5)
+    stim.run_events(events[first + 2:enable])
+    for group in range(4):
+        stim.record(OP_FEED, group, 0)
+        stim.unit.feed_on[group] = False
+    for channel in range(1, 16):
+        stim.write(ch_reg(channel, CH_IRQ_EN), 0xFF00)
+        stim.channel_ctrl(channel, ctrl(True, False, 0, 1), hold_feed=False)
+    for group in range(4):
+        stim.record(OP_FEED, group, 1)
+        stim.unit.feed_on[group] = True
+    stim.unit.settle()
+
+    second = burst_at(enable + length // 4)
+    stim.run_events(events[enable:second])
+    stim.check_all()
+    stim.irq_check()
+    for channel in range(16):
+        stim.write(ch_reg(channel, CH_COUNT), 0)
+    send_burst(stim, events[second:second + 2], drops_for(range(16)))
+    stim.check_all()
+    stim.irq_check()
+    stim.run_events(events[second + 2:])
+    stim.check_all()
+    stim.end()
+    for channel in range(16):
+        ch = stim.unit.channels[channel]
+        expect(ch.status & am.EVT_OVF_BIT, "channel %d did not drop" % channel)
+        expect(states_of(stim, channel)[-1] == "LOCKED", "channel %d did not lock again" % channel)
+        expect("WAIT" in states_of(stim, channel), "channel %d did not enter WAIT" % channel)
 
 
 def scenario_faults(stim, length):
@@ -563,9 +755,9 @@ def scenario_faults(stim, length):
     stim.write(ch_reg(3, CH_RATIO), 0x1234_5678)
     stim.read(ch_reg(3, CH_RATIO))
     stim.write(RAMP_CFG, 1024)
-    p44 = CLOCK / 44100.0
+    p32 = CLOCK / 32000.0
     p48 = 7500.0
-    t0 = stamps(1000, [p44] * length)
+    t0 = stamps(1000, [p32] * length)
     span = t0[-1]
     t1 = stamps(500, [p48] * int(span / p48))
     count2 = int(span / p48)
@@ -574,14 +766,14 @@ def scenario_faults(stim, length):
     # port 2 stops for a while and comes back
     t2 = t2[:stop] + t2[stop + 40:]
     t3 = stamps(3000, [p48] * int(span / p48))
-    feeds0 = mixed_feeds(stim, len(t0) + 64, 44100)
+    feeds0 = mixed_feeds(stim, len(t0) + 64, 32000)
     # one input sample of channel 1 arrives with bad parity
     bad = len(t0) // 3
     word, par = feeds0[1][bad]
     feeds0[1][bad] = (word, par ^ 1)
     setup_group(stim, 0, 0, 1, feeds0)
     setup_group(stim, 1, 1, 0, mixed_feeds(stim, len(t1) + 8, 48000))
-    stim.unit.feed_words[8] = tone_words(len(t0) + 64, 44100, 1000.0)
+    stim.unit.feed_words[8] = tone_words(len(t0) + 64, 32000, 1000.0)
     stim.write(ch_reg(8, CH_IRQ_EN), 0xFF00)
     stim.channel_ctrl(8, ctrl(True, False, 0, 1))
     setup_group(stim, 3, 2, 3, mixed_feeds(stim, len(t2) + 8, 48000))
@@ -729,7 +921,9 @@ def scenario_generators(stim, length):
 
 def scenario_thdn(stim, length):
     """Measurement: 1 kHz at -1 dBFS on channel 0, 44.1 to 48 kHz on
-    asynchronous event clocks, then a relock after a source-rate change."""
+    asynchronous event clocks. Beside it, 10 kHz and 19 kHz on channels 1
+    and 2, and 1, 10 and 19 kHz converted from 48 to 44.1 kHz on channels
+    4 to 6."""
     p44 = CLOCK / 44100.0
     p48 = 7500.0 * (1.0 + 3e-6)
     count_in = length
@@ -738,13 +932,38 @@ def scenario_thdn(stim, length):
     t1 = stamps(333, [p48] * int(span / p48))
     # the event instants before they are rounded to whole cycles
     stim.exact_times = (1000 + p44 * np.arange(len(t0)), 333 + p48 * np.arange(len(t1)))
-    stim.unit.feed_words[0] = tone_words(count_in + 8, 44100, 1000.0, -1.0)
-    stim.write(ch_reg(0, CH_IRQ_EN), 0xFF00)
-    stim.channel_ctrl(0, ctrl(True, False, 0, 1))
+    up = [tone_words(len(t0) + 8, 44100, freq, -1.0) for freq in THDN_TONES]
+    down = [tone_words(len(t1) + 8, 48000, freq, -1.0) for freq in THDN_TONES]
+    setup_group(stim, 0, 0, 1, up + [tone_words(len(t0) + 8, 44100, 1000.0, -20.0)])
+    setup_group(stim, 1, 1, 0, down + [tone_words(len(t1) + 8, 48000, 1000.0, -20.0)])
     stim.wait(200)
     stim.run_events(port_events(0, t0) + port_events(1, t1))
-    stim.check_all([0])
+    stim.check_all([0, 4])
     stim.end()
+    expect(stim.unit.channels[0].form == 0, "channel 0 not in the direct form")
+    for channel in (0, 4):
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "channel %d did not lock once" % channel)
+
+
+def scenario_thdn_high(stim, length):
+    """Measurement: 1 kHz at -1 dBFS converted from 96 and from 192 kHz to
+    48 kHz on groups 2 and 3. The output clock runs 100 ppm fast, which
+    keeps the step of the 192 kHz channels inside the rated range."""
+    p48 = 7500.0 / (1.0 + 1e-4)
+    p96 = CLOCK / 96000.0
+    p192 = CLOCK / 192000.0
+    t1 = stamps(333, [p48] * length)
+    span = t1[-1]
+    t2 = stamps(1000, [p96] * int(span / p96))
+    t3 = stamps(1500, [p192] * int(span / p192))
+    setup_group(stim, 2, 2, 1, [tone_words(len(t2) + 8, 96000, 1000.0, -1.0)] * 4)
+    setup_group(stim, 3, 3, 1, [tone_words(len(t3) + 8, 192000, 1000.0, -1.0)] * 4)
+    stim.wait(200)
+    stim.run_events(port_events(1, t1) + port_events(2, t2) + port_events(3, t3))
+    stim.check_all([8, 12])
+    stim.end()
+    for channel in (8, 12):
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "channel %d did not lock once" % channel)
 
 
 def scenario_relock(stim, length):
@@ -769,14 +988,18 @@ def scenario_relock(stim, length):
 
 
 SCENARIOS = {
-    "tb_asrc": (scenario_faults, 500),
+    "tb_asrc": (scenario_faults, 370),
     "tb_asrc_ratios": (scenario_ratios, 640),
     "tb_asrc_random": (scenario_random, 320),
     "tb_asrc_full": (scenario_full, 300),
     "tb_asrc_switch": (scenario_switch, 660),
     "tb_asrc_band": (scenario_band, 700),
+    "tb_asrc_lock": (scenario_lock, 420),
+    "tb_asrc_evt": (scenario_overflow, 900),
+    "tb_asrc_edge": (scenario_edge, 640),
     "tb_asrc_gen": (scenario_generators, 300),
-    "tb_asrc_thdn": (scenario_thdn, 17100),
+    "tb_asrc_thdn": (scenario_thdn, 18800),
+    "tb_asrc_thdn_high": (scenario_thdn_high, 6400),
     "tb_asrc_relock": (scenario_relock, 1400),
 }
 

@@ -273,7 +273,7 @@
             if ({par, word} !== want)
               fail($sformatf("channel %0d: output sample %0d is %08h, model %08h", channel,
                              out_ptr[channel], word, want[31:0]));
-            if ((dump_fd != 0) && (channel == 0)) $fdisplay(dump_fd, "%0d", $signed(word[31:8]));
+            if (dump_fd != 0) $fdisplay(dump_fd, "%0d %0d", channel, $signed(word[31:8]));
             out_ptr[channel]++;
           end
           out_pos[g] <= (out_pos[g] + 1) % 4;

@@ -7,7 +7,7 @@
 module tb_asrc_form;
 
   localparam int CLK_HALF = 1389;
-  localparam int WATCHDOG_CYCLES = 12_000_000;
+  localparam int WATCHDOG_CYCLES = 20_000_000;
   localparam logic [19:0] WIN = 20'h09000;
 
   // ===========================================================================
@@ -282,14 +282,15 @@ module tb_asrc_form;
     wr(ch_reg(0, `RDN_ASRC_CH_STATUS), 32'hFF00);
   endtask
 
-  // The output period moves by 1/256 cycle every 16 output samples, a slow
-  // drift like that of two crystals, and crosses a ratio of one.
-  task automatic drift(input logic [31:0] from, input logic [31:0] to);
+  // The output period moves by step/256 cycle every 16 output samples, a
+  // slow drift like that of two crystals, and crosses a ratio of one.
+  task automatic drift(input logic [31:0] from, input logic [31:0] to, input logic [31:0] step);
     logic [31:0] period;
     period = from;
     out_samples.delete();
     while (period != to) begin
-      period = (to > from) ? period + 32'd1 : period - 32'd1;
+      if (to > from) period = (to - period > step) ? period + step : to;
+      else period = (period - to > step) ? period - step : to;
       wr(`RDN_ASRC_GEN_PERIOD + 12'h4, period);
       wait_samples(out_samples.size() + 16);
     end
@@ -309,10 +310,14 @@ module tb_asrc_form;
   endtask
 
   // periods with eight fractional bits, 1,100 cycles and half a cycle
-  // either side
+  // either side. The transposed form is taken near one only below an input
+  // of 40 kHz, so its case runs at 11,000 cycles, with ten times the step.
   localparam logic [31:0] NOMINAL = 32'd1100 << 8;
   localparam logic [31:0] SHORT = (32'd1100 << 8) - 32'd128;
   localparam logic [31:0] LONG = (32'd1100 << 8) + 32'd128;
+  localparam logic [31:0] SLOW = 32'd11000 << 8;
+  localparam logic [31:0] SLOW_SHORT = (32'd11000 << 8) - 32'd1280;
+  localparam logic [31:0] SLOW_LONG = (32'd11000 << 8) + 32'd1280;
 
   initial begin
     repeat (5) @(posedge clk);
@@ -322,14 +327,14 @@ module tb_asrc_form;
     // direct form, acquired just below one, drifting above one
     start_channel(NOMINAL, SHORT);
     check_kept(1'b0, 20);
-    drift(SHORT, LONG);
+    drift(SHORT, LONG, 32'd1);
     check_samples();
     check_kept(1'b0, 20);
 
     // transposed form, acquired just below one, drifting above one
-    start_channel(NOMINAL, LONG);
+    start_channel(SLOW, SLOW_LONG);
     check_kept(1'b1, 20);
-    drift(LONG, SHORT);
+    drift(SLOW_LONG, SLOW_SHORT, 32'd10);
     check_samples();
     check_kept(1'b1, 20);
 

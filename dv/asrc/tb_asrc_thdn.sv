@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_asrc_thdn.sv : converter THD+N record of a 1 kHz tone
+// tb_asrc_thdn.sv : converter THD+N records of tones, both ways
 // =============================================================================
 `timescale 1ps / 1ps
 `include "rdn_defs.vh"

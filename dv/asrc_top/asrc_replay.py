@@ -13,35 +13,28 @@ Trace lines (hex fields, cycles from the release of rst_n):
     I cycle group data par  input sample taken by a group
     O cycle group data par  output sample taken from a group
 
-The converter processes an event within LATENCY cycles of its arrival. The
-replay runs an event in its arrival cycle, after the samples taken in
-earlier cycles. That gives the converter's result whenever an input event
-finds its FIFO holding a sample taken before the event, or no sample taken
-until LATENCY cycles after it.
-
-One other case can't be laid out away. A channel that leaves reset while
-the rest of its group runs finds its FIFO empty at its first input event,
-and its first sample comes when the other channels have popped theirs for
-that event. Whether the channel pops it or underflows depends on the order
-in which the converter serves the channels, which the specification leaves
-open. Such a pop is replayed both ways, and the run passes when one of them
-matches every frame. It is reported with the way that matched.
-
-An event, sample or frame near a channel control write also depends on
-timing the specification leaves open. It is reported and fails the run,
-because the test is laid out to avoid it.
+Every item is replayed in the cycle the trace gives it, in the order
+register writes, input samples, output samples, events. A register write
+takes effect in the cycle of its acknowledge, and an input event is given
+the samples its group accepted in or before its arrival cycle
+(Sample-Rate Converter, section Order and queue), so the model decides
+every sample, also the first input of a channel that leaves reset while
+its group runs.
 
 Rate generator events do not appear at the converter's ports. The model
-makes them from the GEN_PERIOD and GEN_EN writes, and the replay takes them
-to reach the channel queues the same number of cycles after their timestamp
-as the port events do. The specification
-does not give the cycle at which an enabled generator reads the cycle
-count, so the replay tries the count of the write's acknowledge cycle and a
-few cycles around it, and the run passes when one of them matches every
-frame. The log names the one that matched.
+makes them from the GEN_PERIOD and GEN_EN writes: a generator enabled by
+a write reads the cycle count of the write's acknowledge, and an event
+reaches the channel queues in the cycle in which the count equals its
+time. The count is zero in the first cycle after rst_n, which is trace
+cycle zero.
 
-Exit status: 0 when every frame matched, 1 on a mismatch, an undecided case
-or a trace the replay can't read."""
+An input sample taken while a channel that has just been enabled or
+released clears its buffer depends on timing the specification leaves
+open. It is reported and fails the run, because the test is laid out to
+avoid it.
+
+Exit status: 0 when every frame matched, 1 on a mismatch, a sample taken
+during a clearing or a trace the replay can't read."""
 
 import argparse
 import os
@@ -50,25 +43,21 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "asrc"))
 import asrc_model  # noqa: E402
 
-LATENCY = 1000          # specification, section Latency
 GEN_MIN_PERIOD = 1024 << 8
-GEN_SHIFTS = (1, 2, 0, 3, -1, 4, 5, -2)
 M32 = (1 << 32) - 1
-CTRL_MARGIN = 2         # cycles around a CH_CTRL write
 CLEAR_MARGIN = 80       # cycles after a channel starts, its 64-cycle clearing
 WINDOW_MASK = 0xFFF
 GROUP_SIZE = 4
 MAX_REPORTS = 12
 
 
+# order of the items of one cycle
+ORDER = {"W": 0, "I": 1, "O": 2, "E": 3}
+
+
 class Replay:
-    def __init__(self, choices, shift=0):
-        self.choices = choices
-        self.shift = shift
+    def __init__(self):
         self.generated = 0
-        self.undecided = []
-        self.early = [0] * asrc_model.CHANNELS
-        self.inputs_seen = [0] * asrc_model.CHANNELS
         self.unit = asrc_model.Unit()
         self.unit.feed_on = [False] * asrc_model.GROUPS
         self.unit.drain_on = [False] * asrc_model.GROUPS
@@ -83,6 +72,8 @@ class Replay:
         self.underflows = [0] * asrc_model.CHANNELS
         self.sound = [0] * asrc_model.CHANNELS
         self.first_sound = [None] * asrc_model.CHANNELS
+        self.zeroed = [0] * asrc_model.CHANNELS
+        self.resets = []
 
     def problem(self, text):
         self.problems.append(text)
@@ -101,66 +92,42 @@ class Replay:
                 kind = fields[0]
                 try:
                     if kind == "E" and len(fields) == 4:
-                        items.append((int(fields[1]), 0, kind, int(fields[2]), int(fields[3], 16)))
+                        items.append((int(fields[1]), ORDER[kind], kind, int(fields[2]), int(fields[3], 16)))
                     elif kind == "W" and len(fields) == 4:
-                        items.append((int(fields[1]), 1, kind, int(fields[2], 16), int(fields[3], 16)))
-                    elif kind == "I" and len(fields) == 5:
-                        items.append((int(fields[1]), 2, kind, int(fields[2]),
-                                      (int(fields[3], 16), int(fields[4]))))
-                    elif kind == "O" and len(fields) == 5:
-                        items.append((int(fields[1]), 3, kind, int(fields[2]),
+                        items.append((int(fields[1]), ORDER[kind], kind, int(fields[2], 16), int(fields[3], 16)))
+                    elif kind in ("I", "O") and len(fields) == 5:
+                        items.append((int(fields[1]), ORDER[kind], kind, int(fields[2]),
                                       (int(fields[3], 16), int(fields[4]))))
                     else:
                         raise ValueError
                 except ValueError:
                     raise SystemExit("%s:%d: unreadable trace line: %s" % (path, number, line.strip()))
-        # in one cycle: events, writes, samples taken, frames given
         items.sort(key=lambda item: (item[0], item[1]))
         return items
 
     # -------------------------------------------------------------------------
-    # undecided cases
+    # layout
     # -------------------------------------------------------------------------
-    def check_timing(self, items):
-        """Flags events and samples that meet a channel control write."""
-        writes = [(cycle, addr & WINDOW_MASK, data) for cycle, _, kind, addr, data in items
-                  if kind == "W" and (addr & WINDOW_MASK) >= 0x100 and (addr & 0x1F) == 0]
-        ports = {}
-        for cycle, offset, data in writes:
+    def check_clearing(self, items):
+        """Flags input samples of a group taken while one of its channels
+        clears after an enabling CH_CTRL write."""
+        active = [False] * asrc_model.CHANNELS
+        starts = []
+        for cycle, _, kind, addr, data in items:
+            offset = addr & WINDOW_MASK if kind == "W" else 0
+            if kind != "W" or offset < 0x100 or offset & 0x1F:
+                continue
             channel = (offset - 0x100) >> 5
-            ports.setdefault(channel, set()).update({(data >> 4) & 7, (data >> 8) & 7})
-        for cycle, offset, data in writes:
-            channel = (offset - 0x100) >> 5
-            group, position = divmod(channel, GROUP_SIZE)
+            now = bool(data & 1) and not data & 2
+            if now and not active[channel]:
+                starts.append((cycle, channel))
+            active[channel] = now
+        for cycle, channel in starts:
+            group = channel // GROUP_SIZE
             for other, _, kind, field, _ in items:
-                if abs(other - cycle) > CLEAR_MARGIN:
-                    continue
-                if kind == "E" and field in ports[channel] and abs(other - cycle) <= CTRL_MARGIN:
-                    self.problem("cycle %d: port %d event %d cycles from a CH_CTRL write of channel %d" %
-                                 (other, field, other - cycle, channel))
-                if kind == "I" and field == group and -CTRL_MARGIN <= other - cycle <= CLEAR_MARGIN:
-                    self.problem("cycle %d: group %d sample %d cycles after a CH_CTRL write of channel %d" %
+                if kind == "I" and field == group and 0 <= other - cycle <= CLEAR_MARGIN:
+                    self.problem("cycle %d: group %d sample %d cycles after channel %d started clearing" %
                                  (other, group, other - cycle, channel))
-                if kind == "O" and field == group and abs(other - cycle) <= GROUP_SIZE + CTRL_MARGIN:
-                    self.problem("cycle %d: group %d frame %d cycles from a CH_CTRL write of channel %d" %
-                                 (other, group, other - cycle, channel))
-
-    def check_underflow(self, ch, cycle, pending):
-        """An input event on an empty FIFO with a sample on its way: the
-        pop follows the choice made for it, and the sample is pushed early
-        when it is popped."""
-        index = self.early[ch.index]
-        if index >= len(pending[ch.index]):
-            return
-        taken, word, par = pending[ch.index][index]
-        if not cycle <= taken <= cycle + LATENCY:
-            return
-        key = (ch.index, self.inputs_seen[ch.index])
-        pops = self.choices.get(key, False)
-        self.undecided.append((key, cycle, taken - cycle, pops))
-        if pops:
-            ch.in_fifo.push(word, par)
-            self.early[ch.index] += 1
 
     # -------------------------------------------------------------------------
     # run
@@ -171,24 +138,16 @@ class Replay:
                    for _, _, kind, addr, data in items)
 
     def generator_events(self, items):
-        """Events of the rate generators from the model, as source 4 + g,
-        with an enable or disable taking effect at the count self.shift
-        cycles after the write's acknowledge."""
-        delays = sorted({(cycle - stamp) & M32 for cycle, _, kind, _, stamp in items if kind == "E"})
-        if not delays:
-            self.problem("no port event to relate the cycle count to the trace")
-            return []
-        if len(delays) > 1:
-            self.problem("port events reach the converter %s cycles after their timestamps" % delays)
-        delay = delays[0]
+        """Events of the rate generators from the model, as source 4 + g. A
+        write of ASRC_CTRL acts at the count of its acknowledge cycle, and
+        a generator it disables still sends an event at that count."""
         timing = asrc_model.Unit()
         counts = []
         for cycle, _, kind, addr, data in items:
             offset = addr & WINDOW_MASK
             if kind != "W" or not (offset == 0x000 or 0x010 <= offset < 0x020):
                 continue
-            count = cycle + self.shift - delay
-            counts += timing.generator_events(count - 1)
+            counts += timing.generator_events(cycle if offset == 0x000 else cycle - 1)
             started = data & 0xF & ~timing.cfg.gen_en if offset == 0x000 else 0
             timing.write(offset, data)
             if started:
@@ -196,44 +155,44 @@ class Replay:
                     if started >> generator & 1 and timing.gen_period[generator] < GEN_MIN_PERIOD:
                         self.problem("generator %d starts with period %#x, below 1,024 cycles"
                                      % (generator, timing.gen_period[generator]))
-                timing.start_generators(count)
-        counts += timing.generator_events(items[-1][0] - delay)
+                timing.start_generators(cycle)
+        counts += timing.generator_events(items[-1][0])
         self.generated = len(counts)
-        return [(count + delay, 0, "E", source, count) for count, source in counts]
+        return [(count, ORDER["E"], "E", source, count) for count, source in counts]
 
     def run(self, items):
         if self.uses_generators(items):
             items = sorted(items + self.generator_events(items), key=lambda item: (item[0], item[1]))
-        self.check_timing(items)
-
-        # samples still to come, for the underflow check
-        pending = [[] for _ in range(asrc_model.CHANNELS)]
-        positions = [0] * asrc_model.GROUPS
-        for cycle, _, kind, group, value in items:
-            if kind == "I":
-                pending[GROUP_SIZE * group + positions[group]].append((cycle,) + value)
-                positions[group] = (positions[group] + 1) % GROUP_SIZE
-
+        self.check_clearing(items)
         index = 0
         while index < len(items):
             cycle = items[index][0]
             stamps = {}
-            while index < len(items) and items[index][0] == cycle and items[index][2] == "E":
-                stamps[items[index][3]] = items[index][4]
-                index += 1
-            if stamps:
-                self.events_of_cycle(cycle, stamps, pending)
             while index < len(items) and items[index][0] == cycle:
                 _, _, kind, field, value = items[index]
                 if kind == "W":
+                    self.note_reset(cycle, field & WINDOW_MASK, value)
                     self.unit.write(field & WINDOW_MASK, value)
                 elif kind == "I":
-                    self.take_input(cycle, field, value, pending)
+                    self.take_input(cycle, field, value)
                 elif kind == "O":
                     self.give_output(cycle, field, value)
+                else:
+                    stamps[field] = value
                 index += 1
+            if stamps:
+                self.events_of_cycle(cycle, stamps)
 
-    def events_of_cycle(self, cycle, stamps, pending):
+    def note_reset(self, cycle, offset, value):
+        """A write that stops a running channel, with the samples it held
+        for its group's next frames."""
+        if offset < 0x100 or offset & 0x1F:
+            return
+        ch = self.unit.channels[(offset - 0x100) >> 5]
+        if ch.active and not (value & 1 and not value & 2) and ch.events_out:
+            self.resets.append((cycle, ch.index, ch.out_fifo.count))
+
+    def events_of_cycle(self, cycle, stamps):
         """Events of one cycle by source, ports 0 to 3 and generators 4 to 7."""
         for ch in self.unit.channels:
             if not ch.active:
@@ -241,24 +200,17 @@ class Replay:
             if ch.in_src in stamps:
                 self.events[ch.index][0] += 1
                 if ch.in_fifo.count == 0:
-                    self.check_underflow(ch, cycle, pending)
-                if ch.in_fifo.count == 0:
                     self.underflows[ch.index] += 1
-                self.inputs_seen[ch.index] += 1
             if ch.out_src in stamps:
                 self.events[ch.index][1] += 1
                 if ch.out_fifo.full():
                     self.problem("cycle %d: channel %d output FIFO full at an output event" % (cycle, ch.index))
         self.unit.port_events(stamps)
 
-    def take_input(self, cycle, group, sample, pending):
+    def take_input(self, cycle, group, sample):
         channel = GROUP_SIZE * group + self.in_position[group]
         self.in_position[group] = (self.in_position[group] + 1) % GROUP_SIZE
-        pending[channel].pop(0)
         ch = self.unit.channels[channel]
-        if self.early[channel]:
-            self.early[channel] -= 1
-            return
         if not ch.active:
             return
         if ch.in_fifo.full():
@@ -267,40 +219,40 @@ class Replay:
         ch.in_fifo.push(*sample)
 
     def give_output(self, cycle, group, sample):
-        self.out_frame[group].append(sample)
-        if len(self.out_frame[group]) < GROUP_SIZE:
-            return
-        seen = self.out_frame[group]
-        self.out_frame[group] = []
+        """One output sample, decided in the cycle it is taken: a channel
+        that is not active then gives zero, also inside a frame already on
+        offer."""
+        position = len(self.out_frame[group])
+        ch = self.unit.channels[GROUP_SIZE * group + position]
         frame = self.frames[group]
-        self.frames[group] += 1
-        words = []
-        for position in range(GROUP_SIZE):
-            ch = self.unit.channels[GROUP_SIZE * group + position]
-            if not ch.active:
-                words.append((0, 0))
-                continue
-            if ch.out_fifo.count == 0:
-                self.problem("cycle %d: group %d frame %d taken before the model's channel %d had a sample" %
-                             (cycle, group, frame, ch.index))
-                words.append((0, 0))
-                continue
+        if not ch.active:
+            want = (0, 0)
+            self.zeroed[ch.index] += 1
+        elif ch.out_fifo.count == 0:
+            self.problem("cycle %d: group %d frame %d taken before the model's channel %d had a sample" %
+                         (cycle, group, frame, ch.index))
+            want = (0, 0)
+        else:
             word, bad, slot = ch.out_fifo.pop()
             if bad:
                 ch.parity_error(asrc_model.SYND_OUT_FIFO, slot)
                 word = 0
-            words.append((word, asrc_model.parity(word)))
+            want = (word, asrc_model.parity(word))
             if word:
                 self.sound[ch.index] += 1
                 if self.first_sound[ch.index] is None:
                     self.first_sound[ch.index] = frame
-        self.expected.append((group, frame, [word for word, _ in words]))
-        for position, ((want, want_par), (got, got_par)) in enumerate(zip(words, seen)):
-            if want != got or want_par != got_par:
-                self.mismatches += 1
-                if self.mismatches <= MAX_REPORTS:
-                    print("asrc_replay: group %d frame %d channel %d (cycle %d): model %08x/%d, converter %08x/%d"
-                          % (group, frame, GROUP_SIZE * group + position, cycle, want, want_par, got, got_par))
+        self.out_frame[group].append(want)
+        if want != tuple(sample):
+            self.mismatches += 1
+            if self.mismatches <= MAX_REPORTS:
+                print("asrc_replay: group %d frame %d channel %d (cycle %d): model %08x/%d, converter %08x/%d"
+                      % (group, frame, ch.index, cycle, want[0], want[1], sample[0], sample[1]))
+        if position + 1 < GROUP_SIZE:
+            return
+        self.expected.append((group, frame, [word for word, _ in self.out_frame[group]]))
+        self.out_frame[group] = []
+        self.frames[group] += 1
 
     # -------------------------------------------------------------------------
     # report
@@ -318,46 +270,19 @@ class Replay:
             if self.out_frame[group]:
                 print("asrc_replay: group %d: %d samples of an unfinished frame left out"
                       % (group, len(self.out_frame[group])))
-        for (channel, event), cycle, later, pops in self.undecided:
-            print("asrc_replay: channel %d input event %d (cycle %d) found its FIFO empty with a sample taken "
-                  "%d cycles later; replayed as %s" % (channel, event, cycle, later,
-                                                     "popping it" if pops else "an underflow"))
+        for ch in self.unit.channels:
+            if self.zeroed[ch.index] and (self.events[ch.index][0] or self.events[ch.index][1]):
+                print("asrc_replay: channel %2d: %d output positions given zero while not active"
+                      % (ch.index, self.zeroed[ch.index]))
+        for cycle, channel, held in self.resets:
+            print("asrc_replay: channel %d stopped at cycle %d holding %d samples for its group"
+                  % (channel, cycle, held))
         for text in self.problems[:MAX_REPORTS]:
-            print("asrc_replay: undecided: " + text)
+            print("asrc_replay: layout: " + text)
         if len(self.problems) > MAX_REPORTS:
-            print("asrc_replay: %d more undecided cases" % (len(self.problems) - MAX_REPORTS))
+            print("asrc_replay: %d more layout cases" % (len(self.problems) - MAX_REPORTS))
         print("asrc_replay: %d frames compared, %d samples differ"
               % (sum(self.frames), self.mismatches))
-
-
-def run_quietly(replay, items, quiet):
-    if not quiet:
-        replay.run(items)
-        return
-    with open(os.devnull, "w") as sink:
-        stdout, sys.stdout = sys.stdout, sink
-        try:
-            replay.run(items)
-        finally:
-            sys.stdout = stdout
-
-
-def attempt(items, shift, quiet=False):
-    """One replay, and again with each undecided pop the other way, alone
-    and then all together, while frames differ."""
-    replay = Replay({}, shift)
-    run_quietly(replay, items, quiet)
-    if replay.mismatches and replay.undecided:
-        keys = [key for key, _, _, _ in replay.undecided][:MAX_REPORTS]
-        tries = [{key: True} for key in keys] + ([{key: True for key in keys}] if len(keys) > 1 else [])
-        for choices in tries:
-            other = Replay(choices, shift)
-            run_quietly(other, items, True)
-            if not other.mismatches:
-                print("asrc_replay: %d samples differ with the undecided pops as underflows, none with %s"
-                      % (replay.mismatches, ", ".join("channel %d event %d popping" % key for key in choices)))
-                return other
-    return replay
 
 
 def main():
@@ -367,22 +292,12 @@ def main():
     args = parser.parse_args()
 
     items = Replay.read(args.trace)
-    if not Replay.uses_generators(items):
-        replay = attempt(items, 0)
-    else:
-        tries = []
-        for shift in GEN_SHIFTS:
-            replay = attempt(items, shift, quiet=True)
-            tries.append("%d: %d" % (shift, replay.mismatches))
-            if not replay.mismatches:
-                break
-        print("asrc_replay: generator events with the enable reading the count a number of cycles after the "
-              "write's acknowledge, samples differing: " + ", ".join(tries))
-        if replay.mismatches:
-            replay = attempt(items, GEN_SHIFTS[0])
-        else:
-            print("asrc_replay: %d generator events, the enable reading the count %d cycles after the "
-                  "acknowledge" % (replay.generated, replay.shift))
+    replay = Replay()
+    replay.run(items)
+    if not any(held for _, _, held in replay.resets):
+        replay.problem("no channel was stopped while it held a sample for its group")
+    if replay.generated:
+        print("asrc_replay: %d generator events" % replay.generated)
     with open(args.expected, "w") as handle:
         for group, frame, words in replay.expected:
             handle.write("%d %d %s\n" % (group, frame, " ".join("%08x" % word for word in words)))

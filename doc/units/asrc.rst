@@ -59,7 +59,9 @@ Name            Value          Meaning
 ``DEPTH``       64             sample buffer entries per channel
 ``FIFO``        4              entries of each input and output sample FIFO
 ``S_MIN``       2^30           smallest step (a ratio of 1/4)
-``S_MAX``       0x1_0147_AE14  largest step, floor(1.005 x 2^32)
+``S_MAX``       0x1_0147_AE14  largest step of the transposed form, floor(1.005 x 2^32)
+``S_MAX_DIR``   0x1_FFFF_FFFF  largest step of the direct form, 2^33 - 1
+``EDGE``        18,000         core cycles in one period of 20 kHz at 360 MHz
 ``UNITY``       32768          gain of one
 ==============  =============  ======================================================
 
@@ -101,29 +103,51 @@ Filter forms
 
 A channel uses one of two forms, chosen when it acquires.
 
-* The direct form (``FORM`` = 0) serves output/input ratios of one and
-  above (upsampling). Input events are the reference events and output
-  events the driving events. The loop gives, for each output sample, its
-  position on the input sample axis, and the output is interpolated from
-  the input history.
-* The transposed form (``FORM`` = 1) serves ratios below one
-  (downsampling). Output events are the reference events and input events
-  the driving events. The loop gives, for each input sample, its position
-  on the output sample axis. Each input sample is spread into the partial
-  sums of the eight output samples around it, so the cutoff follows the
-  output rate.
+* The direct form (``FORM`` = 0) serves upsampling, and downsampling by
+  ratios close enough to one that no alias of the input band lands inside
+  20 kHz. Input events are the reference events and output events the
+  driving events. The loop gives, for each output sample, its position on
+  the input sample axis, and the output is interpolated from the input
+  history. The filter's stopband follows the input rate.
+* The transposed form (``FORM`` = 1) serves the other downsampling ratios.
+  Output events are the reference events and input events the driving
+  events. The loop gives, for each input sample, its position on the
+  output sample axis. Each input sample is spread into the partial sums of
+  the eight output samples around it, so the cutoff follows the output
+  rate.
 
-The step ``S`` is the reference samples per driving sample, so it lies
-between 1/4 and 1 in both forms while the ratio is inside the rated range.
+With the rates ``f_in`` and ``f_out`` of a channel, the direct form is
+chosen when ``f_out >= f_in``, or when ``f_out - f_in / 2`` is at least
+20 kHz, and the transposed form otherwise. The second condition keeps
+every alias of the input band (up to ``f_in / 2``) at or above 20 kHz. The
+rule is evaluated on the two event periods in core cycles, with 20 kHz
+taken as one period of ``EDGE`` cycles (section `Acquisition`_). A 48 kHz
+input therefore uses the direct form down to an output of 44 kHz, and a
+96 kHz or 192 kHz input converted to 48 kHz uses the transposed form.
 
-The form is chosen only while a channel is muted for acquisition. A locked
-channel keeps its form for any step up to ``S_MAX`` (1.005), which covers
-the tolerance of two nominally equal crystals, so a ratio that drifts
-through one never switches the form of a playing channel. A step above
-``S_MAX`` or below ``S_MIN`` is handled as a rate change: the channel ramps
-to mute, acquires again, chooses its form and ramps back up. The
-transposed form must not be switched while playing, because it holds
-partial sums from earlier inputs and would start empty.
+The step ``S`` is the reference samples per driving sample. It lies
+between 1/4 and 1 in the transposed form, and between 1/4 and 2 in the
+direct form, while the ratio is inside the rated range.
+
+The form is chosen only while a channel is muted for acquisition, and a
+locked channel keeps it through the band of its form listed below, so a
+ratio that drifts across the form threshold never switches the form of a
+playing channel.
+
+=========  =====================================  ===========================
+Form       Band of the step ``S``                 Ratio ``f_out / f_in``
+=========  =====================================  ===========================
+direct     ``S_MIN`` to ``S_MAX_DIR``             above 1/2, up to 4
+transposed ``S_MIN`` to ``S_MAX``                 1/4 up to 1.005
+=========  =====================================  ===========================
+
+The two bands overlap between a ratio of 1/2 and 1.005, which holds the
+threshold at every input rate, and the upper limit of the transposed band
+covers the tolerance of two nominally equal crystals. A step outside the
+band of the channel's form is handled as a rate change: the channel ramps
+to mute, acquires again, chooses its form by the rule above and ramps back
+up. The transposed form must not be switched while playing, because it
+holds partial sums from earlier inputs and would start empty.
 
 Channel states
 --------------
@@ -159,22 +183,48 @@ Sources
 channel: 0 to 3 are the frame events of TDM ports 0 to 3, and 4 to 7 are
 rate generators 0 to 3. A port's event carries the port's frame timestamp.
 Rate generator ``g`` runs while ``ASRC_CTRL.GEN_EN[g]`` is set. On enable it
-sets its next event time to the current core cycle count plus
-``GEN_PERIOD[g]`` / 256, kept with eight fractional bits, and each time the
-cycle count equals the integer part it sends an event stamped with that
-count and adds ``GEN_PERIOD[g]`` / 256 to the next time. The cycle count
-starts at zero on ``rst_n``, like the ports' timestamps. Periods below 1,024
+sets its next event time to the core cycle count plus ``GEN_PERIOD[g]`` /
+256, kept with eight fractional bits, and each time the cycle count equals
+the integer part it sends an event stamped with that count and adds the
+current ``GEN_PERIOD[g]`` / 256 to the next time. Periods below 1,024
 cycles are not supported.
+
+The cycle count is zero in the first cycle after ``rst_n`` is released and
+adds one every cycle, like the ports' timestamps. A write of
+``ASRC_CTRL`` takes effect in the cycle in which the converter acknowledges
+it on the register bus. A generator enabled by the write reads the count of
+that cycle for its first event time. A generator disabled by the write
+still sends an event whose time equals the count of that cycle, and none
+after it.
+
+An event reaches the converter in the cycle in which a port's frame event
+is asserted at the converter's input, or, for a generator, in the cycle in
+which the count equals the event's time.
 
 Order and queue
 ~~~~~~~~~~~~~~~
 
 Each channel queues up to two events in the order they reach the
 converter. An input event and an output event that reach it in the same
-cycle are queued input first. An event that finds the queue full is
-dropped and sets ``EVT_OVF``. Events of one channel are processed in queue
+cycle are queued input first. Events of one channel are processed in queue
 order, each completely before the next. Timestamps enter only the
 arithmetic, never the order.
+
+An input event is given its sample when it reaches the converter. It takes
+the oldest sample of the channel's input FIFO that no earlier input event
+of the channel has taken, counting every sample that the group endpoint
+accepted in or before the event's arrival cycle. An input event that finds
+no such sample takes none, even if a sample arrives before the event is
+processed. The first input event of a channel that leaves reset while its
+group runs follows the same rule, so it finds its FIFO empty exactly when
+no sample of the channel was accepted in or before its arrival cycle.
+
+An event that finds the queue full is dropped, takes no sample and sets
+``EVT_OVF``. The next event of the channel that is queued after a drop is
+marked. Because a dropped event leaves the counts, timestamps and samples
+of the channel out of step, a marked event enters WAIT before it is
+processed further (section `Processing an event`_), so the channel's later
+samples are zero until it has locked again.
 
 Processing an event
 ~~~~~~~~~~~~~~~~~~~
@@ -185,13 +235,15 @@ Each channel keeps the timestamps of its last two input events (``in_t0``,
 
 An input event with timestamp ``t`` takes these steps in order:
 
-#. pop one sample ``x`` from the channel's input FIFO (zero, with
-   ``IN_UNF`` set, if the FIFO is empty; zero, with a parity error logged,
-   if the popped entry fails parity);
+#. pop the sample ``x`` that the event was given from the channel's input
+   FIFO (zero, with ``IN_UNF`` set, if it was given none; zero, with a
+   parity error logged, if the popped entry fails parity);
 #. set ``k = in_cnt``, shift ``t`` into ``in_t0``/``in_t1`` and add one to
    ``in_cnt``;
-#. in ACQ, LOCKED, MUTE and HOLD, check for lost output events (section
-   `Loss of events`_), which can enter WAIT;
+#. if the event is marked after a drop, enter WAIT at once as for lost
+   output events (section `Loss of events`_), without setting ``LOSS``;
+   otherwise, in ACQ, LOCKED, MUTE and HOLD, check for lost output events,
+   which can enter WAIT;
 #. in the direct form, or in WAIT, write ``x`` sign-extended to 40 bits into
    buffer entry ``k mod 64``;
 #. in the transposed form in ACQ, LOCKED and MUTE, run the loop (section
@@ -203,8 +255,9 @@ An output event with timestamp ``t`` takes these steps in order:
 
 #. set ``c = out_cnt``, shift ``t`` into ``out_t0``/``out_t1`` and add one to
    ``out_cnt``;
-#. in ACQ, LOCKED and MUTE, check for lost input events, which can enter
-   HOLD;
+#. if the event is marked after a drop, enter WAIT (its sample is zero and
+   the buffer is cleared after the event); otherwise, in ACQ, LOCKED and
+   MUTE, check for lost input events, which can enter HOLD;
 #. in the direct form in ACQ, LOCKED and MUTE, run the loop and its lock
    detection, which can change the state;
 #. find the sample ``y``: zero in WAIT; otherwise, in the direct form, the
@@ -223,7 +276,13 @@ event it computes ``Tin = in_t1 - in_t0`` and ``Tout = out_t1 - out_t0``
 and chooses:
 
 * ``FORM`` = 0 and ``S0 = floor(Tout x 2^24 / Tin)`` when ``Tout <= Tin``;
-* ``FORM`` = 1 and ``S0 = floor(Tin x 2^24 / Tout)`` otherwise.
+* otherwise, with ``R0 = floor(Tin x 2^24 / Tout)``, ``FORM`` = 0 and
+  ``S0 = floor(Tout x 2^24 / Tin)`` when ``R0 > 2^23`` and ``Tin x 2^24 <=
+  (R0 - 2^23) x EDGE``;
+* ``FORM`` = 1 and ``S0 = R0`` otherwise.
+
+The second case is the condition ``f_out - f_in / 2 >= 20 kHz`` of section
+`Filter forms`_, written as ``(R0 / 2^24 - 1/2) / Tin >= 1 / EDGE``.
 
 If ``S0 < 2^22`` the ratio is outside the rated range: ``RANGE`` is set and
 the channel stays in WAIT with its ``FORM`` unchanged. Otherwise it sets ``S = S0 x 2^8``, clears its
@@ -268,12 +327,15 @@ Lock detection
 After an update (not after the first event of ACQ), with ``|e|`` the
 magnitude of ``e``:
 
-* in ACQ, a step outside ``S_MIN`` to ``S_MAX`` sets ``RANGE`` and returns to
-  WAIT; otherwise ``|e| < 2^(32 - LOCK_SH)`` adds one to the lock count and
-  any other error clears it, and the count reaching ``LOCK_COUNT`` enters
-  LOCKED and sets ``LOCK``;
-* in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)`` or a step outside ``S_MIN`` to
-  ``S_MAX`` enters MUTE, sets ``UNLOCK`` and counts an unlock.
+* in ACQ, a step outside the band of the form (``S_MIN`` to ``S_MAX_DIR``
+  in the direct form, ``S_MIN`` to ``S_MAX`` in the transposed form) sets
+  ``RANGE`` and returns to WAIT; otherwise ``|e| < 2^(32 - LOCK_SH)`` adds
+  one to the lock count and any other error clears it, and the count
+  reaching ``LOCK_COUNT`` enters LOCKED and sets ``LOCK``;
+* in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)`` or a step outside the band of
+  the form enters MUTE, sets ``UNLOCK`` and counts an unlock.
+
+A ``LOCK_COUNT`` of zero stands for 256 consecutive driving events.
 
 Loss of events
 ~~~~~~~~~~~~~~
@@ -360,7 +422,11 @@ and not in reset.
   that are not active carry zero. A popped entry that fails parity is sent
   as zero with good parity, and a parity error is logged.
 
-Disabling a channel or putting it in reset empties its FIFOs.
+A write of ``CH_CTRL`` takes effect in the cycle in which the converter
+acknowledges it. Disabling a channel or putting it in reset empties its
+FIFOs, and from that cycle the channel offers no sample: its position in
+the group's output frame carries zero with good parity, also when the
+position is already on offer, and no parity error is logged for it.
 
 Errors and interrupt
 --------------------
@@ -444,6 +510,8 @@ are listed below.
 Figure                                          Requirement
 ==============================================  ==========================
 THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,        below -115 dB
+20 Hz to 20 kHz
+THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz,        below -115 dB
 20 Hz to 20 kHz
 Relock after a source-rate change, from the     within 4,096 output
 first input at the new rate to lock declared    samples

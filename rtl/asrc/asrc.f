@@ -9,6 +9,8 @@ rtl/asrc/rdn_asrc_div.v
 rtl/asrc/rdn_asrc_loop.v
 rtl/asrc/rdn_asrc_events.v
 rtl/asrc/rdn_asrc_fifo.v
+rtl/asrc/rdn_asrc_store.v
+rtl/asrc/rdn_asrc_acq.v
 rtl/asrc/rdn_asrc_proc.v
 rtl/asrc/rdn_asrc_sched.v
 rtl/asrc/rdn_asrc_regs.v

@@ -139,26 +139,34 @@ module rdn_asrc #(
   // ===========================================================================
   wire [   CHANNELS-1:0] head_valid;
   wire [   CHANNELS-1:0] head_output;
+  wire [   CHANNELS-1:0] head_given;
+  wire [   CHANNELS-1:0] head_marked;
   wire [CHANNELS*32-1:0] head_time;
   wire [   CHANNELS-1:0] head_pop;
+  wire [   CHANNELS-1:0] in_available;
+  wire [   CHANNELS-1:0] in_queued;
 
   rdn_asrc_events #(
       .CHANNELS(CHANNELS)
   ) u_events (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .frame_event(frame_event),
-      .frame_time (frame_time),
-      .gen_en     (gen_en),
-      .gen_period (gen_period),
-      .ch_active  (ch_active),
-      .ch_in_src  (ch_in_src),
-      .ch_out_src (ch_out_src),
-      .head_valid (head_valid),
-      .head_output(head_output),
-      .head_time  (head_time),
-      .pop        (head_pop),
-      .evt_ovf    (evt_ovf)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .frame_event (frame_event),
+      .frame_time  (frame_time),
+      .gen_en      (gen_en),
+      .gen_period  (gen_period),
+      .ch_active   (ch_active),
+      .ch_in_src   (ch_in_src),
+      .ch_out_src  (ch_out_src),
+      .in_available(in_available),
+      .in_queued   (in_queued),
+      .head_valid  (head_valid),
+      .head_output (head_output),
+      .head_given  (head_given),
+      .head_marked (head_marked),
+      .head_time   (head_time),
+      .pop         (head_pop),
+      .evt_ovf     (evt_ovf)
   );
 
   // ===========================================================================
@@ -167,7 +175,6 @@ module rdn_asrc #(
   wire [ 3:0] in_channel;
   wire        in_pop;
   wire [32:0] in_head;
-  wire        in_empty;
   wire [ 1:0] in_entry;
   wire        proc_push;
   wire [ 3:0] proc_push_channel;
@@ -193,10 +200,11 @@ module rdn_asrc #(
       .m_out_data        (m_out_data),
       .m_out_par         (m_out_par),
       .m_out_last        (m_out_last),
+      .in_available      (in_available),
+      .in_queued         (in_queued),
       .in_channel        (in_channel),
       .in_pop            (in_pop),
       .in_head           (in_head),
-      .in_empty          (in_empty),
       .in_entry          (in_entry),
       .proc_push         (proc_push),
       .proc_push_channel (proc_push_channel),
@@ -251,12 +259,13 @@ module rdn_asrc #(
       .ch_clearing       (ch_clearing),
       .head_valid        (head_valid),
       .head_output       (head_output),
+      .head_given        (head_given),
+      .head_marked       (head_marked),
       .head_time         (head_time),
       .pop               (head_pop),
       .in_channel        (in_channel),
       .in_pop            (in_pop),
       .in_head           (in_head),
-      .in_empty          (in_empty),
       .in_entry          (in_entry),
       .wr_en             (proc_wr_en),
       .wr_addr           (proc_wr_addr),

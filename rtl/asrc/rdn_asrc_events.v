@@ -22,9 +22,15 @@ module rdn_asrc_events #(
     input wire [CHANNELS*3-1:0] ch_in_src,
     input wire [CHANNELS*3-1:0] ch_out_src,
 
+    // input samples free to be given, and the input events queued
+    input  wire [CHANNELS-1:0] in_available,
+    output wire [CHANNELS-1:0] in_queued,
+
     // queue heads toward the event processor
     output wire [   CHANNELS-1:0] head_valid,
     output wire [   CHANNELS-1:0] head_output,
+    output wire [   CHANNELS-1:0] head_given,
+    output wire [   CHANNELS-1:0] head_marked,
     output wire [CHANNELS*32-1:0] head_time,
     input  wire [   CHANNELS-1:0] pop,
 
@@ -41,7 +47,10 @@ module rdn_asrc_events #(
   localparam integer TIME_W = 32;
   localparam integer FRAC_W = 8;
   localparam integer NEXT_W = TIME_W + FRAC_W;
-  localparam integer ENTRY_W = TIME_W + 1;
+  localparam integer ENTRY_W = TIME_W + 3;
+  localparam integer OUTPUT_BIT = TIME_W;
+  localparam integer GIVEN_BIT = TIME_W + 1;
+  localparam integer MARK_BIT = TIME_W + 2;
 
   // ===========================================================================
   // Cycle count
@@ -124,6 +133,8 @@ module rdn_asrc_events #(
   // ===========================================================================
   // Queues, two events each
   // ===========================================================================
+  // An input event is given its sample as it is queued, and the first event
+  // queued after a drop carries a mark.
   genvar channel;
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_queue
@@ -131,12 +142,10 @@ module rdn_asrc_events #(
       wire [2:0] out_src = ch_out_src[channel*3+:3];
       wire in_hit = ch_active[channel] && src_valid_reg[in_src];
       wire out_hit = ch_active[channel] && src_valid_reg[out_src];
-      wire [ENTRY_W-1:0] in_entry = {1'b0, src_time_reg[in_src]};
-      wire [ENTRY_W-1:0] out_entry = {1'b1, src_time_reg[out_src]};
-
       reg [ENTRY_W-1:0] head_reg;
       reg [ENTRY_W-1:0] tail_reg;
       reg [        1:0] count_q;
+      reg               dropped_reg;
 
       // entries left after the pop, and the pushes that fit
       wire [1:0] kept = count_q - {1'b0, pop[channel] && (count_q != 2'd0)};
@@ -144,6 +153,9 @@ module rdn_asrc_events #(
       wire in_fits = in_hit && (kept != 2'd2);
       wire [1:0] after_in = kept + {1'b0, in_fits};
       wire out_fits = out_hit && (after_in != 2'd2);
+      wire drop = (in_hit && !in_fits) || (out_hit && !out_fits);
+      wire [ENTRY_W-1:0] in_entry = {dropped_reg, in_available[channel], 1'b0, src_time_reg[in_src]};
+      wire [ENTRY_W-1:0] out_entry = {dropped_reg && !in_fits, 2'b01, src_time_reg[out_src]};
       wire [ENTRY_W-1:0] first_push = in_fits ? in_entry : out_entry;
 
       always @(posedge clk) begin
@@ -151,13 +163,16 @@ module rdn_asrc_events #(
           head_reg         <= {ENTRY_W{1'b0}};
           tail_reg         <= {ENTRY_W{1'b0}};
           count_q          <= 2'd0;
+          dropped_reg      <= 1'b0;
           evt_ovf[channel] <= 1'b0;
         end else if (!ch_active[channel]) begin
           count_q          <= 2'd0;
+          dropped_reg      <= 1'b0;
           evt_ovf[channel] <= 1'b0;
         end else begin
           count_q          <= after_in + {1'b0, out_fits};
-          evt_ovf[channel] <= (in_hit && !in_fits) || (out_hit && !out_fits);
+          dropped_reg      <= drop || (dropped_reg && !in_fits && !out_fits);
+          evt_ovf[channel] <= drop;
           case (kept)
             2'd0: begin
               head_reg <= first_push;
@@ -175,8 +190,11 @@ module rdn_asrc_events #(
         end
       end
 
+      assign in_queued[channel] = in_fits;
       assign head_valid[channel] = count_q != 2'd0;
-      assign head_output[channel] = head_reg[TIME_W];
+      assign head_output[channel] = head_reg[OUTPUT_BIT];
+      assign head_given[channel] = head_reg[GIVEN_BIT];
+      assign head_marked[channel] = head_reg[MARK_BIT];
       assign head_time[channel*TIME_W+:TIME_W] = head_reg[TIME_W-1:0];
     end
   endgenerate

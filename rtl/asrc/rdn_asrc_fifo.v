@@ -26,11 +26,14 @@ module rdn_asrc_fifo #(
     output wire [     GROUPS-1:0] m_out_par,
     output wire [     GROUPS-1:0] m_out_last,
 
+    // samples not yet given to an input event, and the events given one
+    output wire [CHANNELS-1:0] in_available,
+    input  wire [CHANNELS-1:0] in_queued,
+
     // input FIFO head of one channel, toward the event processor
     input  wire [ 3:0] in_channel,
     input  wire        in_pop,
     output wire [32:0] in_head,
-    output wire        in_empty,
     output wire [ 1:0] in_entry,
 
     // output pushes from the processor and the two lanes
@@ -70,6 +73,7 @@ module rdn_asrc_fifo #(
   reg  [     1:0] in_rd_reg   [0:CHANNELS-1];
   reg  [     1:0] in_wr_reg   [0:CHANNELS-1];
   reg  [     2:0] in_count_reg[0:CHANNELS-1];
+  reg  [     1:0] in_given_reg[0:CHANNELS-1];
   wire [CHANNELS-1:0] in_full;
   wire [CHANNELS-1:0] in_push;
   wire [IN_W-1:0] in_push_entry[0:GROUPS-1];
@@ -78,14 +82,18 @@ module rdn_asrc_fifo #(
   generate
     for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_in
       wire popped = in_pop && (in_channel == channel) && (in_count_reg[channel] != 3'd0);
+      wire given = in_queued[channel] && in_available[channel];
       assign in_full[channel] = in_count_reg[channel] == DEPTH[2:0];
+      assign in_available[channel] = in_count_reg[channel] > {1'b0, in_given_reg[channel]};
 
       always @(posedge clk) begin
         if (!rst_n || !ch_active[channel]) begin
           in_rd_reg[channel]    <= 2'd0;
           in_wr_reg[channel]    <= 2'd0;
           in_count_reg[channel] <= 3'd0;
+          in_given_reg[channel] <= 2'd0;
         end else begin
+          in_given_reg[channel] <= in_given_reg[channel] + {1'b0, given} - {1'b0, popped};
           if (in_push[channel]) begin
             in_wr_reg[channel] <= in_wr_reg[channel] + 2'd1;
           end
@@ -110,7 +118,6 @@ module rdn_asrc_fifo #(
   endgenerate
 
   assign in_head  = in_heads[in_channel*IN_W+:IN_W];
-  assign in_empty = in_count_reg[in_channel] == 3'd0;
   assign in_entry = in_rd_reg[in_channel];
 
   // ===========================================================================
@@ -261,7 +268,7 @@ module rdn_asrc_fifo #(
           err_entry_reg[group] <= 8'd0;
         end else begin
           err_mask_reg[group] <= err_mask_reg[group] & ~err_clear[group*4+:4];
-          if (out_take && out_bad_reg) begin
+          if (out_take && out_bad_reg && active[out_pos_reg]) begin
             err_mask_reg[group][out_pos_reg] <= 1'b1;
             err_entry_reg[group][out_pos_reg*2+:2] <= out_entry_reg;
           end
@@ -286,8 +293,9 @@ module rdn_asrc_fifo #(
       end
 
       assign m_out_valid[group] = out_valid_reg;
-      assign m_out_data[group*32+:32] = {out_data_reg, 8'h00};
-      assign m_out_par[group] = out_par_reg;
+      // a channel put in reset while on offer sends zero
+      assign m_out_data[group*32+:32] = active[out_pos_reg] ? {out_data_reg, 8'h00} : 32'd0;
+      assign m_out_par[group] = active[out_pos_reg] && out_par_reg;
       assign m_out_last[group] = out_pos_reg == 2'd3;
     end
   endgenerate

@@ -4,6 +4,21 @@
 `include "rdn_asrc_regs.vh"
 
 module rdn_asrc_loop (
+    input wire clk,
+    input wire rst_n,
+
+    // steps of the event processor
+    input wire take_gap,
+    input wire take_lost,
+    input wire take_base,
+    input wire take_target,
+    input wire take_pred,
+    input wire clear_error,
+    input wire take_error,
+    input wire take_shift,
+    input wire take_range,
+    input wire take_periods,
+
     // configuration
     input wire [ 4:0] cfg_lock_sh,
     input wire [ 4:0] cfg_unlock_sh,
@@ -15,41 +30,33 @@ module rdn_asrc_loop (
 
     // working state of the event processor
     input wire [ 2:0] state,
+    input wire        form,
     input wire        output_event,
     input wire [31:0] event_time,
     input wire [31:0] in_t0,
     input wire [31:0] in_t1,
     input wire [31:0] out_t0,
     input wire [31:0] out_t1,
-    input wire [31:0] gap,
-    input wire [31:0] period,
+    input wire [15:0] ref_count,
+    input wire [24:0] quotient,
     input wire [47:0] pos,
     input wire [33:0] step,
-    input wire [47:0] target,
-    input wire [47:0] pred,
-    input wire [47:0] error,
-    input wire [33:0] error_ki_held,
-    input wire [47:0] error_kp_held,
-    input wire [47:0] error_abs_held,
     input wire [15:0] gain,
 
     // results
-    output wire        lost,
-    output wire [31:0] gap_next,
-    output wire [31:0] period_next,
-    output wire [47:0] pred_next,
-    output wire [47:0] error_next,
-    output wire [33:0] error_ki,
-    output wire [47:0] error_kp,
-    output wire [47:0] error_abs,
+    output reg  [31:0] gap_reg,
+    output reg  [31:0] period_reg,
+    output reg         lost_reg,
+    output reg  [47:0] target_reg,
+    output wire [31:0] phase,
     output wire [47:0] pos_next,
     output wire [33:0] step_next,
-    output wire        error_small,
-    output wire        error_large,
-    output wire        step_outside,
+    output reg         step_outside_reg,
+    output reg         error_small_reg,
+    output reg         error_large_reg,
     output reg  [15:0] gain_stepped,
-    output wire [31:0] in_period,
-    output wire [31:0] out_period
+    output reg  [31:0] in_period_reg,
+    output reg  [31:0] out_period_reg
 );
 
   // ===========================================================================
@@ -60,6 +67,25 @@ module rdn_asrc_loop (
   localparam integer STEP_W = 34;
   localparam integer GAIN_W = 16;
   localparam [16:0] UNITY = {1'b0, `RDN_ASRC_UNITY};
+  localparam [STEP_W-1:0] S_MAX_DIR = 34'h1_FFFF_FFFF;
+  localparam integer COUNT_W = 16;
+  localparam [COUNT_W-1:0] TARGET_OFFSET = 16'd1 + `RDN_ASRC_DELAY;
+
+  reg  [COUNT_W-1:0] target_base_reg;
+  reg  [  POS_W-1:0] error_reg;
+  reg  [  POS_W-1:0] pred_reg;
+  reg  [ STEP_W-1:0] error_ki_reg;
+  reg  [  POS_W-1:0] error_kp_reg;
+  reg  [  POS_W-1:0] error_abs_reg;
+  wire [ TIME_W-1:0] gap_next;
+  wire [ TIME_W-1:0] period_next;
+  wire [  POS_W-1:0] pred_next;
+  wire [  POS_W-1:0] error_next;
+  wire [ STEP_W-1:0] error_ki;
+  wire [  POS_W-1:0] error_kp;
+  wire [  POS_W-1:0] error_abs;
+  wire [ TIME_W-1:0] in_period;
+  wire [ TIME_W-1:0] out_period;
 
   wire is_locked = state == `RDN_ASRC_LOCKED;
   wire is_mute = state == `RDN_ASRC_MUTE;
@@ -68,7 +94,8 @@ module rdn_asrc_loop (
   // ===========================================================================
   // Loss check
   // ===========================================================================
-  assign lost = {1'b0, gap} >= {period, 1'b0};
+  wire lost = {1'b0, gap_reg} >= {period_reg, 1'b0};
+  assign phase = error_reg[POS_W-1:16];
 
   // the other side's last two timestamps
   wire [TIME_W-1:0] other_last = output_event ? in_t1 : out_t1;
@@ -99,17 +126,17 @@ module rdn_asrc_loop (
   wire [4:0] ki = is_locked ? cfg_ki_trk : cfg_ki_acq;
   /* verilator lint_off UNUSEDSIGNAL */
   // the step keeps 34 bits of the shifted error
-  wire [POS_W-1:0] error_ki_wide = $signed(error) >>> ki;
+  wire [POS_W-1:0] error_ki_wide = $signed(error_reg) >>> ki;
   /* verilator lint_on UNUSEDSIGNAL */
   assign error_ki = error_ki_wide[STEP_W-1:0];
-  assign error_kp = $signed(error) >>> kp;
+  assign error_kp = $signed(error_reg) >>> kp;
 
   rdn_asrc_add #(
       .WIDTH(POS_W)
   ) u_abs (
-      .a       (error ^ {POS_W{error[POS_W-1]}}),
+      .a       (error_reg ^ {POS_W{error_reg[POS_W-1]}}),
       .b       ({POS_W{1'b0}}),
-      .carry_in(error[POS_W-1]),
+      .carry_in(error_reg[POS_W-1]),
       .sum     (error_abs)
   );
 
@@ -125,8 +152,8 @@ module rdn_asrc_loop (
   rdn_asrc_add #(
       .WIDTH(POS_W)
   ) u_error (
-      .a       (target),
-      .b       (~pred),
+      .a       (target_reg),
+      .b       (~pred_reg),
       .carry_in(1'b1),
       .sum     (error_next)
   );
@@ -134,8 +161,8 @@ module rdn_asrc_loop (
   rdn_asrc_add #(
       .WIDTH(POS_W)
   ) u_pos (
-      .a       (pred),
-      .b       (error_kp_held),
+      .a       (pred_reg),
+      .b       (error_kp_reg),
       .carry_in(1'b0),
       .sum     (pos_next)
   );
@@ -144,7 +171,7 @@ module rdn_asrc_loop (
       .WIDTH(STEP_W)
   ) u_step (
       .a       (step),
-      .b       (error_ki_held),
+      .b       (error_ki_reg),
       .carry_in(1'b0),
       .sum     (step_next)
   );
@@ -154,9 +181,10 @@ module rdn_asrc_loop (
   // ===========================================================================
   wire [5:0] lock_shift = 6'd32 - {1'b0, cfg_lock_sh};
   wire [5:0] unlock_shift = 6'd32 - {1'b0, cfg_unlock_sh};
-  assign error_small = (error_abs_held >> lock_shift) == {POS_W{1'b0}};
-  assign error_large = (error_abs_held >> unlock_shift) != {POS_W{1'b0}};
-  assign step_outside = (step < `RDN_ASRC_S_MIN) || (step > `RDN_ASRC_S_MAX);
+  wire error_small = (error_abs_reg >> lock_shift) == {POS_W{1'b0}};
+  wire error_large = (error_abs_reg >> unlock_shift) != {POS_W{1'b0}};
+  wire [STEP_W-1:0] step_max = form ? `RDN_ASRC_S_MAX : S_MAX_DIR;
+  wire step_outside = (step < `RDN_ASRC_S_MIN) || (step > step_max);
 
   // ===========================================================================
   // Gain ramp
@@ -193,5 +221,64 @@ module rdn_asrc_loop (
       .carry_in(1'b1),
       .sum     (out_period)
   );
+
+  // ===========================================================================
+  // Held results of the processor steps
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_reg          <= {TIME_W{1'b0}};
+      period_reg       <= {TIME_W{1'b0}};
+      lost_reg         <= 1'b0;
+      target_base_reg  <= {COUNT_W{1'b0}};
+      target_reg       <= {POS_W{1'b0}};
+      pred_reg         <= {POS_W{1'b0}};
+      error_reg        <= {POS_W{1'b0}};
+      error_ki_reg     <= {STEP_W{1'b0}};
+      error_kp_reg     <= {POS_W{1'b0}};
+      error_abs_reg    <= {POS_W{1'b0}};
+      step_outside_reg <= 1'b0;
+      error_small_reg  <= 1'b0;
+      error_large_reg  <= 1'b0;
+      in_period_reg    <= {TIME_W{1'b0}};
+      out_period_reg   <= {TIME_W{1'b0}};
+    end else begin
+      if (take_gap) begin
+        gap_reg    <= gap_next;
+        period_reg <= period_next;
+      end
+      if (take_lost) begin
+        lost_reg <= lost;
+      end
+      if (take_base) begin
+        target_base_reg <= ref_count - TARGET_OFFSET;
+      end
+      if (take_target) begin
+        target_reg <= {target_base_reg, 32'd0} + {15'd0, quotient, 8'd0};
+      end
+      if (take_pred) begin
+        pred_reg <= pred_next;
+      end
+      if (clear_error) begin
+        error_reg <= {POS_W{1'b0}};
+      end else if (take_error) begin
+        error_reg <= error_next;
+      end
+      if (take_shift) begin
+        error_ki_reg  <= error_ki;
+        error_kp_reg  <= error_kp;
+        error_abs_reg <= error_abs;
+      end
+      if (take_range) begin
+        step_outside_reg <= step_outside;
+        error_small_reg  <= error_small;
+        error_large_reg  <= error_large;
+      end
+      if (take_periods) begin
+        in_period_reg  <= in_period;
+        out_period_reg <= out_period;
+      end
+    end
+  end
 
 endmodule

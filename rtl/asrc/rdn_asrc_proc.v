@@ -27,6 +27,8 @@ module rdn_asrc_proc #(
     // event queues
     input  wire [   CHANNELS-1:0] head_valid,
     input  wire [   CHANNELS-1:0] head_output,
+    input  wire [   CHANNELS-1:0] head_given,
+    input  wire [   CHANNELS-1:0] head_marked,
     input  wire [CHANNELS*32-1:0] head_time,
     output reg  [   CHANNELS-1:0] pop,
 
@@ -34,7 +36,6 @@ module rdn_asrc_proc #(
     output wire [ 3:0] in_channel,
     output reg         in_pop,
     input  wire [32:0] in_head,
-    input  wire        in_empty,
     input  wire [ 1:0] in_entry,
 
     // sample buffer writes
@@ -90,9 +91,9 @@ module rdn_asrc_proc #(
   localparam integer STEP_W = 34;
   localparam integer GAIN_W = 16;
   localparam integer FRAC_W = 25;
-  localparam [COUNT_W-1:0] TARGET_OFFSET = 16'd1 + `RDN_ASRC_DELAY;
   localparam [COUNT_W-1:0] EMIT_LAG = `RDN_ASRC_LAG;
   localparam [FRAC_W-1:0] S0_MIN = 25'h040_0000;
+  localparam integer RECORD_W = 323;
 
   localparam [4:0] P_IDLE = 5'd0;
   localparam [4:0] P_LOAD = 5'd1;
@@ -117,39 +118,24 @@ module rdn_asrc_proc #(
   localparam [4:0] P_CHECK = 5'd20;
   localparam [4:0] P_SHIFT = 5'd21;
   localparam [4:0] P_RANGE = 5'd22;
+  localparam [4:0] P_ACQUIRE = 5'd23;
 
   // ===========================================================================
   // Channel state
   // ===========================================================================
-  reg [       2:0] st_state    [0:CHANNELS-1];
-  reg              st_form     [0:CHANNELS-1];
-  reg [TIME_W-1:0] st_in_t0    [0:CHANNELS-1];
-  reg [TIME_W-1:0] st_in_t1    [0:CHANNELS-1];
-  reg [TIME_W-1:0] st_out_t0   [0:CHANNELS-1];
-  reg [TIME_W-1:0] st_out_t1   [0:CHANNELS-1];
-  reg [COUNT_W-1:0] st_in_cnt  [0:CHANNELS-1];
-  reg [COUNT_W-1:0] st_out_cnt [0:CHANNELS-1];
-  reg [ POS_W-1:0] st_pos      [0:CHANNELS-1];
-  reg [STEP_W-1:0] st_step     [0:CHANNELS-1];
-  reg [TIME_W-1:0] st_phase    [0:CHANNELS-1];
-  reg [GAIN_W-1:0] st_gain     [0:CHANNELS-1];
-  reg [       7:0] st_lock_cnt [0:CHANNELS-1];
-  reg              st_pos_valid[0:CHANNELS-1];
-  reg [       1:0] st_in_seen  [0:CHANNELS-1];
-  reg [       1:0] st_out_seen [0:CHANNELS-1];
-  reg [COUNT_W-1:0] st_last_emit[0:CHANNELS-1];
-
-  reg [CHANNELS-1:0] busy_reg;
-  reg [CHANNELS-1:0] clear_reg;
-  reg [CHANNELS-1:0] restart_reg;
+  // the store's busy flags, read here by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CHANNELS-1:0] busy_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Working copy of one channel
   // ===========================================================================
   reg [        4:0] pstate_reg;
   reg [        3:0] channel_reg;
-  reg [        3:0] last_pick_reg;
   reg               output_reg;
+  reg               given_reg;
+  reg               marked_reg;
   reg [ TIME_W-1:0] time_reg;
   reg [        2:0] state_reg;
   reg               form_reg;
@@ -173,22 +159,6 @@ module rdn_asrc_proc #(
   // event temporaries
   reg [COUNT_W-1:0] index_reg;
   reg [       23:0] sample_reg;
-  reg [ TIME_W-1:0] gap_reg;
-  reg [ TIME_W-1:0] period_reg;
-  reg [  POS_W-1:0] target_reg;
-  reg [  POS_W-1:0] pred_reg;
-  reg [  POS_W-1:0] error_reg;
-  reg [ STEP_W-1:0] error_ki_reg;
-  reg [  POS_W-1:0] error_kp_reg;
-  reg [  POS_W-1:0] error_abs_reg;
-  reg               lost_reg;
-  reg               step_outside_reg;
-  reg               error_small_reg;
-  reg               error_large_reg;
-  reg [COUNT_W-1:0] target_base_reg;
-  reg [COUNT_W-1:0] emit_start_reg;
-  reg [ TIME_W-1:0] in_period_reg;
-  reg [ TIME_W-1:0] out_period_reg;
   reg [        5:0] clear_index_reg;
   reg               clear_resume_reg;
   reg               err_pending_reg;
@@ -201,30 +171,6 @@ module rdn_asrc_proc #(
   assign status_channel = channel_reg;
   assign err_valid      = err_pending_reg && (pstate_reg == P_STORE);
   assign err_addr       = err_addr_reg;
-
-  // ===========================================================================
-  // Channel choice, round robin
-  // ===========================================================================
-  wire [CHANNELS-1:0] eligible = ~busy_reg & (clear_reg | (head_valid & ch_active));
-  reg [3:0] pick;
-  reg       pick_valid;
-  integer   scan;
-
-  always @* begin
-    pick       = 4'd0;
-    pick_valid = 1'b0;
-    for (scan = CHANNELS - 1; scan >= 0; scan = scan - 1) begin
-      if (eligible[scan]) begin
-        pick       = scan[3:0];
-        pick_valid = 1'b1;
-      end
-    end
-    for (scan = CHANNELS - 1; scan >= 0; scan = scan - 1) begin
-      if (eligible[scan] && (scan > last_pick_reg)) begin
-        pick = scan[3:0];
-      end
-    end
-  end
 
   // ===========================================================================
   // Loop arithmetic
@@ -242,82 +188,86 @@ module rdn_asrc_proc #(
   wire [COUNT_W-1:0] ref_count = form_reg ? out_cnt_reg : in_cnt_reg;
   wire [7:0] lock_next = lock_cnt_reg + 8'd1;
 
-  wire             lost;
-  wire [TIME_W-1:0] gap_next;
-  wire [TIME_W-1:0] period_next;
-  wire [ POS_W-1:0] pred_next;
-  wire [ POS_W-1:0] error_next;
-  wire [STEP_W-1:0] error_ki;
-  wire [ POS_W-1:0] error_kp;
-  wire [ POS_W-1:0] error_abs;
-  wire [ POS_W-1:0] pos_next;
-  wire [STEP_W-1:0] step_next;
-  wire             error_small;
-  wire             error_large;
-  wire             step_outside;
-  wire [GAIN_W-1:0] gain_stepped;
-  wire [TIME_W-1:0] in_period;
-  wire [TIME_W-1:0] out_period;
+  wire               div_done;
+  wire [ FRAC_W-1:0] quotient;
+  wire [ TIME_W-1:0] gap_reg;
+  wire [ TIME_W-1:0] period_reg;
+  wire               lost_reg;
+  wire [  POS_W-1:0] target_reg;
+  wire [ TIME_W-1:0] phase;
+  wire [  POS_W-1:0] pos_next;
+  wire [ STEP_W-1:0] step_next;
+  wire               step_outside_reg;
+  wire               error_small_reg;
+  wire               error_large_reg;
+  wire [ GAIN_W-1:0] gain_stepped;
+  wire [ TIME_W-1:0] in_period_reg;
+  wire [ TIME_W-1:0] out_period_reg;
 
   rdn_asrc_loop u_loop (
-      .cfg_lock_sh  (cfg_lock_sh),
-      .cfg_unlock_sh(cfg_unlock_sh),
-      .cfg_kp_acq   (cfg_kp_acq),
-      .cfg_ki_acq   (cfg_ki_acq),
-      .cfg_kp_trk   (cfg_kp_trk),
-      .cfg_ki_trk   (cfg_ki_trk),
-      .cfg_step     (cfg_step),
-      .state        (state_reg),
-      .output_event (output_reg),
-      .event_time   (time_reg),
-      .in_t0        (in_t0_reg),
-      .in_t1        (in_t1_reg),
-      .out_t0       (out_t0_reg),
-      .out_t1       (out_t1_reg),
-      .gap          (gap_reg),
-      .period       (period_reg),
-      .pos          (pos_reg),
-      .step         (step_reg),
-      .target       (target_reg),
-      .pred         (pred_reg),
-      .error        (error_reg),
-      .error_ki_held(error_ki_reg),
-      .error_kp_held(error_kp_reg),
-      .error_abs_held(error_abs_reg),
-      .gain         (gain_reg),
-      .lost         (lost),
-      .gap_next     (gap_next),
-      .period_next  (period_next),
-      .pred_next    (pred_next),
-      .error_next   (error_next),
-      .error_ki     (error_ki),
-      .error_kp     (error_kp),
-      .error_abs    (error_abs),
-      .pos_next     (pos_next),
-      .step_next    (step_next),
-      .error_small  (error_small),
-      .error_large  (error_large),
-      .step_outside (step_outside),
-      .gain_stepped (gain_stepped),
-      .in_period    (in_period),
-      .out_period   (out_period)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .take_gap        (pstate_reg == P_START),
+      .take_lost       (pstate_reg == P_CHECK),
+      .take_base       (pstate_reg == P_DETECT),
+      .take_target     (pstate_reg == P_TARGET),
+      .take_pred       (pstate_reg == P_PREDICT),
+      .clear_error     ((pstate_reg == P_PREDICT) && !pos_valid_reg),
+      .take_error      (pstate_reg == P_ERROR),
+      .take_shift      (pstate_reg == P_SHIFT),
+      .take_range      (pstate_reg == P_RANGE),
+      .take_periods    (pstate_reg == P_COUNT),
+      .cfg_lock_sh     (cfg_lock_sh),
+      .cfg_unlock_sh   (cfg_unlock_sh),
+      .cfg_kp_acq      (cfg_kp_acq),
+      .cfg_ki_acq      (cfg_ki_acq),
+      .cfg_kp_trk      (cfg_kp_trk),
+      .cfg_ki_trk      (cfg_ki_trk),
+      .cfg_step        (cfg_step),
+      .state           (state_reg),
+      .form            (form_reg),
+      .output_event    (output_reg),
+      .event_time      (time_reg),
+      .in_t0           (in_t0_reg),
+      .in_t1           (in_t1_reg),
+      .out_t0          (out_t0_reg),
+      .out_t1          (out_t1_reg),
+      .ref_count       (ref_count),
+      .quotient        (quotient),
+      .pos             (pos_reg),
+      .step            (step_reg),
+      .gain            (gain_reg),
+      .gap_reg         (gap_reg),
+      .period_reg      (period_reg),
+      .lost_reg        (lost_reg),
+      .target_reg      (target_reg),
+      .phase           (phase),
+      .pos_next        (pos_next),
+      .step_next       (step_next),
+      .step_outside_reg(step_outside_reg),
+      .error_small_reg (error_small_reg),
+      .error_large_reg (error_large_reg),
+      .gain_stepped    (gain_stepped),
+      .in_period_reg   (in_period_reg),
+      .out_period_reg  (out_period_reg)
   );
 
-  // input sample
-  wire in_bad = !in_empty && (^in_head);
-  wire [23:0] in_sample = (in_empty || in_bad) ? 24'd0 : in_head[31:8];
-
-  // acquisition periods
-  wire choose_transposed = out_period_reg > in_period_reg;
+  // input sample given at arrival
+  wire in_bad = given_reg && (^in_head);
+  wire [23:0] in_sample = (!given_reg || in_bad) ? 24'd0 : in_head[31:8];
 
   // ===========================================================================
   // Divider
   // ===========================================================================
+  wire              acq_done;
+  wire              acq_form;
+  wire [FRAC_W-1:0] acq_step;
+  wire              acq_div_start;
+  wire [TIME_W-1:0] acq_dividend;
+  wire [TIME_W-1:0] acq_divisor;
   reg               div_start;
   reg  [TIME_W-1:0] div_dividend;
   reg  [TIME_W-1:0] div_divisor;
-  wire              div_done;
-  wire [FRAC_W-1:0] quotient;
 
   rdn_asrc_div #(
       .WORD_W(TIME_W),
@@ -333,66 +283,117 @@ module rdn_asrc_proc #(
   );
 
   always @* begin
-    div_start    = 1'b0;
-    div_dividend = gap_reg;
-    div_divisor  = period_reg;
-    if (pstate_reg == P_DETECT) begin
-      div_start = 1'b1;
-    end else if (pstate_reg == P_CHOOSE) begin
-      div_start    = 1'b1;
-      div_dividend = choose_transposed ? in_period_reg : out_period_reg;
-      div_divisor  = choose_transposed ? out_period_reg : in_period_reg;
-    end
+    div_start    = (pstate_reg == P_DETECT) || acq_div_start;
+    div_dividend = acq_div_start ? acq_dividend : gap_reg;
+    div_divisor  = acq_div_start ? acq_divisor : period_reg;
   end
+
+  // ===========================================================================
+  // Form choice
+  // ===========================================================================
+  wire both_seen = is_wait && (in_seen_reg == 2'd2) && (out_seen_reg == 2'd2);
+
+  rdn_asrc_acq #(
+      .TIME_W(TIME_W),
+      .FRAC_W(FRAC_W)
+  ) u_acq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       ((pstate_reg == P_CHOOSE) && both_seen),
+      .in_period   (in_period_reg),
+      .out_period  (out_period_reg),
+      .done        (acq_done),
+      .form        (acq_form),
+      .step        (acq_step),
+      .div_start   (acq_div_start),
+      .div_dividend(acq_dividend),
+      .div_divisor (acq_divisor),
+      .div_done    (div_done),
+      .quotient    (quotient)
+  );
+
+  // ===========================================================================
+  // State store
+  // ===========================================================================
+  wire                         store_en = (pstate_reg == P_STORE) && (!err_pending_reg || err_ready);
+  wire [        RECORD_W-1:0] load_record;
+  wire [        RECORD_W-1:0] store_record = {
+    last_emit_reg,
+    out_seen_reg,
+    in_seen_reg,
+    pos_valid_reg,
+    lock_cnt_reg,
+    gain_reg,
+    phase_reg,
+    step_reg,
+    pos_reg,
+    out_cnt_reg,
+    in_cnt_reg,
+    out_t1_reg,
+    out_t0_reg,
+    in_t1_reg,
+    in_t0_reg,
+    form_reg,
+    state_reg
+  };
+
+  wire [3:0] pick;
+  wire       pick_valid;
+  wire       clearing;
+  wire       restarting;
+
+  rdn_asrc_store #(
+      .CHANNELS(CHANNELS),
+      .WIDTH   (RECORD_W)
+  ) u_store (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .head_valid        (head_valid),
+      .ch_active         (ch_active),
+      .take              ((pstate_reg == P_IDLE) && pick_valid),
+      .pick              (pick),
+      .pick_valid        (pick_valid),
+      .channel           (channel_reg),
+      .wr_en             (store_en),
+      .wr_data           (store_record),
+      .rd_data           (load_record),
+      .clearing          (clearing),
+      .restarting        (restarting),
+      .busy_set          ((pstate_reg == P_JOB) && job_valid && job_ready),
+      .clear_set         (store_en && clear_after_reg),
+      .clear_done        (pstate_reg == P_CLEAR_DONE),
+      .lane0_done        (lane0_done),
+      .lane0_done_channel(lane0_done_channel),
+      .lane1_done        (lane1_done),
+      .lane1_done_channel(lane1_done_channel),
+      .ch_clear_req      (ch_clear_req),
+      .ch_clearing       (ch_clearing),
+      .busy_all          (busy_reg),
+      .ch_state          (ch_state),
+      .ch_form           (ch_form),
+      .ch_ratio          (ch_ratio),
+      .ch_phase          (ch_phase),
+      .ch_gain           (ch_gain)
+  );
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-  integer channel;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pstate_reg       <= P_IDLE;
       channel_reg      <= 4'd0;
-      last_pick_reg    <= 4'd0;
       output_reg       <= 1'b0;
+      given_reg        <= 1'b0;
+      marked_reg       <= 1'b0;
       time_reg         <= {TIME_W{1'b0}};
-      state_reg        <= `RDN_ASRC_WAIT;
-      form_reg         <= 1'b0;
-      in_t0_reg        <= {TIME_W{1'b0}};
-      in_t1_reg        <= {TIME_W{1'b0}};
-      out_t0_reg       <= {TIME_W{1'b0}};
-      out_t1_reg       <= {TIME_W{1'b0}};
-      in_cnt_reg       <= {COUNT_W{1'b0}};
-      out_cnt_reg      <= {COUNT_W{1'b0}};
-      pos_reg          <= {POS_W{1'b0}};
-      step_reg         <= {STEP_W{1'b0}};
-      phase_reg        <= {TIME_W{1'b0}};
-      gain_reg         <= {GAIN_W{1'b0}};
-      lock_cnt_reg     <= 8'd0;
-      pos_valid_reg    <= 1'b0;
-      in_seen_reg      <= 2'd0;
-      out_seen_reg     <= 2'd0;
-      last_emit_reg    <= {COUNT_W{1'b0}};
+      {last_emit_reg, out_seen_reg, in_seen_reg, pos_valid_reg, lock_cnt_reg, gain_reg,
+       phase_reg, step_reg, pos_reg, out_cnt_reg, in_cnt_reg, out_t1_reg, out_t0_reg,
+       in_t1_reg, in_t0_reg, form_reg, state_reg} <= {RECORD_W{1'b0}};
       clear_after_reg  <= 1'b0;
       index_reg        <= {COUNT_W{1'b0}};
       sample_reg       <= 24'd0;
-      gap_reg          <= {TIME_W{1'b0}};
-      period_reg       <= {TIME_W{1'b0}};
-      target_reg       <= {POS_W{1'b0}};
-      pred_reg         <= {POS_W{1'b0}};
-      error_reg        <= {POS_W{1'b0}};
-      error_ki_reg     <= {STEP_W{1'b0}};
-      error_kp_reg     <= {POS_W{1'b0}};
-      error_abs_reg    <= {POS_W{1'b0}};
-      lost_reg         <= 1'b0;
-      step_outside_reg <= 1'b0;
-      error_small_reg  <= 1'b0;
-      error_large_reg  <= 1'b0;
-      target_base_reg  <= {COUNT_W{1'b0}};
-      emit_start_reg   <= {COUNT_W{1'b0}};
-      in_period_reg    <= {TIME_W{1'b0}};
-      out_period_reg   <= {TIME_W{1'b0}};
       clear_index_reg  <= 6'd0;
       clear_resume_reg <= 1'b0;
       err_pending_reg  <= 1'b0;
@@ -413,28 +414,6 @@ module rdn_asrc_proc #(
       push_valid       <= 1'b0;
       status_valid     <= 1'b0;
       status_bits      <= 8'd0;
-      busy_reg         <= {CHANNELS{1'b0}};
-      clear_reg        <= {CHANNELS{1'b0}};
-      restart_reg      <= {CHANNELS{1'b0}};
-      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
-        st_state[channel]     <= `RDN_ASRC_WAIT;
-        st_form[channel]      <= 1'b0;
-        st_in_t0[channel]     <= {TIME_W{1'b0}};
-        st_in_t1[channel]     <= {TIME_W{1'b0}};
-        st_out_t0[channel]    <= {TIME_W{1'b0}};
-        st_out_t1[channel]    <= {TIME_W{1'b0}};
-        st_in_cnt[channel]    <= {COUNT_W{1'b0}};
-        st_out_cnt[channel]   <= {COUNT_W{1'b0}};
-        st_pos[channel]       <= {POS_W{1'b0}};
-        st_step[channel]      <= {STEP_W{1'b0}};
-        st_phase[channel]     <= {TIME_W{1'b0}};
-        st_gain[channel]      <= {GAIN_W{1'b0}};
-        st_lock_cnt[channel]  <= 8'd0;
-        st_pos_valid[channel] <= 1'b0;
-        st_in_seen[channel]   <= 2'd0;
-        st_out_seen[channel]  <= 2'd0;
-        st_last_emit[channel] <= {COUNT_W{1'b0}};
-      end
     end else begin
       pop          <= {CHANNELS{1'b0}};
       in_pop       <= 1'b0;
@@ -442,19 +421,10 @@ module rdn_asrc_proc #(
       push_valid   <= 1'b0;
       status_valid <= 1'b0;
 
-      // jobs finished by the lanes
-      if (lane0_done) begin
-        busy_reg[lane0_done_channel] <= 1'b0;
-      end
-      if (lane1_done) begin
-        busy_reg[lane1_done_channel] <= 1'b0;
-      end
-
       case (pstate_reg)
         P_IDLE: begin
           if (pick_valid) begin
             channel_reg   <= pick;
-            last_pick_reg <= pick;
             pstate_reg    <= P_LOAD;
           end
         end
@@ -462,27 +432,15 @@ module rdn_asrc_proc #(
         P_LOAD: begin
           output_reg      <= head_output[channel_reg];
           time_reg        <= head_time[channel_reg*TIME_W+:TIME_W];
-          state_reg       <= st_state[channel_reg];
-          form_reg        <= st_form[channel_reg];
-          in_t0_reg       <= st_in_t0[channel_reg];
-          in_t1_reg       <= st_in_t1[channel_reg];
-          out_t0_reg      <= st_out_t0[channel_reg];
-          out_t1_reg      <= st_out_t1[channel_reg];
-          in_cnt_reg      <= st_in_cnt[channel_reg];
-          out_cnt_reg     <= st_out_cnt[channel_reg];
-          pos_reg         <= st_pos[channel_reg];
-          step_reg        <= st_step[channel_reg];
-          phase_reg       <= st_phase[channel_reg];
-          gain_reg        <= st_gain[channel_reg];
-          lock_cnt_reg    <= st_lock_cnt[channel_reg];
-          pos_valid_reg   <= st_pos_valid[channel_reg];
-          in_seen_reg     <= st_in_seen[channel_reg];
-          out_seen_reg    <= st_out_seen[channel_reg];
-          last_emit_reg   <= st_last_emit[channel_reg];
+          given_reg       <= head_given[channel_reg];
+          marked_reg      <= head_marked[channel_reg];
+          {last_emit_reg, out_seen_reg, in_seen_reg, pos_valid_reg, lock_cnt_reg, gain_reg,
+           phase_reg, step_reg, pos_reg, out_cnt_reg, in_cnt_reg, out_t1_reg, out_t0_reg,
+           in_t1_reg, in_t0_reg, form_reg, state_reg} <= load_record;
           clear_after_reg <= 1'b0;
           status_bits     <= 8'd0;
           clear_index_reg <= 6'd0;
-          if (clear_reg[channel_reg]) begin
+          if (clearing) begin
             clear_resume_reg <= 1'b0;
             pstate_reg       <= P_CLEAR;
           end else begin
@@ -503,9 +461,7 @@ module rdn_asrc_proc #(
         end
 
         P_CLEAR_DONE: begin
-          clear_reg[channel_reg] <= 1'b0;
-          if (restart_reg[channel_reg]) begin
-            restart_reg[channel_reg] <= 1'b0;
+          if (restarting) begin
             state_reg    <= `RDN_ASRC_WAIT;
             gain_reg     <= {GAIN_W{1'b0}};
             in_cnt_reg   <= {COUNT_W{1'b0}};
@@ -528,9 +484,9 @@ module rdn_asrc_proc #(
             in_t0_reg   <= in_t1_reg;
             in_t1_reg   <= time_reg;
             in_cnt_reg  <= in_cnt_reg + 1'b1;
-            in_pop      <= 1'b1;
+            in_pop      <= given_reg;
             sample_reg  <= in_sample;
-            if (in_empty) begin
+            if (!given_reg) begin
               status_bits[`RDN_ASRC_EV_IN_UNF] <= 1'b1;
             end
             if (in_bad) begin
@@ -538,20 +494,24 @@ module rdn_asrc_proc #(
               err_addr_reg    <= {channel_reg, 6'd0, in_entry};
             end
           end
-          gap_reg    <= gap_next;
-          period_reg <= period_next;
           pstate_reg <= P_CHECK;
         end
 
         P_CHECK: begin
-          lost_reg   <= lost;
           pstate_reg <= P_LOSS;
         end
 
         // lost events of the other side
         P_LOSS: begin
           if (output_reg) begin
-            if (is_tracking && lost_reg) begin
+            if (marked_reg) begin
+              state_reg       <= `RDN_ASRC_WAIT;
+              gain_reg        <= {GAIN_W{1'b0}};
+              in_seen_reg     <= 2'd0;
+              out_seen_reg    <= 2'd0;
+              clear_after_reg <= 1'b1;
+              pstate_reg      <= P_SAMPLE;
+            end else if (is_tracking && lost_reg) begin
               state_reg                      <= `RDN_ASRC_HOLD;
               status_bits[`RDN_ASRC_EV_LOSS] <= 1'b1;
               pstate_reg                     <= P_SAMPLE;
@@ -561,13 +521,13 @@ module rdn_asrc_proc #(
               pstate_reg <= P_SAMPLE;
             end
           end else begin
-            if (is_running && lost_reg) begin
+            if (marked_reg || (is_running && lost_reg)) begin
               // the clearing must land before this sample is written
               state_reg                      <= `RDN_ASRC_WAIT;
               gain_reg                       <= {GAIN_W{1'b0}};
               in_seen_reg                    <= 2'd0;
               out_seen_reg                   <= 2'd0;
-              status_bits[`RDN_ASRC_EV_LOSS] <= 1'b1;
+              status_bits[`RDN_ASRC_EV_LOSS] <= !marked_reg;
               clear_resume_reg               <= 1'b1;
               pstate_reg                     <= P_CLEAR;
             end else begin
@@ -592,8 +552,7 @@ module rdn_asrc_proc #(
 
         // phase detector
         P_DETECT: begin
-          target_base_reg <= ref_count - TARGET_OFFSET;
-          pstate_reg      <= P_DETECT_WAIT;
+          pstate_reg <= P_DETECT_WAIT;
         end
 
         P_DETECT_WAIT: begin
@@ -603,7 +562,6 @@ module rdn_asrc_proc #(
         end
 
         P_TARGET: begin
-          target_reg <= {target_base_reg, 32'd0} + {15'd0, quotient, 8'd0};
           pstate_reg <= P_PREDICT;
         end
 
@@ -611,40 +569,31 @@ module rdn_asrc_proc #(
         P_PREDICT: begin
           if (!pos_valid_reg) begin
             pos_reg       <= target_reg;
-            error_reg     <= {POS_W{1'b0}};
             phase_reg     <= {TIME_W{1'b0}};
             pos_valid_reg <= 1'b1;
             pstate_reg    <= output_reg ? P_SAMPLE : P_JOB;
           end else begin
-            pred_reg   <= pred_next;
             pstate_reg <= P_ERROR;
           end
         end
 
         P_ERROR: begin
-          error_reg  <= error_next;
           pstate_reg <= P_SHIFT;
         end
 
         P_SHIFT: begin
-          error_ki_reg  <= error_ki;
-          error_kp_reg  <= error_kp;
-          error_abs_reg <= error_abs;
-          pstate_reg    <= P_UPDATE;
+          pstate_reg <= P_UPDATE;
         end
 
         P_UPDATE: begin
           step_reg   <= step_next;
-          phase_reg  <= error_reg[POS_W-1:16];
+          phase_reg  <= phase;
           pos_reg    <= pos_next;
           pstate_reg <= P_RANGE;
         end
 
         P_RANGE: begin
-          step_outside_reg <= step_outside;
-          error_small_reg  <= error_small;
-          error_large_reg  <= error_large;
-          pstate_reg       <= P_LOCK;
+          pstate_reg <= P_LOCK;
         end
 
         // lock detection
@@ -712,7 +661,6 @@ module rdn_asrc_proc #(
             end
           end else if (job_ready) begin
             job_valid             <= 1'b0;
-            busy_reg[channel_reg] <= 1'b1;
             pstate_reg            <= is_wait ? P_COUNT : P_STORE;
           end
         end
@@ -726,14 +674,11 @@ module rdn_asrc_proc #(
               in_seen_reg <= in_seen_reg + {1'b0, in_seen_reg != 2'd2};
             end
           end
-          in_period_reg  <= in_period;
-          out_period_reg <= out_period;
-          emit_start_reg <= out_cnt_reg - EMIT_LAG - 1'b1;
           pstate_reg     <= P_CHOOSE;
         end
 
         P_CHOOSE: begin
-          if (is_wait && (in_seen_reg == 2'd2) && (out_seen_reg == 2'd2)) begin
+          if (both_seen) begin
             pstate_reg <= P_CHOOSE_WAIT;
           end else begin
             pstate_reg <= P_STORE;
@@ -741,50 +686,34 @@ module rdn_asrc_proc #(
         end
 
         P_CHOOSE_WAIT: begin
-          if (div_done) begin
-            if (quotient < S0_MIN) begin
-              status_bits[`RDN_ASRC_EV_RANGE] <= 1'b1;
-            end else begin
-              state_reg     <= `RDN_ASRC_ACQ;
-              form_reg      <= choose_transposed;
-              step_reg      <= {1'b0, quotient, 8'd0};
-              lock_cnt_reg  <= 8'd0;
-              pos_valid_reg <= 1'b0;
-              if (choose_transposed) begin
-                clear_after_reg <= 1'b1;
-                last_emit_reg   <= emit_start_reg;
-              end
-            end
-            pstate_reg <= P_STORE;
+          if (acq_done) begin
+            pstate_reg <= P_ACQUIRE;
           end
+        end
+
+        P_ACQUIRE: begin
+          if (acq_step < S0_MIN) begin
+            status_bits[`RDN_ASRC_EV_RANGE] <= 1'b1;
+          end else begin
+            state_reg     <= `RDN_ASRC_ACQ;
+            form_reg      <= acq_form;
+            step_reg      <= {1'b0, acq_step, 8'd0};
+            lock_cnt_reg  <= 8'd0;
+            pos_valid_reg <= 1'b0;
+            if (acq_form) begin
+              clear_after_reg <= 1'b1;
+              last_emit_reg   <= out_cnt_reg - EMIT_LAG - 1'b1;
+            end
+          end
+          pstate_reg <= P_STORE;
         end
 
         // write back, once the input parity error is logged
         P_STORE: begin
-          if (!err_pending_reg || err_ready) begin
-            err_pending_reg                <= 1'b0;
-            st_state[channel_reg]          <= state_reg;
-            st_form[channel_reg]           <= form_reg;
-            st_in_t0[channel_reg]          <= in_t0_reg;
-            st_in_t1[channel_reg]          <= in_t1_reg;
-            st_out_t0[channel_reg]         <= out_t0_reg;
-            st_out_t1[channel_reg]         <= out_t1_reg;
-            st_in_cnt[channel_reg]         <= in_cnt_reg;
-            st_out_cnt[channel_reg]        <= out_cnt_reg;
-            st_pos[channel_reg]            <= pos_reg;
-            st_step[channel_reg]           <= step_reg;
-            st_phase[channel_reg]          <= phase_reg;
-            st_gain[channel_reg]           <= gain_reg;
-            st_lock_cnt[channel_reg]       <= lock_cnt_reg;
-            st_pos_valid[channel_reg]      <= pos_valid_reg;
-            st_in_seen[channel_reg]        <= in_seen_reg;
-            st_out_seen[channel_reg]       <= out_seen_reg;
-            st_last_emit[channel_reg]      <= last_emit_reg;
-            if (clear_after_reg) begin
-              clear_reg[channel_reg] <= 1'b1;
-            end
-            status_valid <= 1'b1;
-            pstate_reg   <= P_IDLE;
+          if (store_en) begin
+            err_pending_reg <= 1'b0;
+            status_valid    <= 1'b1;
+            pstate_reg      <= P_IDLE;
           end
         end
 
@@ -792,31 +721,7 @@ module rdn_asrc_proc #(
           pstate_reg <= P_IDLE;
         end
       endcase
-
-      // register requests win over the write-back above
-      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
-        if (ch_clear_req[channel]) begin
-          clear_reg[channel]   <= 1'b1;
-          restart_reg[channel] <= 1'b1;
-        end
-      end
     end
   end
-
-  // ===========================================================================
-  // Register view
-  // ===========================================================================
-  genvar view;
-  generate
-    for (view = 0; view < CHANNELS; view = view + 1) begin : g_view
-      assign ch_state[view*3+:3]   = st_state[view];
-      assign ch_form[view]         = st_form[view];
-      assign ch_ratio[view*32+:32] = st_step[view][STEP_W-1:2];
-      assign ch_phase[view*32+:32] = st_phase[view];
-      assign ch_gain[view*16+:16]  = st_gain[view];
-    end
-  endgenerate
-
-  assign ch_clearing = restart_reg;
 
 endmodule

@@ -1267,15 +1267,14 @@ Open items
 * The faults m34, m35 and m37 are not caught (section `One-line faults`_).
 * The latency of 1,000 cycles is not measured. The tests keep to the event
   spacing that it assumes.
-* ``EVT_OVF`` (a full event queue) is not reached. Whether an event finds
-  the queue full depends on the processing time, which the converter
+* ``tb_asrc_evt`` overfills the queue with a burst of two cycles only, on
+  a channel whose inputs are constant, because which event of a longer
+  burst is dropped depends on the processing time, which the converter
   document does not fix.
-* The transposed form gives about -71 dB THD+N for a 1 kHz tone converted
-  from 48 to 44.1 kHz in the model, against about -132 dB for the direct
-  form at 44.1 to 48 kHz. The filter's stopband is deep only near whole
-  multiples of the rate, and the transposed form aliases the images that
-  lie near multiples of the input rate. No target applies to that
-  direction.
+* A channel reset is checked at the top level while its sample waits in
+  its output FIFO for the rest of the frame, and in ``tb_asrc`` with random
+  ready. A reset in the few cycles in which a whole frame is on offer at
+  the endpoint is not arranged by any test.
 
 End-to-end converter test
 =========================

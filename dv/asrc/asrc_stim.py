@@ -714,6 +714,8 @@ def scenario_overflow(stim, length, accepted=()):
 
     enable = burst_at(first + length // 5)
     stim.run_events(events[first + 2:enable])
+    # the last sample of channel 0 leaves before its group gets members
+    stim.wait(SETTLE)
     for group in range(4):
         stim.record(OP_FEED, group, 0)
         stim.unit.feed_on[group] = False

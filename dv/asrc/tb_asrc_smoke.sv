@@ -395,11 +395,18 @@ module tb_asrc_smoke;
       $display("ERROR: no unlock and relock after the rate change (status 0x%08x)", value);
     end
     expect_reg(ch_reg(0, `RDN_ASRC_CH_COUNT), 32'h0000_0001);
-    // 1,320 input cycles per 2,200 output cycles is a step of 0.6
-    rd(ch_reg(0, `RDN_ASRC_CH_RATIO), value);
-    if ((value > 32'h2666_6666 + 32'd64) || (value < 32'h2666_6666 - 32'd64)) begin
+    // An output of 0.6 times the input lies above the form threshold at
+    // these rates, so the channel acquires again in the direct form, with a
+    // step of 2,200 / 1,320 input samples per output sample.
+    rd(ch_reg(0, `RDN_ASRC_CH_STATUS), value);
+    if (value[`RDN_ASRC_ST_FORM] !== 1'b0) begin
       errors++;
-      $display("ERROR: ratio 0x%08x after relock, expected near 0x26666666", value);
+      $display("ERROR: status 0x%08x after relock, expected the direct form", value);
+    end
+    rd(ch_reg(0, `RDN_ASRC_CH_RATIO), value);
+    if ((value > 32'h6AAA_AAAA + 32'd64) || (value < 32'h6AAA_AAAA - 32'd64)) begin
+      errors++;
+      $display("ERROR: ratio 0x%08x after relock, expected near 0x6aaaaaaa", value);
     end
 
     // ------------------------------------------------------------------------

@@ -533,12 +533,15 @@ Module                  Contents
                         parity error log, interrupt
 ``rdn_asrc_events``     cycle count, rate generators, source stage and the
                         two-entry event queue of every channel
-``rdn_asrc_proc``       event processor: channel state, loss checks, phase
-                        detector, loop, lock detection, gain ramp,
-                        acquisition, buffer clearing and job issue
+``rdn_asrc_proc``       event processor: working copy of one channel,
+                        event sequence, loss and drop handling, lock
+                        decision, buffer clearing and job issue
+``rdn_asrc_store``      per-channel state records, busy and clearing flags,
+                        round-robin channel choice, register view
+``rdn_asrc_acq``        form choice and acquisition step ``S0``
 ``rdn_asrc_div``        shared fraction divider, two quotient bits a cycle
 ``rdn_asrc_loop``       loop, loss-check and gain-ramp arithmetic of the
-                        processor
+                        processor, with the registers of its steps
 ``rdn_asrc_sched``      job scheduler over the two lanes
 ``rdn_asrc_lane``       one MAC lane with its job sequencer (two instances)
 ``rdn_asrc_mac``        five-stage multiply-accumulate pipeline of a lane
@@ -559,17 +562,28 @@ in a source stage and then routed, by ``IN_SRC`` and ``OUT_SRC``, into the
 queue of every active channel. A channel that is disabled or in reset keeps
 its queue empty.
 
-The event processor serves one event at a time. It picks, round robin, a
-channel that has a queued event or a pending buffer clear and no job in
-flight, copies the channel's state into working registers, runs the steps
+Each queue entry carries two flags besides the kind and the timestamp. The
+input FIFOs count, per channel, the samples already given to queued or
+running input events. An input event is queued in the cycle after its
+arrival, when the FIFO count holds every sample accepted up to the arrival
+cycle, and it is marked as given a sample when the count exceeds the given
+samples. The processor pops the FIFO only for an event marked so. The
+second flag marks the first event queued after a drop on that channel.
+
+The event processor serves one event at a time. The state store picks,
+round robin, a channel that has a queued event or a pending buffer clear
+and no job in flight. The processor copies the channel's record into
+working registers, runs the steps
 of section `Processing an event`_ over several cycles and writes the state
 back in one cycle at the end. Because a channel is picked only when its
 previous job has ended, the jobs of a channel run in event order and a
 buffer write of the processor never overtakes a job of the same channel.
-The two divisions of the unit (the phase detector fraction and the
-acquisition step ``S0``) share one divider, which is started by the
-processor and gives 26 quotient bits in thirteen cycles, of which the
-lowest is dropped.
+The divisions of the unit (the phase detector fraction, and ``R0`` and
+``S0`` of the form choice) share one divider, which is started by the
+processor or the form choice and gives 26 quotient bits in thirteen
+cycles, of which the lowest is dropped. The form choice multiplies
+``R0 - 2^23`` by ``EDGE`` / 16 = 1,125 as five shifted additions and
+compares the result, shifted right by 20, with ``Tin``.
 
 An entry into WAIT marks the channel's buffer for clearing. The processor
 clears the 64 entries at once when an input event finds the output events
@@ -602,7 +616,9 @@ shift, update       2        ``e >>> ki`` and ``e >>> kp`` registered, then
 range, lock         2        range and threshold compares registered, then
                              the lock state change
 sample, job         1 to 3   gain step, job issue or direct push of zero
-count, choose       3 to 16  WAIT only, with the divider for ``S0``
+count, choose       3 to 42  WAIT only: one division, or below one a
+                             division, the threshold product in five
+                             additions and a second division
 store               1        write-back, status events
 ==================  =======  ==============================================
 
@@ -676,7 +692,8 @@ The sample FIFOs are flip-flops, four entries per channel and direction.
 An input entry holds the 32-bit endpoint word and its parity, and an output
 entry the 24-bit sample and its parity. An output group offers the head of
 each channel's FIFO from a register and pops it when the DMA takes the
-sample.
+sample. The offered word is masked with the channel's activity, so a
+channel put in reset sends zero from the acknowledge cycle.
 
 Choices left open by the arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -703,20 +720,14 @@ sum alone exceeds the 2,778 ps period. The loop update is split so that
 each cycle holds one shift or one sum, and the range and threshold compares
 are registered before the lock decision.
 
-The converter meets the 2,778 ps period at the slow corner in ``make
-synth``, with no failing endpoint. Its worst path, listed below, starts at
-the event kind register of the processor, which selects the other side's
-timestamps for the gap of the loss check, and ends after the 32-bit gap
-subtraction.
-
-==================  ===================================================
-Item                Value
-==================  ===================================================
-start               ``u_asrc.u_proc.output_reg``
-end                 ``u_asrc.u_proc.gap_reg[30]``
-logic depth         43
-slack               +124.5 ps
-==================  ===================================================
+The last run of ``make synth`` that included the converter was made before
+the processor was split and before the form choice below one, the drop
+marks, the given-sample count and the masked output slot were added. In
+that run the converter met the 2,778 ps period at the slow corner with no
+failing endpoint, and its worst path ran from the processor's event kind
+register through the 32-bit gap subtraction of the loss check, with a
+logic depth of 43 and a slack of +124.5 ps. The design as it stands has not
+been synthesized.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -2,23 +2,42 @@
 # m35.sby : equivalence proof of converter fault m35
 # =============================================================================
 # Run by scripts/mutants.py in the copy that holds the fault, with the
-# unchanged lane under gold/. Both lanes start with a reset cycle and take
-# the same inputs. Every control output must match in every later cycle, and
-# each bus wherever its strobe is high.
+# unchanged lane under gold/. The fault changes the reset value of the tap
+# parity flags, which a job clears when it starts. Each lane is wrapped so
+# that it shows the flags only outside L_IDLE, its write data only with
+# wr_req and its error address only with err_valid. The equivalence passes
+# match every other register, memory word, wire and output of the two
+# wrappers by name and prove them equal by induction, from equal states and
+# through resets. The flags and the wires that carry them unmasked are left
+# unmatched. The script stops with an error unless every matched signal is
+# proven, so PASS means the outputs are equal in every cycle.
 
 [options]
 mode prove
-timeout 3000
 
 [engines]
-abc pdr
+smtbmc
 
 [script]
 read_verilog -I. rdn_asrc_lane_gold.v
 rename rdn_asrc_lane rdn_asrc_lane_gold
 read_verilog -I. rdn_asrc_lane.v rdn_asrc_mac.v rdn_asrc_coef.v rdn_asrc_add.v
-read_verilog -formal -sv m35_miter.sv
-prep -flatten -top m35_miter
+proc
+expose rdn_asrc_lane_gold/state_reg rdn_asrc_lane_gold/bad_reg
+expose rdn_asrc_lane/state_reg rdn_asrc_lane/bad_reg
+read_verilog m35_wrap.v
+hierarchy -check
+proc
+flatten m35_gold_wrap m35_gate_wrap
+memory
+opt_clean
+equiv_make -blacklist m35_unmatched.txt m35_gold_wrap m35_gate_wrap equiv
+hierarchy -top equiv
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
+equiv_remove
+opt_clean
 
 [files]
 rdn_asrc_regs.vh rtl/include/rdn_asrc_regs.vh
@@ -27,4 +46,5 @@ rdn_asrc_lane.v rtl/asrc/rdn_asrc_lane.v
 rdn_asrc_mac.v rtl/asrc/rdn_asrc_mac.v
 rdn_asrc_coef.v rtl/asrc/rdn_asrc_coef.v
 rdn_asrc_add.v rtl/asrc/rdn_asrc_add.v
-m35_miter.sv dv/mutants/m35_miter.sv
+m35_wrap.v dv/mutants/m35_wrap.v
+m35_unmatched.txt dv/mutants/m35_unmatched.txt

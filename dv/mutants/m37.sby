@@ -2,23 +2,35 @@
 # m37.sby : equivalence proof of converter fault m37
 # =============================================================================
 # Run by scripts/mutants.py in the copy that holds the fault, with the
-# unchanged lane under gold/. Both lanes start with a reset cycle and take
-# the same inputs. Every control output must match in every later cycle, and
-# each bus wherever its strobe is high.
+# unchanged lane under gold/. The equivalence passes match every register,
+# memory word, wire and output of the two lanes by name and prove them equal
+# by induction, from equal states. The lane's op_load wire alone is left
+# unmatched, because the fault changes its default, which the MAC takes only
+# with op_valid. The script stops with an error unless every matched signal
+# is proven, so PASS means the outputs are equal in every cycle.
 
 [options]
 mode prove
-timeout 3000
 
 [engines]
-abc pdr
+smtbmc
 
 [script]
 read_verilog -I. rdn_asrc_lane_gold.v
-rename rdn_asrc_lane rdn_asrc_lane_gold
+rename rdn_asrc_lane gold
 read_verilog -I. rdn_asrc_lane.v rdn_asrc_mac.v rdn_asrc_coef.v rdn_asrc_add.v
-read_verilog -formal -sv m37_miter.sv
-prep -flatten -top m37_miter
+rename rdn_asrc_lane gate
+proc
+flatten gold gate
+memory
+opt_clean
+equiv_make -blacklist m37_unmatched.txt gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
+equiv_remove
+opt_clean
 
 [files]
 rdn_asrc_regs.vh rtl/include/rdn_asrc_regs.vh
@@ -27,4 +39,4 @@ rdn_asrc_lane.v rtl/asrc/rdn_asrc_lane.v
 rdn_asrc_mac.v rtl/asrc/rdn_asrc_mac.v
 rdn_asrc_coef.v rtl/asrc/rdn_asrc_coef.v
 rdn_asrc_add.v rtl/asrc/rdn_asrc_add.v
-m37_miter.sv dv/mutants/m37_miter.sv
+m37_unmatched.txt dv/mutants/m37_unmatched.txt

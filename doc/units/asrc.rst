@@ -189,8 +189,10 @@ the integer part it sends an event stamped with that count and adds the
 current ``GEN_PERIOD[g]`` / 256 to the next time. Periods below 1,024
 cycles are not supported.
 
-The cycle count is zero in the first cycle after ``rst_n`` is released and
-adds one every cycle, like the ports' timestamps. A write of
+The cycle count is zero in the first cycle after the converter's ``rst_n``
+is released and adds one every cycle. That ``rst_n`` is the output of the
+core-domain reset synchronizer, which rises two cycles after the top-level
+``rst_n``. The ports' frame timestamps count from the same cycle. A write of
 ``ASRC_CTRL`` takes effect in the cycle in which the converter acknowledges
 it on the register bus. A generator enabled by the write reads the count of
 that cycle for its first event time. A generator disabled by the write

@@ -1386,8 +1386,8 @@ Model replay
 
 The testbench records at the ports of ``u_asrc`` every frame event with
 its ``frame_time``, every register write that the converter acknowledges
-without error, and every sample taken on an input or output group, each
-with its cycle. After the program's end trap and a drain of 60,000 cycles
+without error, every sample taken on an input or output group and the
+first cycle with the converter's ``rst_n`` high, each with its cycle. After the program's end trap and a drain of 60,000 cycles
 it closes the trace and runs ``dv/asrc_top/asrc_replay.py`` with
 ``$system``. The replay feeds the model the events, writes and input
 samples in the order of their cycles and writes the model's output frames,
@@ -1411,8 +1411,11 @@ The events of the generators do not appear at the ports of the converter.
 The model makes them from the ``GEN_PERIOD`` and ``GEN_EN`` writes seen at
 the converter: a generator enabled by a write reads the cycle count of the
 write's acknowledge, and an event reaches the channel queues in the cycle
-in which the count equals its time. The count is zero in the first cycle
-after ``rst_n``, which is cycle zero of the trace.
+in which the count equals its time. The count, like the ports' frame
+timestamps, is zero in the first cycle after the converter's own ``rst_n``
+is released. That reset comes from the core-domain synchronizer, and the
+testbench records its first cycle in the trace. In the runs below it is
+trace cycle 2.
 
 The replay fails the run on any differing sample, on an input sample taken
 within 80 cycles after a channel was enabled or released (its clearing),

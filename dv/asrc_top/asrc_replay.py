@@ -12,6 +12,7 @@ Trace lines (hex fields, cycles from the release of rst_n):
     W cycle addr data       register write acknowledged without error
     I cycle group data par  input sample taken by a group
     O cycle group data par  output sample taken from a group
+    R cycle                 first cycle in which the converter's rst_n is high
 
 Every item is replayed in the cycle the trace gives it, in the order
 register writes, input samples, output samples, events. A register write
@@ -25,8 +26,9 @@ Rate generator events do not appear at the converter's ports. The model
 makes them from the GEN_PERIOD and GEN_EN writes: a generator enabled by
 a write reads the cycle count of the write's acknowledge, and an event
 reaches the channel queues in the cycle in which the count equals its
-time. The count is zero in the first cycle after rst_n, which is trace
-cycle zero.
+time. The count is zero in the first cycle after the converter's rst_n is
+released, the cycle of the R line, and the ports' timestamps count from
+the same cycle.
 
 An input sample taken while a channel that has just been enabled or
 released clears its buffer depends on timing the specification leaves
@@ -52,7 +54,7 @@ MAX_REPORTS = 12
 
 
 # order of the items of one cycle
-ORDER = {"W": 0, "I": 1, "O": 2, "E": 3}
+ORDER = {"R": 0, "W": 1, "I": 2, "O": 3, "E": 4}
 
 
 class Replay:
@@ -95,6 +97,8 @@ class Replay:
                         items.append((int(fields[1]), ORDER[kind], kind, int(fields[2]), int(fields[3], 16)))
                     elif kind == "W" and len(fields) == 4:
                         items.append((int(fields[1]), ORDER[kind], kind, int(fields[2], 16), int(fields[3], 16)))
+                    elif kind == "R" and len(fields) == 2:
+                        items.append((int(fields[1]), ORDER[kind], kind, 0, 0))
                     elif kind in ("I", "O") and len(fields) == 5:
                         items.append((int(fields[1]), ORDER[kind], kind, int(fields[2]),
                                       (int(fields[3], 16), int(fields[4]))))
@@ -141,9 +145,15 @@ class Replay:
         """Events of the rate generators from the model, as source 4 + g. A
         write of ASRC_CTRL acts at the count of its acknowledge cycle, and
         a generator it disables still sends an event at that count."""
+        released = [cycle for cycle, _, kind, _, _ in items if kind == "R"]
+        if len(released) != 1:
+            self.problem("the trace gives %d cycles for the converter's reset release" % len(released))
+            return []
+        base = released[0]
         timing = asrc_model.Unit()
         counts = []
-        for cycle, _, kind, addr, data in items:
+        for trace_cycle, _, kind, addr, data in items:
+            cycle = trace_cycle - base
             offset = addr & WINDOW_MASK
             if kind != "W" or not (offset == 0x000 or 0x010 <= offset < 0x020):
                 continue
@@ -156,9 +166,9 @@ class Replay:
                         self.problem("generator %d starts with period %#x, below 1,024 cycles"
                                      % (generator, timing.gen_period[generator]))
                 timing.start_generators(cycle)
-        counts += timing.generator_events(items[-1][0])
+        counts += timing.generator_events(items[-1][0] - base)
         self.generated = len(counts)
-        return [(count, ORDER["E"], "E", source, count) for count, source in counts]
+        return [(count + base, ORDER["E"], "E", source, count) for count, source in counts]
 
     def run(self, items):
         if self.uses_generators(items):
@@ -177,7 +187,7 @@ class Replay:
                     self.take_input(cycle, field, value)
                 elif kind == "O":
                     self.give_output(cycle, field, value)
-                else:
+                elif kind == "E":
                     stamps[field] = value
                 index += 1
             if stamps:

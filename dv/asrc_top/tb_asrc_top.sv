@@ -334,6 +334,7 @@ module tb_asrc_top;
   wire [31:0]  asrc_rb_wdata    = dut.u_asrc.rb_wdata;
   wire         asrc_rb_ack      = dut.u_asrc.rb_ack;
   wire         asrc_rb_err      = dut.u_asrc.rb_err;
+  wire         asrc_rst_n       = dut.u_asrc.rst_n;
 
   // ===========================================================================
   // State
@@ -445,6 +446,7 @@ module tb_asrc_top;
   //   W cycle addr data     register write acknowledged without error
   //   I cycle group data par   input sample taken
   //   O cycle group data par   output sample taken
+  //   R cycle                  first cycle with the converter's rst_n high
   logic [3:0]   out_valid_q;
   logic [3:0]   out_ready_q;
   logic [127:0] out_data_q;
@@ -465,7 +467,13 @@ module tb_asrc_top;
     end
   end
 
+  bit asrc_released;
+
   function automatic void record_cycle();
+    if (!asrc_released && asrc_rst_n === 1'b1) begin
+      $fdisplay(trace_fd, "R %0d", cycle);
+      asrc_released = 1;
+    end
     for (int p = 0; p < PORTS; p++) begin
       if (asrc_event[p] === 1'b1) begin
         $fdisplay(trace_fd, "E %0d %0d %08h", cycle, p, asrc_event_time[32*p+:32]);

@@ -1184,7 +1184,7 @@ Test                  What it shows
                       timestamp differences do not depend on the cycle in
                       which the enable takes effect
 ``tb_asrc_form``      a channel at 1,100-cycle periods in the direct form
-                      and one at 11,000 cycles in the transposed form, each
+                      and one at 9,100 cycles in the transposed form, each
                       drifting through a ratio of one, keep their form
 ``tb_asrc_smoke``     smoke test kept with the design
 ====================  =========================================================
@@ -1208,28 +1208,45 @@ Measurements
 ------------
 
 ``make asrc-measure`` runs the measurement testbenches and prints the
-figures below. THD+N is computed from the samples the RTL delivered for a
-1 kHz tone at -1 dBFS, converted from 44.1 to 48 kHz on asynchronous event
-clocks (input period 8,163.27 cycles, output period 7,500.02 cycles at
-360 MHz, timestamps rounded to whole cycles) with the loop locked by itself.
-The record is 16,384 output samples from output 2,048 on. The constant and
-the fundamental are fitted by least squares and removed, and the rest is
-integrated over 20 Hz to 20 kHz under a Kaiser window. The same input
-converted by SciPy's ``resample_poly(160, 147)`` with a Kaiser window of
-beta 14, by the model and by the ideal resampler cross-checks the method.
-The relock is counted in output events from the first input at the new rate
-to the interrupt of the lock.
+figures below. THD+N is computed from the samples the RTL delivered for
+tones at -1 dBFS on asynchronous event clocks with the loops locked by
+themselves. ``tb_asrc_thdn`` converts 1, 10 and 19 kHz from 44.1 to 48 kHz
+on channels 0 to 2 (input period 8,163.27 cycles, output period 7,500.02
+cycles at 360 MHz) and the same tones from 48 to 44.1 kHz on channels 4 to
+6, with the event times rounded to whole cycles. ``tb_asrc_thdn_high``
+converts 1 kHz from 96 and from 192 kHz to 48 kHz, with the output clock
+100 ppm fast so that the step of the 192 kHz channel stays inside the
+rated range. The record is 16,384 output samples from output 2,048 on
+(4,096 in ``tb_asrc_thdn_high``). The constant and the fundamental are
+fitted by least squares and removed, and the rest is integrated over
+20 Hz to 20 kHz under a Kaiser window. The same input converted by SciPy's
+``resample_poly`` (160/147 up, 147/160 down) with a Kaiser window of beta
+14, by the model and, upwards, by the ideal resampler cross-checks the
+method. Every RTL sample must equal the model's, or the run fails. The
+relock is counted in output events from the first input at the new rate to
+the interrupt of the lock.
 
-The figures measured by ``make asrc-measure`` are listed below.
+The figures measured by ``make asrc-measure`` are listed below. The 10 and
+19 kHz tones and the 96 and 192 kHz inputs have no target.
 
 =========================================  ====================  ==================
 Figure                                     Measured              Target
 =========================================  ====================  ==================
-THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,   -131.8 dB             below -115 dB
+THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,   @UP1@             below -115 dB
 20 Hz to 20 kHz, RTL
-Same input, bit-exact model                -131.8 dB
 Same input, ideal resampler                -145.7 dB
 Same input, ``resample_poly(160, 147)``    -142.5 dB
+THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz,   @DN1@             below -115 dB
+20 Hz to 20 kHz, RTL (direct form)
+Same input, ``resample_poly(147, 160)``    -141.5 dB
+THD+N, 10 kHz, 44.1 to 48 kHz, RTL         @UP10@
+THD+N, 19 kHz, 44.1 to 48 kHz, RTL         @UP19@
+THD+N, 10 kHz, 48 to 44.1 kHz, RTL         @DN10@
+THD+N, 19 kHz, 48 to 44.1 kHz, RTL         @DN19@
+THD+N, 1 kHz, 96 to 48 kHz, RTL            @H96@
+(transposed form)
+THD+N, 1 kHz, 192 to 48 kHz, RTL           @H192@
+(transposed form)
 Relock after a 44.1 to 48 kHz source       196 output samples    within 4,096
 change, first input at the new rate to     (4.08 ms)             output samples
 lock declared
@@ -1240,12 +1257,17 @@ MAC lane load, 16 channels at 96 kHz       11.52 % of two lanes  at most half of
 56,160, ``CYCLES`` 487,459)
 =========================================  ====================  ==================
 
-The RTL's samples of the THD+N run are identical to the model's. The relock
-is made of the unlock within a few samples of the change, the ramp to mute,
-the two periods measured in WAIT and 64 consecutive driving events inside
-the lock window. The ramp times come from the model, which the RTL matched
-sample by sample through the relock. The sixteen-channel test
-(``tb_asrc_full``) checks the lane load in every run as well.
+The RTL's samples of the THD+N runs are identical to the model's. A 48 kHz
+input takes the direct form down to an output of 44 kHz, so the 48 to
+44.1 kHz figure is that of the direct form, and the transposed form is
+measured only at 96 and 192 kHz. The 10 and 19 kHz figures are dominated
+by the interpolation filter's own response near the band edge, not by the
+arithmetic, because the model gives the same values. The relock is made of
+the unlock within a few samples of the change, the ramp to mute, the two
+periods measured in WAIT and 64 consecutive driving events inside the lock
+window. The ramp times come from the model, which the RTL matched sample
+by sample through the relock. The sixteen-channel test (``tb_asrc_full``)
+checks the lane load in every run as well.
 
 One-line faults
 ---------------

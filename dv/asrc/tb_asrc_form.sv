@@ -7,7 +7,7 @@
 module tb_asrc_form;
 
   localparam int CLK_HALF = 1389;
-  localparam int WATCHDOG_CYCLES = 20_000_000;
+  localparam int WATCHDOG_CYCLES = 24_000_000;
   localparam logic [19:0] WIN = 20'h09000;
 
   // ===========================================================================
@@ -311,13 +311,13 @@ module tb_asrc_form;
 
   // periods with eight fractional bits, 1,100 cycles and half a cycle
   // either side. The transposed form is taken near one only below an input
-  // of 40 kHz, so its case runs at 11,000 cycles, with ten times the step.
+  // of 40 kHz, so its case runs at 9,100 cycles and 1.5 cycles either side.
   localparam logic [31:0] NOMINAL = 32'd1100 << 8;
   localparam logic [31:0] SHORT = (32'd1100 << 8) - 32'd128;
   localparam logic [31:0] LONG = (32'd1100 << 8) + 32'd128;
-  localparam logic [31:0] SLOW = 32'd11000 << 8;
-  localparam logic [31:0] SLOW_SHORT = (32'd11000 << 8) - 32'd1280;
-  localparam logic [31:0] SLOW_LONG = (32'd11000 << 8) + 32'd1280;
+  localparam logic [31:0] SLOW = 32'd9100 << 8;
+  localparam logic [31:0] SLOW_SHORT = (32'd9100 << 8) - 32'd384;
+  localparam logic [31:0] SLOW_LONG = (32'd9100 << 8) + 32'd384;
 
   initial begin
     repeat (5) @(posedge clk);
@@ -334,7 +334,7 @@ module tb_asrc_form;
     // transposed form, acquired just below one, drifting above one
     start_channel(SLOW, SLOW_LONG);
     check_kept(1'b1, 20);
-    drift(SLOW_LONG, SLOW_SHORT, 32'd10);
+    drift(SLOW_LONG, SLOW_SHORT, 32'd16);
     check_samples();
     check_kept(1'b1, 20);
 

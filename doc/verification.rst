@@ -1272,21 +1272,21 @@ checks the lane load in every run as well.
 One-line faults
 ---------------
 
-Six one-line faults of the converter were drawn with
-``scripts/mutants.py`` and run against ``tb_asrc`` (``make mutants``). Three
-are caught (m32, m33 and m36). The row of m36 names the reset of
-``clear_resume_reg``, but the file has moved since the draw, and the runner
-applies the fault to the nearest line with the same text, which is the clear
-of that flag when a channel reset is taken. ``tb_asrc`` catches it there,
-because the channel reset never completes. The other three (m34, m35 and m37) pass
-``tb_asrc`` and every other converter test, in Verilator, in the four-state
-simulator and from a random start. They are listed as known survivors until a
-test catches them or they are shown equivalent.
+Six one-line faults of the converter are in the table of ``make
+mutants``. m32, m33 and m36 are caught by ``tb_asrc``. m35 and m37 are
+decided equivalent by the proofs ``m35.sby`` and ``m37.sby``, which ``make
+mutants`` runs. The line of m34 left the design when the event processor
+was split, and m38 (the fire condition of a rate generator in
+``rdn_asrc_events``) was drawn in its place. Its row names ``tb_asrc``,
+which enables no generator and is not expected to catch it, while
+``tb_asrc_gen`` runs all four generators and compares every sample. The
+proofs and m38 were not run for this section.
 
 Open items
 ----------
 
-* The faults m34, m35 and m37 are not caught (section `One-line faults`_).
+* Fault m38 has not been run against a test that enables a generator
+  (section `One-line faults`_).
 * The latency of 1,000 cycles is not measured. The tests keep to the event
   spacing that it assumes.
 * ``tb_asrc_evt`` overfills the queue with a burst of two cycles only, on

@@ -190,19 +190,19 @@ module rdn_asrc_proc #(
 
   wire               div_done;
   wire [ FRAC_W-1:0] quotient;
-  wire [ TIME_W-1:0] gap_reg;
-  wire [ TIME_W-1:0] period_reg;
-  wire               lost_reg;
-  wire [  POS_W-1:0] target_reg;
+  wire [ TIME_W-1:0] gap;
+  wire [ TIME_W-1:0] period;
+  wire               lost;
+  wire [  POS_W-1:0] target;
   wire [ TIME_W-1:0] phase;
   wire [  POS_W-1:0] pos_next;
   wire [ STEP_W-1:0] step_next;
-  wire               step_outside_reg;
-  wire               error_small_reg;
-  wire               error_large_reg;
+  wire               step_outside;
+  wire               error_small;
+  wire               error_large;
   wire [ GAIN_W-1:0] gain_stepped;
-  wire [ TIME_W-1:0] in_period_reg;
-  wire [ TIME_W-1:0] out_period_reg;
+  wire [ TIME_W-1:0] in_period;
+  wire [ TIME_W-1:0] out_period;
 
   rdn_asrc_loop u_loop (
       .clk             (clk),
@@ -237,19 +237,19 @@ module rdn_asrc_proc #(
       .pos             (pos_reg),
       .step            (step_reg),
       .gain            (gain_reg),
-      .gap_reg         (gap_reg),
-      .period_reg      (period_reg),
-      .lost_reg        (lost_reg),
-      .target_reg      (target_reg),
+      .gap_reg         (gap),
+      .period_reg      (period),
+      .lost_reg        (lost),
+      .target_reg      (target),
       .phase           (phase),
       .pos_next        (pos_next),
       .step_next       (step_next),
-      .step_outside_reg(step_outside_reg),
-      .error_small_reg (error_small_reg),
-      .error_large_reg (error_large_reg),
+      .step_outside_reg(step_outside),
+      .error_small_reg (error_small),
+      .error_large_reg (error_large),
       .gain_stepped    (gain_stepped),
-      .in_period_reg   (in_period_reg),
-      .out_period_reg  (out_period_reg)
+      .in_period_reg   (in_period),
+      .out_period_reg  (out_period)
   );
 
   // input sample given at arrival
@@ -284,8 +284,8 @@ module rdn_asrc_proc #(
 
   always @* begin
     div_start    = (pstate_reg == P_DETECT) || acq_div_start;
-    div_dividend = acq_div_start ? acq_dividend : gap_reg;
-    div_divisor  = acq_div_start ? acq_divisor : period_reg;
+    div_dividend = acq_div_start ? acq_dividend : gap;
+    div_divisor  = acq_div_start ? acq_divisor : period;
   end
 
   // ===========================================================================
@@ -300,8 +300,8 @@ module rdn_asrc_proc #(
       .clk         (clk),
       .rst_n       (rst_n),
       .start       ((pstate_reg == P_CHOOSE) && both_seen),
-      .in_period   (in_period_reg),
-      .out_period  (out_period_reg),
+      .in_period   (in_period),
+      .out_period  (out_period),
       .done        (acq_done),
       .form        (acq_form),
       .step        (acq_step),
@@ -511,7 +511,7 @@ module rdn_asrc_proc #(
               out_seen_reg    <= 2'd0;
               clear_after_reg <= 1'b1;
               pstate_reg      <= P_SAMPLE;
-            end else if (is_tracking && lost_reg) begin
+            end else if (is_tracking && lost) begin
               state_reg                      <= `RDN_ASRC_HOLD;
               status_bits[`RDN_ASRC_EV_LOSS] <= 1'b1;
               pstate_reg                     <= P_SAMPLE;
@@ -521,7 +521,7 @@ module rdn_asrc_proc #(
               pstate_reg <= P_SAMPLE;
             end
           end else begin
-            if (marked_reg || (is_running && lost_reg)) begin
+            if (marked_reg || (is_running && lost)) begin
               // the clearing must land before this sample is written
               state_reg                      <= `RDN_ASRC_WAIT;
               gain_reg                       <= {GAIN_W{1'b0}};
@@ -568,7 +568,7 @@ module rdn_asrc_proc #(
         // loop update
         P_PREDICT: begin
           if (!pos_valid_reg) begin
-            pos_reg       <= target_reg;
+            pos_reg       <= target;
             phase_reg     <= {TIME_W{1'b0}};
             pos_valid_reg <= 1'b1;
             pstate_reg    <= output_reg ? P_SAMPLE : P_JOB;
@@ -599,14 +599,14 @@ module rdn_asrc_proc #(
         // lock detection
         P_LOCK: begin
           if (is_acq) begin
-            if (step_outside_reg) begin
+            if (step_outside) begin
               state_reg                       <= `RDN_ASRC_WAIT;
               gain_reg                        <= {GAIN_W{1'b0}};
               in_seen_reg                     <= 2'd0;
               out_seen_reg                    <= 2'd0;
               clear_after_reg                 <= 1'b1;
               status_bits[`RDN_ASRC_EV_RANGE] <= 1'b1;
-            end else if (error_small_reg) begin
+            end else if (error_small) begin
               lock_cnt_reg <= lock_next;
               if (lock_next == cfg_lock_count) begin
                 state_reg                      <= `RDN_ASRC_LOCKED;
@@ -615,7 +615,7 @@ module rdn_asrc_proc #(
             end else begin
               lock_cnt_reg <= 8'd0;
             end
-          end else if (is_locked && (error_large_reg || step_outside_reg)) begin
+          end else if (is_locked && (error_large || step_outside)) begin
             state_reg                        <= `RDN_ASRC_MUTE;
             status_bits[`RDN_ASRC_EV_UNLOCK] <= 1'b1;
           end

@@ -1485,33 +1485,29 @@ fault outputs           ``fault_uncorrectable`` stays low
 Results
 -------
 
-The runs of ``make sim``, ``make sim4`` and ``make sim4 RANDINIT=1`` with
-``TB=asrc_top/tb_asrc_top`` and seed 1 are listed below. Each run takes
-about 897,000 cycles. The converter gives 112 frames on group 0, 124 on
-group 1 and 212 on group 2, all equal to the model, and the replay places
-219 generator events. The checks see about 395, 308 and 748 samples with
-sound at the converter and the same in DMEM, and about 330 and 224 on ports
-1 and 2. Times are the user CPU time of the simulator process, because the
-machine ran many other jobs at the time, and they varied by half between
-runs. They include the model replay, of
-about 1 s, and the four-state compile, but not the Verilator build of about
-2 minutes.
+The runs with ``TB=asrc_top/tb_asrc_top`` and seed 1 are listed below.
+The run takes about 980,000 cycles. The converter gives 112 frames on
+group 0, 133 on group 1 and 230 on group 2, all equal to the model, and
+the replay places 514 generator events. Channel 5 is stopped holding one
+sample for its group, and 11 of its positions are given zero while it is
+in reset. The checks see 400, 329 and 820 samples with sound at the
+converter, 400, 314 and 820 in DMEM, and 336 and 218 on ports 1 and 2.
+The CPU time is that of the simulator process, with the model replay, on
+a machine that ran many other jobs.
 
-====================================  ======  ========
-Run                                   Result  CPU time
-====================================  ======  ========
-Verilator, from reset                 pass    32 s
-four-state, from reset                pass    36 s
-four-state, random start              pass    22 s
-four-state, random start, seeds 2, 3  pass    not measured
-====================================  ======  ========
+====================================  ======  ===================================
+Run                                   Result  Note
+====================================  ======  ===================================
+Verilator, from reset                 pass    45 s of CPU time
+four-state, from reset                        not run on this design
+four-state, random start                      not run on this design
+====================================  ======  ===================================
 
-``scripts/run_tests.py`` runs the three runs of ``make test`` for this test
-alone, and all three pass on the merged design.
+Before the converter changes that this test checks, the replay found
+1,152 differing samples on the earlier program (the form of group 0 and
+the generator start), and that program never stopped a channel while it
+held a sample. The present program was not run on that design.
 
 ``make asrc-top-long`` runs ``audio_asrc_long`` in Verilator, with 250
-buffers played on each port (1,000 frames), outside ``make test``. It
-passes in 7,889,000 cycles and 312 s of CPU time. The converter gives
-1,016, 1,118 and 1,925 frames on groups 0 to 2, all equal to the model, with
-1,932 generator events and no unlock, and ports 1 and 2 play 3,948 and
-2,936 samples with sound that equal the model.
+buffers played on each port (1,000 frames), outside ``make test``. It has
+not been run on the present program and design.

@@ -1277,16 +1277,16 @@ mutants``. m32, m33 and m36 are caught by ``tb_asrc``. m35 and m37 are
 decided equivalent by the proofs ``m35.sby`` and ``m37.sby``, which ``make
 mutants`` runs. The line of m34 left the design when the event processor
 was split, and m38 (the fire condition of a rate generator in
-``rdn_asrc_events``) was drawn in its place. Its row names ``tb_asrc``,
-which enables no generator and is not expected to catch it, while
-``tb_asrc_gen`` runs all four generators and compares every sample. The
-proofs and m38 were not run for this section.
+``rdn_asrc_events``) was drawn in its place. It runs against
+``tb_asrc_gen``, which starts all four generators, stops them between two
+events and compares every sample, because ``tb_asrc`` enables no
+generator. The proofs and m38 were not run for this section.
 
 Open items
 ----------
 
-* Fault m38 has not been run against a test that enables a generator
-  (section `One-line faults`_).
+* Fault m38 and the proofs of m35 and m37 have not been run for this
+  section (section `One-line faults`_).
 * The latency of 1,000 cycles is not measured. The tests keep to the event
   spacing that it assumes.
 * ``tb_asrc_evt`` overfills the queue with a burst of two cycles only, on

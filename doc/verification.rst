@@ -1101,7 +1101,7 @@ reading wherever a test reached it.
 
 The model does not hold the event queue, because the processing time is
 not specified. A test that overfills a queue tells the model which events
-were dropped (section `Tests`_).
+were dropped (``tb_asrc_evt``, below).
 
 Stimulus and checks
 -------------------
@@ -1232,21 +1232,21 @@ The figures measured by ``make asrc-measure`` are listed below. The 10 and
 =========================================  ====================  ==================
 Figure                                     Measured              Target
 =========================================  ====================  ==================
-THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,   @UP1@             below -115 dB
+THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,   -131.8 dB             below -115 dB
 20 Hz to 20 kHz, RTL
 Same input, ideal resampler                -145.7 dB
 Same input, ``resample_poly(160, 147)``    -142.5 dB
-THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz,   @DN1@             below -115 dB
+THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz,   -132.6 dB             below -115 dB
 20 Hz to 20 kHz, RTL (direct form)
 Same input, ``resample_poly(147, 160)``    -141.5 dB
-THD+N, 10 kHz, 44.1 to 48 kHz, RTL         @UP10@
-THD+N, 19 kHz, 44.1 to 48 kHz, RTL         @UP19@
-THD+N, 10 kHz, 48 to 44.1 kHz, RTL         @DN10@
-THD+N, 19 kHz, 48 to 44.1 kHz, RTL         @DN19@
-THD+N, 1 kHz, 96 to 48 kHz, RTL            @H96@
-(transposed form)
-THD+N, 1 kHz, 192 to 48 kHz, RTL           @H192@
-(transposed form)
+THD+N, 10 kHz, 44.1 to 48 kHz, RTL         -51.7 dB
+THD+N, 19 kHz, 44.1 to 48 kHz, RTL         -26.5 dB
+THD+N, 10 kHz, 48 to 44.1 kHz, RTL         -52.9 dB
+THD+N, 19 kHz, 48 to 44.1 kHz, RTL         -17.9 dB
+THD+N, 1 kHz, 96 to 48 kHz, RTL            not run
+(transposed form), model                   -114.3 dB
+THD+N, 1 kHz, 192 to 48 kHz, RTL           not run
+(transposed form), model                   -113.3 dB
 Relock after a 44.1 to 48 kHz source       196 output samples    within 4,096
 change, first input at the new rate to     (4.08 ms)             output samples
 lock declared
@@ -1257,12 +1257,17 @@ MAC lane load, 16 channels at 96 kHz       11.52 % of two lanes  at most half of
 56,160, ``CYCLES`` 487,459)
 =========================================  ====================  ==================
 
-The RTL's samples of the THD+N runs are identical to the model's. A 48 kHz
-input takes the direct form down to an output of 44 kHz, so the 48 to
-44.1 kHz figure is that of the direct form, and the transposed form is
-measured only at 96 and 192 kHz. The 10 and 19 kHz figures are dominated
-by the interpolation filter's own response near the band edge, not by the
-arithmetic, because the model gives the same values. The relock is made of
+The RTL's samples of the ``tb_asrc_thdn`` run are identical to the
+model's. The run of ``tb_asrc_thdn_high`` was stopped before it ended,
+for lack of time on a loaded machine, so its two figures are the model's
+on the same input. A 48 kHz input takes the direct form down to an output
+of 44 kHz, so the 48 to 44.1 kHz figure is that of the direct form, and
+the transposed form is measured only at 96 and 192 kHz. Before the form
+rule was changed, the model gave -70.6 dB for the 48 to 44.1 kHz tone on
+the same input, in the transposed form. The cause of the low 10 and
+19 kHz figures, which the model gives as well, has not been analysed.
+The 1 kHz figures and the relock come from one run each at seed 1. The
+relock is made of
 the unlock within a few samples of the change, the ramp to mute, the two
 periods measured in WAIT and 64 consecutive driving events inside the lock
 window. The ramp times come from the model, which the RTL matched sample

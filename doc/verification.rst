@@ -1285,12 +1285,15 @@ was split, and m38 (the fire condition of a rate generator in
 ``rdn_asrc_events``) was drawn in its place. It runs against
 ``tb_asrc_gen``, which starts all four generators, stops them between two
 events and compares every sample, because ``tb_asrc`` enables no
-generator. The proofs and m38 were not run for this section.
+generator. Applied to a copy of the design, m38 fails ``tb_asrc_gen`` in
+Verilator with 57 differences, the first a ``CH_STATUS`` read. The proofs
+of m35 and m37 and the run of ``make mutants`` were not repeated for this
+section.
 
 Open items
 ----------
 
-* Fault m38 and the proofs of m35 and m37 have not been run for this
+* ``make mutants`` has not been run on the present design for this
   section (section `One-line faults`_).
 * The latency of 1,000 cycles is not measured. The tests keep to the event
   spacing that it assumes.

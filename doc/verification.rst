@@ -1066,9 +1066,11 @@ The models and scripts are listed below. They use NumPy 2.4.6 and SciPy
 File                           Function
 =============================  ==============================================
 ``dv/asrc/asrc_model.py``      bit-exact channel model: states, loop, both
-                               filter forms, gain ramp, FIFOs with parity,
-                               status, counters and rate generators; takes
-                               the events in the order they reach the unit
+                               filter forms and their choice, gain ramp,
+                               FIFOs with parity, status, counters, rate
+                               generators and events dropped by a full
+                               queue; takes the events in the order they
+                               reach the unit
 ``dv/asrc/asrc_ideal.py``      double-precision band-limited resampler from
                                the event times, with the converter's delay
 ``dv/asrc/asrc_thdn.py``       THD+N over 20 Hz to 20 kHz and the SciPy
@@ -1094,6 +1096,12 @@ reading wherever a test reached it.
   the last emptying.
 * ``CH_SAMPLES`` counts the samples that entered the output FIFO.
 * The event bits of ``CH_STATUS`` survive a channel reset.
+* A marked output event (the first event queued after a drop) enters WAIT
+  and counts in WAIT, like an event that enters WAIT by a lost input.
+
+The model does not hold the event queue, because the processing time is
+not specified. A test that overfills a queue tells the model which events
+were dropped (``tb_asrc_evt``, below).
 
 Stimulus and checks
 -------------------
@@ -1128,18 +1136,20 @@ listed below. The rate given is output over input.
 ====================  =========================================================
 Test                  What it shows
 ====================  =========================================================
-``tb_asrc``           groups at 160/147 and 147/160; a flipped sample buffer
-                      entry in each form, an input sample with bad parity
-                      and a flipped output FIFO entry; overflow while a
-                      group's output is stalled; underrun while its feed is
-                      stopped; input events that stop and come back (HOLD,
-                      LOSS, relock); a channel reset in mid-stream, with
-                      error answers while in reset and clearing, and a read
-                      in the first cycle the bus allows after it ends; bus
-                      errors at offsets that hold no register
-``tb_asrc_ratios``    ratios 160/147, 147/160, 4 and 1/4, each on a group of
-                      a 1 kHz tone, white noise at full scale, a 7 kHz tone
-                      and a full-scale square wave
+``tb_asrc``           groups at 48/32 kHz and 32/48 kHz (transposed form);
+                      a flipped sample buffer entry in each form, an input
+                      sample with bad parity and a flipped output FIFO
+                      entry; overflow while a group's output is stalled;
+                      underrun while its feed is stopped; input events that
+                      stop and come back (HOLD, LOSS, relock); a channel
+                      reset in mid-stream, with error answers while in
+                      reset and clearing, and a read in the first cycle the
+                      bus allows after it ends; bus errors at offsets that
+                      hold no register
+``tb_asrc_ratios``    ratios 160/147 and 147/160 (both direct form), 4 and
+                      1/4 (transposed), each on a group of a 1 kHz tone,
+                      white noise at full scale, a 7 kHz tone and a
+                      full-scale square wave
 ``tb_asrc_random``    ratio one (both sources one port) and three random
                       ratios, at least one up and one down, random ramp step
                       and lock count
@@ -1151,15 +1161,42 @@ Test                  What it shows
                       another; a locked group whose ratio drifts from
                       1.00001 to 0.99999 with no mute, no event bit and no
                       interrupt while its step crosses one
-``tb_asrc_band``      a locked ratio drifting from one to 0.988, so that the
-                      step leaves the band and the channel mutes, acquires
-                      again in the transposed form and ramps up, beside the
-                      inverse pair, which stays locked
+``tb_asrc_band``      a pair at 32 kHz drifting from 0.9998 to 1.012: the
+                      transposed channel leaves its band above 1.005, mutes,
+                      acquires again in the direct form and ramps up, and
+                      the inverse pair stays locked in the direct form
+                      while its ratio crosses one
+``tb_asrc_edge``      the form threshold at a 48 kHz input (44 kHz out): a
+                      group acquired above it (direct) and one below it
+                      (transposed) drift across it while locked and keep
+                      their form with no event bit and no interrupt; a
+                      third group acquires 1.2 cycles of period below it
+                      in the transposed form (review case SR-1)
+``tb_asrc_lock``      ``LOCK_COUNT`` of zero: ``CH_STATUS`` and
+                      ``CH_PHASE`` read at the driving event before the
+                      256th in the window and after it
+``tb_asrc_evt``       ``EVT_OVF``: an input and an output event in one
+                      cycle and another pair in the next, first on one
+                      channel and then on all 16; the flag, the slips, the
+                      interrupt, zero samples until the channel has locked
+                      again and every sample after it
 ``tb_asrc_gen``       channels driven by the four rate generators, whose
                       timestamp differences do not depend on the cycle in
                       which the enable takes effect
+``tb_asrc_form``      a channel at 1,100-cycle periods in the direct form
+                      and one at 9,100 cycles in the transposed form, each
+                      drifting through a ratio of one, keep their form
 ``tb_asrc_smoke``     smoke test kept with the design
 ====================  =========================================================
+
+In ``tb_asrc_evt`` the processor may have taken the first event of the
+burst before the second pair arrives, in which case the channel keeps the
+second input and drops only the second output. At most one channel can do
+so, because the processor serves one event at a time. The inputs are
+constant, so both outcomes give the same samples and the same register
+values, except ``CH_COUNT``, whose slip count (one or two) is compared in
+bits 31:18 only after it has been cleared before the burst. The test does
+not show which channel dropped one event.
 
 ``tb_asrc`` first found that a stalled output group kept five samples of
 the channel at its first position, because the offered sample had left
@@ -1171,28 +1208,45 @@ Measurements
 ------------
 
 ``make asrc-measure`` runs the measurement testbenches and prints the
-figures below. THD+N is computed from the samples the RTL delivered for a
-1 kHz tone at -1 dBFS, converted from 44.1 to 48 kHz on asynchronous event
-clocks (input period 8,163.27 cycles, output period 7,500.02 cycles at
-360 MHz, timestamps rounded to whole cycles) with the loop locked by itself.
-The record is 16,384 output samples from output 2,048 on. The constant and
-the fundamental are fitted by least squares and removed, and the rest is
-integrated over 20 Hz to 20 kHz under a Kaiser window. The same input
-converted by SciPy's ``resample_poly(160, 147)`` with a Kaiser window of
-beta 14, by the model and by the ideal resampler cross-checks the method.
-The relock is counted in output events from the first input at the new rate
-to the interrupt of the lock.
+figures below. THD+N is computed from the samples the RTL delivered for
+tones at -1 dBFS on asynchronous event clocks with the loops locked by
+themselves. ``tb_asrc_thdn`` converts 1, 10 and 19 kHz from 44.1 to 48 kHz
+on channels 0 to 2 (input period 8,163.27 cycles, output period 7,500.02
+cycles at 360 MHz) and the same tones from 48 to 44.1 kHz on channels 4 to
+6, with the event times rounded to whole cycles. ``tb_asrc_thdn_high``
+converts 1 kHz from 96 and from 192 kHz to 48 kHz, with the output clock
+100 ppm fast so that the step of the 192 kHz channel stays inside the
+rated range. The record is 16,384 output samples from output 2,048 on
+(4,096 in ``tb_asrc_thdn_high``). The constant and the fundamental are
+fitted by least squares and removed, and the rest is integrated over
+20 Hz to 20 kHz under a Kaiser window. The same input converted by SciPy's
+``resample_poly`` (160/147 up, 147/160 down) with a Kaiser window of beta
+14, by the model and, upwards, by the ideal resampler cross-checks the
+method. Every RTL sample must equal the model's, or the run fails. The
+relock is counted in output events from the first input at the new rate to
+the interrupt of the lock.
 
-The figures measured by ``make asrc-measure`` are listed below.
+The figures measured by ``make asrc-measure`` are listed below. The 10 and
+19 kHz tones and the 96 and 192 kHz inputs have no target.
 
 =========================================  ====================  ==================
 Figure                                     Measured              Target
 =========================================  ====================  ==================
 THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,   -131.8 dB             below -115 dB
 20 Hz to 20 kHz, RTL
-Same input, bit-exact model                -131.8 dB
 Same input, ideal resampler                -145.7 dB
 Same input, ``resample_poly(160, 147)``    -142.5 dB
+THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz,   -132.6 dB             below -115 dB
+20 Hz to 20 kHz, RTL (direct form)
+Same input, ``resample_poly(147, 160)``    -141.5 dB
+THD+N, 10 kHz, 44.1 to 48 kHz, RTL         -51.7 dB
+THD+N, 19 kHz, 44.1 to 48 kHz, RTL         -26.5 dB
+THD+N, 10 kHz, 48 to 44.1 kHz, RTL         -52.9 dB
+THD+N, 19 kHz, 48 to 44.1 kHz, RTL         -17.9 dB
+THD+N, 1 kHz, 96 to 48 kHz, RTL            not run
+(transposed form), model                   -114.3 dB
+THD+N, 1 kHz, 192 to 48 kHz, RTL           not run
+(transposed form), model                   -113.3 dB
 Relock after a 44.1 to 48 kHz source       196 output samples    within 4,096
 change, first input at the new rate to     (4.08 ms)             output samples
 lock declared
@@ -1203,42 +1257,54 @@ MAC lane load, 16 channels at 96 kHz       11.52 % of two lanes  at most half of
 56,160, ``CYCLES`` 487,459)
 =========================================  ====================  ==================
 
-The RTL's samples of the THD+N run are identical to the model's. The relock
-is made of the unlock within a few samples of the change, the ramp to mute,
-the two periods measured in WAIT and 64 consecutive driving events inside
-the lock window. The ramp times come from the model, which the RTL matched
-sample by sample through the relock. The sixteen-channel test
-(``tb_asrc_full``) checks the lane load in every run as well.
+The RTL's samples of the ``tb_asrc_thdn`` run are identical to the
+model's. The run of ``tb_asrc_thdn_high`` was stopped before it ended,
+for lack of time on a loaded machine, so its two figures are the model's
+on the same input. A 48 kHz input takes the direct form down to an output
+of 44 kHz, so the 48 to 44.1 kHz figure is that of the direct form, and
+the transposed form is measured only at 96 and 192 kHz. Before the form
+rule was changed, the model gave -70.6 dB for the 48 to 44.1 kHz tone on
+the same input, in the transposed form. The cause of the low 10 and
+19 kHz figures, which the model gives as well, has not been analysed.
+The 1 kHz figures and the relock come from one run each at seed 1. The
+relock is made of
+the unlock within a few samples of the change, the ramp to mute, the two
+periods measured in WAIT and 64 consecutive driving events inside the lock
+window. The ramp times come from the model, which the RTL matched sample
+by sample through the relock. The sixteen-channel test (``tb_asrc_full``)
+checks the lane load in every run as well.
 
 One-line faults
 ---------------
 
-Six one-line faults of the converter were drawn with
-``scripts/mutants.py`` and run against ``tb_asrc`` (``make mutants``). Three
-are caught (m32, m33 and m36). The row of m36 names the reset of
-``clear_resume_reg``, but the file has moved since the draw, and the runner
-applies the fault to the nearest line with the same text, which is the clear
-of that flag when a channel reset is taken. ``tb_asrc`` catches it there,
-because the channel reset never completes. The other three (m34, m35 and m37) pass
-``tb_asrc`` and every other converter test, in Verilator, in the four-state
-simulator and from a random start. They are listed as known survivors until a
-test catches them or they are shown equivalent.
+Six one-line faults of the converter are in the table of ``make
+mutants``. m32, m33 and m36 are caught by ``tb_asrc``. m35 and m37 are
+decided equivalent by the proofs ``m35.sby`` and ``m37.sby``, which ``make
+mutants`` runs. The line of m34 left the design when the event processor
+was split, and m38 (the fire condition of a rate generator in
+``rdn_asrc_events``) was drawn in its place. It runs against
+``tb_asrc_gen``, which starts all four generators, stops them between two
+events and compares every sample, because ``tb_asrc`` enables no
+generator. Applied to a copy of the design, m38 fails ``tb_asrc_gen`` in
+Verilator with 57 differences, the first a ``CH_STATUS`` read. The proofs
+of m35 and m37 and the run of ``make mutants`` were not repeated for this
+section.
 
 Open items
 ----------
 
-* The faults m34, m35 and m37 are not caught (section `One-line faults`_).
+* ``make mutants`` has not been run on the present design for this
+  section (section `One-line faults`_).
 * The latency of 1,000 cycles is not measured. The tests keep to the event
   spacing that it assumes.
-* ``EVT_OVF`` (a full event queue) is not reached. Whether an event finds
-  the queue full depends on the processing time, which the converter
+* ``tb_asrc_evt`` overfills the queue with a burst of two cycles only, on
+  a channel whose inputs are constant, because which event of a longer
+  burst is dropped depends on the processing time, which the converter
   document does not fix.
-* The transposed form gives about -71 dB THD+N for a 1 kHz tone converted
-  from 48 to 44.1 kHz in the model, against about -132 dB for the direct
-  form at 44.1 to 48 kHz. The filter's stopband is deep only near whole
-  multiples of the rate, and the transposed form aliases the images that
-  lie near multiples of the input rate. No target applies to that
-  direction.
+* A channel reset is checked at the top level while its sample waits in
+  its output FIFO for the rest of the frame, and in ``tb_asrc`` with random
+  ready. A reset in the few cycles in which a whole frame is on offer at
+  the endpoint is not arranged by any test.
 
 End-to-end converter test
 =========================
@@ -1270,25 +1336,29 @@ Port  Mode and format                        Frame rate  Use
 0     slave, FSYNC one bit early, 16 slots   48 kHz      input and input events
       of 32 bits, RX slots 0 to 3 to                     of groups 0 to 2
       positions 0 to 3
-1     master, BCLK ``mclk`` / 4, 11 slots    46.545 kHz  output and output
+1     master, BCLK ``mclk`` / 4, 12 slots    42.667 kHz  output and output
       of 24 bits, TX slots 0 to 3                        events of group 0
-2     master, BCLK ``mclk`` / 2, 15 slots    51.2 kHz    output and output
-      of 32 bits, TX slots 0 to 3                        events of group 1
+2     master, BCLK ``mclk`` / 2, 15 slots    51.2 kHz    output of group 1
+      of 32 bits, TX slots 0 to 3
 ====  =====================================  ==========  ======================
 
 The source codec plays a tone of 700 + 1,300 s Hz at -2 dBFS in slot s,
 with the slot number in bits 7:0, which the converter must ignore. Group 0
-converts from 48 kHz to 46.545 kHz in the transposed form, group 1 to
+converts from 48 kHz to 42.667 kHz in the transposed form, group 1 to
 51.2 kHz and group 2 to 88.2 kHz in the direct form. Generator 0 runs with
-``GEN_PERIOD`` = 1,044,898, a period of 4,081.63 cycles. The converter
-channels are listed below.
+``GEN_PERIOD`` = 1,044,898, a period of 4,081.63 cycles. Generators 1 and 2
+run at the frame rate of port 2 (``GEN_PERIOD`` = 1,799,940, 7,031.02
+cycles), generator 1 started 3,500 cycles after generator 2. Channel 5
+therefore holds each of its samples for about half a period before
+channels 4 and 6 complete the frame of group 1. The converter channels are
+listed below.
 
 =========  ======  =======  ================================================
 Channel    IN_SRC  OUT_SRC  Operation
 =========  ======  =======  ================================================
 0 to 3     0       1        run for the whole test
-4 and 6    0       2        run for the whole test
-5          0       2        reset once 6 port 2 buffers are handed over,
+4 and 6    0       5        run for the whole test
+5          0       6        reset once 6 port 2 buffers are handed over,
                             released at 9, then acquires again
 7          0       2        enabled and held in reset for the whole test
 8 to 11    0       4        run for the whole test
@@ -1324,56 +1394,64 @@ runs dry later. The converter's input FIFOs stay full, so the input
 endpoints hold ``ready`` low for most of the run and the TX channels wait on
 them.
 
-The timing of the control writes is chosen so that the specification
-decides the result. The channel enables follow a change of port 0
-``RX_FRAMES``, which comes shortly after a port 0 frame event, so no input
-event meets them. The TX channels to the groups start 400 cycles later,
-after the channels have cleared. The reset and the release of channel 5
-are written 3,500 cycles after a change of ``RX_FRAMES``. The program ends
-when both output ports have played 24 buffers. It then checks that
-channels 0 to 6 and 8 to 11 read LOCKED and that ``CH_STATUS`` of channel 7
-answers with an error, and writes its result word.
+The channel enables follow a change of port 0 ``RX_FRAMES``, which comes
+shortly after a port 0 frame event. The TX channels to the groups start 400
+cycles later, after the channels have cleared, because the specification
+does not say whether a sample that reaches a group while one of its
+channels clears goes to that channel. The reset of channel 5 is written
+4,700 cycles after the DMA has moved a frame of group 1 (a change of DMA
+channel 5 ``CH_FRAMES``), about 1,500 cycles after the channel's generator
+2 event, while the sample of that event waits in its output FIFO for the
+frame. The release is written 3,500 cycles after a change of
+``RX_FRAMES``, so no input sample meets the clearing that follows. The
+program then polls ``CH_CTRL`` of channel 5 until ``RESET`` reads 0 and
+reads its ``CH_STATUS`` in the next access, which must answer without an
+error in WAIT. The program ends when both output ports have played 24
+buffers. It then checks that channels 0 to 6 and 8 to 11 read LOCKED and
+that ``CH_STATUS`` of channel 7 answers with an error, and writes its
+result word.
 
 Model replay
 ------------
 
 The testbench records at the ports of ``u_asrc`` every frame event with
 its ``frame_time``, every register write that the converter acknowledges
-without error, and every sample taken on an input or output group, each
-with its cycle. After the program's end trap and a drain of 60,000 cycles
+without error, every sample taken on an input or output group and the
+first cycle with the converter's ``rst_n`` high, each with its cycle. After the program's end trap and a drain of 60,000 cycles
 it closes the trace and runs ``dv/asrc_top/asrc_replay.py`` with
 ``$system``. The replay feeds the model the events, writes and input
 samples in the order of their cycles and writes the model's output frames,
 which the testbench reads back. It exits non-zero on any difference, so a
 mismatch fails the run in both simulators.
 
-The converter processes an event within 1,000 cycles of its arrival
-(Sample-Rate Converter, section Latency). The replay processes each event
-in its arrival cycle, after the samples taken in earlier cycles. This gives
-the converter's result whenever an input event finds its FIFO holding a
-sample taken before the event, or no sample taken within 1,000 cycles after
-it. An event, a sample or a frame within a few cycles of a ``CH_CTRL``
-write, and a sample within 80 cycles after one, depend on timing that the
-specification leaves open. They are reported and fail the run.
+The replay takes the items of one cycle in the order register writes,
+input samples, output samples, events. A write of ``CH_CTRL`` or
+``ASRC_CTRL`` takes effect in the cycle the converter acknowledges it, an
+input event is given the samples its group accepted in or before its
+arrival cycle, and a channel that is not active gives zero at its position
+from the cycle of the write, also inside a frame already on offer
+(Sample-Rate Converter, sections Sources, Order and queue, and Sample FIFOs
+and group endpoints). Each output sample is therefore decided in the cycle
+the DMA takes it, and the model gives one outcome for every sample: the
+first input event of channel 5 after its release finds its FIFO empty
+exactly when no sample of the channel was accepted in or before its
+arrival cycle.
 
-One such case can't be avoided. Channel 5 finds its input FIFO empty at its
-first input event after the release, and its first sample arrives only when
-channels 4 and 6 have popped theirs for that event. Whether channel 5 pops
-that sample or underflows depends on the order in which the converter
-serves the channels, which the specification does not give. The replay
-takes it as an underflow first and, if any frame then differs, as a pop.
-The run passes when one of the two matches every frame, and the log names
-the one that matched. In the runs below the underflow matched.
+The events of the generators do not appear at the ports of the converter.
+The model makes them from the ``GEN_PERIOD`` and ``GEN_EN`` writes seen at
+the converter: a generator enabled by a write reads the cycle count of the
+write's acknowledge, and an event reaches the channel queues in the cycle
+in which the count equals its time. The count, like the ports' frame
+timestamps, is zero in the first cycle after the converter's own ``rst_n``
+is released. That reset comes from the core-domain synchronizer, and the
+testbench records its first cycle in the trace. In the runs below it is
+trace cycle 2.
 
-The events of generator 0 do not appear at the ports of the converter. The
-model makes them from the ``GEN_PERIOD`` and ``GEN_EN`` writes seen at the
-converter, and the replay takes them to reach the channel queues the same
-number of cycles after their timestamps as the port events do. The
-specification does not give the cycle at which an enabled generator reads
-the cycle count, so the replay tries the count of the cycle after the
-write's acknowledge first and then a few cycles around it. The run passes when one
-of them matches every frame, and the log names it. In the runs below the
-first one matched, and any other gives hundreds of differing samples.
+The replay fails the run on any differing sample, on an input sample taken
+within 80 cycles after a channel was enabled or released (its clearing),
+and when no channel was stopped while it held a sample for its group,
+which the reset of channel 5 must do. The log gives the samples held at
+each stop and the positions given zero.
 
 Checks
 ------
@@ -1415,36 +1493,32 @@ fault outputs           ``fault_uncorrectable`` stays low
 Results
 -------
 
-The runs of ``make sim``, ``make sim4`` and ``make sim4 RANDINIT=1`` with
-``TB=asrc_top/tb_asrc_top`` and seed 1 are listed below. Each run takes
-about 897,000 cycles. The converter gives 112 frames on group 0, 124 on
-group 1 and 212 on group 2, all equal to the model, and the replay places
-219 generator events. The checks see about 395, 308 and 748 samples with
-sound at the converter and the same in DMEM, and about 330 and 224 on ports
-1 and 2. Times are the user CPU time of the simulator process, because the
-machine ran many other jobs at the time, and they varied by half between
-runs. They include the model replay, of
-about 1 s, and the four-state compile, but not the Verilator build of about
-2 minutes.
+The runs with ``TB=asrc_top/tb_asrc_top`` and seed 1 are listed below.
+The run takes about 980,000 cycles. The converter gives 112 frames on
+group 0, 133 on group 1 and 230 on group 2, all equal to the model, and
+the replay places 514 generator events. Channel 5 is stopped holding one
+sample for its group, and 11 of its positions are given zero while it is
+in reset. The checks see 400, 329 and 820 samples with sound at the
+converter, 400, 314 and 820 in DMEM, and 336 and 218 on ports 1 and 2.
+The CPU time is that of the simulator process, with the model replay, on
+a machine that ran many other jobs.
 
-====================================  ======  ========
-Run                                   Result  CPU time
-====================================  ======  ========
-Verilator, from reset                 pass    32 s
-four-state, from reset                pass    36 s
-four-state, random start              pass    22 s
-four-state, random start, seeds 2, 3  pass    not measured
-====================================  ======  ========
+====================================  ======  ===================================
+Run                                   Result  Note
+====================================  ======  ===================================
+Verilator, from reset                 pass    45 s of CPU time
+four-state, from reset                        not run on this design
+four-state, random start                      not run on this design
+====================================  ======  ===================================
 
-``scripts/run_tests.py`` runs the three runs of ``make test`` for this test
-alone, and all three pass on the merged design.
+Before the converter changes that this test checks, the replay found
+1,152 differing samples on the earlier program (the form of group 0 and
+the generator start), and that program never stopped a channel while it
+held a sample. The present program was not run on that design.
 
 ``make asrc-top-long`` runs ``audio_asrc_long`` in Verilator, with 250
-buffers played on each port (1,000 frames), outside ``make test``. It
-passes in 7,889,000 cycles and 312 s of CPU time. The converter gives
-1,016, 1,118 and 1,925 frames on groups 0 to 2, all equal to the model, with
-1,932 generator events and no unlock, and ports 1 and 2 play 3,948 and
-2,936 samples with sound that equal the model.
+buffers played on each port (1,000 frames), outside ``make test``. It has
+not been run on the present program and design.
 
 Formal proofs
 =============

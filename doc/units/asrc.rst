@@ -740,9 +740,9 @@ direct form at 96 kHz on both sides, all driven by the same two rate
 generators, so that their events arrive in the same cycle. The THD+N
 figures were computed from the samples that the converter delivered in the
 THD+N testbench of ``make asrc-measure``, which also compares every sample
-with the bit-exact model. That run was stopped before its end, so the
-48 to 44.1 kHz record was taken over the last 16,384 of 17,964 samples
-instead of from sample 2,048.
+with the bit-exact model. That run was stopped before its end, with no
+mismatch reported up to the stop, so the 48 to 44.1 kHz record was taken
+over the last 16,384 of 17,964 samples instead of from sample 2,048.
 
 ==============================================  ============  =====================================
 Figure                                          Value         Measured by

@@ -201,6 +201,16 @@ void rdn_iss_reset(rdn_iss_t *iss, uint32_t boot_pc) {
   iss->forced_badaddr = 0;
 }
 
+void rdn_iss_chip_reset(rdn_iss_t *iss, uint32_t boot_pc) {
+  int i;
+  rdn_iss_reset(iss, boot_pc);
+  memset(iss->dmem, 0, RDN_DMEM_BYTES);
+  memset(iss->dmem_poison, 0, RDN_DMEM_BYTES / 8);
+  for (i = 0; i < RDN_CODE_FAULTS; i++) {
+    if (iss->code_faults[i].cause == RDN_CAUSE_FETCH_MC) iss->code_faults[i].count = 0;
+  }
+}
+
 void rdn_iss_set_mmio(rdn_iss_t *iss, rdn_mmio_fn fn, void *user) {
   iss->mmio = fn;
   iss->mmio_user = user;

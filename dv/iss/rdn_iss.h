@@ -134,6 +134,9 @@ typedef struct rdn_iss rdn_iss_t;
 rdn_iss_t *rdn_iss_new(int instance_id);
 void       rdn_iss_free(rdn_iss_t *iss);
 void       rdn_iss_reset(rdn_iss_t *iss, uint32_t boot_pc);
+/* rst_n: the core reset, DMEM zeroed by the walk with its poison, and the
+   poisoned code copies lost with the caches */
+void       rdn_iss_chip_reset(rdn_iss_t *iss, uint32_t boot_pc);
 void       rdn_iss_set_mmio(rdn_iss_t *iss, rdn_mmio_fn fn, void *user);
 
 /* memories: code in system memory, data in DMEM */

@@ -111,6 +111,12 @@ void iss_reset(int boot_pc) {
   queue_count = 0;
 }
 
+void iss_chip_reset(int boot_pc) {
+  if (model) rdn_iss_chip_reset(model, (uint32_t)boot_pc);
+  queue_head = 0;
+  queue_count = 0;
+}
+
 void iss_step(void) {
   rdn_iss_step(model, &record);
 }

@@ -711,6 +711,14 @@
     end
   endtask
 
+  // rst_n zeroes DMEM and empties both caches, so poisoned words and lines
+  // are gone, and the error logs are cleared
+  function automatic void inject_chip_reset();
+    inj_poisoned_words.delete();
+    inj_expected.delete();
+    mark_queue.delete();
+  endfunction
+
   // ===========================================================================
   // End of run
   // ===========================================================================

@@ -16,6 +16,7 @@ module tb_top;
   import "DPI-C" function int iss_init(input int instance_id);
   import "DPI-C" function int iss_load(input string path, input int data);
   import "DPI-C" function void iss_reset(input int boot_pc);
+  import "DPI-C" function void iss_chip_reset(input int boot_pc);
   import "DPI-C" function void iss_step();
   import "DPI-C" function int iss_interrupt();
   import "DPI-C" function void iss_mmio_push(input int write, input int addr, input int wdata,
@@ -672,7 +673,7 @@ module tb_top;
         match_divides();
 
         // the model restarts in the first soft-reset cycle, which traces no bundle
-        if (core_soft_reset === 1'b1 && core_soft_reset_q !== 1'b1) restart_model();
+        if (core_soft_reset === 1'b1 && core_soft_reset_q !== 1'b1) restart_model(1'b0);
       end
     end
   end
@@ -850,10 +851,16 @@ module tb_top;
     apb_write(`TB_CTRL_REG(`RDN_CTRL_CORE_CTRL), 32'h1 << `RDN_CTRL_CORE_RUN);
   endtask
 
-  // Everything in flight is dropped; committed state in the ISS is cleared
-  // the same way the core's is, and DMEM keeps its contents on both sides.
-  function automatic void restart_model();
-    iss_reset(boot_addr);
+  // Everything in flight is dropped and committed state in the ISS is
+  // cleared the same way the core's is. A soft reset keeps DMEM on both
+  // sides, and after rst_n the walk leaves it zero on both.
+  function automatic void restart_model(input bit chip);
+    if (chip) begin
+      iss_chip_reset(boot_addr);
+      inject_chip_reset();
+    end else begin
+      iss_reset(boot_addr);
+    end
     div_expected.delete();
     div_seen.delete();
     resets++;
@@ -869,7 +876,7 @@ module tb_top;
       lockstep_on = 0;
       rst_n <= 1'b0;
       repeat (10) @(posedge clk);
-      restart_model();
+      restart_model(1'b1);
       boot(1'b0);
     end
   endtask

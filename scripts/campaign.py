@@ -2,10 +2,11 @@
 # =============================================================================
 # campaign.py : error injection campaign over fixed seeds
 # =============================================================================
-"""Runs the injection programs (directed and random seeds) in tb_top in
-Verilator and in the four-state simulator, then sums the injection report
-lines of every run per array and class. Exits non-zero when a run fails or
-a report line is missing."""
+"""Runs the injection programs (directed, random seeds at marks, and random
+seeds at marks and random cycles) in tb_top in Verilator and in the
+four-state simulator, then sums the injection report lines of every run per
+array and class, and per trigger. Exits non-zero when a run fails or its
+summary line is missing."""
 
 import argparse
 import concurrent.futures
@@ -14,11 +15,13 @@ import re
 import subprocess
 import sys
 
-DIRECTED = ["inject_dmem", "inject_lock", "inject_straddle", "fetch_error"]
+DIRECTED = ["inject_dmem", "inject_lock", "inject_straddle", "inject_wrong_path", "fetch_error",
+            "prefetch_error"]
 SIMS = {"verilator": "sim-run", "four-state": "sim4"}
 REPORT = re.compile(r"^inject: (\S+)\s+(\S+)\s+injected (\d+), events checked (\d+), recovered (\d+)$")
 SUMMARY = re.compile(r"^inject: (\d+) marks, (\d+) injections, (\d+) skipped, (\d+) repeated events, "
                      r"DMEM banks ((?:\d+ ?){8})$")
+TRIGGER = re.compile(r"^inject: trigger (\S+)\s+injected (\d+), skipped (\d+)$")
 
 
 def make(args, log):
@@ -45,11 +48,13 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seeds", default="1")
+    parser.add_argument("--cycle-seeds", default="")
     parser.add_argument("--output", default="")
     args = parser.parse_args()
 
     build = os.path.relpath(args.build)
     cases = DIRECTED + ["inj_%s" % seed for seed in args.seeds.split()]
+    cases += ["injc_%s" % seed for seed in args.cycle_seeds.split()]
     os.makedirs(os.path.join(build, "campaign"), exist_ok=True)
     if not make(["sim-build", "TB=top/tb_top", "BUILD=" + build], os.path.join(build, "campaign", "build.log")):
         print("campaign: the Verilator build of tb_top failed")
@@ -61,6 +66,7 @@ def main():
         return 1
 
     totals = {}
+    triggers = {}
     banks = {sim: [0] * 8 for sim in SIMS}
     failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -71,7 +77,11 @@ def main():
             summary = [SUMMARY.match(line) for line in lines]
             reports = [match for match in reports if match]
             summary = [match for match in summary if match]
-            if not passed or not reports or not summary:
+            for match in filter(None, (TRIGGER.match(line) for line in lines)):
+                counts = triggers.setdefault((sim, match.group(1)), [0, 0])
+                counts[0] += int(match.group(2))
+                counts[1] += int(match.group(3))
+            if not passed or not summary:
                 failures.append("%s (%s): %s" % (case, sim, os.path.relpath(log)))
             for match in reports:
                 key = (sim, match.group(1), match.group(2))
@@ -86,6 +96,8 @@ def main():
                                                  "recovered")]
     for key in sorted(totals):
         lines.append("%-12s %-10s %-7s %9d %9d %9d" % (key + tuple(totals[key])))
+    for key in sorted(triggers):
+        lines.append("%-12s trigger %-7s injected %5d, skipped %5d" % (key + tuple(triggers[key])))
     for sim in SIMS:
         lines.append("%-12s DMEM injections per bank: %s" % (sim, " ".join(str(hits) for hits in banks[sim])))
     lines.append("%d runs, %d failed" % (len(cases) * len(SIMS), len(failures)))

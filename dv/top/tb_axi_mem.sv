@@ -69,6 +69,8 @@ module tb_axi_mem #(
   int unsigned outstanding_peak;
   int unsigned reordered;
   longint      read_sequence;
+  // read bursts per 64-byte line
+  int unsigned line_reads[bit [31:0]];
 
   // ===========================================================================
   // Storage
@@ -84,6 +86,15 @@ module tb_axi_mem #(
 
   function automatic void write_word(input bit [31:0] byte_addr, input bit [31:0] data);
     memory[byte_addr>>2] = data;
+  endfunction
+
+  function automatic int unsigned reads_of(input bit [31:0] line);
+    return line_reads.exists(line & ~32'h3F) ? line_reads[line & ~32'h3F] : 0;
+  endfunction
+
+  function automatic bit holds_line(input bit [31:0] line);
+    for (int i = 0; i < 16; i++) if (memory.exists((line >> 2) + i)) return 1;
+    return 0;
   endfunction
 
   function automatic int load_hex(input string path);
@@ -160,6 +171,8 @@ module tb_axi_mem #(
           error_count--;
           errors_sent++;
         end
+        if (line_reads.exists(s_axi_araddr & ~32'h3F)) line_reads[s_axi_araddr & ~32'h3F]++;
+        else line_reads[s_axi_araddr & ~32'h3F] = 1;
         burst.due      = cycle + $urandom_range(latency_max, latency_min);
         burst.order = read_sequence++;
         read_queue[s_axi_arid].push_back(burst);

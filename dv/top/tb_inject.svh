@@ -4,6 +4,7 @@
 // Included inside tb_top after the APB driver and the ISS imports.
 
 `include "tb_inject_paths.svh"
+`include "rdn_dma_regs.vh"
 
   import "DPI-C" function int iss_code_fault(input int base, input int bytes, input int cause,
                                              input int count);
@@ -48,7 +49,9 @@
   localparam int ARRAY_L2_TAG    = 4;
   localparam int ARRAY_DMEM      = 5;
   localparam int ARRAY_AXI       = 6;
-  localparam int ARRAYS          = 7;
+  localparam int ARRAY_SCRUB     = 7;
+  localparam int ARRAY_WRONG     = 8;
+  localparam int ARRAYS          = 9;
   localparam int CLASS_SINGLE    = 0;
   localparam int CLASS_DOUBLE    = 1;
 
@@ -69,6 +72,7 @@
     int          owner;
     bit          seen;
     bit          optional;
+    bit          any_request;
   } inj_event_t;
 
   typedef struct {
@@ -82,6 +86,7 @@
     int          events_left;
     bit          events_ok;
     longint      cycle;
+    int          trigger;
   } inj_record_t;
 
   typedef struct {
@@ -102,12 +107,53 @@
   int          inj_marks;
   int          inj_repeats;
   int          inj_skipped;
+  int          inj_tag_others;
+  // trigger of the injection being made, -1 for a program mark
+  int          inj_trigger;
+
+  // injection at random cycles
+  localparam int TRIGGER_TIME    = 0;
+  localparam int TRIGGER_FILL    = 1;
+  localparam int TRIGGER_REPAIR  = 2;
+  localparam int TRIGGER_DRAIN   = 3;
+  localparam int TRIGGER_DMA     = 4;
+  localparam int TRIGGER_SCRUB   = 5;
+  localparam int TRIGGERS        = 6;
+
+  localparam logic [31:0] SCRUB_AREA     = 32'h0003_0000;
+  localparam logic [31:0] SCRUB_AREA_END = 32'h0003_6000;
+  localparam int          SCRUB_INTERVAL = 200;
+  localparam int          COPY_CH        = 4;
+  localparam int          COPY_WORDS     = 16;
+  localparam int          COPY_JOBS      = 16;
+  localparam logic [31:0] COPY_SRC       = 32'h0003_8000;
+  localparam logic [31:0] COPY_RING      = 32'h0003_9000;
+  localparam logic [31:0] COPY_DST       = 32'h1000_0000;
+
+  bit          random_cycles;
+  int          cyc_pass;
+  int          cyc_function;
+  int          cyc_trigger;
+  int          cyc_countdown;
+  longint      cyc_wait;
+  longint      cyc_store_cycle;
+  int          cyc_store_bank;
+  int          cyc_skipped[TRIGGERS];
+  bit          cyc_repair;
+  int          cyc_repairs_missed;
+  int          axi_reads_open;
+  int          axi_writes_open;
   int          inj_bank_hits[8];
   int          inj_percent;
   int          inj_event_limit;
   // the program rewrites the target with a 64-bit store before it reads it,
   // so its event may or may not come
   bit          inj_optional;
+  // the poisoned line is fetched on a flushed path only: no machine check,
+  // and system memory must be read again for the refetch
+  bit          inj_wrong_path;
+  logic [31:0] refetch_lines[$];
+  int unsigned refetch_reads[$];
   logic [63:0] inj_rng_state;
 
   // the locked line of the last locked pair, for the lock check
@@ -185,6 +231,7 @@
     event_entry.owner      = inj_records.size() - 1;
     event_entry.seen       = 0;
     event_entry.optional   = inj_optional;
+    event_entry.any_request = 0;
     inj_expected.push_back(event_entry);
     if (!inj_optional) inj_records[inj_records.size() - 1].events_left++;
   endfunction
@@ -202,6 +249,7 @@
     record.events_left = 0;
     record.events_ok   = 1;
     record.cycle       = cycle;
+    record.trigger     = inj_trigger;
     inj_records.push_back(record);
     faults_allowed = 1;
   endfunction
@@ -383,6 +431,15 @@
           new_record(kind, ARRAY_L2_DATA, CLASS_SINGLE, line, 0);
           inj_l2_data_flip(bank, {set, 2'(way)}, first);
           expect_event(`RDN_ERR_L2_DATA, 0, entry_column(first, 64), 1, line, 32'hFFFF_FFFF);
+        end else if (inj_wrong_path) begin
+          second = (first + 1 + inj_random(71)) % 72;
+          new_record(kind, ARRAY_WRONG, CLASS_DOUBLE, line, 0);
+          inj_l2_data_flip(bank, {set, 2'(way)}, first);
+          inj_l2_data_flip(bank, {set, 2'(way)}, second);
+          expect_event(`RDN_ERR_L2_DATA, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, line,
+                       32'hFFFF_FFFF);
+          refetch_lines.push_back(line);
+          refetch_reads.push_back(u_memory.reads_of(line));
         end else begin
           second = (first + 1 + inj_random(71)) % 72;
           new_record(kind, ARRAY_L2_DATA, CLASS_DOUBLE, line, 1);
@@ -404,15 +461,16 @@
         if (kind == KIND_L2_TAG) begin
           new_record(kind, ARRAY_L2_TAG, CLASS_SINGLE, line, 0);
           inj_l2_tag_flip(way, set, first);
-          expect_event(`RDN_ERR_L2_TAG, 0, entry_column(first, 17), 1, line, 32'h0000_7FC0);
+          expect_event(`RDN_ERR_L2_TAG, 0, entry_column(first, 17), 1, line, 32'hFFFF_FFFF);
         end else begin
           second = (first + 1 + inj_random(24)) % 25;
           new_record(kind, ARRAY_L2_TAG, CLASS_DOUBLE, line, 0);
           inj_l2_tag_flip(way, set, first);
           inj_l2_tag_flip(way, set, second);
           expect_event(`RDN_ERR_L2_TAG, 1, entry_column(first, 17) ^ entry_column(second, 17), 1, line,
-                       32'h0000_7FC0);
+                       32'hFFFF_FFFF);
         end
+        inj_expected[inj_expected.size() - 1].any_request = 1;
       end
     endcase
   endtask
@@ -497,6 +555,20 @@
     endcase
   endfunction
 
+  // targets of a group whose function is none of count functions from first
+  function automatic void eligible_targets(input int group, input int first, input int count,
+                                           ref logic [31:0] eligible[$]);
+    eligible.delete();
+    foreach (inj_targets[group][i]) begin
+      int owner;
+      bit excluded;
+      owner    = inj_targets[group][i][2:0];
+      excluded = 0;
+      for (int k = 0; k < count; k++) if (first >= 0 && owner == (first + k) % inj_functions) excluded = 1;
+      if (!excluded) eligible.push_back({inj_targets[group][i][31:3], 3'b0});
+    end
+  endfunction
+
   // A random mark injects when nothing is outstanding, and not in the last
   // two passes, so every target is read again before the program ends. The
   // option names the next function called (plus one); its targets and those
@@ -514,12 +586,7 @@
     kind  = KIND_L1_DATA + inj_random(KIND_DMEM2);
     group = group_of(kind);
     next  = option - 1;
-    foreach (inj_targets[group][i]) begin
-      int owner;
-      owner = inj_targets[group][i][2:0];
-      if (option == 0 || (owner != next && owner != (next + 1) % inj_functions))
-        eligible.push_back({inj_targets[group][i][31:3], 3'b0});
-    end
+    eligible_targets(group, next, 2, eligible);
     ok = 0;
     for (int tries = 0; tries < 4 && !ok && eligible.size() != 0; tries++) begin
       inject_kind(kind, eligible[inj_random(eligible.size())], 0, ok);
@@ -546,6 +613,10 @@
       end
       return;
     end
+    if (iss_rec(REC_ST_N, 0) != 0) begin
+      cyc_store_cycle = cycle;
+      cyc_store_bank  = iss_rec(REC_ST_ADDR, 0) >> 3;
+    end
     if (iss_rec(REC_ST_N, 0) != 2 || iss_rec(REC_ST_ADDR, 0) != MAILBOX || iss_rec(REC_ST_ADDR, 1) != MAILBOX + 4) return;
     mark.kind_word = iss_rec(REC_ST_DATA_LO, 0);
     mark.addr      = iss_rec(REC_ST_DATA_LO, 1);
@@ -559,6 +630,8 @@
     bit ok;
     kind = mark.kind_word[7:0];
     if (kind == KIND_RANDOM) begin
+      cyc_pass     = mark.kind_word[23:16];
+      cyc_function = int'(mark.kind_word[15:8]) - 1;
       random_mark(mark.kind_word[23:16], mark.kind_word[15:8]);
     end else if (kind == KIND_LOCK_CHECK) begin
       logic [26:0] tag;
@@ -572,9 +645,11 @@
         $display("inject: locked line %08h valid and locked in L1 way %0d", lock_addr, lock_way);
       end
     end else if (kind < KINDS) begin
-      inj_optional = kind == KIND_DMEM2 && mark.kind_word[15:8] == 8'd1;
+      inj_optional   = kind == KIND_DMEM2 && mark.kind_word[15:8] == 8'd1;
+      inj_wrong_path = kind == KIND_L2_DATA2 && mark.kind_word[15:8] == 8'd2;
       inject_kind(kind, mark.addr, mark.kind_word[15:8], ok);
-      inj_optional = 0;
+      inj_optional   = 0;
+      inj_wrong_path = 0;
       if (!ok) begin
         $error("inject: kind %0d target %08h is not resident where expected", kind, mark.addr);
         test_failed = 1;
@@ -596,8 +671,27 @@
     return `RDN_ERR_LOG_BASE + 12'(source) * `RDN_ERR_LOG_STRIDE + `RDN_ERR_LOG_STATUS;
   endfunction
 
+  // A tag event names the request that read the set: an L1 request for a
+  // line of the image, a prefetch of the line after one, or a walker line.
+  // Each is a line address in the target's set.
+  function automatic bit request_of_set(input logic [31:0] addr, input logic [31:0] target);
+    return addr[5:0] == 6'd0 && addr[14:6] == target[14:6] &&
+           (u_memory.holds_line(addr) || u_memory.holds_line(addr - 32'd64));
+  endfunction
+
+  function automatic bit event_addr_ok(input inj_event_t expected, input logic [31:0] addr);
+    if ((addr & expected.addr_mask) == expected.addr) return 1;
+    if (expected.any_request && request_of_set(addr, expected.addr)) begin
+      inj_tag_others++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
   // an event of an injection already checked, reported again by a later read
   function automatic bit is_repeat(input int source, input logic [31:0] addr);
+    // each bus-error event stands for one answer that reached L1
+    if (source == `RDN_ERR_L2_BUS) return 0;
     foreach (inj_done[i]) begin
       if (inj_done[i].source == source && (addr & inj_done[i].addr_mask) == inj_done[i].addr) return 1;
     end
@@ -624,7 +718,7 @@
       apb_read(err_reg(log_status_reg(expected.source) + `RDN_ERR_LOG_ADDR), addr);
       apb_read(err_reg(`RDN_ERR_FAULT), fault);
       pin = expected.uncorr ? fault_uncorrectable : fault_correctable;
-      if ((addr & expected.addr_mask) != expected.addr || status[`RDN_ERR_LOG_UNCORR] != expected.uncorr ||
+      if (!event_addr_ok(expected, addr) || status[`RDN_ERR_LOG_UNCORR] != expected.uncorr ||
           (expected.check_synd && status[`RDN_ERR_LOG_SYND_F] != expected.synd)) begin
         if (is_repeat(expected.source, addr)) begin
           inj_repeats++;
@@ -675,10 +769,14 @@
 
   // the outstanding injection is settled once its events are checked and any
   // machine check it owes has been taken
+  // A repair trigger leaves two injections outstanding, so the last two are
+  // looked at.
   function automatic bit injection_settled();
-    if (inj_records.size() == 0) return 1;
-    return inj_records[inj_records.size() - 1].events_left == 0 &&
-           (!inj_records[inj_records.size() - 1].expect_mc || inj_records[inj_records.size() - 1].mc_taken);
+    for (int i = inj_records.size() - 2; i < inj_records.size(); i++) begin
+      if (i < 0) continue;
+      if (inj_records[i].events_left != 0 || (inj_records[i].expect_mc && !inj_records[i].mc_taken)) return 0;
+    end
+    return 1;
   endfunction
 
   task automatic inject_checker();
@@ -693,6 +791,7 @@
         waited = 0;
       end
       inj_active = !injection_settled();
+      if (random_cycles && bundles != 0 && !test_done && !test_failed) random_cycle_step();
       // the APB port is the boot sequence's until the first commit
       if (inj_expected.size() != 0 && bundles != 0 && !test_done && !test_failed) begin
         bit required;
@@ -715,9 +814,192 @@
   // are gone, and the error logs are cleared
   function automatic void inject_chip_reset();
     inj_poisoned_words.delete();
+    refetch_lines.delete();
+    refetch_reads.delete();
     inj_expected.delete();
     mark_queue.delete();
   endfunction
+
+
+  // ===========================================================================
+  // Injection at random cycles
+  // ===========================================================================
+  // Between two marks the program runs the function named by the last one.
+  // A target of that function or of the two after it may be read at any
+  // moment, so those are left out, and every other target is read only after
+  // the next marks, which makes the outcome the same as at a mark. The cycle
+  // is chosen by one of the triggers below, each seen at the ports, in the
+  // commit trace or in the error pins.
+  function automatic string trigger_name(input int trigger);
+    case (trigger)
+      TRIGGER_TIME:   return "time";
+      TRIGGER_FILL:   return "fill";
+      TRIGGER_REPAIR: return "repair";
+      TRIGGER_DRAIN:  return "drain";
+      TRIGGER_DMA:    return "dma";
+      default:        return "scrub";
+    endcase
+  endfunction
+
+  // bursts open on the AXI port: reads are fills, writes the DMA copy
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi_reads_open  <= 0;
+      axi_writes_open <= 0;
+    end else begin
+      axi_reads_open  <= axi_reads_open + (m_axi_arvalid && m_axi_arready) - (m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      axi_writes_open <= axi_writes_open + (m_axi_awvalid && m_axi_awready) - (m_axi_bvalid && m_axi_bready);
+    end
+  end
+
+  function automatic logic [19:0] dma_reg(input int channel, input logic [4:0] offset);
+    return {4'h0, `RDN_WIN_DMA, 12'(`RDN_DMA_CH_BASE + `RDN_DMA_CH_STRIDE * channel + 12'(offset))};
+  endfunction
+
+  function automatic logic [19:0] dmem_csr(input logic [11:0] offset);
+    return {4'h0, `RDN_WIN_DMEM_CSR, offset};
+  endfunction
+
+  // The scrubber walks an area that no program uses, and a copy channel
+  // moves an idle area to system memory, so both run beside the program.
+  task automatic inject_boot();
+    if (!random_cycles) return;
+    apb_write(dmem_csr(`RDN_DMEM_REG_SCRUB_INTERVAL), SCRUB_INTERVAL);
+    apb_write(dmem_csr(`RDN_DMEM_REG_SCRUB_POS), SCRUB_AREA >> 3);
+    apb_write(dmem_csr(`RDN_DMEM_REG_SCRUB_CTRL), 32'h1 << `RDN_DMEM_SCRUB_CTRL_EN);
+    for (int d = 0; d < 2; d++) begin
+      apb_write(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d), COPY_SRC);
+      apb_write(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d + 8), COPY_DST + 32'h1000 * d);
+      apb_write(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d + 12), 32'h0);
+    end
+    rearm_copy();
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_RING), COPY_RING);
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_M2M) << 2) | (32'(COPY_WORDS - 1) << 8));
+  endtask
+
+  task automatic rearm_copy();
+    for (int d = 0; d < 2; d++) begin
+      logic [31:0] word1;
+      apb_read(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d + 4), word1);
+      if (word1[`RDN_DMA_DESC_OWN]) continue;
+      apb_write(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d + 4),
+                COPY_JOBS | (32'(COPY_WORDS - 1) << 16) | (32'h1 << `RDN_DMA_DESC_OWN) |
+                (d == 1 ? 32'h1 << `RDN_DMA_DESC_WRAP : 32'h0));
+    end
+  endtask
+
+  // one of kinds first to last into a target left alone by the program
+  task automatic inject_program_target(input int first, input int last, input int bank, output bit ok);
+    int          kind;
+    int          group;
+    logic [31:0] eligible[$];
+    logic [31:0] same_bank[$];
+    kind = first + inj_random(last - first + 1);
+    group = group_of(kind);
+    eligible_targets(group, cyc_function, 3, eligible);
+    if (bank >= 0) begin
+      foreach (eligible[i]) if (eligible[i][5:3] == bank[2:0]) same_bank.push_back(eligible[i]);
+      if (same_bank.size() != 0) eligible = same_bank;
+    end
+    ok = 0;
+    for (int tries = 0; tries < 4 && !ok && eligible.size() != 0; tries++) begin
+      inject_kind(kind, eligible[inj_random(eligible.size())], 0, ok);
+    end
+  endtask
+
+  // a word a few places ahead of the scrubber walk
+  task automatic inject_scrub_target(output bit ok);
+    logic [31:0] position;
+    logic [31:0] word;
+    int          first;
+    int          second;
+    apb_read(dmem_csr(`RDN_DMEM_REG_SCRUB_POS), position);
+    word = {12'h0, position[14:0] + 15'(2 + inj_random(4)), 3'b0};
+    ok   = word >= SCRUB_AREA && word < SCRUB_AREA_END && dmem_matches(word);
+    if (!ok) return;
+    first = inj_random(72);
+    if (inj_random(2) == 0) begin
+      new_record(KIND_DMEM, ARRAY_SCRUB, CLASS_SINGLE, word, 0);
+      inj_dmem_flip(word[5:3], word[17:6], first);
+      expect_event(`RDN_ERR_DMEM_SCRUB, 0, entry_column(first, 64), 1, word, 32'hFFFF_FFF8);
+    end else begin
+      second = (first + 1 + inj_random(71)) % 72;
+      new_record(KIND_DMEM2, ARRAY_SCRUB, CLASS_DOUBLE, word, 0);
+      inj_dmem_flip(word[5:3], word[17:6], first);
+      inj_dmem_flip(word[5:3], word[17:6], second);
+      expect_event(`RDN_ERR_DMEM_SCRUB, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, word,
+                   32'hFFFF_FFF8);
+    end
+    $display("inject: cycle %0d scrubber word %08h, walk at %08h", cycle, word, {position[14:0], 3'b0});
+  endtask
+
+  task automatic random_cycle_step();
+    bit ok;
+    if (!inj_table_read || inj_passes == 0 || cyc_pass < 1 || cyc_pass > inj_passes - 3) return;
+    if (cyc_trigger < 0) begin
+      if (inj_active || cyc_repair) return;
+      if (cyc_countdown > 0) begin
+        cyc_countdown--;
+        return;
+      end
+      cyc_trigger = inj_random(TRIGGERS);
+      cyc_wait    = 0;
+    end
+    cyc_wait++;
+    if (inj_active || cyc_wait > 4000) begin
+      if (!inj_active) cyc_skipped[cyc_trigger]++;
+      cyc_trigger   = -1;
+      cyc_countdown = 20 + inj_random(300);
+      return;
+    end
+    case (cyc_trigger)
+      TRIGGER_FILL:  if (axi_reads_open == 0) return;
+      TRIGGER_DRAIN: if (cycle - cyc_store_cycle > 1) return;
+      TRIGGER_DMA: begin
+        if (axi_writes_open == 0) begin
+          if (cyc_wait % 512 == 2) rearm_copy();
+          return;
+        end
+      end
+      default: ;
+    endcase
+    inj_trigger = cyc_trigger;
+    case (cyc_trigger)
+      TRIGGER_REPAIR: begin
+        inject_program_target(KIND_L1_PARITY, KIND_L1_PARITY, -1, ok);
+        cyc_repair = ok && fault_correctable !== 1'b1;
+      end
+      TRIGGER_DRAIN:  inject_program_target(KIND_DMEM, KIND_DMEM2, cyc_store_bank % 8, ok);
+      TRIGGER_SCRUB:  inject_scrub_target(ok);
+      default:        inject_program_target(KIND_L1_DATA, KIND_DMEM2, -1, ok);
+    endcase
+    inj_trigger = -1;
+    if (!ok) cyc_skipped[cyc_trigger]++;
+    cyc_trigger   = -1;
+    cyc_countdown = 20 + inj_random(300);
+  endtask
+
+  // The parity error found sets fault_correctable, and the repair is then
+  // in flight for some 13 to 24 cycles: a second error of another source goes
+  // in within three cycles.
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!cyc_repair) continue;
+      if (fault_correctable === 1'b1) begin
+        bit ok;
+        repeat (1 + inj_random(3)) @(negedge clk);
+        inj_trigger = TRIGGER_REPAIR;
+        inject_program_target(KIND_L1_TAG, KIND_DMEM2, -1, ok);
+        inj_trigger = -1;
+        if (!ok) cyc_skipped[TRIGGER_REPAIR]++;
+        cyc_repair = 0;
+      end else if (test_done || test_failed) begin
+        cyc_repairs_missed++;
+        cyc_repair = 0;
+      end
+    end
+  end
 
   // ===========================================================================
   // End of run
@@ -728,8 +1010,10 @@
     int          events_ok[ARRAYS][2];
     int          recovered[ARRAYS][2];
     string       names[ARRAYS];
-    if (inj_records.size() == 0 && inj_marks == 0) return;
-    names = '{"l1_data", "l1_parity", "l1_tag", "l2_data", "l2_tag", "dmem", "axi_read"};
+    // a run with a bus-error line checks the window even when no bundle
+    // may see the error
+    if (inj_records.size() == 0 && inj_marks == 0 && !$test$plusargs("axi_error=")) return;
+    names = '{"l1_data", "l1_parity", "l1_tag", "l2_data", "l2_tag", "dmem", "axi_read", "dmem_scrub", "l2_wrong"};
 
     // events still awaited get one more look
     if (inj_expected.size() != 0) begin
@@ -749,6 +1033,13 @@
     foreach (inj_poisoned_words[i]) begin
       if (iss_poisoned(inj_poisoned_words[i]) != 0) begin
         $error("inject: poisoned DMEM word %08h was never read by the program", inj_poisoned_words[i]);
+        test_failed = 1;
+      end
+    end
+
+    foreach (refetch_lines[i]) begin
+      if (u_memory.reads_of(refetch_lines[i]) <= refetch_reads[i]) begin
+        $error("inject: poisoned line %08h was not read again from system memory", refetch_lines[i]);
         test_failed = 1;
       end
     end
@@ -801,6 +1092,16 @@
              inj_marks, inj_records.size(), inj_skipped, inj_repeats, inj_bank_hits[0], inj_bank_hits[1],
              inj_bank_hits[2], inj_bank_hits[3], inj_bank_hits[4], inj_bank_hits[5], inj_bank_hits[6],
              inj_bank_hits[7]);
+    if (inj_tag_others != 0) $display("inject: %0d L2 tag events named another request of the set", inj_tag_others);
+    if (random_cycles) begin
+      int per_trigger[TRIGGERS];
+      foreach (per_trigger[t]) per_trigger[t] = 0;
+      foreach (inj_records[i]) if (inj_records[i].trigger >= 0) per_trigger[inj_records[i].trigger]++;
+      for (int t = 0; t < TRIGGERS; t++)
+        $display("inject: trigger %-6s injected %0d, skipped %0d", trigger_name(t), per_trigger[t], cyc_skipped[t]);
+      if (cyc_repairs_missed != 0)
+        $display("inject: %0d repair triggers armed and not seen", cyc_repairs_missed);
+    end
     if (inj_marks != 0 && inj_records.size() == 0) begin
       $error("inject: the program asked for injections and none was made");
       test_failed = 1;
@@ -811,7 +1112,9 @@
     int seed_value;
     if (!$value$plusargs("seed=%d", seed_value)) seed_value = 1;
     inj_rng_state   = mix64(64'(seed_value));
-    if (!$value$plusargs("inject_percent=%d", inj_percent)) inj_percent = 60;
+    random_cycles   = $test$plusargs("random_cycles");
+    // marks leave room for the injections at random cycles
+    if (!$value$plusargs("inject_percent=%d", inj_percent)) inj_percent = random_cycles ? 25 : 60;
     if (!$value$plusargs("event_limit=%d", inj_event_limit)) inj_event_limit = 40000;
     inj_passes      = 0;
     inj_functions   = 1;
@@ -820,7 +1123,18 @@
     inj_marks       = 0;
     inj_repeats     = 0;
     inj_skipped     = 0;
+    inj_tag_others  = 0;
+    inj_trigger     = -1;
+    cyc_pass        = 0;
+    cyc_function    = -1;
+    cyc_trigger     = -1;
+    cyc_countdown   = 0;
+    cyc_store_cycle = -100;
+    cyc_repair      = 0;
+    cyc_repairs_missed = 0;
+    foreach (cyc_skipped[i]) cyc_skipped[i] = 0;
     inj_optional    = 0;
+    inj_wrong_path  = 0;
     lock_way        = 0;
     lock_set        = 0;
     lock_addr       = 'x;

@@ -763,6 +763,10 @@ module tb_top;
   int          strap;
   int          error_count;
   bit          error_addr_given;
+  int          prefetched_errors;
+  bit          read_line_given;
+  logic [31:0] read_line;
+  int          read_line_min;
   longint      host_irq_cycle;
   longint      reset_cycle;
   longint      mclk_reset_cycle;
@@ -845,6 +849,7 @@ module tb_top;
 
     wait_dmem_init();
     if (with_data && data_path != "") load_dmem(data_path);
+    if (with_data) inject_boot();
     apb_write(`TB_CTRL_REG(`RDN_CTRL_BOOT_ADDR), boot_addr);
     lockstep_on = 1;
     last_commit_cycle = cycle;
@@ -954,15 +959,21 @@ module tb_top;
     end
     iss_reset(boot_addr);
 
-    // the model learns which line answers bus errors, and how often
+    // The model learns which line answers bus errors, and how often. The
+    // program makes sure that the first prefetched answers go to prefetches
+    // that no bundle sees.
     if (error_addr_given) begin
       faults_allowed = 1;
-      if (iss_code_fault(error_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS, error_count) != 0) begin
+      if (!$value$plusargs("axi_error_prefetched=%d", prefetched_errors)) prefetched_errors = 0;
+      if (error_count > prefetched_errors &&
+          iss_code_fault(error_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS, error_count - prefetched_errors) != 0) begin
         $error("ISS has no room for the bus-error line");
         $finish;
       end
-      expect_bus_errors(error_addr, error_count);
+      expect_bus_errors(error_addr, error_count - prefetched_errors);
     end
+    read_line_given = $value$plusargs("line_reads=%h", read_line);
+    if (!$value$plusargs("line_reads_min=%d", read_line_min)) read_line_min = 2;
 
     // resets, then boot over APB
     repeat (20) @(posedge clk);
@@ -1031,6 +1042,19 @@ module tb_top;
       test_failed = 1;
     end
     if (mac_rate_min > 0 && !test_failed) report_mac_rate();
+    if (error_addr_given && u_memory.error_count != 0) begin
+      $error("%0d SLVERR answers for line %08h were never given", u_memory.error_count, error_addr & ~32'h3F);
+      test_failed = 1;
+    end
+    if (read_line_given) begin
+      $display("tb_top: line %08h read %0d times from system memory", read_line & ~32'h3F,
+               u_memory.reads_of(read_line));
+      if (u_memory.reads_of(read_line) < read_line_min) begin
+        $error("line %08h read %0d times from system memory, expected at least %0d", read_line & ~32'h3F,
+               u_memory.reads_of(read_line), read_line_min);
+        test_failed = 1;
+      end
+    end
     inject_final();
     if ($value$plusargs("timing_checks=%d", percent)) report_timing(percent);
 

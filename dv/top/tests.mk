@@ -11,13 +11,16 @@ RANDDIV_SEEDS  ?= 101 102
 RANDEXT_SEEDS  ?= 201 202 203 204
 # error injection programs: a few seeds here, the rest in the campaign
 INJECT_SEEDS   ?= 1 2
+# the same programs with injections at random cycles as well
+INJECT_CYCLE_SEEDS ?= 1
 INJECT_PASSES  ?= 30
 CAMPAIGN_SEEDS ?= $(shell seq 1 40)
+CAMPAIGN_CYCLE_SEEDS ?= $(shell seq 1 40)
 TOP_SIM       ?= sim
 
 # each case runs in tb_top with its own image; extra plusargs sit on a
-# "// plusargs:" line of the source
-top_plusargs   = $(shell sed -n 's@^// *plusargs: *@@p' $(TOP_CASE_DIR)/$(1).s 2>/dev/null)
+# "// plusargs:" line of the source, written or generated
+top_plusargs   = $(shell cat $(wildcard $(TOP_CASE_DIR)/$(1).s $(TOP_PROG_DIR)/$(1).s) /dev/null | sed -n 's@^// *plusargs: *@@p')
 
 .PHONY: top-progs sim-top top-tests dv-selftest asm-test iss-test
 
@@ -47,13 +50,21 @@ $(TOP_PROG_DIR)/inj_%.s: dv/asm/rdn_injprog.py dv/asm/rdn_randprog.py
 $(TOP_PROG_DIR)/inj_%.hex: $(TOP_PROG_DIR)/inj_%.s dv/asm/rdn_asm.py
 	$(PYTHON) dv/asm/rdn_asm.py -I $(TOP_CASE_DIR) $< -o $@ -d $(TOP_PROG_DIR)/inj_$*.data.hex -l $(TOP_PROG_DIR)/inj_$*.lst
 
+$(TOP_PROG_DIR)/injc_%.s: $(TOP_PROG_DIR)/inj_%.s
+	{ echo "// plusargs: +random_cycles"; cat $<; } > $@
+
+$(TOP_PROG_DIR)/injc_%.hex: $(TOP_PROG_DIR)/injc_%.s dv/asm/rdn_asm.py
+	$(PYTHON) dv/asm/rdn_asm.py -I $(TOP_CASE_DIR) $< -o $@ -d $(TOP_PROG_DIR)/injc_$*.data.hex -l $(TOP_PROG_DIR)/injc_$*.lst
+
 $(TOP_PROG_DIR)/rand%.hex: $(TOP_PROG_DIR)/rand%.s dv/asm/rdn_asm.py
 	$(PYTHON) dv/asm/rdn_asm.py -I $(TOP_CASE_DIR) $< -o $@ -d $(TOP_PROG_DIR)/rand$*.data.hex -l $(TOP_PROG_DIR)/rand$*.lst
 
-.PRECIOUS: $(TOP_PROG_DIR)/rand_%.s $(TOP_PROG_DIR)/rand_div_%.s $(TOP_PROG_DIR)/rand_ext_%.s $(TOP_PROG_DIR)/inj_%.s
+.PRECIOUS: $(TOP_PROG_DIR)/rand_%.s $(TOP_PROG_DIR)/rand_div_%.s $(TOP_PROG_DIR)/rand_ext_%.s $(TOP_PROG_DIR)/inj_%.s \
+           $(TOP_PROG_DIR)/injc_%.s
 
 TOP_ALL       := $(TOP_CASES) $(addprefix rand_,$(RANDPROG_SEEDS)) $(addprefix rand_div_,$(RANDDIV_SEEDS)) \
-                 $(addprefix rand_ext_,$(RANDEXT_SEEDS)) $(addprefix inj_,$(INJECT_SEEDS))
+                 $(addprefix rand_ext_,$(RANDEXT_SEEDS)) $(addprefix inj_,$(INJECT_SEEDS)) \
+                 $(addprefix injc_,$(INJECT_CYCLE_SEEDS))
 
 # one word per program, for a runner that maps top/tb_top:<case> to sim-top
 TOP_TESTS     := $(addprefix top/tb_top:,$(TOP_ALL))
@@ -91,10 +102,12 @@ iss-test:
 dv-selftest: asm-test iss-test
 
 # ------------------------------------------------------------------------------
-# error injection campaign: directed programs and CAMPAIGN_SEEDS random ones,
+# error injection campaign: directed programs, CAMPAIGN_SEEDS random ones at
+# marks and CAMPAIGN_CYCLE_SEEDS at marks and random cycles,
 # in Verilator and in the four-state simulator
 # ------------------------------------------------------------------------------
 .PHONY: campaign
 campaign:
 	$(PYTHON) scripts/campaign.py --build $(BUILD) --jobs $(JOBS) --seeds "$(CAMPAIGN_SEEDS)" \
+	  --cycle-seeds "$(CAMPAIGN_CYCLE_SEEDS)" \
 	  --output $(BUILD)/campaign/summary.txt

@@ -1,17 +1,16 @@
 // =============================================================================
 // fetch_error.s : bus error on an instruction fill, retried by the handler
 // =============================================================================
-// plusargs: +axi_error=4040 +axi_error_count=2
+// plusargs: +axi_error=4040 +axi_error_count=3 +axi_error_prefetched=1
 .include "rdn_test.inc"
 
 .org 0
     li r1, retry
     mtsr evec, r1
-    // Without next-line prefetch every fill of the far line is a demand
-    // fill, so each SLVERR reaches a bundle.
-    li r1, MMIO_CACHE
-    movar p0, r1
-    stw r0, [p0]
+    // The demand fill of line 0x4000 arms the prefetch of line 0x4040,
+    // which takes the first SLVERR and is dropped. The demand of line
+    // 0x4040 then joins it or misses, and either way its own two reads
+    // answer SLVERR, so two bus errors reach the bundle.
     addi r2, r0, 5
     call far
     addi r4, r3, 1
@@ -23,7 +22,7 @@
 fail:
     trap TEST_FAIL
 
-// Retries the faulting bundle; the testbench answers two fills with SLVERR.
+// Retries the faulting bundle.
 retry:
     mfsr r20, cause
     mfsr r21, epc

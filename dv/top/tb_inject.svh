@@ -129,6 +129,7 @@
   localparam logic [31:0] COPY_SRC       = 32'h0003_8000;
   localparam logic [31:0] COPY_RING      = 32'h0003_9000;
   localparam logic [31:0] COPY_DST       = 32'h1000_0000;
+  localparam logic [31:0] COPY_CTRL      = 32'h1 | (32'(`RDN_DMA_KIND_M2M) << 2) | (32'(COPY_WORDS - 1) << 8);
 
   bit          random_cycles;
   int          cyc_pass;
@@ -594,6 +595,14 @@
     if (!ok) inj_skipped++;
   endtask
 
+  function automatic int mc_cause(input int array);
+    case (array)
+      ARRAY_AXI:  return `RDN_CAUSE_FETCH_BUS;
+      ARRAY_DMEM: return `RDN_CAUSE_DATA_MC;
+      default:    return `RDN_CAUSE_FETCH_MC;
+    endcase
+  endfunction
+
   // ===========================================================================
   // Marks, from the commit of the mailbox bundle
   // ===========================================================================
@@ -605,7 +614,7 @@
           trace_cause == `RDN_CAUSE_FETCH_BUS) begin
         for (int i = 0; i < inj_records.size(); i++) begin
           if (inj_records[i].expect_mc && !inj_records[i].mc_taken &&
-              (inj_records[i].array == ARRAY_AXI) == (trace_cause == `RDN_CAUSE_FETCH_BUS)) begin
+              mc_cause(inj_records[i].array) == trace_cause) begin
             inj_records[i].mc_taken = 1;
             break;
           end
@@ -872,21 +881,61 @@
       apb_write(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d + 8), COPY_DST + 32'h1000 * d);
       apb_write(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d + 12), 32'h0);
     end
-    rearm_copy();
     apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_RING), COPY_RING);
-    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_M2M) << 2) | (32'(COPY_WORDS - 1) << 8));
+    rearm_copy();
   endtask
 
+  // A copy channel without an owned descriptor never looks at its ring
+  // again, so a finished ring is armed anew and the channel enabled again.
   task automatic rearm_copy();
+    logic [31:0] word1;
+    apb_read(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 + 4), word1);
+    if (word1[`RDN_DMA_DESC_OWN]) return;
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h0);
     for (int d = 0; d < 2; d++) begin
-      logic [31:0] word1;
-      apb_read(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d + 4), word1);
-      if (word1[`RDN_DMA_DESC_OWN]) continue;
       apb_write(`RDN_APB_DMEM_BASE + 20'(COPY_RING + 16 * d + 4),
                 COPY_JOBS | (32'(COPY_WORDS - 1) << 16) | (32'h1 << `RDN_DMA_DESC_OWN) |
                 (d == 1 ? 32'h1 << `RDN_DMA_DESC_WRAP : 32'h0));
     end
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), COPY_CTRL);
   endtask
+
+  function automatic int source_of(input int kind);
+    case (kind)
+      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE: return `RDN_ERR_L1I_DATA;
+      KIND_L1_TAG, KIND_L1_TAG2:                    return `RDN_ERR_L1I_TAG;
+      KIND_L2_DATA, KIND_L2_DATA2:                  return `RDN_ERR_L2_DATA;
+      KIND_L2_TAG, KIND_L2_TAG2:                    return `RDN_ERR_L2_TAG;
+      default:                                      return `RDN_ERR_DMEM_LOAD;
+    endcase
+  endfunction
+
+  // records whose events or machine check are still awaited
+  function automatic int unsettled();
+    int count;
+    count = 0;
+    for (int i = inj_records.size() - 2; i < inj_records.size(); i++) begin
+      if (i < 0) continue;
+      if (inj_records[i].events_left != 0 || (inj_records[i].expect_mc && !inj_records[i].mc_taken)) count++;
+    end
+    return count;
+  endfunction
+
+  // A second error goes only to a source with no awaited event, so each
+  // log holds one. A double-bit L2 tag error invalidates every unlocked L1
+  // line once it is read, which would take away an L1 error not yet read,
+  // so the two are never outstanding together.
+  function automatic bit kind_allowed(input int kind);
+    bit l1_kind;
+    l1_kind = kind <= KIND_L1_TAG2;
+    foreach (inj_expected[i]) if (inj_expected[i].source == source_of(kind)) return 0;
+    for (int i = inj_records.size() - 2; i < inj_records.size(); i++) begin
+      if (i < 0 || inj_records[i].events_left == 0) continue;
+      if (kind == KIND_L2_TAG2 && inj_records[i].array inside {ARRAY_L1_DATA, ARRAY_L1_PARITY, ARRAY_L1_TAG}) return 0;
+      if (l1_kind && inj_records[i].kind == KIND_L2_TAG2) return 0;
+    end
+    return 1;
+  endfunction
 
   // one of kinds first to last into a target left alone by the program
   task automatic inject_program_target(input int first, input int last, input int bank, output bit ok);
@@ -894,14 +943,15 @@
     int          group;
     logic [31:0] eligible[$];
     logic [31:0] same_bank[$];
+    ok   = 0;
     kind = first + inj_random(last - first + 1);
+    if (!kind_allowed(kind)) return;
     group = group_of(kind);
     eligible_targets(group, cyc_function, 3, eligible);
     if (bank >= 0) begin
       foreach (eligible[i]) if (eligible[i][5:3] == bank[2:0]) same_bank.push_back(eligible[i]);
       if (same_bank.size() != 0) eligible = same_bank;
     end
-    ok = 0;
     for (int tries = 0; tries < 4 && !ok && eligible.size() != 0; tries++) begin
       inject_kind(kind, eligible[inj_random(eligible.size())], 0, ok);
     end
@@ -913,6 +963,8 @@
     logic [31:0] word;
     int          first;
     int          second;
+    ok = 0;
+    foreach (inj_expected[i]) if (inj_expected[i].source == `RDN_ERR_DMEM_SCRUB) return;
     apb_read(dmem_csr(`RDN_DMEM_REG_SCRUB_POS), position);
     word = {12'h0, position[14:0] + 15'(2 + inj_random(4)), 3'b0};
     ok   = word >= SCRUB_AREA && word < SCRUB_AREA_END && dmem_matches(word);
@@ -933,11 +985,15 @@
     $display("inject: cycle %0d scrubber word %08h, walk at %08h", cycle, word, {position[14:0], 3'b0});
   endtask
 
+  // A trigger is drawn after a random wait and fires at its next sighting.
+  // The fill, drain, DMA and scrubber triggers may fire beside one
+  // outstanding injection, the time and repair triggers only when none is.
   task automatic random_cycle_step();
     bit ok;
+    bit alone;
     if (!inj_table_read || inj_passes == 0 || cyc_pass < 1 || cyc_pass > inj_passes - 3) return;
+    if (cyc_repair || unsettled() >= 2) return;
     if (cyc_trigger < 0) begin
-      if (inj_active || cyc_repair) return;
       if (cyc_countdown > 0) begin
         cyc_countdown--;
         return;
@@ -946,15 +1002,18 @@
       cyc_wait    = 0;
     end
     cyc_wait++;
-    if (inj_active || cyc_wait > 4000) begin
-      if (!inj_active) cyc_skipped[cyc_trigger]++;
+    if (cyc_wait > 4000) begin
+      cyc_skipped[cyc_trigger]++;
       cyc_trigger   = -1;
-      cyc_countdown = 20 + inj_random(300);
+      cyc_countdown = 20 + inj_random(200);
       return;
     end
+    alone = unsettled() == 0;
     case (cyc_trigger)
-      TRIGGER_FILL:  if (axi_reads_open == 0) return;
-      TRIGGER_DRAIN: if (cycle - cyc_store_cycle > 1) return;
+      TRIGGER_TIME:   if (!alone) return;
+      TRIGGER_REPAIR: if (!alone || fault_correctable === 1'b1) return;
+      TRIGGER_FILL:   if (axi_reads_open == 0) return;
+      TRIGGER_DRAIN:  if (cycle - cyc_store_cycle > 1) return;
       TRIGGER_DMA: begin
         if (axi_writes_open == 0) begin
           if (cyc_wait % 512 == 2) rearm_copy();
@@ -967,7 +1026,7 @@
     case (cyc_trigger)
       TRIGGER_REPAIR: begin
         inject_program_target(KIND_L1_PARITY, KIND_L1_PARITY, -1, ok);
-        cyc_repair = ok && fault_correctable !== 1'b1;
+        cyc_repair = ok;
       end
       TRIGGER_DRAIN:  inject_program_target(KIND_DMEM, KIND_DMEM2, cyc_store_bank % 8, ok);
       TRIGGER_SCRUB:  inject_scrub_target(ok);
@@ -976,7 +1035,7 @@
     inj_trigger = -1;
     if (!ok) cyc_skipped[cyc_trigger]++;
     cyc_trigger   = -1;
-    cyc_countdown = 20 + inj_random(300);
+    cyc_countdown = 20 + inj_random(200);
   endtask
 
   // The parity error found sets fault_correctable, and the repair is then
@@ -1018,6 +1077,15 @@
     // events still awaited get one more look
     if (inj_expected.size() != 0) begin
       repeat (200) @(negedge clk);
+      check_logs();
+    end
+    // the scrubber walk reaches its word within a few intervals
+    for (int wait_cycles = 0; wait_cycles < 16 * (SCRUB_INTERVAL + 11); wait_cycles += 64) begin
+      bit scrub_awaited;
+      scrub_awaited = 0;
+      foreach (inj_expected[i]) if (inj_expected[i].source == `RDN_ERR_DMEM_SCRUB) scrub_awaited = 1;
+      if (!scrub_awaited) break;
+      repeat (64) @(negedge clk);
       check_logs();
     end
     foreach (inj_expected[i]) begin

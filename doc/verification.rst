@@ -76,6 +76,10 @@ injected faults       the testbench tells the ISS what it injected (a
                       poisoned code range, a poisoned DMEM word, a line
                       that answers SLVERR), and the ISS raises causes 3,
                       4 and 7 from that alone (section `Error injection`_)
+``rst_n`` mid-run     the ISS returns to reset, zeroes its DMEM and drops
+                      its poisoned words and poisoned code ranges, as the
+                      initialization walk and the cache reset do; a core
+                      soft reset keeps DMEM on both sides
 ====================  ===================================================
 
 Test conventions
@@ -93,7 +97,9 @@ statistics and ``TEST PASSED`` if nothing failed.
 Programs do not rely on DMEM contents after reset. A program clears every
 word it reads, and every word it writes in part, with 64-bit stores first,
 because a partial store merges into the word's existing check bits. The
-shared helper ``clear_dmem`` does this.
+shared helper ``clear_dmem`` does this. ``reset_dmem`` is the exception:
+it reads words it never wrote, which the initialization walk must have
+zeroed.
 
 The shared handler sits at ``0x8000``. It leaves the cause, EPC and BADADDR
 in r20 to r22 and counts entries in r24. An exception resumes at the
@@ -139,6 +145,14 @@ Plusarg                   Meaning
 ``+axi_error=<hex>``      read or write bursts that cover this address answer
                           SLVERR
 ``+axi_error_count=<n>``  number of such bursts (default 1)
+``+axi_error_prefetched=  how many of the first SLVERR answers the program
+<n>``                     lets a next-line prefetch take; the ISS and the
+                          expected ``L2_BUS`` events get the rest
+``+line_reads=<hex>``     at the end, the line must have been read from
+                          system memory at least ``+line_reads_min`` times
+                          (default 2)
+``+random_cycles``        inject at random cycles as well as at marks
+                          (section `Random cycles`_)
 ``+faults_allowed``       ``fault_uncorrectable`` may rise; set by any
                           injection and by ``+axi_error``
 ``+inject_percent=<n>``   share of random marks that inject (default 60)
@@ -201,9 +215,19 @@ Program               What it shows
 ``interrupts``        core doorbell taken, masked until EI, WAIT with
                       interrupts disabled, a doorbell inside a loop, the host
                       doorbell over APB during the run
-``fetch_error``       with next-line prefetch off, two SLVERR answers on an
-                      instruction fill give two precise bus errors, each
-                      logged on ``L2_BUS``, and the third fetch succeeds
+``fetch_error``       with next-line prefetch on, three SLVERR answers on a
+                      line: the prefetch takes the first without an event,
+                      the demand that joins or follows it takes the other
+                      two as two precise bus errors, each logged on
+                      ``L2_BUS``, and the next fetch succeeds
+``prefetch_error``    with next-line prefetch on, the only SLVERR answer on
+                      a line goes to its prefetch: no event, no bundle sees
+                      it, and the line is read again before its code runs
+``inject_wrong_path`` a double-bit error in the L2 copy of a line that only
+                      a flushed fetch reads (past a branch that waits for a
+                      divide): ``L2_DATA`` logged, no machine check, the
+                      line read again from system memory, and its code
+                      runs clean afterwards
 ``inject_dmem``       DMEM single-bit errors under a load and a byte store,
                       double-bit errors under a load, a 64-bit load, the
                       second load of a bundle, a halfword store, a word
@@ -233,6 +257,11 @@ Program               What it shows
                       full run from the boot address
 ``reset_chip``        ``ldst`` with ``rst_n`` at cycle 1,200 while fills and
                       stores are in flight, then boot again
+``reset_dmem``        ``rst_n`` at cycle 9,000 while a store loop runs; after
+                      the walk every word the first run wrote reads zero
+                      without a write, and partial stores merge into zero;
+                      a marker from the data image, written at the first
+                      boot only, tells the two runs apart
 ``reset_mclk``        ``mac`` with ``mclk_rst_n`` alone at cycle 100 and the
                       codec clocks running
 ``slow_bus``          ``branch`` with AXI ready 25% of cycles, data valid 35%
@@ -246,6 +275,8 @@ Program               What it shows
                       204
 ``inj_<seed>``        random injection program (section `Error injection`_);
                       seeds 1 and 2 here, 1 to 40 in ``make campaign``
+``injc_<seed>``       the same program with injections at random cycles as
+                      well; seed 1 here, 1 to 40 in ``make campaign``
 ====================  =========================================================
 
 The assembler and the ISS have their own self-tests. ``dv/asm/test_asm.py``
@@ -324,8 +355,9 @@ L2 data           72-bit word of one   one bit               two bits of one wor
                   of eight banks                                                      uncorrectable ``L2_DATA`` and the
                                                                                       instruction machine check (cause 4) at
                                                                                       the first bundle that uses the line
-L2 tags           25-bit entry per     one bit               two bits                 correctable or uncorrectable ``L2_TAG``,
-                  way                                                                 line fetched again after a double
+L2 tags           25-bit entry per     one bit               two bits                 correctable or uncorrectable ``L2_TAG`` at
+                  way                                                                 the address of the request that read the
+                                                                                      set, line fetched again after a double
 DMEM              72-bit word, every   one bit               two bits                 single: correctable ``DMEM_LOAD``,
                   bank                                                                corrected data; double: uncorrectable
                                                                                       ``DMEM_LOAD`` and the data machine check
@@ -365,10 +397,15 @@ Kind  Name                 Injection
                            valid and locked in the L1 way it was locked in
 ====  ===================  ====================================================
 
-The directed programs ``inject_dmem``, ``inject_lock`` and
-``inject_straddle`` name the kind and the target, and call
-``inject_settle`` after each access, which waits until the testbench has
-cleared every log, so that each log holds one event.
+Option 2 of ``INJ_L2_DATA2`` marks a line that only a flushed fetch will
+read. The testbench then tells the ISS of no machine check, expects the
+uncorrectable ``L2_DATA`` event, and requires system memory to be read
+again for the line before the end of the run.
+
+The directed programs ``inject_dmem``, ``inject_lock``,
+``inject_straddle`` and ``inject_wrong_path`` name the kind and the target,
+and call ``inject_settle`` after each access, which waits until the
+testbench has cleared every log, so that each log holds one event.
 
 Random programs
 ---------------
@@ -392,6 +429,56 @@ because fetch and the load pipe may already be reading them, and an L2
 target must not be held in L1. An injection is outstanding until its
 events are checked and the machine check it causes has been taken.
 
+Random cycles
+-------------
+
+With ``+random_cycles`` (the ``injc_<seed>`` programs) the testbench also
+injects between marks. Marks then inject at 25 % (``+inject_percent``). A
+random mark names the function called next, and until the next mark that
+function runs. A target of the running function or of the two after it
+may be read at any moment and is left out, and every other target is read
+only after later marks, so the outcome is the same as at a mark whatever
+the cycle.
+
+After a random wait of 20 to 220 cycles the testbench draws one of the
+triggers below and injects at the next cycle in which it is seen. A
+trigger not seen within 4,000 cycles is counted as skipped. The triggers
+are seen at the ports, in the commit trace or on the fault pins, never
+inside the design.
+
+=========  ==============================================  =================================
+Trigger    Seen as                                         Injection
+=========  ==============================================  =================================
+time       the cycle drawn, with no injection outstanding  any kind 1 to 11
+fill       an AXI read burst accepted and its last beat    any kind 1 to 11
+           not yet taken
+repair     ``fault_correctable`` rising after an L1        an L1 parity error first; then,
+           parity injection, while the repair is in        1 to 3 cycles after the pin
+           flight                                          rises, one of kinds 4 to 11
+drain      a store committed in the previous cycle, so     kind 10 or 11, in the store's
+           the store buffer is writing it                  bank where a target allows
+DMA        an AXI write burst of the copy channel open     any kind 1 to 11
+scrubber   the scrubber walk running                       one or two bits of a word 2 to 5
+                                                           words ahead of ``SCRUB_POS``
+=========  ==============================================  =================================
+
+The fill, repair, drain, DMA and scrubber triggers may fire while one
+injection is outstanding. The second error then goes to a source with no
+awaited event, so each log holds one event, and a double-bit L2 tag error
+and an L1 error are never outstanding together, because the tag error
+invalidates every unlocked L1 line once it is read.
+
+To give the DMA and scrubber triggers work, the testbench starts two
+background jobs over APB before RUN. Copy channel 4 moves 1 KiB from DMEM
+``0x38000`` to system memory in jobs of 16 words, and is armed again once
+its ring of two descriptors is done, because a copy channel without an
+owned descriptor does not poll its ring. The scrubber walks from DMEM
+``0x30000`` with ``SCRUB_INTERVAL`` 200, so during a run it stays in an
+area that no program uses. A word injected ahead of the walk must be
+logged on ``DMEM_SCRUB`` with its syndrome and address, correctable for one
+bit and uncorrectable for two. The end of the run waits up to 16 walk
+intervals for it.
+
 Reference model
 ---------------
 
@@ -410,7 +497,11 @@ DMEM double-bit error      a load of the word, or a store narrower than 64
                            bits, raises cause 7 with BADADDR = EA until a
                            64-bit store rewrites the word
 ``+axi_error``             the next n bundles that touch the line raise
-                           cause 3 with BADADDR = PC
+                           cause 3 with BADADDR = PC, where n is the count
+                           less the answers that ``+axi_error_prefetched``
+                           gives to a prefetch
+L2 double-bit error for a  nothing: no bundle of a flushed path commits
+flushed fetch (option 2)
 =========================  ===================================================
 
 The handler of the injection programs (``rdn_inject_handler.inc``) reads
@@ -429,10 +520,19 @@ one that is not met.
 * Every injection gives its expected events. The testbench reads the log of
   the source over APB every 8 cycles, compares the syndrome, the address
   and the class, requires the ``FAULT`` bit and the matching fault output
-  to be set, and then clears the log and the bit. For ``L2_TAG`` only
-  address bits 14:6 are compared, because the event carries the address of
-  whichever request read the set. An event not seen within 40,000 cycles
+  to be set, and then clears the log and the bit. An ``L2_TAG`` event
+  carries the address of whichever request read the set, so its whole
+  address must be the target line or another line address in its set that
+  a request can name: a line of the code image or the line after one (a
+  prefetch). Every program keeps its code below 32 KiB, so in practice the
+  target line is the only one. An event not seen within 40,000 cycles
   (``+event_limit``), or by the end of the run, fails it.
+* Each ``L2_BUS`` event stands for one SLVERR answer that reached L1, so no
+  second report of it is accepted.
+* A line poisoned for a flushed fetch has been read again from system
+  memory by the end of the run, and a line named by ``+line_reads`` has
+  been read at least ``+line_reads_min`` times. Every SLVERR answer asked
+  for has been given.
 * Every poisoned code range and DMEM word told to the ISS has been used by
   the end of the run, and every machine check it expects has been taken.
 * At the end the error window holds no other event, except a second report
@@ -489,9 +589,12 @@ from a random start with ``RANDINIT=1`` (2,085), and seeds 1 to 60 with
 Limits
 ------
 
-* Injections are made at marks, not at arbitrary cycles. At an arbitrary
-  cycle the pipeline may already have read the damaged entry, and the
-  expected result would no longer follow from the program.
+* Random cycles are chosen only among targets that the running function
+  and the two after it do not read, so no injection lands on an entry
+  that the pipeline is reading in that cycle. The entry being filled,
+  repaired, drained, moved by the DMA or read by the scrubber is not
+  injected, except the scrubber's word, which is injected ahead of the
+  walk.
 * A double-bit error is injected only where the program reads it, apart
   from the hidden case below. A line dropped from L2 before it is fetched
   gives no event and is not injected.
@@ -501,10 +604,16 @@ Limits
   only that no machine check is taken.
 * The L1 and L2 valid, lock and replacement flops carry no protection and
   are not injected.
-* With next-line prefetch on, a prefetch of the failing line can take one
-  of the SLVERR answers, and the number of bus errors that reach bundles
-  then depends on timing. ``fetch_error`` and ``inject_straddle`` turn the
-  prefetch off.
+* The bus-error programs run with next-line prefetch on. Each is laid out
+  so that the first read of the failing line is its prefetch, because the
+  prefetch is armed by the demand of the line before it and L1 has one
+  request outstanding. ``prefetch_error`` lets a flushed fetch of the line
+  join the prefetch or not, as timing gives, and checks only the outcome
+  that the specification gives to both.
+* ``inject_wrong_path`` needs the branch to be predicted not taken and
+  fetch to reach the next line within the divide's 20 cycles. Were it not
+  so, the poisoned line would be read by the later call and the model
+  would see an unexpected machine check, which fails the run.
 * The testbench finds entries through the L1 and L2 valid and lock flops
   and the L1 tag flops by name, besides the RAM models. A change of their
   names or hierarchy needs the paths file updated.
@@ -523,9 +632,11 @@ body decrementing LC0; it passes since the core was changed.
 
 The items below are not yet covered.
 
-* Injection covers the instruction and data side only. The TDM FIFOs, the
-  DMA frame buffers and DMEM errors met by the DMA or the scrubber are left
-  to their own testbenches and are not injected in ``tb_top``.
+* Injection in ``tb_top`` covers the instruction and data side, and DMEM
+  words met by the scrubber in the ``injc`` programs. The TDM FIFOs, the
+  DMA frame buffers and DMEM errors met by the DMA are injected in the
+  system tests below, not in ``tb_top``, where the copy channel only adds
+  traffic.
 * In ``tb_top`` the codec models run only when ``+codecs`` is given and
   nothing sets their FSYNC and BCLK fault flags. FSYNC and BCLK faults with
   audio flowing are covered by the system tests below.

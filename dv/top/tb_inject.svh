@@ -582,7 +582,7 @@
     bit          ok;
     logic [31:0] eligible[$];
     if (!inj_table_read) read_table();
-    if (inj_passes == 0 || pass < 1 || pass > inj_passes - 3 || inj_active) return;
+    if (inj_passes == 0 || pass < 1 || pass > inj_passes - 3 || !injection_settled()) return;
     if (inj_random(100) >= inj_percent) return;
     kind  = KIND_L1_DATA + inj_random(KIND_DMEM2);
     group = group_of(kind);

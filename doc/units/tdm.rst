@@ -93,6 +93,30 @@ to a position above ``TX_CH`` sends zero. SDOUT is not driven
 position, the later slot wins. The map is static while the port runs and is
 applied unchanged after every resync.
 
+Directions
+----------
+
+A direction is enabled when its slot enable (``RX_EN`` or ``TX_EN``) has a
+bit set for a slot of the frame, that is below ``SLOTS``, or below 2 in I2S.
+A port may run with one direction enabled, or with none for its frame
+events only. A direction that is not enabled moves no frame and reports no
+event, as listed below. Frame events, ``PERIOD``, the FSYNC checks and the
+timeouts do not depend on the directions.
+
+=========  ==================================================================
+Direction  When not enabled
+=========  ==================================================================
+RX         No frame is written to the RX FIFO. The RX endpoint is never
+           valid, ``RX_FRAMES`` stays zero, and ``RX_OVF`` and ``RX_PAR`` are
+           never reported.
+TX         The TX endpoint is never ready, so the FIFO stays empty, and
+           SDOUT is never driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME``
+           are never reported.
+=========  ==================================================================
+
+The serial side decodes both enables from the static configuration, and
+the core side holds the TX enable in a register that follows it.
+
 Frame FIFOs
 -----------
 
@@ -105,7 +129,7 @@ in each direction. A sample is written with its parity and checked on read.
 A frame is checked as a whole before its first sample leaves, so an error
 mutes the complete frame.
 
-The rules at the FIFO ends are listed below.
+The rules at the FIFO ends of an enabled direction are listed below.
 
 ===========================  ============================================
 Event                        Action
@@ -284,7 +308,12 @@ width, and I2S at each width, with random FSYNC delay, width, polarity, BCLK
 edge, slot maps, divider and bit clock periods of 40 to 100 ns with 5 %
 jitter. In slave mode it injects an FSYNC that is late, early, missing,
 one slot late, and one extra BCLK edge in slot 3, and checks every frame
-delivered against the frame numbering rule above and the slot map. It
+delivered against the frame numbering rule above and the slot map. In
+each role, in TDM and in I2S, it runs a port with only RX enabled and one
+with only TX enabled for 40 frames each, with the other endpoint left
+unserved. The enabled direction is checked frame by frame, and the error,
+interrupt and counter outputs must stay quiet, the disabled endpoint must
+never offer or take a sample, and SDOUT must stay undriven without TX. It
 stalls the RX endpoint and starves the TX endpoint and compares the missing
 and silent frames with the counters, flips a stored bit in each FIFO and
 checks the muted frame and its log entry, stops BCLK in mid-frame and checks

@@ -146,8 +146,11 @@ Plusarg                   Meaning
                           SLVERR
 ``+axi_error_count=<n>``  number of such bursts (default 1)
 ``+axi_error_prefetched=  how many of the first SLVERR answers the program
-<n>``                     lets a next-line prefetch take; the ISS and the
-                          expected ``L2_BUS`` events get the rest
+<n>``                     lets a next-line prefetch take, with no event
+``+axi_error_flushed=     how many of the first SLVERR answers go to a
+<n>``                     prefetch or to a fetch on a flushed path, with an
+                          optional ``L2_BUS`` event; the ISS and the
+                          required events get the answers left over
 ``+line_reads=<hex>``     at the end, the line must have been read from
                           system memory at least ``+line_reads_min`` times
                           (default 2)
@@ -237,7 +240,9 @@ Program               What it shows
 ``inject_lock``       parity error on a locked L1 line whose L2 copy has a
                       double-bit error (design review DR-5)
 ``inject_straddle``   a loop end bundle that straddles into a line which is
-                      missing (SLVERR on its first fill), poisoned in L2
+                      missing (with next-line prefetch on, the first of two
+                      SLVERR answers goes to the prefetch or to a flushed
+                      fetch, the second to the bundle), poisoned in L2
                       behind an L1 parity error, and dropped from L1 by a
                       double-bit tag error
 ``fir64``             64-tap FIR kernel, two outputs a pass, in a zero-overhead
@@ -604,12 +609,17 @@ Limits
   only that no machine check is taken.
 * The L1 and L2 valid, lock and replacement flops carry no protection and
   are not injected.
-* The bus-error programs run with next-line prefetch on. Each is laid out
-  so that the first read of the failing line is its prefetch, because the
-  prefetch is armed by the demand of the line before it and L1 has one
-  request outstanding. ``prefetch_error`` lets a flushed fetch of the line
-  join the prefetch or not, as timing gives, and checks only the outcome
-  that the specification gives to both.
+* The bus-error programs run with next-line prefetch on. In
+  ``fetch_error`` and ``prefetch_error`` the first read of the failing line
+  is its prefetch, because the prefetch is armed by the demand miss of the
+  line before it and L1 has one request outstanding, so that answer must
+  not be logged. ``prefetch_error`` lets a flushed fetch of the line join
+  the prefetch or not, as timing gives, and checks only the outcome that
+  the specification gives to both. In ``inject_straddle`` the line before
+  is an L2 hit, and the first read may be the prefetch or a demand on the
+  path flushed by the loop set-up. The ports do not tell them apart, so
+  the event of that answer is optional there, and a logged prefetch answer
+  would pass.
 * ``inject_wrong_path`` needs the branch to be predicted not taken and
   fetch to reach the next line within the divide's 20 cycles. Were it not
   so, the poisoned line would be read by the later call and the model

@@ -516,11 +516,14 @@
   endtask
 
   // An AXI read error on an instruction fill is logged by L2 once per burst.
-  function automatic void expect_bus_errors(input logic [31:0] addr, input int count);
+  function automatic void expect_bus_errors(input logic [31:0] addr, input int count, input int optional);
     for (int i = 0; i < count; i++) begin
       new_record(0, ARRAY_AXI, CLASS_DOUBLE, {addr[31:6], 6'b0}, 1);
       expect_event(`RDN_ERR_L2_BUS, 1, 8'h00, 1, {addr[31:6], 6'b0}, 32'hFFFF_FFFF);
     end
+    inj_optional = 1;
+    for (int i = 0; i < optional; i++) expect_event(`RDN_ERR_L2_BUS, 1, 8'h00, 1, {addr[31:6], 6'b0}, 32'hFFFF_FFFF);
+    inj_optional = 0;
   endfunction
 
   // ===========================================================================

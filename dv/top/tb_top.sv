@@ -764,6 +764,7 @@ module tb_top;
   int          error_count;
   bit          error_addr_given;
   int          prefetched_errors;
+  int          flushed_errors;
   bit          read_line_given;
   logic [31:0] read_line;
   int          read_line_min;
@@ -960,17 +961,20 @@ module tb_top;
     iss_reset(boot_addr);
 
     // The model learns which line answers bus errors, and how often. The
-    // program makes sure that the first prefetched answers go to prefetches
-    // that no bundle sees.
+    // program lays out its code so that the first answers go to reads that
+    // no bundle sees: prefetches, which are never logged, or reads that are
+    // either prefetches or fetches on a flushed path, which L2 logs.
     if (error_addr_given) begin
       faults_allowed = 1;
       if (!$value$plusargs("axi_error_prefetched=%d", prefetched_errors)) prefetched_errors = 0;
-      if (error_count > prefetched_errors &&
-          iss_code_fault(error_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS, error_count - prefetched_errors) != 0) begin
+      if (!$value$plusargs("axi_error_flushed=%d", flushed_errors)) flushed_errors = 0;
+      if (error_count > prefetched_errors + flushed_errors &&
+          iss_code_fault(error_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS,
+                         error_count - prefetched_errors - flushed_errors) != 0) begin
         $error("ISS has no room for the bus-error line");
         $finish;
       end
-      expect_bus_errors(error_addr, error_count - prefetched_errors);
+      expect_bus_errors(error_addr, error_count - prefetched_errors - flushed_errors, flushed_errors);
     end
     read_line_given = $value$plusargs("line_reads=%h", read_line);
     if (!$value$plusargs("line_reads_min=%d", read_line_min)) read_line_min = 2;

@@ -1,7 +1,7 @@
 // =============================================================================
 // inject_straddle.s : a loop end bundle that straddles a missing line
 // =============================================================================
-// plusargs: +axi_error=2400 +axi_error_count=2 +axi_error_prefetched=1
+// plusargs: +axi_error=2400 +axi_error_count=2 +axi_error_flushed=1
 .include "rdn_test.inc"
 .include "rdn_inject.inc"
 
@@ -13,9 +13,11 @@
     // the mailbox is written in halves, so it needs its check bits first
     addi r4, r0, 0 || addi r5, r0, 0
     std r4, [p3]
-    // The prefetch armed by the demand of line 0x23C0 takes the first
-    // SLVERR and is dropped, and the demand fill of the loop end bundle
-    // takes the second.
+    // The first read of line 0x2400 is the prefetch armed by the demand
+    // of line 0x23C0, or a fetch on the path flushed by the loop set-up,
+    // which takes the first SLVERR. No bundle sees it, and it is logged
+    // only in the second case. The fill for the loop end bundle takes the
+    // second.
 
 // cold line: the bus error lands on the loop end bundle, which is retried
     call looper

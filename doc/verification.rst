@@ -130,7 +130,11 @@ runs every directed program and the random seeds in all three ways. A
 program can ask for plusargs on a line that starts with ``// plusargs:``.
 ``make dv-selftest`` runs the assembler and ISS self-tests.
 
-The plusargs of ``tb_top`` are listed below.
+The plusargs of ``tb_top`` are listed below. Mid-run events count cycles
+from the first RUN write, because the boot waits 4,096 cycles for the
+initialization walk. Counted from the release of ``rst_n``, as they were
+before, the resets of ``reset_core`` and ``reset_chip`` came before the
+first bundle.
 
 ========================  ===================================================
 Plusarg                   Meaning
@@ -161,11 +165,15 @@ Plusarg                   Meaning
 ``+inject_percent=<n>``   share of random marks that inject (default 60)
 ``+event_limit=<n>``      cycles an expected error event may take
                           (default 40,000)
-``+host_irq_at=<n>``      host doorbell written over APB at this cycle
+``+host_irq_at=<n>``      host doorbell written over APB n cycles after the
+                          first RUN write
 ``+mac_rate_min=<n>``     report the MAC issue rate, fail below n percent
-``+soft_reset_at=<n>``    core soft reset over APB at this cycle, then RUN
-``+reset_at=<n>``         ``rst_n`` for 10 cycles at this cycle, then boot
-``+mclk_reset_at=<n>``    ``mclk_rst_n`` for 8 ``mclk`` cycles at this cycle
+``+soft_reset_at=<n>``    core soft reset over APB n cycles after the first
+                          RUN write, then RUN
+``+reset_at=<n>``         ``rst_n`` for 10 cycles, n cycles after the first RUN
+                          write, then boot
+``+mclk_reset_at=<n>``    ``mclk_rst_n`` for 8 ``mclk`` cycles, n cycles after
+                          the first RUN write
 ``+axi_ready_pct=<n>``    AXI address and write-data ready rate
 ``+axi_valid_pct=<n>``    AXI read-data and response valid rate
 ``+axi_latency_max=<n>``  longest AXI response latency in cycles
@@ -262,7 +270,7 @@ Program               What it shows
                       full run from the boot address
 ``reset_chip``        ``ldst`` with ``rst_n`` at cycle 1,200 while fills and
                       stores are in flight, then boot again
-``reset_dmem``        ``rst_n`` at cycle 9,000 while a store loop runs; after
+``reset_dmem``        ``rst_n`` at cycle 5,000 while a store loop runs; after
                       the walk every word the first run wrote reads zero
                       without a write, and partial stores merge into zero;
                       a marker from the data image, written at the first

@@ -772,6 +772,8 @@ module tb_top;
   longint      reset_cycle;
   longint      mclk_reset_cycle;
   int          percent;
+  bit          run_started;
+  longint      run_start_cycle;
 
   task automatic load_dmem(input string path);
     int        file;
@@ -855,6 +857,14 @@ module tb_top;
     lockstep_on = 1;
     last_commit_cycle = cycle;
     apb_write(`TB_CTRL_REG(`RDN_CTRL_CORE_CTRL), 32'h1 << `RDN_CTRL_CORE_RUN);
+    if (!run_started) run_start_cycle = cycle;
+    run_started = 1;
+  endtask
+
+  // Mid-run events count cycles from the first RUN write, because the boot
+  // waits 4,096 cycles for the walk.
+  task automatic wait_run_cycles(input longint cycles);
+    while (!run_started || cycle - run_start_cycle < cycles) @(posedge clk);
   endtask
 
   // Everything in flight is dropped and committed state in the ISS is
@@ -873,7 +883,7 @@ module tb_top;
   endfunction
 
   task automatic reset_mid_run(input longint at_cycle, input bit core_only);
-    while (cycle < at_cycle) @(posedge clk);
+    wait_run_cycles(at_cycle);
     if (core_only) begin
       apb_write(`TB_CTRL_REG(`RDN_CTRL_CORE_CTRL), 32'h1 << `RDN_CTRL_CORE_SOFT_RESET);
       repeat (8) @(posedge clk);
@@ -1005,7 +1015,7 @@ module tb_top;
     if ($value$plusargs("mclk_reset_at=%d", mclk_reset_cycle)) begin
       fork
         begin
-          while (cycle < mclk_reset_cycle) @(posedge clk);
+          wait_run_cycles(mclk_reset_cycle);
           @(posedge mclk);
           mclk_rst_n <= 1'b0;
           repeat (8) @(posedge mclk);
@@ -1018,7 +1028,7 @@ module tb_top;
     if ($value$plusargs("host_irq_at=%d", host_irq_cycle)) begin
       fork
         begin
-          while (cycle < host_irq_cycle) @(posedge clk);
+          wait_run_cycles(host_irq_cycle);
           apb_write(`TB_CTRL_REG(`RDN_CTRL_HOST_DOORBELL), 32'h1 << `RDN_CTRL_DOORBELL_RING);
         end
       join_none

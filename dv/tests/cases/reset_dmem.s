@@ -1,7 +1,7 @@
 // =============================================================================
 // reset_dmem.s : data memory reads zero after a mid-run rst_n
 // =============================================================================
-// plusargs: +reset_at=9000
+// plusargs: +reset_at=5000
 .include "rdn_test.inc"
 
 // The marker comes from the data image, which is written over APB at the

@@ -515,6 +515,9 @@ DMEM double-bit error      a load of the word, or a store narrower than 64
                            gives to a prefetch
 L2 double-bit error for a  nothing: no bundle of a flushed path commits
 flushed fetch (option 2)
+L2 double-bit error of a   nothing at first; when the design takes cause 4 at
+random injection           a bundle whose syllables touch the line, the ISS
+                           is made to take it there too, once
 =========================  ===================================================
 
 The handler of the injection programs (``rdn_inject_handler.inc``) reads
@@ -628,6 +631,16 @@ Limits
   path flushed by the loop set-up. The ports do not tell them apart, so
   the event of that answer is optional there, and a logged prefetch answer
   would pass.
+* In the random programs a double-bit L2 error may meet no machine check.
+  Fetch runs up to eight packets ahead of the mark, so a line can be read
+  just before the flip, and a fetch on a flushed path (a return predicted
+  to an old call site) can read the poisoned line first, which logs the
+  error and refetches the line without a machine check. The machine check
+  is therefore accepted at any bundle that touches the line, or not at
+  all when the line has been read again from system memory. The directed
+  programs ``inject_lock``, ``inject_straddle`` and ``inject_wrong_path``
+  fix each outcome. ``inj_11`` found this after the change that drops a
+  flushed poisoned fill.
 * ``inject_wrong_path`` needs the branch to be predicted not taken and
   fetch to reach the next line within the divide's 20 cycles. Were it not
   so, the poisoned line would be read by the later call and the model

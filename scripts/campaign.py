@@ -21,6 +21,8 @@ SIMS = {"verilator": "sim-run", "four-state": "sim4"}
 REPORT = re.compile(r"^inject: (\S+)\s+(\S+)\s+injected (\d+), events checked (\d+), recovered (\d+)$")
 SUMMARY = re.compile(r"^inject: (\d+) marks, (\d+) injections, (\d+) skipped, (\d+) repeated events, "
                      r"DMEM banks ((?:\d+ ?){8})$")
+POISONED = re.compile(r"^inject: poisoned lines of random injections: (\d+) machine checks, (\d+) read first by "
+                      r"a flushed fetch$")
 TRIGGER = re.compile(r"^inject: trigger (\S+)\s+injected (\d+), skipped (\d+)$")
 
 
@@ -67,6 +69,7 @@ def main():
 
     totals = {}
     triggers = {}
+    poisoned = {sim: [0, 0] for sim in SIMS}
     banks = {sim: [0] * 8 for sim in SIMS}
     failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -81,6 +84,9 @@ def main():
                 counts = triggers.setdefault((sim, match.group(1)), [0, 0])
                 counts[0] += int(match.group(2))
                 counts[1] += int(match.group(3))
+            for match in filter(None, (POISONED.match(line) for line in lines)):
+                poisoned[sim][0] += int(match.group(1))
+                poisoned[sim][1] += int(match.group(2))
             if not passed or not summary:
                 failures.append("%s (%s): %s" % (case, sim, os.path.relpath(log)))
             for match in reports:
@@ -98,6 +104,9 @@ def main():
         lines.append("%-12s %-10s %-7s %9d %9d %9d" % (key + tuple(totals[key])))
     for key in sorted(triggers):
         lines.append("%-12s trigger %-7s injected %5d, skipped %5d" % (key + tuple(triggers[key])))
+    for sim in SIMS:
+        lines.append("%-12s poisoned lines of random injections: %d machine checks, %d read first by a flushed "
+                     "fetch" % (sim, poisoned[sim][0], poisoned[sim][1]))
     for sim in SIMS:
         lines.append("%-12s DMEM injections per bank: %s" % (sim, " ".join(str(hits) for hits in banks[sim])))
     lines.append("%d runs, %d failed" % (len(cases) * len(SIMS), len(failures)))

@@ -12,6 +12,7 @@
   import "DPI-C" function void iss_poison(input int addr, input int poisoned);
   import "DPI-C" function int iss_poisoned(input int addr);
   import "DPI-C" function int iss_imem(input int addr);
+  import "DPI-C" function void iss_force(input int cause, input int badaddr);
 
   // ===========================================================================
   // Mark protocol
@@ -155,6 +156,13 @@
   bit          inj_wrong_path;
   logic [31:0] refetch_lines[$];
   int unsigned refetch_reads[$];
+  // A poisoned line of a random injection may be read first by a fetch on a
+  // flushed path, which takes no machine check, so either outcome is right.
+  bit          inj_mc_either;
+  logic [31:0] either_lines[$];
+  int          either_owners[$];
+  int          either_taken;
+  int          either_flushed;
   logic [63:0] inj_rng_state;
 
   // the locked line of the last locked pair, for the lock check
@@ -432,6 +440,17 @@
           new_record(kind, ARRAY_L2_DATA, CLASS_SINGLE, line, 0);
           inj_l2_data_flip(bank, {set, 2'(way)}, first);
           expect_event(`RDN_ERR_L2_DATA, 0, entry_column(first, 64), 1, line, 32'hFFFF_FFFF);
+        end else if (inj_mc_either) begin
+          second = (first + 1 + inj_random(71)) % 72;
+          new_record(kind, ARRAY_L2_DATA, CLASS_DOUBLE, line, 0);
+          inj_l2_data_flip(bank, {set, 2'(way)}, first);
+          inj_l2_data_flip(bank, {set, 2'(way)}, second);
+          expect_event(`RDN_ERR_L2_DATA, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, line,
+                       32'hFFFF_FFFF);
+          either_lines.push_back(line);
+          either_owners.push_back(inj_records.size() - 1);
+          refetch_lines.push_back(line);
+          refetch_reads.push_back(u_memory.reads_of(line));
         end else if (inj_wrong_path) begin
           second = (first + 1 + inj_random(71)) % 72;
           new_record(kind, ARRAY_WRONG, CLASS_DOUBLE, line, 0);
@@ -592,11 +611,37 @@
     next  = option - 1;
     eligible_targets(group, next, 2, eligible);
     ok = 0;
+    inj_mc_either = 1;
     for (int tries = 0; tries < 4 && !ok && eligible.size() != 0; tries++) begin
       inject_kind(kind, eligible[inj_random(eligible.size())], 0, ok);
     end
+    inj_mc_either = 0;
     if (!ok) inj_skipped++;
   endtask
+
+  // A machine check that the design takes at a bundle touching such a line
+  // is given to the model before it steps, and the injection then owes it.
+  function automatic void inject_pre_commit();
+    int          syllables;
+    logic [31:0] word;
+    if (trace_exc !== 1'b1 || trace_cause !== `RDN_CAUSE_FETCH_MC) return;
+    syllables = 0;
+    do begin
+      word = code_word(trace_pc + 4 * syllables);
+      syllables++;
+    end while (syllables < 4 && !word[31]);
+    foreach (either_lines[i]) begin
+      if (trace_pc < either_lines[i] + 64 && trace_pc + 4 * syllables > either_lines[i]) begin
+        iss_force(`RDN_CAUSE_FETCH_MC, trace_pc);
+        $display("inject: cycle %0d machine check at %08h for poisoned line %08h", cycle, trace_pc, either_lines[i]);
+        inj_records[either_owners[i]].expect_mc = 1;
+        either_taken++;
+        either_lines.delete(i);
+        either_owners.delete(i);
+        return;
+      end
+    end
+  endfunction
 
   function automatic int mc_cause(input int array);
     case (array)
@@ -955,9 +1000,11 @@
       foreach (eligible[i]) if (eligible[i][5:3] == bank[2:0]) same_bank.push_back(eligible[i]);
       if (same_bank.size() != 0) eligible = same_bank;
     end
+    inj_mc_either = 1;
     for (int tries = 0; tries < 4 && !ok && eligible.size() != 0; tries++) begin
       inject_kind(kind, eligible[inj_random(eligible.size())], 0, ok);
     end
+    inj_mc_either = 0;
   endtask
 
   // a word a few places ahead of the scrubber walk
@@ -1163,6 +1210,10 @@
              inj_marks, inj_records.size(), inj_skipped, inj_repeats, inj_bank_hits[0], inj_bank_hits[1],
              inj_bank_hits[2], inj_bank_hits[3], inj_bank_hits[4], inj_bank_hits[5], inj_bank_hits[6],
              inj_bank_hits[7]);
+    either_flushed = either_lines.size();
+    if (either_taken + either_flushed != 0)
+      $display("inject: poisoned lines of random injections: %0d machine checks, %0d read first by a flushed fetch",
+               either_taken, either_flushed);
     if (inj_tag_others != 0) $display("inject: %0d L2 tag events named another request of the set", inj_tag_others);
     if (random_cycles) begin
       int per_trigger[TRIGGERS];
@@ -1206,6 +1257,9 @@
     foreach (cyc_skipped[i]) cyc_skipped[i] = 0;
     inj_optional    = 0;
     inj_wrong_path  = 0;
+    inj_mc_either   = 0;
+    either_taken    = 0;
+    either_flushed  = 0;
     lock_way        = 0;
     lock_set        = 0;
     lock_addr       = 'x;

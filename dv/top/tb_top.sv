@@ -583,6 +583,7 @@ module tb_top;
       if (iss_interrupt() != 0) mismatch("interrupt taken with STATUS.IE clear", 1, 0);
       interrupts++;
     end else begin
+      inject_pre_commit();
       iss_step();
     end
     bundles++;

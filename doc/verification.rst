@@ -155,6 +155,10 @@ Plusarg                   Meaning
 <n>``                     prefetch or to a fetch on a flushed path, with an
                           optional ``L2_BUS`` event; the ISS and the
                           required events get the answers left over
+``+axi_error_either``     any answer may go to a read that no bundle sees;
+                          a bus error that the design takes at a bundle
+                          touching the line is given to the ISS, at most
+                          one per answer, and every event is optional
 ``+line_reads=<hex>``     at the end, the line must have been read from
                           system memory at least ``+line_reads_min`` times
                           (default 2)
@@ -248,9 +252,10 @@ Program               What it shows
 ``inject_lock``       parity error on a locked L1 line whose L2 copy has a
                       double-bit error (design review DR-5)
 ``inject_straddle``   a loop end bundle that straddles into a line which is
-                      missing (with next-line prefetch on, the first of two
-                      SLVERR answers goes to the prefetch or to a flushed
-                      fetch, the second to the bundle), poisoned in L2
+                      missing (with next-line prefetch on, two SLVERR
+                      answers, of which the prefetch and flushed fetches
+                      may take both, so the bundle takes one bus error or
+                      none), poisoned in L2
                       behind an L1 parity error, and dropped from L1 by a
                       double-bit tag error
 ``fir64``             64-tap FIR kernel, two outputs a pass, in a zero-overhead
@@ -627,10 +632,13 @@ Limits
   not be logged. ``prefetch_error`` lets a flushed fetch of the line join
   the prefetch or not, as timing gives, and checks only the outcome that
   the specification gives to both. In ``inject_straddle`` the line before
-  is an L2 hit, and the first read may be the prefetch or a demand on the
-  path flushed by the loop set-up. The ports do not tell them apart, so
-  the event of that answer is optional there, and a logged prefetch answer
-  would pass.
+  is an L2 hit, and the prefetch and demands on the path flushed by the
+  loop set-up may take any of the answers before the loop end bundle asks
+  for the line. In the four-state simulator the bundle took the second
+  answer, in Verilator neither. The ports do not tell these reads apart,
+  so that program accepts one bus error or none at the bundle and makes
+  every ``L2_BUS`` event optional, and a logged prefetch answer would pass
+  there.
 * In the random programs a double-bit L2 error may meet no machine check.
   Fetch runs up to eight packets ahead of the mark, so a line can be read
   just before the flip, and a fetch on a flushed path (a return predicted

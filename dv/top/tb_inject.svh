@@ -163,6 +163,10 @@
   int          either_owners[$];
   int          either_taken;
   int          either_flushed;
+  // a bus-error line whose answers may all go to prefetches and flushed
+  // fetches, with the bus errors that bundles may still take
+  logic [31:0] either_bus_line;
+  int          either_bus_left;
   logic [63:0] inj_rng_state;
 
   // the locked line of the last locked pair, for the lock check
@@ -624,12 +628,21 @@
   function automatic void inject_pre_commit();
     int          syllables;
     logic [31:0] word;
-    if (trace_exc !== 1'b1 || trace_cause !== `RDN_CAUSE_FETCH_MC) return;
+    if (trace_exc !== 1'b1 || (trace_cause !== `RDN_CAUSE_FETCH_MC && trace_cause !== `RDN_CAUSE_FETCH_BUS)) return;
     syllables = 0;
     do begin
       word = code_word(trace_pc + 4 * syllables);
       syllables++;
     end while (syllables < 4 && !word[31]);
+    if (trace_cause === `RDN_CAUSE_FETCH_BUS) begin
+      if (either_bus_left > 0 && trace_pc < either_bus_line + 64 && trace_pc + 4 * syllables > either_bus_line) begin
+        iss_force(`RDN_CAUSE_FETCH_BUS, trace_pc);
+        $display("inject: cycle %0d bus error at %08h for line %08h", cycle, trace_pc, either_bus_line);
+        new_record(0, ARRAY_AXI, CLASS_DOUBLE, either_bus_line, 1);
+        either_bus_left--;
+      end
+      return;
+    end
     foreach (either_lines[i]) begin
       if (trace_pc < either_lines[i] + 64 && trace_pc + 4 * syllables > either_lines[i]) begin
         iss_force(`RDN_CAUSE_FETCH_MC, trace_pc);
@@ -1258,6 +1271,7 @@
     inj_optional    = 0;
     inj_wrong_path  = 0;
     inj_mc_either   = 0;
+    either_bus_left = 0;
     either_taken    = 0;
     either_flushed  = 0;
     lock_way        = 0;

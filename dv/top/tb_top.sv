@@ -979,6 +979,14 @@ module tb_top;
       faults_allowed = 1;
       if (!$value$plusargs("axi_error_prefetched=%d", prefetched_errors)) prefetched_errors = 0;
       if (!$value$plusargs("axi_error_flushed=%d", flushed_errors)) flushed_errors = 0;
+      // With +axi_error_either any answer may go to a read that no bundle
+      // sees; a bus error taken at a bundle that touches the line is then
+      // given to the model, and every event is optional.
+      if ($test$plusargs("axi_error_either")) begin
+        flushed_errors  = error_count;
+        either_bus_line = error_addr & ~32'h3F;
+        either_bus_left = error_count;
+      end
       if (error_count > prefetched_errors + flushed_errors &&
           iss_code_fault(error_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS,
                          error_count - prefetched_errors - flushed_errors) != 0) begin

@@ -1,7 +1,7 @@
 // =============================================================================
 // inject_straddle.s : a loop end bundle that straddles a missing line
 // =============================================================================
-// plusargs: +axi_error=2400 +axi_error_count=2 +axi_error_flushed=1
+// plusargs: +axi_error=2400 +axi_error_count=2 +axi_error_either
 .include "rdn_test.inc"
 .include "rdn_inject.inc"
 
@@ -13,18 +13,20 @@
     // the mailbox is written in halves, so it needs its check bits first
     addi r4, r0, 0 || addi r5, r0, 0
     std r4, [p3]
-    // The first read of line 0x2400 is the prefetch armed by the demand
-    // of line 0x23C0, or a fetch on the path flushed by the loop set-up,
-    // which takes the first SLVERR. No bundle sees it, and it is logged
-    // only in the second case. The fill for the loop end bundle takes the
-    // second.
+    // Line 0x2400 answers SLVERR twice. The prefetch armed by the demand
+    // of line 0x23C0 and fetches on the path flushed by the loop set-up
+    // may take either answer before the loop end bundle asks for the line,
+    // so that bundle takes at most one bus error.
 
-// cold line: the bus error lands on the loop end bundle, which is retried
+// cold line: a bus error lands on the loop end bundle, which is retried
     call looper
+    beq r24, r0, cold_done
     addi r5, r0, 1
     bne r24, r5, fail
     li r5, straddle
     bne r21, r5, fail
+cold_done:
+    addi r24, r0, 0
 
 // parity error in the line's first packet and a poisoned L2 copy: the
 // loop end bundle takes the machine check on the first pass
@@ -34,7 +36,7 @@
     call gap
     call looper
     call inject_settle
-    addi r5, r0, 2
+    addi r5, r0, 1
     bne r24, r5, fail
     addi r5, r0, 4
     bne r20, r5, fail
@@ -46,7 +48,7 @@
     call gap
     call looper
     call inject_settle
-    addi r5, r0, 2
+    addi r5, r0, 1
     bne r24, r5, fail
     trap TEST_PASS
 fail:

@@ -827,12 +827,12 @@
       i = -1;
     end
 
-    // fault bits are cleared once no event of their class is awaited
+    // fault bits are cleared once no required event of their class is awaited
     if (!any_seen) return;
     for (int class_bit = 0; class_bit < 2; class_bit++) begin
       bit waiting;
       waiting = 0;
-      foreach (inj_expected[i]) if (inj_expected[i].uncorr == class_bit) waiting = 1;
+      foreach (inj_expected[i]) if (!inj_expected[i].optional && inj_expected[i].uncorr == class_bit) waiting = 1;
       if (!waiting) apb_write(err_reg(`RDN_ERR_FAULT), 32'h1 << class_bit);
     end
   endtask

@@ -564,44 +564,97 @@ Campaign
 --------
 
 ``make campaign`` runs ``inject_dmem``, ``inject_lock``,
-``inject_straddle``, ``fetch_error`` and ``inj_1`` to ``inj_40``
-(``CAMPAIGN_SEEDS``) in Verilator and in the four-state simulator, and
-writes the sums of the runs to ``campaign/summary.txt`` in the build
-folder. ``make test`` runs the directed programs and ``inj_1`` and
-``inj_2`` in all three ways. A run takes about 1 s in Verilator and 5 s in
-the four-state simulator, without the builds.
+``inject_straddle``, ``inject_wrong_path``, ``fetch_error``,
+``prefetch_error``, ``inj_1`` to ``inj_40`` (``CAMPAIGN_SEEDS``) and
+``injc_1`` to ``injc_40`` (``CAMPAIGN_CYCLE_SEEDS``) in Verilator and in the
+four-state simulator, and writes the sums of the runs to
+``campaign/summary.txt`` in the build folder. ``make test`` runs the
+directed programs, ``inj_1``, ``inj_2`` and ``injc_1`` in all three ways. A
+run takes about 1 s in Verilator and 5 to 10 s in the four-state simulator,
+without the builds.
 
-The counts of ``make campaign`` (44 programs in each simulator, all
-passing) are listed below. They came out the same in Verilator and in the
-four-state simulator. An injection counts as recovered when its events
-were checked, the machine check it caused was taken at the bundle the ISS
-gave, the handler returned and the run passed. The locked pairs of
-``inject_lock`` and ``inject_straddle`` count once under L1 parity and once
-under L2 data, and one DMEM double is the error hidden by a 64-bit store,
-which takes no machine check.
+The counts below come from ``make campaign JOBS=3`` on commit ``016cd9f``
+(the design with the wrong-path and prefetch bus-error changes). Of the 172
+runs, 171 passed. ``inject_straddle`` failed in Verilator: neither SLVERR
+answer reached its loop end bundle, and two optional ``L2_BUS`` events that
+never came kept the testbench from clearing ``FAULT.UNCORR``, so the
+program's wait for a clean window never ended and the cycle watchdog
+stopped the run. The testbench was at fault, not the design. Commit
+``4caae57`` lets only required events hold the fault bits, and the
+program then passes in both simulators; the campaign was not run again on
+that commit. The failed run printed no counts, so its injections are
+missing from the Verilator column.
 
-==========  ======  ========  ===============  =========  ===============
-Array       Class   Injected  Events checked   Recovered  Machine checks
-==========  ======  ========  ===============  =========  ===============
-L1 data     single  123       123              123        none expected
-L1 data     double  134       134              134        none expected
-L1 parity   single  123       123              123        none expected
-L1 tags     single  137       137              137        none expected
-L1 tags     double  122       122              122        none expected
-L2 data     single  132       132              132        none expected
-L2 data     double  134       134              134        134 (cause 4)
-L2 tags     single  124       124              124        none expected
-L2 tags     double  102       102              102        none expected
-DMEM        single  141       141              141        none expected
-DMEM        double  144       144              144        143 (cause 7)
-AXI read    SLVERR  3         3                3          3 (cause 3)
-==========  ======  ========  ===============  =========  ===============
+The two simulators draw the AXI model's latencies differently, so the runs
+differ in timing and the random choices that follow, and the counts are
+given for each. An injection counts as recovered when its events were
+checked, any machine check it caused was taken at a bundle that the ISS
+accepted, the handler returned and the run passed. The locked pairs count
+once under L1 parity and once under L2 data, and one DMEM double is the
+error hidden by a 64-bit store, which takes no machine check.
 
-The 285 DMEM injections fell on banks 0 to 7 as 38, 36, 34, 35, 32, 40, 32
-and 38. No run found a fault in the design.
+==========  ======  ===================  =================  =============================
+Array       Class   Injected and         Injected and       Machine checks
+                    recovered, Verilator recovered,
+                                         four-state
+==========  ======  ===================  =================  =============================
+L1 data     single  234                  239                none expected
+L1 data     double  254                  252                none expected
+L1 parity   single  311                  305                none expected
+L1 tags     single  277                  260                none expected
+L1 tags     double  227                  239                none expected
+L2 data     single  230                  230                none expected
+L2 data     double  261                  257                cause 4 at a bundle touching
+                                                            the line, see below
+L2 data,    double  1                    1                  none, line read again
+flushed
+fetch
+L2 tags     single  248                  247                none expected
+L2 tags     double  211                  202                none expected
+DMEM        single  308                  306                none expected
+DMEM        double  325                  323                cause 7 at the bundle the ISS
+                                                            gave, except the hidden one
+DMEM,       single  34                   44                 none expected
+scrubber
+DMEM,       double  44                   46                 none expected
+scrubber
+AXI read    SLVERR  2                    3                  cause 3 at the bundle the ISS
+                                                            gave
+==========  ======  ===================  =================  =============================
 
-Further Verilator runs were made with ``make sim-top CASE=inj_<seed>
-SEED=<seed>`` and the plusargs named below, and all passed: seeds 41 to
+Every injection was also checked, in both simulators: 2,967 in Verilator
+and 2,954 in the four-state simulator, at 19,211 and 19,213 marks, with 122
+and 118 random marks or triggers that found no eligible target. Of the
+double-bit L2 errors of the random programs, 259 (Verilator) and 255
+(four-state) took their machine check, and one in Verilator was read
+first by a fetch on a flushed path and took none, its line read again. The
+SLVERR rows count the bus errors that reached bundles: two in
+``fetch_error`` and, in the four-state simulator, one in
+``inject_straddle``. The answer of ``prefetch_error`` reached none, as
+required. Every ``L2_TAG`` event named its target line exactly.
+
+The injections at random cycles, by trigger, are listed below. The repair
+row counts both the L1 parity error and the second error.
+
+========  =========  ==========  ==========  ===========
+Trigger   Injected,  Skipped,    Injected,   Skipped,
+          Verilator  Verilator   four-state  four-state
+========  =========  ==========  ==========  ===========
+time      90         4           99          1
+fill      52         22          52          20
+repair    163        23          145         20
+drain     82         9           86          7
+DMA       97         14          97          12
+scrubber  78         19          90          12
+========  =========  ==========  ==========  ===========
+
+The DMEM injections fell on banks 0 to 7 as 111, 94, 77, 58, 76, 74, 73 and
+70 in Verilator and 116, 84, 67, 67, 76, 78, 70 and 71 in the four-state
+simulator. No run found a fault in the design.
+
+Before the fetch and L2 changes above, further Verilator runs were made
+with ``make sim-top CASE=inj_<seed> SEED=<seed>`` and the plusargs named
+below, and all passed: seeds 41 to
 140 as in the campaign (3,471 injections), seeds 1 to 60 with AXI ready
 25 %, data valid 35 % and latency up to 120 cycles (2,086), seeds 1 to 60
 from a random start with ``RANDINIT=1`` (2,085), and seeds 1 to 60 with

@@ -802,7 +802,9 @@
         apb_write(err_reg(log_status_reg(expected.source)), 32'h1 << `RDN_ERR_LOG_VALID);
         continue;
       end
-      if (!fault[expected.uncorr ? `RDN_ERR_FAULT_UNCORR : `RDN_ERR_FAULT_CORR] || pin !== 1'b1) begin
+      // The fault bits are cleared while optional events may still come,
+      // so such an event can find them cleared by the testbench.
+      if (!expected.optional && (!fault[expected.uncorr ? `RDN_ERR_FAULT_UNCORR : `RDN_ERR_FAULT_CORR] || pin !== 1'b1)) begin
         $error("inject: source %0d event logged but FAULT is %0h and the %s pin is %b", expected.source, fault,
                expected.uncorr ? "uncorrectable" : "correctable", pin);
         test_failed = 1;

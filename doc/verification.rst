@@ -550,6 +550,10 @@ one that is not met.
   (``+event_limit``), or by the end of the run, fails it.
 * Each ``L2_BUS`` event stands for one SLVERR answer that reached L1, so no
   second report of it is accepted.
+* An optional event (a hidden DMEM error, an SLVERR answer that a prefetch
+  or a flushed fetch may take) is checked for its syndrome, address and
+  class only. The fault bits are cleared once no required event is
+  awaited, so an optional event may find them cleared.
 * A line poisoned for a flushed fetch has been read again from system
   memory by the end of the run, and a line named by ``+line_reads`` has
   been read at least ``+line_reads_min`` times. Every SLVERR answer asked
@@ -579,10 +583,11 @@ runs, 171 passed. ``inject_straddle`` failed in Verilator: neither SLVERR
 answer reached its loop end bundle, and two optional ``L2_BUS`` events that
 never came kept the testbench from clearing ``FAULT.UNCORR``, so the
 program's wait for a clean window never ended and the cycle watchdog
-stopped the run. The testbench was at fault, not the design. Commit
-``4caae57`` lets only required events hold the fault bits, and the
-program then passes in both simulators; the campaign was not run again on
-that commit. The failed run printed no counts, so its injections are
+stopped the run. The testbench was at fault, not the design. Commits
+``4caae57`` and ``c455442`` let only required events hold the fault bits
+and no longer ask an optional event to find them set, and the program then
+passes in both simulators. The campaign was not run again on those
+commits. The failed run printed no counts, so its injections are
 missing from the Verilator column.
 
 The two simulators draw the AXI model's latencies differently, so the runs

@@ -16,6 +16,7 @@ module tb_top;
   import "DPI-C" function int iss_init(input int instance_id);
   import "DPI-C" function int iss_load(input string path, input int data);
   import "DPI-C" function void iss_reset(input int boot_pc);
+  import "DPI-C" function void iss_chip_reset(input int boot_pc);
   import "DPI-C" function void iss_step();
   import "DPI-C" function int iss_interrupt();
   import "DPI-C" function void iss_mmio_push(input int write, input int addr, input int wdata,
@@ -582,6 +583,7 @@ module tb_top;
       if (iss_interrupt() != 0) mismatch("interrupt taken with STATUS.IE clear", 1, 0);
       interrupts++;
     end else begin
+      inject_pre_commit();
       iss_step();
     end
     bundles++;
@@ -672,7 +674,7 @@ module tb_top;
         match_divides();
 
         // the model restarts in the first soft-reset cycle, which traces no bundle
-        if (core_soft_reset === 1'b1 && core_soft_reset_q !== 1'b1) restart_model();
+        if (core_soft_reset === 1'b1 && core_soft_reset_q !== 1'b1) restart_model(1'b0);
       end
     end
   end
@@ -762,10 +764,17 @@ module tb_top;
   int          strap;
   int          error_count;
   bit          error_addr_given;
+  int          prefetched_errors;
+  int          flushed_errors;
+  bit          read_line_given;
+  logic [31:0] read_line;
+  int          read_line_min;
   longint      host_irq_cycle;
   longint      reset_cycle;
   longint      mclk_reset_cycle;
   int          percent;
+  bit          run_started;
+  longint      run_start_cycle;
 
   task automatic load_dmem(input string path);
     int        file;
@@ -844,23 +853,38 @@ module tb_top;
 
     wait_dmem_init();
     if (with_data && data_path != "") load_dmem(data_path);
+    if (with_data) inject_boot();
     apb_write(`TB_CTRL_REG(`RDN_CTRL_BOOT_ADDR), boot_addr);
     lockstep_on = 1;
     last_commit_cycle = cycle;
     apb_write(`TB_CTRL_REG(`RDN_CTRL_CORE_CTRL), 32'h1 << `RDN_CTRL_CORE_RUN);
+    if (!run_started) run_start_cycle = cycle;
+    run_started = 1;
   endtask
 
-  // Everything in flight is dropped; committed state in the ISS is cleared
-  // the same way the core's is, and DMEM keeps its contents on both sides.
-  function automatic void restart_model();
-    iss_reset(boot_addr);
+  // Mid-run events count cycles from the first RUN write, because the boot
+  // waits 4,096 cycles for the walk.
+  task automatic wait_run_cycles(input longint cycles);
+    while (!run_started || cycle - run_start_cycle < cycles) @(posedge clk);
+  endtask
+
+  // Everything in flight is dropped and committed state in the ISS is
+  // cleared the same way the core's is. A soft reset keeps DMEM on both
+  // sides, and after rst_n the walk leaves it zero on both.
+  function automatic void restart_model(input bit chip);
+    if (chip) begin
+      iss_chip_reset(boot_addr);
+      inject_chip_reset();
+    end else begin
+      iss_reset(boot_addr);
+    end
     div_expected.delete();
     div_seen.delete();
     resets++;
   endfunction
 
   task automatic reset_mid_run(input longint at_cycle, input bit core_only);
-    while (cycle < at_cycle) @(posedge clk);
+    wait_run_cycles(at_cycle);
     if (core_only) begin
       apb_write(`TB_CTRL_REG(`RDN_CTRL_CORE_CTRL), 32'h1 << `RDN_CTRL_CORE_SOFT_RESET);
       repeat (8) @(posedge clk);
@@ -869,7 +893,7 @@ module tb_top;
       lockstep_on = 0;
       rst_n <= 1'b0;
       repeat (10) @(posedge clk);
-      restart_model();
+      restart_model(1'b1);
       boot(1'b0);
     end
   endtask
@@ -947,15 +971,32 @@ module tb_top;
     end
     iss_reset(boot_addr);
 
-    // the model learns which line answers bus errors, and how often
+    // The model learns which line answers bus errors, and how often. The
+    // program lays out its code so that the first answers go to reads that
+    // no bundle sees: prefetches, which are never logged, or reads that are
+    // either prefetches or fetches on a flushed path, which L2 logs.
     if (error_addr_given) begin
       faults_allowed = 1;
-      if (iss_code_fault(error_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS, error_count) != 0) begin
+      if (!$value$plusargs("axi_error_prefetched=%d", prefetched_errors)) prefetched_errors = 0;
+      if (!$value$plusargs("axi_error_flushed=%d", flushed_errors)) flushed_errors = 0;
+      // With +axi_error_either any answer may go to a read that no bundle
+      // sees; a bus error taken at a bundle that touches the line is then
+      // given to the model, and every event is optional.
+      if ($test$plusargs("axi_error_either")) begin
+        flushed_errors  = error_count;
+        either_bus_line = error_addr & ~32'h3F;
+        either_bus_left = error_count;
+      end
+      if (error_count > prefetched_errors + flushed_errors &&
+          iss_code_fault(error_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS,
+                         error_count - prefetched_errors - flushed_errors) != 0) begin
         $error("ISS has no room for the bus-error line");
         $finish;
       end
-      expect_bus_errors(error_addr, error_count);
+      expect_bus_errors(error_addr, error_count - prefetched_errors - flushed_errors, flushed_errors);
     end
+    read_line_given = $value$plusargs("line_reads=%h", read_line);
+    if (!$value$plusargs("line_reads_min=%d", read_line_min)) read_line_min = 2;
 
     // resets, then boot over APB
     repeat (20) @(posedge clk);
@@ -983,7 +1024,7 @@ module tb_top;
     if ($value$plusargs("mclk_reset_at=%d", mclk_reset_cycle)) begin
       fork
         begin
-          while (cycle < mclk_reset_cycle) @(posedge clk);
+          wait_run_cycles(mclk_reset_cycle);
           @(posedge mclk);
           mclk_rst_n <= 1'b0;
           repeat (8) @(posedge mclk);
@@ -996,7 +1037,7 @@ module tb_top;
     if ($value$plusargs("host_irq_at=%d", host_irq_cycle)) begin
       fork
         begin
-          while (cycle < host_irq_cycle) @(posedge clk);
+          wait_run_cycles(host_irq_cycle);
           apb_write(`TB_CTRL_REG(`RDN_CTRL_HOST_DOORBELL), 32'h1 << `RDN_CTRL_DOORBELL_RING);
         end
       join_none
@@ -1024,6 +1065,19 @@ module tb_top;
       test_failed = 1;
     end
     if (mac_rate_min > 0 && !test_failed) report_mac_rate();
+    if (error_addr_given && u_memory.error_count != 0) begin
+      $error("%0d SLVERR answers for line %08h were never given", u_memory.error_count, error_addr & ~32'h3F);
+      test_failed = 1;
+    end
+    if (read_line_given) begin
+      $display("tb_top: line %08h read %0d times from system memory", read_line & ~32'h3F,
+               u_memory.reads_of(read_line));
+      if (u_memory.reads_of(read_line) < read_line_min) begin
+        $error("line %08h read %0d times from system memory, expected at least %0d", read_line & ~32'h3F,
+               u_memory.reads_of(read_line), read_line_min);
+        test_failed = 1;
+      end
+    end
     inject_final();
     if ($value$plusargs("timing_checks=%d", percent)) report_timing(percent);
 

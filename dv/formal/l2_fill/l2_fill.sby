@@ -1,21 +1,28 @@
 # =============================================================================
-# l2_fill.sby : L2 exactly-once fill delivery proof
+# l2_fill.sby : L2 exactly-once fill delivery proofs
 # =============================================================================
 [tasks]
-prove
+prove_mshr flat
+prove_answer flat
 bmc
 cover
 
 [options]
-timeout 600
-prove: mode prove
+prove_mshr: timeout 600
+prove_answer: timeout 600
+bmc: timeout 900
+cover: timeout 600
+prove_mshr: mode prove
+prove_mshr: depth 3
+prove_answer: mode prove
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc pdr
+prove_mshr: smtbmc yices
+prove_answer: abc pdr
 bmc: smtbmc boolector
 cover: smtbmc boolector
 
@@ -26,11 +33,13 @@ setundef -undriven -anyseq
 prep -top l2_fill_formal
 memory_map
 opt -fast
-prove: flatten
-prove: techmap
-prove: setundef -anyseq
-prove: opt -fast
-prove: chformal -assert -remove */cpl_grant_once */req_ready_idle */rsp_line */rsp_requested */g_id?2?.id_beats
+flat: flatten
+flat: techmap
+flat: setundef -anyseq
+flat: opt -fast
+prove_mshr: chformal -assert -remove */rsp_requested */rsp_first */rsp_second */rsp_line */req_ready_idle
+prove_answer: chformal -assert -remove */* */rsp_first %d */rsp_second %d
+bmc: chformal -assert -remove */* */rsp_requested %d */rsp_line %d */req_ready_idle %d
 
 [files]
 l2_fill_formal.sv

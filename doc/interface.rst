@@ -55,6 +55,14 @@ after it. A stream endpoint in reset reports not ready. A register window
 whose logic is held in a soft reset answers the registers behind that reset
 with PSLVERR, as listed in section `Error answers`_.
 
+The pin enables of every TDM port are low from the third ``clk`` edge after
+``rst_n`` falls, without ``mclk`` or a bit clock. After the release,
+``tdm_bclk_oe`` and ``tdm_fsync_oe`` follow ``CFG.MASTER``, which stays 0
+until software sets it, and ``tdm_sdout_oe`` stays low until the port
+leaves port reset. A master port drives BCLK through a port reset, with
+FSYNC at its inactive level while the serial side is held, so no frame
+starts (TDM Serial Ports, section Port reset).
+
 Effect of each reset
 --------------------
 
@@ -109,10 +117,10 @@ The effect of each reset, applied alone, is listed below.
        registers (``STATUS``, the counters, ``PERIOD`` and ``RX_FRAMES``) are
        held in reset at once and return to zero. The clock mux is forced
        onto the ``mclk`` divider, so the reset completes with BCLK stopped.
-       The configuration registers are kept. The RX endpoint is not valid
-       and the TX endpoint not ready until ``CTRL.IN_RESET`` clears, and the
-       first two frames after the port leaves reset are never delivered.
-       Other ports are not touched.
+       The configuration registers are kept. The RX endpoint is not valid,
+       the TX endpoint not ready and SDOUT not driven until
+       ``CTRL.IN_RESET`` clears, and the first two frames after the port
+       leaves reset are never delivered. Other ports are not touched.
    * - DMA channel reset
      - ``ENABLE`` is cleared and the channel is aborted. Every bus transfer
        the channel has started is finished: an AXI write burst whose address

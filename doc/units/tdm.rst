@@ -228,6 +228,34 @@ other time answers with ``rb_err``, because the serial side reads them
 without synchronization. ``CTRL``, ``TIMEOUT`` and ``IRQ_EN`` are always
 accessible.
 
+The pin enables take their values from registers on ``clk`` that
+``rst_n`` resets, so each is low from the third ``clk`` edge after ``rst_n``
+falls, with no ``mclk`` or bit clock running. Their values from the release
+of ``rst_n`` are listed below.
+
+================  ======================================================
+Enable            From the release of ``rst_n``
+================  ======================================================
+``tdm_bclk_oe``   ``CFG.MASTER``, which reads 0 until software sets it
+``tdm_fsync_oe``  ``CFG.MASTER``
+``tdm_sdout_oe``  low while ``CTRL.IN_RESET`` is set, then high in each
+                  enabled TX slot while the port passes
+================  ======================================================
+
+``tdm_sdout_oe`` is the enable of the serial engine gated with the run flag
+of the core side, which reads back inverted as ``CTRL.IN_RESET``. The gate
+is needed because the serial side is reset only through the handshake, once
+``rst_n`` has risen and the divider clock reaches it, and its own enable is
+unknown until then. The run flag rises a few core cycles after the serial
+side leaves reset, with the serial enable still low, because the port
+passes two frames later at the earliest. The flag falls at the reset
+request, ahead of the serial reset. The gate therefore adds no pulse, except a possible runt inside a
+slot that the port drives anyway when a request meets the start of that
+slot. The enable leaves the block unsampled, so the two clocks meet at no
+register. In master mode BCLK keeps running through a port reset, because
+the reset runs on it, and FSYNC is held at its inactive level while the
+serial side is in reset, so no frame starts.
+
 Stream endpoints
 ----------------
 
@@ -326,7 +354,8 @@ Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
 or commit when full or release when empty, that each counter steps by one
 Gray bit, that occupancy never exceeds the storage, the order of the reset
 handshake, the register bus and RX endpoint handshakes, that slot 0 starts at
-an accepted FSYNC, and that every RX write lands on the mapped position. The
+an accepted FSYNC, that every RX write lands on the mapped position, and
+that ``tdm_sdout_oe`` is low whenever the core side is held. The
 checkers of each serial and FIFO clock domain start at the first reset seen
 in that domain, because a random start state holds until the reset reaches
 its clock. A check that compares with the previous edge also needs that edge

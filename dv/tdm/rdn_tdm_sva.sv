@@ -215,6 +215,27 @@ bind rdn_tdm_core rdn_tdm_core_sva u_sva (
 );
 
 // =============================================================================
+// Port pins
+// =============================================================================
+module rdn_tdm_port_sva (
+    input logic clk,
+    input logic port_running,
+    input logic tdm_sdout_oe
+);
+
+  // SDOUT released whenever the core side is held, from rst_n on
+  a_sdout_released :
+  assert property (@(posedge clk) (port_running === 1'b0) |-> (tdm_sdout_oe === 1'b0));
+
+endmodule
+
+bind rdn_tdm_port rdn_tdm_port_sva u_sva (
+    .clk         (clk),
+    .port_running(port_running),
+    .tdm_sdout_oe(tdm_sdout_oe)
+);
+
+// =============================================================================
 // Serial side: frame position and slot map
 // =============================================================================
 module rdn_tdm_serial_sva (

@@ -302,6 +302,7 @@ module rdn_tdm_port #(
   wire        locked;
   wire        alive_toggle;
   wire        fsync_out;
+  wire        serial_sdout_oe;
 
   rdn_tdm_serial u_serial (
       .sclk            (sclk),
@@ -321,7 +322,7 @@ module rdn_tdm_port #(
       .sdin            (tdm_sdin),
       .fsync_out       (fsync_out),
       .sdout           (tdm_sdout),
-      .sdout_oe        (tdm_sdout_oe),
+      .sdout_oe        (serial_sdout_oe),
       .rx_wr_en        (rx_wr_en),
       .rx_wr_slot      (rx_wr_slot),
       .rx_wr_data      (rx_wr_data),
@@ -344,6 +345,13 @@ module rdn_tdm_port #(
 
   assign tdm_fsync_o  = fsync_out;
   assign tdm_fsync_oe = cfg_master;
+
+  // The SDOUT enable is gated with the core-side run flag, because the serial
+  // side is reset only after rst_n rises, through the handshake. The flag
+  // rises while the serial enable is still low and falls on a reset request,
+  // so the gate adds at most a runt inside a slot this port drives anyway.
+  // The enable only leaves the chip, so no register here samples the mix.
+  assign tdm_sdout_oe = serial_sdout_oe && port_running;
 
   // ===========================================================================
   // Frame FIFOs

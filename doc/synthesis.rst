@@ -78,6 +78,11 @@ asynchronous          ``clk``, the ``mclk`` family (``mclk`` and every      ever
 physically exclusive  ``sclk_master``\ p and ``sclk_slave``\ p              the mux passes one clock at a time
 ====================  ====================================================  ====================================
 
+The same groups leave the paths from ``clk`` to the serial outputs untimed.
+These carry static configuration and the run flag that gates
+``tdm_sdout_oe[p]``. The flag rises only while the serial enable is low,
+and its fall only releases the pin, so neither needs a time.
+
 Port delays
 -----------
 

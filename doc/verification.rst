@@ -1513,10 +1513,12 @@ ports. An output that is unknown in any of these cycles fails the test.
 Results
 -------
 
-The runs below used the netlist of ``make synth`` (472,911 cells, 404 s of
-synthesis), seed 1,
-on the machine shared with other jobs. The times are wall-clock times of
-compile and run together, as the make targets print them.
+The runs below used the netlist of ``make synth``, seed 1, on the machine
+shared with other jobs. ``make gate-fir`` ran on a netlist of 472,911 cells
+(404 s of synthesis), and ``make gate-reset`` on one of 474,450 cells
+(762 s) after the SDOUT enable of each TDM port was gated with the run flag
+of its core side. The times are wall-clock times of compile and run
+together, as the make targets print them.
 
 ====================  ======  ========  ==============================================
 Target                Result  Time      Figures
@@ -1526,15 +1528,13 @@ Target                Result  Time      Figures
                                         within 8,032 cycles of the start, all 148
                                         words (64 of them nonzero) equal to the
                                         ISS, 13,328 cycles in all
-``make gate-reset``   fail    8 s       18 of 22 outputs known in every cycle,
-                                        ``tdm_sdout_oe`` of all four ports unknown up
-                                        to cycle 127 after the release
+``make gate-reset``   pass    15 s      22 of 22 outputs known in every cycle,
+                                        every TDM output enable low at the end
 ====================  ======  ========  ==============================================
 
 The same testbenches pass on the RTL with ``make sim4 TB=gate/tb_gate_fir``
-(18 s), and ``make sim4 TB=gate/tb_gate_reset`` fails in the same way, with
-``tdm_sdout_oe`` unknown up to cycle 69. The serial side of a TDM port is
-clocked only once ``rst_n`` has risen, because the port's clock mux is
-forced to the divider clock after the release, and its reset reaches the
-falling-edge launch flops of SDOUT and its enable only then. Until that
-point the four output enables of the SDOUT pins are not defined.
+(18 s) and ``make sim4 TB=gate/tb_gate_reset`` (3 s). Before the gate,
+``tdm_sdout_oe`` of all four ports was unknown up to cycle 69 after the
+release on the RTL and up to cycle 127 on the netlist, because the serial
+side of a port is reset only through the port reset handshake once
+``rst_n`` has risen and the divider clock reaches it.

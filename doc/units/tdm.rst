@@ -247,14 +247,14 @@ of the core side, which reads back inverted as ``CTRL.IN_RESET``. The gate
 is needed because the serial side is reset only through the handshake, once
 ``rst_n`` has risen and the divider clock reaches it, and its own enable is
 unknown until then. The run flag rises a few core cycles after the serial
-side leaves reset, with the serial enable still low, because the port
-passes two frames later at the earliest. The flag falls at the reset
-request, ahead of the serial reset. The gate therefore adds no pulse, except a possible runt inside a
-slot that the port drives anyway when a request meets the start of that
-slot. The enable leaves the block unsampled, so the two clocks meet at no
-register. In master mode BCLK keeps running through a port reset, because
-the reset runs on it, and FSYNC is held at its inactive level while the
-serial side is in reset, so no frame starts.
+side leaves reset, with the serial enable still low, because the port passes
+two frames later at the earliest. The flag falls at the reset request, ahead
+of the serial reset. The gate therefore adds no pulse, except a possible
+runt inside a slot that the port drives anyway when a request meets the
+start of that slot. The enable leaves the block unsampled, so the two clocks
+meet at no register. In master mode BCLK keeps running through a port reset,
+because the reset runs on it, and FSYNC is held at its inactive level while
+the serial side is in reset, so no frame starts.
 
 Stream endpoints
 ----------------
@@ -348,7 +348,10 @@ checks the muted frame and its log entry, stops BCLK in mid-frame and checks
 that sync loss comes before clock loss, and then resets the port with BCLK
 stopped, configures it as master and reads ``STATUS`` in the first cycle
 after the reset ends. The test passes in Verilator and in the four-state
-simulator, from reset and from a random initial state.
+simulator, from reset and from a random initial state. The top-level
+testbench ``dv/gate/tb_gate_reset`` starts the design with every register
+unknown and checks that the three pin enables of every port are known in
+every core cycle after the release of ``rst_n``.
 
 Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
 or commit when full or release when empty, that each counter steps by one

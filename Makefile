@@ -30,6 +30,8 @@ VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style 
                 --x-assign unique --x-initial unique -O2 \
                 -CFLAGS -O1 +incdir+rtl/include
 VL_COV_FLAGS := --coverage-line --coverage-user
+# cover points bound into every build, so both simulators compile them
+COVER_F      := dv/cover/cover.f
 
 .PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth header-test formal
 
@@ -50,7 +52,7 @@ sim: sim-build sim-run
 sim-build:
 	@test -n "$(TB)" || { echo "sim: TB is not set"; exit 2; }
 	@mkdir -p $(BUILD)/vl/$(TBTOP)
-	$(VERILATOR) $(VL_FLAGS) $(if $(COV),$(VL_COV_FLAGS)) -f $(TBF) --top-module $(TBTOP) \
+	$(VERILATOR) $(VL_FLAGS) $(if $(COV),$(VL_COV_FLAGS)) -f $(TBF) -f $(COVER_F) --top-module $(TBTOP) \
 	  -Mdir $(BUILD)/vl/$(TBTOP) -o V$(TBTOP) > $(BUILD)/vl/$(TBTOP)/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/vl/$(TBTOP)/build.log; exit 1; }
 
@@ -68,7 +70,7 @@ sim4:
 	@test -n "$(TB)" || { echo "sim4: TB is not set"; exit 2; }
 	@mkdir -p $(SIM4_DIR)
 	cd $(SIM4_DIR) && ln -sfn $(CURDIR)/rtl rtl && ln -sfn $(CURDIR)/dv dv && \
-	  $(if $(RANDINIT),$(call SIM4_RUN_RAND,$(TBF),$(TBTOP),$(SEED),+seed=$(SEED) $(PLUSARGS),$(TBTOP).dut),$(call SIM4_RUN,$(TBF),$(TBTOP),$(SEED),+seed=$(SEED) $(PLUSARGS))) \
+	  $(if $(RANDINIT),$(call SIM4_RUN_RAND,$(TBF) -f $(COVER_F),$(TBTOP),$(SEED),+seed=$(SEED) $(PLUSARGS),$(TBTOP).dut),$(call SIM4_RUN,$(TBF) -f $(COVER_F),$(TBTOP),$(SEED),+seed=$(SEED) $(PLUSARGS))) \
 	  > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  test $$rc -eq 0 && grep -q '^TEST PASSED' run.log
 
@@ -80,10 +82,10 @@ test:
 	  --selftest "$(SELFTESTS)" $(TESTS)
 
 # ------------------------------------------------------------------------------
-# line and branch coverage of the RTL over every test
+# line and branch coverage of the RTL and the cover points over every test
 # ------------------------------------------------------------------------------
 coverage:
-	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) $(TESTS)
+	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage --known "$(KNOWN_FAIL)" $(TESTS)
 
 # ------------------------------------------------------------------------------
 # proofs (outside CI while the converter is not built)

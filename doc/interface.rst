@@ -149,14 +149,9 @@ normally, except in the cases listed below.
    * - After
      - Rule
    * - ``rst_n``
-     - Every TDM port is in port reset with ``CTRL.SERIAL_RESET`` clear. For
-       at least 1,023 core cycles a write to its configuration registers is
-       answered with PSLVERR, and its data-path registers answer with
-       PSLVERR until the port leaves reset. Software waits for
-       ``SERIAL_RESET`` before it configures a port. The data memory accepts
-       no access until its initialization walk is done, 4,096 cycles after
-       the release, and the APB data window answers with PSLVERR until then.
-       Software waits for ``INIT_CTRL.DONE`` before it uses the data memory.
+     - Every TDM port is in port reset with ``CTRL.SERIAL_RESET`` clear, and
+       the data memory runs its initialization walk. The windows accept
+       accesses as listed in the table below.
    * - port reset request
      - The configuration registers accept writes only once
        ``CTRL.SERIAL_RESET`` reads 1.
@@ -170,6 +165,28 @@ normally, except in the cases listed below.
        ``BOOT_ADDR``. The first register-space access of the restarted
        program waits until a request held through the soft reset has been
        answered.
+
+The windows accept APB accesses after the release of ``rst_n`` as listed
+below. Core register-space requests follow the same rules.
+
+====================================  ===================================  ==========================
+Window and registers                  Accepts an access from               Answer before that
+====================================  ===================================  ==========================
+control, error unit, cache control,   the first cycle after the release    none
+data memory control, DMA, converter
+TDM port, ``CTRL`` and reads of the   the first cycle after the release    none
+configuration registers
+TDM port, writes to the               ``CTRL.SERIAL_RESET`` reading 1, at  PSLVERR, write ignored
+configuration registers               least 1,023 cycles after the release
+TDM port, data-path registers         ``CTRL.IN_RESET`` reading 0          PSLVERR
+data memory window                    ``INIT_CTRL.DONE`` reading 1,        PSLVERR, PRDATA zero,
+                                      4,096 cycles after the release       write ignored
+====================================  ===================================  ==========================
+
+Every access to the data memory window during the walk is refused,
+whichever software task makes it, and a refused write is not made later.
+Software that was writing the data memory when ``rst_n`` was asserted must
+therefore stop, wait for DONE and write it again.
 
 Address maps
 ============

@@ -1,27 +1,38 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage.py : line and branch coverage of the RTL over every test
+# coverage.py : line, branch and cover point coverage over every test
 # =============================================================================
 """Build every testbench with coverage, run every test once in Verilator,
-merge the counts and report line and branch coverage of rtl/ per unit.
+and merge the counts. Reports line and branch coverage of rtl/ per unit and
+every cover point of the verification plan with the tests that hit it.
 Lines listed in dv/coverage_exclusions.txt (file:line reason) are left out.
-Exits non-zero below the goal."""
+Exits non-zero when a build or a test that is not a known failure fails,
+when a test writes no coverage data, below the goal of lines or branches,
+or when a cover point is not hit."""
 
 import argparse
 import collections
 import concurrent.futures
-import glob
 import os
 import subprocess
 import sys
+import time
 
 GOAL = 90.0
+# cover points of the verification plan: the bound modules and tb_top
+PLAN_FILES = ("dv/cover/", "dv/top/tb_top.sv")
+TIMEOUT = 3600
 
 
 def make(args, log):
     with open(log, "w") as handle:
-        return subprocess.run(["make", "--no-print-directory", *args], stdout=handle,
-                              stderr=subprocess.STDOUT, check=False).returncode
+        try:
+            return subprocess.run(["make", "--no-print-directory", *args], stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=TIMEOUT,
+                                  check=False).returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"\ncoverage.py: time-out after {TIMEOUT} s\n")
+            return 124
 
 
 def run_test(test, build):
@@ -35,42 +46,86 @@ def run_test(test, build):
                 "TOP_PROG_DIR=" + os.path.join(rundir, "progs")]
     else:
         args = ["sim-run", *base]
+    dat = os.path.join(rundir, "coverage.dat")
+    if os.path.exists(dat):
+        os.remove(dat)
+    start = time.time()
     status = make(args, log)
-    return test, status, os.path.join(rundir, "coverage.dat")
+    return test, status, dat, time.time() - start
 
 
 def load_exclusions(path):
     excluded = {}
-    if os.path.exists(path):
-        for line in open(path):
-            line = line.split("#")[0].strip()
-            if not line:
-                continue
-            where, _, reason = line.partition(" ")
-            if not reason.strip():
-                print(f"exclusion without a reason: {where}")
-                sys.exit(1)
-            name, _, number = where.rpartition(":")
-            excluded[(name, int(number))] = reason.strip()
+    if not os.path.exists(path):
+        return excluded
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#")[0].strip()
+        if not line:
+            continue
+        where, _, reason = line.partition(" ")
+        name, _, row = where.rpartition(":")
+        if not reason.strip() or not name or not row.isdigit():
+            raise SystemExit(f"{path}:{number}: expected 'file:line reason', got '{line}'")
+        excluded[(name, int(row))] = reason.strip()
     return excluded
+
+
+def dat_records(path):
+    """Yields (fields, count) for each point of a Verilator coverage file."""
+    for line in open(path, encoding="utf-8", errors="replace"):
+        if not line.startswith("C '"):
+            continue
+        body, _, count = line.rstrip("\n").rpartition("' ")
+        fields = {}
+        for item in body[3:].split("\x01"):
+            if "\x02" in item:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+        if not count.strip().isdigit():
+            raise SystemExit(f"{path}: unparsed count in '{line.strip()}'")
+        yield fields, int(count)
+
+
+def plan_point(fields):
+    """Name of a cover point of the plan, or None for any other point."""
+    if fields.get("t") not in ("user", "covergroup"):
+        return None
+    source = os.path.relpath(fields.get("f", "")) if fields.get("f", "").startswith("/") \
+        else fields.get("f", "")
+    if not source.startswith(PLAN_FILES):
+        return None
+    if fields.get("t") == "covergroup":
+        # hierarchy is covergroup.coverpoint.bin
+        return fields.get("h", "")
+    page = fields.get("page", "")
+    return page.partition("/")[2] + "." + fields.get("o", "")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--known", default="")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
+    started = time.time()
     build = os.path.normpath(args.build)
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
+    known = set(args.known.split())
+    excluded = load_exclusions(args.exclusions)
+    failed = []
 
+    # ------------------------------------------------------------------------
+    # builds and runs
+    # ------------------------------------------------------------------------
     benches = sorted({t.partition(":")[0] for t in args.tests})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         codes = list(pool.map(lambda tb: make(
             ["sim-build", "TB=" + tb, "BUILD=" + os.path.join(build, "shared"), "COV=1"],
             os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")), benches))
+    built_seconds = time.time() - started
     failed_builds = [tb for tb, code in zip(benches, codes) if code]
     if failed_builds:
         print("coverage build failed: " + " ".join(failed_builds))
@@ -78,18 +133,27 @@ def main():
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = list(pool.map(lambda t: run_test(t, build), args.tests))
-    data = [dat for _test, _status, dat in runs if os.path.exists(dat)]
-    missing = [test for test, _status, dat in runs if not os.path.exists(dat)]
+    for test, status, dat, seconds in runs:
+        state = "pass" if status == 0 else ("known failure" if test in known else "FAIL")
+        print(f"{state:<14} {seconds:7.1f} s  {test}")
+        if status != 0 and test not in known:
+            failed.append(test)
+    missing = [test for test, _status, dat, _s in runs if not os.path.exists(dat) and test not in known]
     if missing:
         print("no coverage data from: " + " ".join(missing))
+    data = [dat for _test, _status, dat, _s in runs if os.path.exists(dat)]
+    if not data:
         return 1
 
+    # ------------------------------------------------------------------------
+    # lines and branches of rtl/
+    # ------------------------------------------------------------------------
     info = os.path.join(build, "merged.info")
     subprocess.run(["verilator_coverage", "--write-info", info, *data], check=True)
 
-    excluded = load_exclusions(args.exclusions)
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
+    used = set()
     current = None
     for record in open(info):
         record = record.strip()
@@ -102,11 +166,13 @@ def main():
             number, count = record[3:].split(",")[:2]
             key = int(number)
             if (current, key) in excluded:
+                used.add((current, key))
                 continue
             lines[current][key] = max(lines[current].get(key, 0), int(count))
         elif record.startswith("BRDA:"):
             number, block, branch, count = record[5:].split(",")
             if (current, int(number)) in excluded:
+                used.add((current, int(number)))
                 continue
             key = (int(number), block, branch)
             hits = 0 if count == "-" else int(count)
@@ -121,6 +187,7 @@ def main():
         units[unit][3] += len(branches[name])
 
     totals = [0, 0, 0, 0]
+    print()
     print(f"{'unit':<10} {'lines':>16} {'branches':>16}")
     for unit in sorted(units):
         hit_l, all_l, hit_b, all_b = units[unit]
@@ -132,10 +199,52 @@ def main():
     print(f"{'all':<10} {totals[0]:>6}/{totals[1]:<6} {line_pct:5.1f}% "
           f"{totals[2]:>6}/{totals[3]:<6} {branch_pct:5.1f}%")
     print(f"{len(excluded)} line(s) excluded, each with its reason in {args.exclusions}")
+    for name, row in sorted(set(excluded) - used):
+        print(f"exclusion matches no counted line: {name}:{row}")
 
+    # ------------------------------------------------------------------------
+    # cover points of the plan, with the tests that hit each
+    # ------------------------------------------------------------------------
+    hits = collections.defaultdict(list)
+    for test, _status, dat, _s in runs:
+        if not os.path.exists(dat):
+            continue
+        seen = collections.Counter()
+        for fields, count in dat_records(dat):
+            point = plan_point(fields)
+            if point:
+                seen[point] += count
+        for point, count in seen.items():
+            hits[point]
+            if count:
+                hits[point].append(test)
+    print()
+    print(f"{'cover point':<52} {'tests':>5}  hit by")
+    unhit = []
+    for point in sorted(hits):
+        tests = hits[point]
+        shown = " ".join(t.replace("top/tb_top:", "") for t in tests[:4])
+        if len(tests) > 4:
+            shown += f" and {len(tests) - 4} more"
+        print(f"{point:<52} {len(tests):>5}  {shown if tests else 'NOT HIT'}")
+        if not tests:
+            unhit.append(point)
+    print(f"{len(hits) - len(unhit)} of {len(hits)} cover points hit")
+
+    # ------------------------------------------------------------------------
+    # verdict
+    # ------------------------------------------------------------------------
     ok = line_pct >= GOAL and branch_pct >= GOAL
+    print()
     print(f"goal {GOAL:.0f}% of lines and branches: {'met' if ok else 'NOT MET'}")
-    return 0 if ok else 1
+    if failed:
+        print("tests failed in the coverage build: " + " ".join(failed))
+    if unhit:
+        print("cover points not hit: " + " ".join(unhit))
+    elapsed = time.time() - started
+    print(f"{len(args.tests)} tests, {args.jobs} jobs: builds {built_seconds / 60:.1f} min, "
+          f"all {elapsed / 60:.1f} min")
+    return 0 if ok and not failed and not missing and not unhit and hits else 1
 
 
 if __name__ == "__main__":

@@ -127,6 +127,14 @@ module tb_system_rst;
     u_memory.latency_max = 80;
     start_copy(1);
 
+    // Software stops re-arming and finishes the descriptor it is writing
+    // before the reset, because the data window refuses every write until
+    // the walk after rst_n is done. Left running, it could re-arm across the
+    // reset, and whether it did would depend on the order in which the
+    // simulator resumes the two APB tasks.
+    software_on = 0;
+    do @(negedge clk); while (apb_busy);
+
     // rst_n falls while bursts are outstanding and an APB read waits
     waited = 0;
     while (u_memory.outstanding < 3 && waited < 4000) begin
@@ -147,7 +155,6 @@ module tb_system_rst;
     join_none
     while (s_apb_penable !== 1'b1) @(negedge clk);
     axi_outstanding_at_reset = u_memory.outstanding;
-    software_on     = 0;
     rx_dma_checking = 0;
     fall_cycle      = cycle;
     pin_low         = 1;
@@ -188,12 +195,17 @@ module tb_system_rst;
     end
     $display("tb_system_rst: rst_n with %0d AXI transactions outstanding", axi_outstanding_at_reset);
 
-    // the data memory is walked to zero from rst_n and its window answers
-    // with errors until the walk ends
+    // the data memory is walked to zero from rst_n and its window refuses
+    // reads and writes until the walk ends
     apb_read(dmem_csr(`RDN_DMEM_REG_INIT_CTRL), value);
     check(value[`RDN_DMEM_INIT_CTRL_BUSY], $sformatf("INIT_CTRL %08h: no walk after rst_n", value));
     apb_access(1'b0, DMEM_WINDOW + 20'(RX_BUF), 32'h0, value, err);
-    check(err || !value[`RDN_DMEM_INIT_CTRL_BUSY], "data window served during the walk after rst_n");
+    check(err && value == 0, $sformatf("data window read during the walk after rst_n: %08h, error %0d",
+                                       value, err));
+    apb_access(1'b1, DMEM_WINDOW + 20'(RX_BUF + 4), 32'hDEAD_BEEF, value, err);
+    check(err, "data window write accepted during the walk after rst_n");
+    apb_read(dmem_csr(`RDN_DMEM_REG_INIT_CTRL), value);
+    check(value[`RDN_DMEM_INIT_CTRL_BUSY], $sformatf("INIT_CTRL %08h: walk ended before the window checks", value));
     tries = 0;
     do begin
       wait_cycles(500);

@@ -1,0 +1,101 @@
+// =============================================================================
+// rdn_cover_asrc.sv : cover points of the converter channel states
+// =============================================================================
+`include "rdn_asrc_regs.vh"
+
+// Sampled when the event processor writes a channel's state back, so every
+// change of state or form is seen once with its old and new value.
+module rdn_cover_asrc_state (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       store,
+    input logic [2:0] old_state,
+    input logic [2:0] new_state,
+    input logic       old_form,
+    input logic       new_form
+);
+
+  localparam logic [2:0] WAIT = `RDN_ASRC_WAIT;
+  localparam logic [2:0] ACQ = `RDN_ASRC_ACQ;
+  localparam logic [2:0] LOCKED = `RDN_ASRC_LOCKED;
+  localparam logic [2:0] MUTE = `RDN_ASRC_MUTE;
+  localparam logic [2:0] HOLD = `RDN_ASRC_HOLD;
+
+  // ===========================================================================
+  // States in each form
+  // ===========================================================================
+  covergroup cg_asrc_state with function sample (bit [2:0] state, bit form);
+    cp_state : coverpoint state {
+      bins wait_s = {WAIT};
+      bins acq = {ACQ};
+      bins locked = {LOCKED};
+      bins mute = {MUTE};
+      bins hold = {HOLD};
+    }
+    cp_form : coverpoint form {
+      bins direct = {1'b0};
+      bins transposed = {1'b1};
+    }
+    x_state_form : cross cp_state, cp_form;
+  endgroup
+
+  cg_asrc_state u_state = new;
+
+  always @(posedge clk) begin
+    if (rst_n && store) u_state.sample(new_state, new_form);
+  end
+
+  // ===========================================================================
+  // Transitions
+  // ===========================================================================
+  function automatic logic move(input logic [2:0] from, input logic [2:0] to);
+    return store && old_state == from && new_state == to;
+  endfunction
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  c_asrc_wait_acq_direct     : cover property (move(WAIT, ACQ) && !new_form);
+  c_asrc_wait_acq_transposed : cover property (move(WAIT, ACQ) && new_form);
+  c_asrc_form_to_direct      : cover property (move(WAIT, ACQ) && old_form && !new_form);
+  c_asrc_form_to_transposed  : cover property (move(WAIT, ACQ) && !old_form && new_form);
+  c_asrc_acq_locked          : cover property (move(ACQ, LOCKED));
+  c_asrc_acq_wait            : cover property (move(ACQ, WAIT));
+  c_asrc_acq_hold            : cover property (move(ACQ, HOLD));
+  c_asrc_locked_mute         : cover property (move(LOCKED, MUTE));
+  c_asrc_locked_hold         : cover property (move(LOCKED, HOLD));
+  c_asrc_locked_wait         : cover property (move(LOCKED, WAIT));
+  c_asrc_mute_wait           : cover property (move(MUTE, WAIT));
+  c_asrc_mute_hold           : cover property (move(MUTE, HOLD));
+  c_asrc_hold_wait           : cover property (move(HOLD, WAIT));
+
+endmodule
+
+bind rdn_asrc_proc rdn_cover_asrc_state u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .store    (pstate_reg == P_STORE && (!err_pending_reg || err_ready)),
+    .old_state(st_state[channel_reg]),
+    .new_state(state_reg),
+    .old_form (st_form[channel_reg]),
+    .new_form (form_reg)
+);
+
+module rdn_cover_asrc_reset (
+    input logic clk,
+    input logic rst_n,
+    input logic reset_write,
+    input logic enabled
+);
+
+  c_reset_asrc_channel : cover property (@(posedge clk) disable iff (!rst_n) reset_write && enabled);
+
+endmodule
+
+bind rdn_asrc_regs rdn_cover_asrc_reset u_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .reset_write(channel_write && sel_reg == `RDN_ASRC_CH_CTRL && rb_wstrb[0] &&
+                 rb_wdata[`RDN_ASRC_CTRL_RESET] && !reset_reg[sel]),
+    .enabled    (enable_reg[sel])
+);

@@ -1,0 +1,115 @@
+// =============================================================================
+// rdn_cover_err.sv : cover points of the error log sources
+// =============================================================================
+`include "rdn_defs.vh"
+
+module rdn_cover_err (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] err_valid,
+    input logic [15:0] err_uncorr,
+    input logic [127:0] err_synd
+);
+
+  function automatic logic [7:0] synd(input int source);
+    return err_synd[source*8+:8];
+  endfunction
+
+  function automatic logic single(input int source);
+    return err_valid[source] && !err_uncorr[source];
+  endfunction
+
+  // a poisoned word reports syndrome 0x03 and is not a double-bit error
+  function automatic logic double(input int source);
+    return err_valid[source] && err_uncorr[source] && synd(source) != 8'h03;
+  endfunction
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  // L1 parity: one syndrome bit per failing syllable
+  c_err_l1i_data_single : cover property (err_valid[0] && $countones(synd(0)) == 1);
+  c_err_l1i_data_double : cover property (err_valid[0] && $countones(synd(0)) >= 2);
+
+  // SECDED arrays
+  c_err_l1i_tag_single    : cover property (single(1));
+  c_err_l1i_tag_double    : cover property (double(1));
+  c_err_l2_data_single    : cover property (single(2));
+  c_err_l2_data_double    : cover property (double(2));
+  c_err_l2_tag_single     : cover property (single(3));
+  c_err_l2_tag_double     : cover property (double(3));
+  c_err_dmem_load_single  : cover property (single(5));
+  c_err_dmem_load_double  : cover property (double(5));
+  c_err_dmem_dma_single   : cover property (single(6));
+  c_err_dmem_dma_double   : cover property (double(6));
+  c_err_dmem_scrub_single : cover property (single(7));
+  c_err_dmem_scrub_double : cover property (double(7));
+
+  c_err_l2_bus : cover property (err_valid[4]);
+
+  // parity of the TDM frame FIFOs, RX then TX
+  c_err_tdm0_rx_par : cover property (err_valid[8] && synd(8) == 8'h01);
+  c_err_tdm0_tx_par : cover property (err_valid[8] && synd(8) == 8'h02);
+  c_err_tdm1_rx_par : cover property (err_valid[9] && synd(9) == 8'h01);
+  c_err_tdm1_tx_par : cover property (err_valid[9] && synd(9) == 8'h02);
+  c_err_tdm2_rx_par : cover property (err_valid[10] && synd(10) == 8'h01);
+  c_err_tdm2_tx_par : cover property (err_valid[10] && synd(10) == 8'h02);
+  c_err_tdm3_rx_par : cover property (err_valid[11] && synd(11) == 8'h01);
+  c_err_tdm3_tx_par : cover property (err_valid[11] && synd(11) == 8'h02);
+
+  c_err_lock_lost    : cover property (err_valid[15] && synd(15) == 8'h01);
+  c_err_lock_refused : cover property (err_valid[15] && synd(15) == 8'h02);
+
+endmodule
+
+bind rdn_ctrl_err rdn_cover_err u_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .err_valid (err_valid),
+    .err_uncorr(err_uncorr),
+    .err_synd  (err_synd)
+);
+
+// The DMA and the converter are injected in their own testbenches, so their
+// sources are covered at the unit's error output.
+module rdn_cover_err_dma (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       err_valid,
+    input logic [7:0] err_synd
+);
+
+  c_err_dma_data : cover property (@(posedge clk) disable iff (!rst_n) err_valid && err_synd == 8'h01);
+  c_err_dma_axi  : cover property (@(posedge clk) disable iff (!rst_n) err_valid && err_synd == 8'h02);
+
+endmodule
+
+bind rdn_dma rdn_cover_err_dma u_cover_err (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .err_valid(err_valid),
+    .err_synd (err_synd)
+);
+
+module rdn_cover_err_asrc (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       err_valid,
+    input logic [7:0] err_synd
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  c_err_asrc_buffer : cover property (err_valid && err_synd == 8'h01);
+  c_err_asrc_in     : cover property (err_valid && err_synd == 8'h02);
+  c_err_asrc_out    : cover property (err_valid && err_synd == 8'h03);
+
+endmodule
+
+bind rdn_asrc rdn_cover_err_asrc u_cover_err (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .err_valid(err_valid),
+    .err_synd (err_synd)
+);

@@ -85,7 +85,8 @@ test:
 # line and branch coverage of the RTL and the cover points over every test
 # ------------------------------------------------------------------------------
 coverage:
-	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage --known "$(KNOWN_FAIL)" $(TESTS)
+	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage --known "$(KNOWN_FAIL)" \
+	  $(COVERAGE_ARGS) $(TESTS)
 
 # ------------------------------------------------------------------------------
 # proofs (outside CI while the converter is not built)

@@ -13,6 +13,7 @@ or when a cover point is not hit."""
 import argparse
 import collections
 import concurrent.futures
+import json
 import os
 import subprocess
 import sys
@@ -107,6 +108,8 @@ def main():
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--known", default="")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    parser.add_argument("--report", action="store_true",
+                        help="report again on the runs of the last full pass, without building")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -120,19 +123,33 @@ def main():
     # ------------------------------------------------------------------------
     # builds and runs
     # ------------------------------------------------------------------------
-    benches = sorted({t.partition(":")[0] for t in args.tests})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        codes = list(pool.map(lambda tb: make(
-            ["sim-build", "TB=" + tb, "BUILD=" + os.path.join(build, "shared"), "COV=1"],
-            os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")), benches))
-    built_seconds = time.time() - started
-    failed_builds = [tb for tb, code in zip(benches, codes) if code]
-    if failed_builds:
-        print("coverage build failed: " + " ".join(failed_builds))
-        return 1
+    results = os.path.join(build, "results.json")
+    if args.report:
+        if not os.path.exists(results):
+            print(f"--report: {results} is missing, run the full pass first")
+            return 1
+        saved = json.load(open(results))
+        built_seconds = saved["built_seconds"]
+        runs = [tuple(run) for run in saved["runs"]]
+        if sorted(r[0] for r in runs) != sorted(args.tests):
+            print("--report: the saved runs are of another test list")
+            return 1
+    else:
+        benches = sorted({t.partition(":")[0] for t in args.tests})
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            codes = list(pool.map(lambda tb: make(
+                ["sim-build", "TB=" + tb, "BUILD=" + os.path.join(build, "shared"), "COV=1"],
+                os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")), benches))
+        built_seconds = time.time() - started
+        failed_builds = [tb for tb, code in zip(benches, codes) if code]
+        if failed_builds:
+            print("coverage build failed: " + " ".join(failed_builds))
+            return 1
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = list(pool.map(lambda t: run_test(t, build), args.tests))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            runs = list(pool.map(lambda t: run_test(t, build), args.tests))
+        json.dump({"built_seconds": built_seconds, "seconds": time.time() - started,
+                   "runs": runs}, open(results, "w"))
     for test, status, dat, seconds in runs:
         state = "pass" if status == 0 else ("known failure" if test in known else "FAIL")
         print(f"{state:<14} {seconds:7.1f} s  {test}")
@@ -241,7 +258,7 @@ def main():
         print("tests failed in the coverage build: " + " ".join(failed))
     if unhit:
         print("cover points not hit: " + " ".join(unhit))
-    elapsed = time.time() - started
+    elapsed = saved["seconds"] if args.report else time.time() - started
     print(f"{len(args.tests)} tests, {args.jobs} jobs: builds {built_seconds / 60:.1f} min, "
           f"all {elapsed / 60:.1f} min")
     return 0 if ok and not failed and not missing and not unhit and hits else 1

@@ -16,3 +16,6 @@ ifeq ($(TB),system/tb_system_soft)
 sim-build sim-run sim4: $(BUILD)/system_progs/$(SOFT_PROGRAM).hex
 override PLUSARGS += +prog=$(SOFT_HEX)
 endif
+
+# frame FIFO parity on every port, for the error source cover points
+TESTS         += system/tb_system_parity

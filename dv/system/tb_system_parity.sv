@@ -1,0 +1,183 @@
+// =============================================================================
+// tb_system_parity.sv : frame FIFO parity errors on every TDM port
+// =============================================================================
+`timescale 1ps / 1ps
+`include "rdn_defs.vh"
+`include "rdn_ctrl_regs.vh"
+`include "rdn_tdm_regs.vh"
+`include "rdn_dma_regs.vh"
+`include "rdn_dmem_regs.vh"
+
+module tb_system_parity;
+
+  `include "tb_system_env.svh"
+
+  // channels without descriptors drain the RX side and feed the TX side of
+  // each port, so no port logs an overflow or an underflow
+  localparam int          FIRST_CH  = 8;
+  localparam logic [31:0] NONE_RING = 32'h0000_1400;
+
+  int seed;
+
+  // Port 0 runs TX only here, because its RX side is checked by the frame
+  // model of the environment. Its RX endpoint carries silent frames, and
+  // the model is told to expect them.
+  always @(posedge clk) begin
+    if (!rx_mute.exists(rx_next)) rx_mute[rx_next] = 1;
+  end
+
+  // ===========================================================================
+  // Ports in both directions, masters looped back on their own pads
+  // ===========================================================================
+  task automatic start_port(input int port);
+    int rx_ch;
+    int tx_ch;
+    rx_ch = FIRST_CH + 2 * port;
+    tx_ch = rx_ch + 1;
+    wait_serial_reset(port);
+    apb_write(tdm_reg(port, `RDN_TDM_CFG), PORT_FORMAT | 32'h1);
+    apb_write(tdm_reg(port, `RDN_TDM_DIV), 32'h0);
+    apb_write(tdm_reg(port, `RDN_TDM_RX_EN), port == RX_PORT ? 32'h0 : 32'((1 << WIDTH) - 1));
+    apb_write(tdm_reg(port, `RDN_TDM_TX_EN), 32'((1 << WIDTH) - 1));
+    apb_write(tdm_reg(port, `RDN_TDM_RX_MAP0), 32'h7654_3210);
+    apb_write(tdm_reg(port, `RDN_TDM_TX_MAP0), 32'h7654_3210);
+    apb_write(dma_reg(rx_ch, `RDN_DMA_CH_RING), NONE_RING + 32'h40 * rx_ch);
+    apb_write(dma_reg(rx_ch, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_RX) << 2) | (32'(port) << 4) |
+                                                  (32'(WIDTH - 1) << 8));
+    apb_write(dma_reg(tx_ch, `RDN_DMA_CH_RING), NONE_RING + 32'h40 * tx_ch);
+    apb_write(dma_reg(tx_ch, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_TX) << 2) | (32'(port) << 4) |
+                                                  (32'(WIDTH - 1) << 8));
+    leave_port_reset(port);
+  endtask
+
+  // ===========================================================================
+  // Injection
+  // ===========================================================================
+  // RX: bits of the frame being written, once slots 0 and 1 are in.
+  // TX: bits of the frame queued behind the one on the wire, mid-frame.
+  // A double-bit error is one bit in each of two samples, because two bits
+  // in one sample cancel in its parity bit.
+  task automatic flip(input int port, input bit tx, input int bits);
+    logic [2:0] write_ptr;
+    logic [2:0] read_ptr;
+    logic [1:0] index;
+    bit         found;
+    found = 0;
+    while (!found) begin
+      @(negedge clk);
+      case (port)
+        0: begin
+          write_ptr = tx ? dut.g_tdm[0].u_tdm.u_tx_fifo.wr_bin_reg : dut.g_tdm[0].u_tdm.u_rx_fifo.wr_bin_reg;
+          read_ptr  = tx ? dut.g_tdm[0].u_tdm.u_tx_fifo.rd_bin_reg : dut.g_tdm[0].u_tdm.u_rx_fifo.rd_bin_reg;
+          found     = dut.g_tdm[0].u_tdm.u_serial.slot_reg inside {[2 : 3]};
+        end
+        1: begin
+          write_ptr = tx ? dut.g_tdm[1].u_tdm.u_tx_fifo.wr_bin_reg : dut.g_tdm[1].u_tdm.u_rx_fifo.wr_bin_reg;
+          read_ptr  = tx ? dut.g_tdm[1].u_tdm.u_tx_fifo.rd_bin_reg : dut.g_tdm[1].u_tdm.u_rx_fifo.rd_bin_reg;
+          found     = dut.g_tdm[1].u_tdm.u_serial.slot_reg inside {[2 : 3]};
+        end
+        2: begin
+          write_ptr = tx ? dut.g_tdm[2].u_tdm.u_tx_fifo.wr_bin_reg : dut.g_tdm[2].u_tdm.u_rx_fifo.wr_bin_reg;
+          read_ptr  = tx ? dut.g_tdm[2].u_tdm.u_tx_fifo.rd_bin_reg : dut.g_tdm[2].u_tdm.u_rx_fifo.rd_bin_reg;
+          found     = dut.g_tdm[2].u_tdm.u_serial.slot_reg inside {[2 : 3]};
+        end
+        default: begin
+          write_ptr = tx ? dut.g_tdm[3].u_tdm.u_tx_fifo.wr_bin_reg : dut.g_tdm[3].u_tdm.u_rx_fifo.wr_bin_reg;
+          read_ptr  = tx ? dut.g_tdm[3].u_tdm.u_tx_fifo.rd_bin_reg : dut.g_tdm[3].u_tdm.u_rx_fifo.rd_bin_reg;
+          found     = dut.g_tdm[3].u_tdm.u_serial.slot_reg inside {[2 : 3]};
+        end
+      endcase
+      if (tx) found = found && 3'(write_ptr - read_ptr) >= 2;
+    end
+    index = tx ? 2'(read_ptr + 1) : write_ptr[1:0];
+    for (int b = 0; b < bits; b++) begin
+      int bit_index;
+      bit_index = $urandom_range(32);
+      case (port)
+        0: if (tx) dut.g_tdm[0].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
+                       ~dut.g_tdm[0].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
+           else dut.g_tdm[0].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
+                    ~dut.g_tdm[0].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
+        1: if (tx) dut.g_tdm[1].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
+                       ~dut.g_tdm[1].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
+           else dut.g_tdm[1].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
+                    ~dut.g_tdm[1].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
+        2: if (tx) dut.g_tdm[2].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
+                       ~dut.g_tdm[2].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
+           else dut.g_tdm[2].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
+                    ~dut.g_tdm[2].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
+        default: if (tx) dut.g_tdm[3].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
+                             ~dut.g_tdm[3].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
+                 else dut.g_tdm[3].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
+                          ~dut.g_tdm[3].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
+      endcase
+    end
+  endtask
+
+  // one error, its log, counter and status, then quiet frames
+  task automatic inject(input int port, input bit tx, input int bits);
+    logic [31:0] value;
+    logic [15:0] valid;
+    bit          seen;
+    int          source;
+    string       what;
+    source = `RDN_ERR_TDM0 + port;
+    what   = $sformatf("port %0d %s FIFO, %0d bit(s)", port, tx ? "TX" : "RX", bits);
+    flip(port, tx, bits);
+    wait_logs(16'h1 << source, 6 * FRAME_CYCLES, seen);
+    check(seen, $sformatf("%s: never logged", what));
+    expect_log(source, 1, tx ? `RDN_TDM_SYND_TX_PAR : `RDN_TDM_SYND_RX_PAR, 0, 0, 1, 1);
+    read_valid(valid);
+    check(valid == 16'h1 << source, $sformatf("%s: logs %04h valid", what, valid));
+    apb_read(tdm_reg(port, `RDN_TDM_PAR_CNT), value);
+    check(value == 1, $sformatf("%s: PAR_CNT %0d", what, value));
+    apb_write(tdm_reg(port, `RDN_TDM_PAR_CNT), 32'hFFFF_FFFF);
+    apb_read(tdm_reg(port, `RDN_TDM_STATUS), value);
+    check(value[tx ? `RDN_TDM_ST_TX_PAR : `RDN_TDM_ST_RX_PAR], $sformatf("%s: STATUS %08h", what, value));
+    apb_write(tdm_reg(port, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
+    clear_errors();
+    wait_cycles(3 * FRAME_CYCLES);
+    read_valid(valid);
+    check(valid == 0, $sformatf("%s: logs %04h valid in the quiet frames after it", what, valid));
+    checks++;
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    logic [15:0] valid;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    fork
+      begin
+        wait (cycle > 2_000_000);
+        fail("watchdog: test still running after 2,000,000 cycles");
+        $finish;
+      end
+    join_none
+
+    reset_and_init();
+    rx_started = 1;
+    for (int p = 0; p < PORTS; p++) start_port(p);
+    wait_cycles(6 * FRAME_CYCLES);
+    clear_errors();
+    for (int p = 0; p < PORTS; p++) apb_write(tdm_reg(p, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
+    wait_cycles(2 * FRAME_CYCLES);
+    read_valid(valid);
+    check(valid == 0, $sformatf("logs %04h valid with every port running", valid));
+
+    for (int p = 0; p < PORTS; p++) begin
+      for (int bits = 1; bits <= 2; bits++) begin
+        if (p != RX_PORT) inject(p, 1'b0, bits);
+        inject(p, 1'b1, bits);
+      end
+    end
+
+    $display("tb_system_parity: %0d checks, %0d cycles", checks, cycle);
+    if (!test_failed) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -29,7 +29,10 @@ CC           ?= cc
 VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 \
                 -CFLAGS -O1 +incdir+rtl/include
-VL_COV_FLAGS := --coverage-line --coverage-user
+# The coverage table of a top-level build is one function of some 17,000
+# calls, which the compiler takes over half an hour to optimize, so coverage
+# builds are compiled without optimization.
+VL_COV_FLAGS := --coverage-line --coverage-user -CFLAGS -O0
 # cover points bound into every build, so both simulators compile them
 COVER_F      := dv/cover/cover.f
 

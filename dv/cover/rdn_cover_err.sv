@@ -57,9 +57,6 @@ module rdn_cover_err (
   c_err_tdm3_rx_par : cover property (err_valid[11] && synd(11) == 8'h01);
   c_err_tdm3_tx_par : cover property (err_valid[11] && synd(11) == 8'h02);
 
-  c_err_lock_lost    : cover property (err_valid[15] && synd(15) == 8'h01);
-  c_err_lock_refused : cover property (err_valid[15] && synd(15) == 8'h02);
-
 endmodule
 
 bind rdn_ctrl_err rdn_cover_err u_cover (
@@ -70,8 +67,27 @@ bind rdn_ctrl_err rdn_cover_err u_cover (
     .err_synd  (err_synd)
 );
 
-// The DMA and the converter are injected in their own testbenches, so their
-// sources are covered at the unit's error output.
+// Locks, the DMA and the converter are exercised in their own testbenches,
+// so their sources are covered at the unit's error output.
+module rdn_cover_err_lock (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       err_valid,
+    input logic [7:0] err_synd
+);
+
+  c_err_lock_lost    : cover property (@(posedge clk) disable iff (!rst_n) err_valid && err_synd == 8'h01);
+  c_err_lock_refused : cover property (@(posedge clk) disable iff (!rst_n) err_valid && err_synd == 8'h02);
+
+endmodule
+
+bind rdn_l2 rdn_cover_err_lock u_cover_err (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .err_valid(err_lock_valid),
+    .err_synd (err_lock_synd)
+);
+
 module rdn_cover_err_dma (
     input logic       clk,
     input logic       rst_n,

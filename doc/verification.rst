@@ -258,39 +258,66 @@ instruction, each exception cause, the priorities, RETI and an interrupt.
 Cover points
 ============
 
-The cover points are ``cover property`` statements in ``tb_top`` on the
-commit trace, the core's register-space port and the AXI model. They are
-listed below with the programs that hit them. In a Verilator run of every
-program with user coverage (seed 1), all were hit except ``c_fetch_mc`` and
-``c_data_mc``, which the injection programs hit; that coverage run was made
-before they were added and has not been repeated.
+A cover point is a ``cover property`` statement or a bin of a covergroup.
+The points of the programs sit in ``tb_top`` on the commit trace, the
+core's register-space port and the AXI model. The points of the units sit
+in the SystemVerilog modules of ``dv/cover``, which are bound into the
+design and read its signals through their ports. ``dv/cover/cover.f`` lists
+them, and every build of both simulators compiles that list, so each test
+whose design holds a module carries the points bound to it. A bind whose
+target is not in a testbench's design is left out with a warning.
 
-========================  =========================================
-Cover point               Hit by
-========================  =========================================
-``c_illegal_instr``       exceptions, rand
-``c_illegal_bundle``      exceptions, rand
-``c_fetch_bus``           fetch_error
-``c_fetch_mc``            inject_lock, inject_straddle, inj
-``c_misalign``            exceptions, rand
-``c_access``              exceptions, rand
-``c_data_mc``             inject_dmem, inj
-``c_mmio_err``            exceptions, mmio
-``c_trap``                every program
-``c_interrupt``           interrupts
-``c_back_to_back``        every program
-``c_two_stores``          ldst, mmio, rand
-``c_two_macs``            mac, fir64, rand
-``c_two_aregs``           ldst, rand
-``c_pair_and_alu``        ldst, rand
-``c_mtsr``                sysregs, loops, exceptions
-``c_divide``              divide, rand_div
-``c_divide_with_commit``  divide
-``c_mmio_read``           mmio, interrupts
-``c_mmio_write``          mmio, interrupts
-``c_axi_error``           fetch_error
-``c_axi_reorder``         any program with several misses in flight
-========================  =========================================
+The covergroups are sampled by an explicit ``sample`` call from a clocked
+block, because Verilator evaluates a covergroup's clocking event after the
+design's registers have taken their new values. Cover properties sample in
+the preponed region in both simulators.
+
+``make coverage`` (section `Coverage`_) requires every point below to be
+hit in Verilator at seed 1, and lists the tests that hit each one. The
+tables give the tests of the run of section `Coverage results`_.
+
+COVER_TABLES
+
+Coverage
+========
+
+Measurement
+-----------
+
+``make coverage`` builds every testbench of ``make test`` in Verilator
+with line and user coverage, runs every test once at seed 1, and merges the
+counts of all runs. Line and branch coverage is counted over ``rtl/``,
+without the simulation models of the RAM macros, which the kit replaces.
+The goal is 90 % of lines and 90 % of branches over the whole design. The
+four-state simulator counts no coverage and only compiles the cover
+modules.
+
+The run fails when a build fails, when a test fails or writes no coverage
+data (a test listed in ``dv/known_failures.txt`` is reported and does not
+fail it), when lines or branches are below the goal, and when a cover point
+of ``dv/cover`` or ``tb_top`` is not hit. It prints the coverage per unit,
+each cover point with the tests that hit it, and its time.
+``COVERAGE_ARGS=--report`` reports again from the saved runs of the last
+full pass without building, for instance after a change of the exclusions.
+
+Coverage builds are compiled without C++ optimization. The coverage table
+of a top-level build is one function of about 17,000 calls, and a
+top-level coverage build at the optimization of ``make test`` did not
+finish in 40 minutes on the shared machine.
+
+Exclusions
+----------
+
+A line that no test can reach is left out of the count by a line of
+``dv/coverage_exclusions.txt`` that names the file, the line and the
+reason. An exclusion that matches no counted line is reported.
+
+EXCLUSIONS_TEXT
+
+Coverage results
+----------------
+
+COVERAGE_RESULTS
 
 Error injection
 ===============
@@ -793,7 +820,9 @@ System tests under faults and resets
 ====================================
 
 Four testbenches in ``dv/system`` run audio through the top level with no
-program on the core, except for the soft reset test. The host side of the
+program on the core, except for the soft reset test. A fifth,
+``tb_system_parity``, injects parity errors into the frame FIFOs of every
+port (section `Frame FIFO parity on every port`_). The host side of the
 testbench acts as software over APB. The audio path is checked frame by
 frame against a model written from the TDM Serial Ports and Audio DMA
 specifications, while bits of the storage arrays are flipped, frames are
@@ -966,8 +995,9 @@ port reset          ``tb_system_reset``  data-path registers answer PSLVERR, no 
                                          registers at reset values, port
                                          configuration answered with PSLVERR; the
                                          data memory walk starts from ``rst_n``,
-                                         every word reads zero after it; audio and a
-                                         copy run again
+                                         the data window refuses a read and a
+                                         write during it, every word reads zero
+                                         after it; audio and a copy run again
 core soft reset     ``tb_system_soft``   four trials during a store stream, two aimed
                                          at a register-space write: every committed
                                          store reaches memory, a register-space
@@ -976,6 +1006,16 @@ core soft reset     ``tb_system_soft``   four trials during a store stream, two 
                                          SOFT_RESET and sets RUN restarts the core at
                                          ``BOOT_ADDR``
 ==================  ===================  ============================================
+
+The software of the testbench stops re-arming descriptors before
+``rst_n`` and finishes the one it is writing. It first kept re-arming up
+to the reset, so a write could wait behind the APB read in flight and reach
+the data window during the walk, where it was refused with PSLVERR. Which
+of the two tasks the simulator resumed first on a clock edge decided the
+outcome, so the test passed in one Verilator build and failed in the
+coverage build. The design follows the rule of section Accesses after a
+reset of the Redondo-DSP Interface Specification, which now lists when each
+window accepts an access after ``rst_n``.
 
 The ``rst_n`` and core soft reset checks follow section Effect of each
 reset of the Redondo-DSP Interface Specification, in which ``rst_n`` starts
@@ -1034,13 +1074,30 @@ Test                    State
                         random start
 ``tb_system_soft``      passes in Verilator, in the four-state simulator and from a
                         random start
+``tb_system_parity``    passes in Verilator, in the four-state simulator and from a
+                        random start
 ======================  ==============================================================
 
-All four pass in ``make test`` on the design as committed. Two bits
+All five pass in ``make test`` on the design as committed. Two bits
 flipped in one word of a frame FIFO or of a mover entry cancel in its
 parity and pass unnoticed, because those arrays carry one parity bit a
 sample. The TX mover case does not check the logged address, because the
 destination of a TX frame is an endpoint.
+
+Frame FIFO parity on every port
+-------------------------------
+
+``tb_system_parity`` runs ports 1 to 3 as masters in both directions, with
+every pad looped back, and port 0 as a master that sends only, because its
+RX side belongs to the frame model of the environment. Each direction is
+drained or fed by a DMA channel without descriptors, so no port logs an
+overrun or an underrun. In every RX FIFO (ports 1 to 3) and every TX FIFO
+(ports 0 to 3) the testbench flips one bit in one sample and then one bit
+in each of two samples, in the frame being written (RX) or the frame queued
+behind the one on the wire (TX). Each error must be logged on its port's
+source as uncorrectable with syndrome 0x01 (RX) or 0x02 (TX) and a count
+of one, no other log may be valid, ``PAR_CNT`` must read 1 and ``STATUS``
+must hold ``RX_PAR`` or ``TX_PAR``. Three quiet frames must follow.
 
 Sample-rate converter
 =====================

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_system_parity.sv : frame FIFO parity errors on every TDM port
+// tb_system_parity.sv : frame FIFO parity on every port, DMA frame errors
 // =============================================================================
 `timescale 1ps / 1ps
 `include "rdn_defs.vh"
@@ -143,6 +143,116 @@ module tb_system_parity;
   endtask
 
   // ===========================================================================
+  // DMA frame errors
+  // ===========================================================================
+  localparam int          SHORT_CH    = FIRST_CH + 4;  // drains port 2
+  localparam int          COPY_CH     = 4;
+  localparam logic [31:0] SHORT_RING  = 32'h0000_1800;
+  localparam logic [31:0] SHORT_BUF   = 32'h0000_6000;
+  localparam logic [31:0] COPY_RING   = 32'h0000_1900;
+  localparam logic [31:0] COPY_DST    = 32'h0000_7000;
+  localparam logic [31:0] COPY_SRC    = 32'h2000_0000;
+  localparam int          COPY_WORDS  = 4;
+  localparam int          COPY_JOBS   = 4;
+
+  task automatic reset_channel(input int channel);
+    logic [31:0] value;
+    int          tries;
+    apb_write(dma_reg(channel, `RDN_DMA_CH_CTRL), 32'h1 << `RDN_DMA_CTRL_RESET);
+    tries = 0;
+    do begin
+      apb_read(dma_reg(channel, `RDN_DMA_CH_CTRL), value);
+      tries++;
+    end while (value[`RDN_DMA_CTRL_RESET] && tries < 1000);
+    check(!value[`RDN_DMA_CTRL_RESET], $sformatf("channel %0d never left reset", channel));
+  endtask
+
+  // An RX channel whose descriptor and width name three samples, on a port
+  // that sends four, mutes every frame for its last flag.
+  task automatic short_frames();
+    logic [31:0] value;
+    logic [15:0] valid;
+    bit          seen;
+    reset_channel(SHORT_CH);
+    dmem_write(SHORT_RING, SHORT_BUF);
+    dmem_write(SHORT_RING + 8, 32'h0);
+    dmem_write(SHORT_RING + 12, 32'h0);
+    dmem_write(SHORT_RING + 4, 32'd2 | (32'd2 << 16) | (32'h1 << `RDN_DMA_DESC_WRAP) | (32'h1 << `RDN_DMA_DESC_OWN));
+    apb_write(dma_reg(SHORT_CH, `RDN_DMA_CH_RING), SHORT_RING);
+    apb_write(dma_reg(SHORT_CH, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_RX) << 2) | (32'd2 << 4) |
+                                                     (32'd2 << 8));
+    wait_logs(16'h1 << `RDN_ERR_DMA, 6 * FRAME_CYCLES, seen);
+    check(seen, "frame of the wrong width never logged");
+    expect_log(`RDN_ERR_DMA, 1, 8'h01, 0, 0, 1, 255);
+    apb_read(dma_reg(SHORT_CH, `RDN_DMA_CH_STATUS), value);
+    check(value[`RDN_DMA_ST_DATA_ERR], $sformatf("channel %0d CH_STATUS %08h after frames of the wrong width",
+                                                SHORT_CH, value));
+
+    // back to draining the port without a descriptor
+    reset_channel(SHORT_CH);
+    apb_write(dma_reg(SHORT_CH, `RDN_DMA_CH_RING), NONE_RING + 32'h40 * SHORT_CH);
+    apb_write(dma_reg(SHORT_CH, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_RX) << 2) | (32'd2 << 4) |
+                                                     (32'(WIDTH - 1) << 8));
+    wait_cycles(FRAME_CYCLES);
+    clear_errors();
+    wait_cycles(3 * FRAME_CYCLES);
+    read_valid(valid);
+    check(valid == 0, $sformatf("logs %04h valid after frames of the wrong width", valid));
+    checks++;
+  endtask
+
+  // A copy from system memory whose second read answers SLVERR stops the
+  // channel and writes the descriptor back without DONE.
+  task automatic copy_read_error();
+    logic [31:0] value;
+    logic [15:0] valid;
+    bit          seen;
+    int          tries;
+    for (int i = 0; i < COPY_WORDS * COPY_JOBS; i++) begin
+      u_memory.write_word(COPY_SRC + 4 * i, 32'hC0DE_0000 | 32'(i));
+      dmem_write(COPY_DST + 4 * i, 32'hFFFF_FFFF);
+    end
+    u_memory.error_addr  = COPY_SRC + 4 * COPY_WORDS;
+    u_memory.error_count = 1;
+    dmem_write(COPY_RING, COPY_SRC);
+    dmem_write(COPY_RING + 8, COPY_DST);
+    dmem_write(COPY_RING + 12, 32'h0);
+    dmem_write(COPY_RING + 4, 32'(COPY_JOBS) | (32'(COPY_WORDS - 1) << 16) | (32'h1 << `RDN_DMA_DESC_WRAP) |
+                              (32'h1 << `RDN_DMA_DESC_OWN));
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_RING), COPY_RING);
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_M2M) << 2) |
+                                                    (32'(COPY_WORDS - 1) << 8) | (32'h1 << `RDN_DMA_CTRL_SRC_AXI));
+    wait_logs(16'h1 << `RDN_ERR_DMA, 20000, seen);
+    check(seen, "AXI read error of a copy never logged");
+    check(u_memory.errors_sent == 1, $sformatf("%0d SLVERR answers sent", u_memory.errors_sent));
+    expect_log(`RDN_ERR_DMA, 1, 8'h02, 1, 32'(COPY_CH), 1, 1);
+    apb_read(dma_reg(COPY_CH, `RDN_DMA_CH_STATUS), value);
+    check(value[`RDN_DMA_ST_AXI_ERR], $sformatf("copy channel CH_STATUS %08h after an AXI read error", value));
+    tries = 0;
+    do begin
+      wait_cycles(100);
+      dmem_read(COPY_RING + 12, value);
+      tries++;
+    end while (!value[`RDN_DMA_DSTAT_AXI_ERR] && tries < 100);
+    check(value[`RDN_DMA_DSTAT_AXI_ERR] && !value[`RDN_DMA_DSTAT_DONE],
+          $sformatf("copy descriptor status %08h after an AXI read error", value));
+
+    // the first job lands whole, the one read with the error as zeros
+    for (int i = 0; i < 2 * COPY_WORDS; i++) begin
+      logic [31:0] expected;
+      expected = i < COPY_WORDS ? 32'hC0DE_0000 | 32'(i) : 32'h0;
+      dmem_read(COPY_DST + 4 * i, value);
+      check(value == expected, $sformatf("copied word %0d: %08h, expected %08h", i, value, expected));
+    end
+    reset_channel(COPY_CH);
+    clear_errors();
+    wait_cycles(2 * FRAME_CYCLES);
+    read_valid(valid);
+    check(valid == 0, $sformatf("logs %04h valid after the AXI read error", valid));
+    checks++;
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
@@ -174,6 +284,9 @@ module tb_system_parity;
         inject(p, 1'b1, bits);
       end
     end
+
+    short_frames();
+    copy_read_error();
 
     $display("tb_system_parity: %0d checks, %0d cycles", checks, cycle);
     if (!test_failed) $display("TEST PASSED");

@@ -167,26 +167,25 @@ normally, except in the cases listed below.
        answered.
 
 The windows accept APB accesses after the release of ``rst_n`` as listed
-below. Core register-space requests follow the same rules.
+below. A core register-space request to windows 0 to 9 follows the same
+rules.
 
-====================================  ===================================  ==========================
-Window and registers                  Accepts an access from               Answer before that
-====================================  ===================================  ==========================
-control, error unit, cache control,   the first cycle after the release    none
-data memory control, DMA, converter
-TDM port, ``CTRL`` and reads of the   the first cycle after the release    none
-configuration registers
-TDM port, writes to the               ``CTRL.SERIAL_RESET`` reading 1, at  PSLVERR, write ignored
-configuration registers               least 1,023 cycles after the release
-TDM port, data-path registers         ``CTRL.IN_RESET`` reading 0          PSLVERR
-data memory window                    ``INIT_CTRL.DONE`` reading 1,        PSLVERR, PRDATA zero,
-                                      4,096 cycles after the release       write ignored
-====================================  ===================================  ==========================
+=======================================  =================================  ===================================
+Window and registers                     Accepts an access from             Answer before that
+=======================================  =================================  ===================================
+windows 0 to 3, 8 and 9                  the first cycle after the release  none
+TDM port, ``CTRL``, configuration reads  the first cycle after the release  none
+TDM port, configuration writes           ``CTRL.SERIAL_RESET`` reading 1    PSLVERR, write ignored
+TDM port, data-path registers            ``CTRL.IN_RESET`` reading 0        PSLVERR
+data memory window                       ``INIT_CTRL.DONE`` reading 1       PSLVERR, PRDATA zero, write ignored
+=======================================  =================================  ===================================
 
-Every access to the data memory window during the walk is refused,
-whichever software task makes it, and a refused write is not made later.
-Software that was writing the data memory when ``rst_n`` was asserted must
-therefore stop, wait for DONE and write it again.
+Configuration writes are refused for at least 1,023 cycles after the
+release, and the walk ends 4,096 cycles after it. Every access to the data
+memory window during the walk is refused, whichever software task makes
+it, and a refused write is not made later. Software that was writing the
+data memory when ``rst_n`` was asserted must therefore stop, wait for DONE
+and write it again.
 
 Address maps
 ============

@@ -274,9 +274,193 @@ the preponed region in both simulators.
 
 ``make coverage`` (section `Coverage`_) requires every point below to be
 hit in Verilator at seed 1, and lists the tests that hit each one. The
-tables give the tests of the run of section `Coverage results`_.
+tables give the tests of the run of section `Coverage results`_, in which
+the tests still running at its end are missing.
 
-COVER_TABLES
+The points of ``tb_top`` are listed below.
+
+========================  =============================================================
+Cover point               Hit by
+========================  =============================================================
+``c_access``              exceptions, rand_1, rand_4, rand_5 and 7 more
+``c_axi_error``           fetch_error, inject_straddle
+``c_axi_reorder``         alu, branch, divide, exceptions and 33 more
+``c_back_to_back``        alu, branch, divide, exceptions and 34 more
+``c_data_mc``             inject_dmem, inj_1, inj_2
+``c_divide``              divide, rand_div_101, rand_div_102, rand_ext_201 and 3 more
+``c_divide_with_commit``  divide, rand_ext_201, rand_ext_204
+``c_fetch_bus``           fetch_error, inject_straddle
+``c_fetch_mc``            inject_lock, inject_straddle, inj_1, inj_2
+``c_illegal_bundle``      exceptions, rand_1, rand_2, rand_3 and 10 more
+``c_illegal_instr``       exceptions, rand_1, rand_2, rand_3 and 9 more
+``c_interrupt``           interrupts
+``c_misalign``            exceptions, rand_1, rand_2, rand_4 and 9 more
+``c_mmio_err``            exceptions, mmio
+``c_mmio_read``           exceptions, fir64_locked, inject_dmem, inject_lock and 7 more
+``c_mmio_write``          exceptions, fetch_error, fir64_locked, inject_lock and 3 more
+``c_mtsr``                alu, branch, divide, exceptions and 34 more
+``c_pair_and_alu``        fir64, fir64_locked, timing, rand_1 and 15 more
+``c_trap``                alu, branch, divide, exceptions and 34 more
+``c_two_aregs``           fir64, fir64_locked, ldst, reset_chip and 18 more
+``c_two_macs``            fir64, fir64_locked, mac, reset_mclk and 13 more
+``c_two_stores``          fir64, fir64_locked, inject_dmem, inject_lock and 20 more
+========================  =============================================================
+
+The points of the error sources are listed below. A single-bit error of a
+SECDED array is a correctable event and a double-bit error an uncorrectable
+one with a syndrome other than ``0x03``. An L1 double is two syllables, so
+two syndrome bits. A double-bit error of a parity array is one bit in each
+of two samples of a frame (``c_fifo_par_double``). ``tb_ctrl`` drives the
+error inputs of the control unit directly, so a point of ``rdn_cover_err``
+is hit by an injected error only where another test is listed.
+
+===========================  =======================================================
+Cover point                  Hit by
+===========================  =======================================================
+``c_err_dmem_dma_double``    tb_ctrl, tb_system_faults
+``c_err_dmem_dma_single``    tb_ctrl, tb_system_faults
+``c_err_dmem_load_double``   tb_ctrl, inject_dmem, inj_1, inj_2
+``c_err_dmem_load_single``   tb_ctrl, inject_dmem, inj_1, inj_2
+``c_err_dmem_scrub_double``  tb_ctrl, tb_system_faults
+``c_err_dmem_scrub_single``  tb_ctrl, tb_system_faults
+``c_err_l1i_data_double``    tb_ctrl, inj_1, inj_2
+``c_err_l1i_data_single``    inject_lock, inject_straddle, inj_1, inj_2
+``c_err_l1i_tag_double``     tb_ctrl, inject_straddle, inj_1, inj_2
+``c_err_l1i_tag_single``     tb_ctrl, inj_1, inj_2
+``c_err_l2_bus``             tb_ctrl, fetch_error, inject_straddle
+``c_err_l2_data_double``     tb_ctrl, inject_lock, inject_straddle, inj_1 and 1 more
+``c_err_l2_data_single``     tb_ctrl, inj_1, inj_2
+``c_err_l2_tag_double``      tb_ctrl, inj_1, inj_2
+``c_err_l2_tag_single``      tb_ctrl, inj_1, inj_2
+``c_err_tdm0_rx_par``        tb_system_faults
+``c_err_tdm0_tx_par``        tb_system_parity
+``c_err_tdm1_rx_par``        tb_system_parity
+``c_err_tdm1_tx_par``        tb_system_faults, tb_system_parity
+``c_err_tdm2_rx_par``        tb_system_parity
+``c_err_tdm2_tx_par``        tb_system_parity
+``c_err_tdm3_rx_par``        tb_system_parity
+``c_err_tdm3_tx_par``        tb_system_parity
+``c_err_asrc_buffer``        not hit
+``c_err_asrc_in``            not hit
+``c_err_asrc_out``           not hit
+``c_err_dma_axi``            tb_dma, tb_system_parity
+``c_err_dma_data``           tb_dma, tb_system_faults, tb_system_parity
+``c_err_lock_lost``          tb_l2
+``c_err_lock_refused``       tb_l2
+``c_fifo_par_double``        tb_system_faults, tb_system_parity
+``c_fifo_par_single``        tb_system_faults, tb_system_parity
+===========================  =======================================================
+
+The machine checks are listed below.
+
+==================  =======================================================
+Cover point         Hit by
+==================  =======================================================
+``c_mc_data``       tb_core, inject_dmem, inj_1, inj_2
+``c_mc_fetch``      tb_core, inject_lock, inject_straddle, inj_1 and 1 more
+``c_mc_fetch_bus``  tb_core, fetch_error, inject_straddle
+==================  =======================================================
+
+The DMA recoveries are listed below.
+
+=====================  ==============================================================
+Cover point            Hit by
+=====================  ==============================================================
+``c_dma_axi_stop``     tb_dma, tb_system_parity
+``c_dma_rx_overrun``   tb_audio, tb_dma, tb_system_faults, tb_system_reset and 2 more
+``c_dma_slip_resume``  tb_audio, tb_dma, tb_system_faults
+``c_dma_tx_underrun``  tb_audio, tb_dma, tb_system_faults, tb_system_reset and 2 more
+``c_dma_mute_axi``     tb_system_parity
+``c_dma_mute_dmem``    tb_dma, tb_system_faults
+``c_dma_mute_last``    tb_system_parity
+``c_dma_mute_parity``  tb_dma, tb_system_faults
+=====================  ==============================================================
+
+The TDM port modes and resyncs are listed below. A mode bin counts frames
+moved while the port runs.
+
+==========================================  ======================================================================
+Cover point                                 Hit by
+==========================================  ======================================================================
+``cg_tdm_mode.cp_format.i2s``               not hit
+``cg_tdm_mode.cp_format.tdm``               tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.cp_role.master``              tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.cp_role.slave``               tb_audio, tb_system_faults, tb_system_reset, tb_system_soft
+``cg_tdm_mode.cp_width.w16``                not hit
+``cg_tdm_mode.cp_width.w24``                not hit
+``cg_tdm_mode.cp_width.w32``                tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.x_role_format.master_x_i2s``  not hit
+``cg_tdm_mode.x_role_format.master_x_tdm``  tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.x_role_format.slave_x_i2s``   not hit
+``cg_tdm_mode.x_role_format.slave_x_tdm``   tb_audio, tb_system_faults, tb_system_reset, tb_system_soft
+``cg_tdm_mode.x_role_width.master_x_w16``   not hit
+``cg_tdm_mode.x_role_width.master_x_w24``   not hit
+``cg_tdm_mode.x_role_width.master_x_w32``   tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.x_role_width.slave_x_w16``    not hit
+``cg_tdm_mode.x_role_width.slave_x_w24``    not hit
+``cg_tdm_mode.x_role_width.slave_x_w32``    tb_audio, tb_system_faults, tb_system_reset, tb_system_soft
+``c_tdm_resync_clk_lost``                   tb_system_faults
+``c_tdm_resync_lost``                       tb_system_faults
+``c_tdm_resync_early``                      tb_system_faults, tb_system_reset
+``c_tdm_resync_missing``                    tb_system_faults
+==========================================  ======================================================================
+
+The converter channel states, forms and transitions are listed below, as the
+Sample-Rate Converter document names them. A state bin counts every write-
+back of a channel's state, and a transition counts a write-back whose new
+state differs from the stored one.
+
+==================================================  ==============
+Cover point                                         Hit by
+==================================================  ==============
+``cg_asrc_state.cp_form.direct``                    tb_asrc_random
+``cg_asrc_state.cp_form.transposed``                tb_asrc_random
+``cg_asrc_state.cp_state.acq``                      tb_asrc_random
+``cg_asrc_state.cp_state.hold``                     not hit
+``cg_asrc_state.cp_state.locked``                   tb_asrc_random
+``cg_asrc_state.cp_state.mute``                     not hit
+``cg_asrc_state.cp_state.wait_s``                   tb_asrc_random
+``cg_asrc_state.x_state_form.acq_x_direct``         tb_asrc_random
+``cg_asrc_state.x_state_form.acq_x_transposed``     tb_asrc_random
+``cg_asrc_state.x_state_form.hold_x_direct``        not hit
+``cg_asrc_state.x_state_form.hold_x_transposed``    not hit
+``cg_asrc_state.x_state_form.locked_x_direct``      tb_asrc_random
+``cg_asrc_state.x_state_form.locked_x_transposed``  tb_asrc_random
+``cg_asrc_state.x_state_form.mute_x_direct``        not hit
+``cg_asrc_state.x_state_form.mute_x_transposed``    not hit
+``cg_asrc_state.x_state_form.wait_s_x_direct``      tb_asrc_random
+``cg_asrc_state.x_state_form.wait_s_x_transposed``  tb_asrc_random
+``c_asrc_acq_hold``                                 not hit
+``c_asrc_acq_locked``                               tb_asrc_random
+``c_asrc_acq_wait``                                 not hit
+``c_asrc_form_to_direct``                           not hit
+``c_asrc_form_to_transposed``                       tb_asrc_random
+``c_asrc_hold_wait``                                not hit
+``c_asrc_locked_hold``                              not hit
+``c_asrc_locked_mute``                              not hit
+``c_asrc_locked_wait``                              tb_asrc_random
+``c_asrc_mute_hold``                                not hit
+``c_asrc_mute_wait``                                not hit
+``c_asrc_wait_acq_direct``                          tb_asrc_random
+``c_asrc_wait_acq_transposed``                      tb_asrc_random
+==================================================  ==============
+
+The resets are listed below.
+
+========================  =========================================
+Cover point               Hit by
+========================  =========================================
+``c_reset_asrc_channel``  not hit
+``c_reset_core_soft``     tb_ctrl, tb_system_soft, reset_core
+``c_reset_watchdog``      tb_ctrl
+``c_reset_dma_busy``      tb_dma, tb_system_reset
+``c_reset_dma_copy``      tb_dma, tb_system_reset, tb_system_parity
+``c_reset_dma_rx``        tb_dma, tb_system_reset, tb_system_parity
+``c_reset_dma_tx``        tb_dma, tb_system_reset
+``c_reset_tdm_port``      tb_system_reset
+``c_reset_mclk_rst_n``    tb_system_reset, reset_mclk
+``c_reset_rst_n``         reset_chip
+========================  =========================================
 
 Coverage
 ========
@@ -312,12 +496,58 @@ A line that no test can reach is left out of the count by a line of
 ``dv/coverage_exclusions.txt`` that names the file, the line and the
 reason. An exclusion that matches no counted line is reported.
 
-EXCLUSIONS_TEXT
+No line is excluded yet, and ``dv/coverage_exclusions.txt`` does not
+exist.
 
 Coverage results
 ----------------
 
-COVERAGE_RESULTS
+The last run of ``make coverage`` (``JOBS=3``) was made on the shared
+machine while seven other engineers built and ran their own work, with a
+load average of 50 to 75 on eight cores. Its 33 coverage builds took
+73 minutes. Its tests were then run again on those builds with
+``--runs-only`` and ``--jobs 3``, in an order that put the converter tests
+last, and the figures below were taken from the 60 of the 72 tests
+that had finished when this plan was written. Every one of them passed. The
+converter tests that were still running are missing from the figures, so
+the ``asrc`` unit is counted from ``tb_asrc_random`` and the end-to-end
+converter test alone, and the converter cover points that only those tests
+reach show as not hit. A full run of ``make coverage`` to its end has not
+been made.
+
+The line and branch coverage of that run is listed below per unit.
+
+===========  =====================  =====================
+Unit         Lines                  Branches
+===========  =====================  =====================
+``asrc``     93.3 % (982 of 1053)   91.4 % (1146 of 1254)
+``axi``      100.0 % (33 of 33)     100.0 % (42 of 42)
+``common``   54.7 % (133 of 243)    55.6 % (150 of 270)
+``core``     99.7 % (724 of 726)    99.3 % (844 of 850)
+``ctrl``     100.0 % (253 of 253)   100.0 % (301 of 301)
+``div``      100.0 % (112 of 112)   100.0 % (149 of 149)
+``dma``      99.5 % (584 of 587)    99.0 % (719 of 726)
+``dmem``     100.0 % (334 of 334)   99.3 % (412 of 415)
+``exec``     100.0 % (440 of 440)   100.0 % (524 of 524)
+``fetch``    99.3 % (449 of 452)    99.1 % (581 of 586)
+``include``  100.0 % (20 of 20)     100.0 % (24 of 24)
+``l2``       97.8 % (672 of 687)    96.8 % (817 of 844)
+``tdm``      97.9 % (377 of 385)    96.3 % (465 of 483)
+all          96.0 % (5113 of 5325)  95.5 % (6174 of 6468)
+===========  =====================  =====================
+
+Of the 126 cover points, 99 were hit in that run. The points not
+hit are those of the converter's own tests that had not finished, and
+those listed in the tables of section `Cover points`_ as not hit.
+
+Time of the checks
+------------------
+
+The time of ``.ci/run`` on a clean clone has not been measured. On the
+shared machine ``make coverage`` alone takes longer than half an hour: its
+builds took 73 minutes with three jobs, and the converter tests
+take about 10 minutes each at the load of that run, because coverage builds
+are compiled without optimization.
 
 Error injection
 ===============

@@ -110,6 +110,8 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--report", action="store_true",
                         help="report again on the runs of the last full pass, without building")
+    parser.add_argument("--runs-only", action="store_true",
+                        help="run every test on the builds of the last full pass")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -136,10 +138,15 @@ def main():
             return 1
     else:
         benches = sorted({t.partition(":")[0] for t in args.tests})
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            codes = list(pool.map(lambda tb: make(
-                ["sim-build", "TB=" + tb, "BUILD=" + os.path.join(build, "shared"), "COV=1"],
-                os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")), benches))
+        if args.runs_only:
+            codes = [0 if os.path.exists(os.path.join(build, "shared", "vl", os.path.basename(tb),
+                                                      "V" + os.path.basename(tb))) else 1
+                     for tb in benches]
+        else:
+            with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+                codes = list(pool.map(lambda tb: make(
+                    ["sim-build", "TB=" + tb, "BUILD=" + os.path.join(build, "shared"), "COV=1"],
+                    os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")), benches))
         built_seconds = time.time() - started
         failed_builds = [tb for tb, code in zip(benches, codes) if code]
         if failed_builds:

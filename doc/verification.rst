@@ -406,9 +406,9 @@ Cover point                                 Hit by
 ==========================================  ======================================================================
 
 The converter channel states, forms and transitions are listed below, as the
-Sample-Rate Converter document names them. A state bin counts every write-
-back of a channel's state, and a transition counts a write-back whose new
-state differs from the stored one.
+Sample-Rate Converter document names them. A state bin counts every
+write-back of a channel's state, and a transition counts a write-back whose
+new state differs from the stored one.
 
 ==================================================  ==============
 Cover point                                         Hit by
@@ -496,8 +496,10 @@ A line that no test can reach is left out of the count by a line of
 ``dv/coverage_exclusions.txt`` that names the file, the line and the
 reason. An exclusion that matches no counted line is reported.
 
-No line is excluded yet, and ``dv/coverage_exclusions.txt`` does not
-exist.
+The file excludes 111 lines, all in the bodies of constant functions: the
+check matrix of the SECDED encoder, the syndrome table of the decoder and
+the macro choice of the two RAM wrappers. Each is called only to set a
+``localparam``, so it runs at elaboration, where no coverage is counted.
 
 Coverage results
 ----------------
@@ -509,11 +511,11 @@ load average of 50 to 75 on eight cores. Its 33 coverage builds took
 ``--runs-only`` and ``--jobs 3``, in an order that put the converter tests
 last, and the figures below were taken from the 60 of the 72 tests
 that had finished when this plan was written. Every one of them passed. The
-converter tests that were still running are missing from the figures, so
-the ``asrc`` unit is counted from ``tb_asrc_random`` and the end-to-end
-converter test alone, and the converter cover points that only those tests
-reach show as not hit. A full run of ``make coverage`` to its end has not
-been made.
+converter tests that were still running are missing from the figures. The
+``asrc`` unit is counted from ``tb_asrc_random`` alone, whose run had
+finished in an earlier pass on the same builds, and the converter cover
+points that only the other converter tests reach show as not hit. A full
+run of ``make coverage`` to its end has not been made.
 
 The line and branch coverage of that run is listed below per unit.
 
@@ -522,7 +524,7 @@ Unit         Lines                  Branches
 ===========  =====================  =====================
 ``asrc``     93.3 % (982 of 1053)   91.4 % (1146 of 1254)
 ``axi``      100.0 % (33 of 33)     100.0 % (42 of 42)
-``common``   54.7 % (133 of 243)    55.6 % (150 of 270)
+``common``   100.0 % (133 of 133)   100.0 % (150 of 150)
 ``core``     99.7 % (724 of 726)    99.3 % (844 of 850)
 ``ctrl``     100.0 % (253 of 253)   100.0 % (301 of 301)
 ``div``      100.0 % (112 of 112)   100.0 % (149 of 149)
@@ -533,7 +535,7 @@ Unit         Lines                  Branches
 ``include``  100.0 % (20 of 20)     100.0 % (24 of 24)
 ``l2``       97.8 % (672 of 687)    96.8 % (817 of 844)
 ``tdm``      97.9 % (377 of 385)    96.3 % (465 of 483)
-all          96.0 % (5113 of 5325)  95.5 % (6174 of 6468)
+all          98.0 % (5113 of 5215)  97.3 % (6174 of 6348)
 ===========  =====================  =====================
 
 Of the 126 cover points, 99 were hit in that run. The points not

@@ -340,15 +340,15 @@ Cover point                  Hit by
 ``c_err_tdm2_tx_par``        tb_system_parity
 ``c_err_tdm3_rx_par``        tb_system_parity
 ``c_err_tdm3_tx_par``        tb_system_parity
-``c_err_asrc_buffer``        not hit
-``c_err_asrc_in``            not hit
-``c_err_asrc_out``           not hit
+``c_err_asrc_buffer``        tb_asrc
+``c_err_asrc_in``            tb_asrc
+``c_err_asrc_out``           tb_asrc
 ``c_err_dma_axi``            tb_dma, tb_system_parity
 ``c_err_dma_data``           tb_dma, tb_system_faults, tb_system_parity
 ``c_err_lock_lost``          tb_l2
 ``c_err_lock_refused``       tb_l2
 ``c_fifo_par_double``        tb_system_faults, tb_system_parity
-``c_fifo_par_single``        tb_system_faults, tb_system_parity
+``c_fifo_par_single``        tb_system_faults, tb_system_parity, tb_tdm_port
 ===========================  =======================================================
 
 The machine checks are listed below.
@@ -382,27 +382,27 @@ moved while the port runs.
 ==========================================  ======================================================================
 Cover point                                 Hit by
 ==========================================  ======================================================================
-``cg_tdm_mode.cp_format.i2s``               not hit
-``cg_tdm_mode.cp_format.tdm``               tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
-``cg_tdm_mode.cp_role.master``              tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
-``cg_tdm_mode.cp_role.slave``               tb_audio, tb_system_faults, tb_system_reset, tb_system_soft
-``cg_tdm_mode.cp_width.w16``                not hit
-``cg_tdm_mode.cp_width.w24``                not hit
-``cg_tdm_mode.cp_width.w32``                tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
-``cg_tdm_mode.x_role_format.master_x_i2s``  not hit
-``cg_tdm_mode.x_role_format.master_x_tdm``  tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
-``cg_tdm_mode.x_role_format.slave_x_i2s``   not hit
-``cg_tdm_mode.x_role_format.slave_x_tdm``   tb_audio, tb_system_faults, tb_system_reset, tb_system_soft
-``cg_tdm_mode.x_role_width.master_x_w16``   not hit
-``cg_tdm_mode.x_role_width.master_x_w24``   not hit
-``cg_tdm_mode.x_role_width.master_x_w32``   tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
-``cg_tdm_mode.x_role_width.slave_x_w16``    not hit
-``cg_tdm_mode.x_role_width.slave_x_w24``    not hit
-``cg_tdm_mode.x_role_width.slave_x_w32``    tb_audio, tb_system_faults, tb_system_reset, tb_system_soft
-``c_tdm_resync_clk_lost``                   tb_system_faults
-``c_tdm_resync_lost``                       tb_system_faults
-``c_tdm_resync_early``                      tb_system_faults, tb_system_reset
-``c_tdm_resync_missing``                    tb_system_faults
+``cg_tdm_mode.cp_format.i2s``               tb_tdm_port
+``cg_tdm_mode.cp_format.tdm``               tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
+``cg_tdm_mode.cp_role.master``              tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
+``cg_tdm_mode.cp_role.slave``               tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.cp_width.w16``                tb_tdm_port
+``cg_tdm_mode.cp_width.w24``                tb_tdm_port
+``cg_tdm_mode.cp_width.w32``                tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
+``cg_tdm_mode.x_role_format.master_x_i2s``  tb_tdm_port
+``cg_tdm_mode.x_role_format.master_x_tdm``  tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
+``cg_tdm_mode.x_role_format.slave_x_i2s``   tb_tdm_port
+``cg_tdm_mode.x_role_format.slave_x_tdm``   tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.x_role_width.master_x_w16``   tb_tdm_port
+``cg_tdm_mode.x_role_width.master_x_w24``   tb_tdm_port
+``cg_tdm_mode.x_role_width.master_x_w32``   tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
+``cg_tdm_mode.x_role_width.slave_x_w16``    tb_tdm_port
+``cg_tdm_mode.x_role_width.slave_x_w24``    tb_tdm_port
+``cg_tdm_mode.x_role_width.slave_x_w32``    tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``c_tdm_resync_clk_lost``                   tb_system_faults, tb_tdm_port
+``c_tdm_resync_lost``                       tb_system_faults, tb_tdm_port
+``c_tdm_resync_early``                      tb_system_faults, tb_system_reset, tb_tdm_port
+``c_tdm_resync_missing``                    tb_system_faults, tb_tdm_port
 ==========================================  ======================================================================
 
 The converter channel states, forms and transitions are listed below, as the
@@ -410,54 +410,54 @@ Sample-Rate Converter document names them. A state bin counts every
 write-back of a channel's state, and a transition counts a write-back whose
 new state differs from the stored one.
 
-==================================================  ==============
+==================================================  =====================================================
 Cover point                                         Hit by
-==================================================  ==============
-``cg_asrc_state.cp_form.direct``                    tb_asrc_random
-``cg_asrc_state.cp_form.transposed``                tb_asrc_random
-``cg_asrc_state.cp_state.acq``                      tb_asrc_random
-``cg_asrc_state.cp_state.hold``                     not hit
-``cg_asrc_state.cp_state.locked``                   tb_asrc_random
+==================================================  =====================================================
+``cg_asrc_state.cp_form.direct``                    tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+``cg_asrc_state.cp_form.transposed``                tb_asrc, tb_asrc_ratios, tb_asrc_random
+``cg_asrc_state.cp_state.acq``                      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+``cg_asrc_state.cp_state.hold``                     tb_asrc
+``cg_asrc_state.cp_state.locked``                   tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
 ``cg_asrc_state.cp_state.mute``                     not hit
-``cg_asrc_state.cp_state.wait_s``                   tb_asrc_random
-``cg_asrc_state.x_state_form.acq_x_direct``         tb_asrc_random
-``cg_asrc_state.x_state_form.acq_x_transposed``     tb_asrc_random
-``cg_asrc_state.x_state_form.hold_x_direct``        not hit
+``cg_asrc_state.cp_state.wait_s``                   tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+``cg_asrc_state.x_state_form.acq_x_direct``         tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+``cg_asrc_state.x_state_form.acq_x_transposed``     tb_asrc, tb_asrc_ratios, tb_asrc_random
+``cg_asrc_state.x_state_form.hold_x_direct``        tb_asrc
 ``cg_asrc_state.x_state_form.hold_x_transposed``    not hit
-``cg_asrc_state.x_state_form.locked_x_direct``      tb_asrc_random
-``cg_asrc_state.x_state_form.locked_x_transposed``  tb_asrc_random
+``cg_asrc_state.x_state_form.locked_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+``cg_asrc_state.x_state_form.locked_x_transposed``  tb_asrc, tb_asrc_ratios, tb_asrc_random
 ``cg_asrc_state.x_state_form.mute_x_direct``        not hit
 ``cg_asrc_state.x_state_form.mute_x_transposed``    not hit
-``cg_asrc_state.x_state_form.wait_s_x_direct``      tb_asrc_random
+``cg_asrc_state.x_state_form.wait_s_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
 ``cg_asrc_state.x_state_form.wait_s_x_transposed``  tb_asrc_random
 ``c_asrc_acq_hold``                                 not hit
-``c_asrc_acq_locked``                               tb_asrc_random
+``c_asrc_acq_locked``                               tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
 ``c_asrc_acq_wait``                                 not hit
 ``c_asrc_form_to_direct``                           not hit
-``c_asrc_form_to_transposed``                       tb_asrc_random
-``c_asrc_hold_wait``                                not hit
-``c_asrc_locked_hold``                              not hit
+``c_asrc_form_to_transposed``                       tb_asrc, tb_asrc_ratios, tb_asrc_random
+``c_asrc_hold_wait``                                tb_asrc
+``c_asrc_locked_hold``                              tb_asrc
 ``c_asrc_locked_mute``                              not hit
-``c_asrc_locked_wait``                              tb_asrc_random
+``c_asrc_locked_wait``                              tb_asrc, tb_asrc_random
 ``c_asrc_mute_hold``                                not hit
 ``c_asrc_mute_wait``                                not hit
-``c_asrc_wait_acq_direct``                          tb_asrc_random
-``c_asrc_wait_acq_transposed``                      tb_asrc_random
-==================================================  ==============
+``c_asrc_wait_acq_direct``                          tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+``c_asrc_wait_acq_transposed``                      tb_asrc, tb_asrc_ratios, tb_asrc_random
+==================================================  =====================================================
 
 The resets are listed below.
 
 ========================  =========================================
 Cover point               Hit by
 ========================  =========================================
-``c_reset_asrc_channel``  not hit
+``c_reset_asrc_channel``  tb_asrc
 ``c_reset_core_soft``     tb_ctrl, tb_system_soft, reset_core
 ``c_reset_watchdog``      tb_ctrl
 ``c_reset_dma_busy``      tb_dma, tb_system_reset
 ``c_reset_dma_copy``      tb_dma, tb_system_reset, tb_system_parity
 ``c_reset_dma_rx``        tb_dma, tb_system_reset, tb_system_parity
 ``c_reset_dma_tx``        tb_dma, tb_system_reset
-``c_reset_tdm_port``      tb_system_reset
+``c_reset_tdm_port``      tb_system_reset, tb_tdm_port
 ``c_reset_mclk_rst_n``    tb_system_reset, reset_mclk
 ``c_reset_rst_n``         reset_chip
 ========================  =========================================
@@ -509,20 +509,22 @@ machine while seven other engineers built and ran their own work, with a
 load average of 50 to 75 on eight cores. Its 33 coverage builds took
 73 minutes. Its tests were then run again on those builds with
 ``--runs-only`` and ``--jobs 3``, in an order that put the converter tests
-last, and the figures below were taken from the 60 of the 72 tests
-that had finished when this plan was written. Every one of them passed. The
-converter tests that were still running are missing from the figures. The
-``asrc`` unit is counted from ``tb_asrc_random`` alone, whose run had
-finished in an earlier pass on the same builds, and the converter cover
-points that only the other converter tests reach show as not hit. A full
-run of ``make coverage`` to its end has not been made.
+last, and the figures below were taken from the 64 of the 71 tests that
+had written their data when this plan was written. All 64 passed.
+``tb_system_rst`` failed in that run, with a data window write answered
+PSLVERR after ``rst_n``, and wrote no data (section `Resets`_). The
+converter tests ``tb_asrc_band``, ``tb_asrc_switch``, ``tb_asrc_gen``,
+``tb_asrc_smoke``, ``tb_asrc_form`` and ``tb_asrc_top`` were still running
+or waiting and are missing from the figures, so the converter cover points
+that only they reach show as not hit. A full run of ``make coverage`` to
+its end has not been made.
 
 The line and branch coverage of that run is listed below per unit.
 
 ===========  =====================  =====================
 Unit         Lines                  Branches
 ===========  =====================  =====================
-``asrc``     93.3 % (982 of 1053)   91.4 % (1146 of 1254)
+``asrc``     96.7 % (1018 of 1053)  95.5 % (1198 of 1254)
 ``axi``      100.0 % (33 of 33)     100.0 % (42 of 42)
 ``common``   100.0 % (133 of 133)   100.0 % (150 of 150)
 ``core``     99.7 % (724 of 726)    99.3 % (844 of 850)
@@ -534,13 +536,15 @@ Unit         Lines                  Branches
 ``fetch``    99.3 % (449 of 452)    99.1 % (581 of 586)
 ``include``  100.0 % (20 of 20)     100.0 % (24 of 24)
 ``l2``       97.8 % (672 of 687)    96.8 % (817 of 844)
-``tdm``      97.9 % (377 of 385)    96.3 % (465 of 483)
-all          98.0 % (5113 of 5215)  97.3 % (6174 of 6348)
+``tdm``      98.7 % (380 of 385)    97.9 % (473 of 483)
+all          98.8 % (5152 of 5215)  98.2 % (6234 of 6348)
 ===========  =====================  =====================
 
-Of the 126 cover points, 99 were hit in that run. The points not
-hit are those of the converter's own tests that had not finished, and
-those listed in the tables of section `Cover points`_ as not hit.
+Of the 126 cover points, 116 were hit in that run. Those not hit
+are marked in the tables of section `Cover points`_. All of them are
+converter states, forms and transitions around MUTE and HOLD, which the
+converter tests missing from the run were written to reach. Whether they
+reach each of them has not been seen.
 
 Time of the checks
 ------------------
@@ -1240,12 +1244,16 @@ core soft reset     ``tb_system_soft``   four trials during a store stream, two 
 ==================  ===================  ============================================
 
 The software of the testbench stops re-arming descriptors before
-``rst_n`` and finishes the one it is writing. It first kept re-arming up
-to the reset, so a write could wait behind the APB read in flight and reach
-the data window during the walk, where it was refused with PSLVERR. Which
-of the two tasks the simulator resumed first on a clock edge decided the
+``rst_n``, and the reset is applied only once the bus has had no owner for
+two falling edges and the APB read in its access phase is the ID read. The
+software first kept re-arming up to the reset, so one of its writes could
+be the access in flight at ``rst_n``, or wait behind it, and reach the data
+window during the walk, where it was refused with PSLVERR. Which of the
+waiting tasks the simulator resumed first on a clock edge decided the
 outcome, so the test passed in one Verilator build and failed in the
-coverage build. The design follows the rule of section Accesses after a
+coverage build. A first fix waited for one idle falling edge only, and
+failed in the coverage run of section `Coverage results`_ in the same
+way. The design follows the rule of section Accesses after a
 reset of the Redondo-DSP Interface Specification, which now lists when each
 window accepts an access after ``rst_n``.
 
@@ -1302,15 +1310,16 @@ Test                    State
 ``tb_system_reset``     passes in Verilator, in the four-state simulator and from a
                         random start, after the DMA drops a sink frame whose first
                         sample was not yet offered when its channel is reset
-``tb_system_rst``       passes in Verilator, in the four-state simulator and from a
-                        random start
+``tb_system_rst``       passes in the four-state simulator; the Verilator runs of
+                        its current version, plain and with coverage, were not
+                        finished
 ``tb_system_soft``      passes in Verilator, in the four-state simulator and from a
                         random start
 ``tb_system_parity``    passes in Verilator, in the four-state simulator and from a
                         random start
 ======================  ==============================================================
 
-All five pass in ``make test`` on the design as committed. Two bits
+The other four pass in ``make test`` on the design as committed. Two bits
 flipped in one word of a frame FIFO or of a mover entry cancel in its
 parity and pass unnoticed, because those arrays carry one parity bit a
 sample. The TX mover case does not check the logged address, because the

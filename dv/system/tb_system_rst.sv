@@ -105,6 +105,7 @@ module tb_system_rst;
     bit          id_done;
     int          tries;
     int          waited;
+    int          idle_edges;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -132,8 +133,14 @@ module tb_system_rst;
     // the walk after rst_n is done. Left running, it could re-arm across the
     // reset, and whether it did would depend on the order in which the
     // simulator resumes the two APB tasks.
+    // A task that waits for the bus takes it at the next rising edge, so the
+    // bus counts as idle only after two falling edges without an owner.
     software_on = 0;
-    do @(negedge clk); while (apb_busy);
+    idle_edges  = 0;
+    while (idle_edges < 2) begin
+      @(negedge clk);
+      idle_edges = apb_busy ? 0 : idle_edges + 1;
+    end
 
     // rst_n falls while bursts are outstanding and an APB read waits
     waited = 0;
@@ -153,7 +160,7 @@ module tb_system_rst;
         id_done = 1;
       end
     join_none
-    while (s_apb_penable !== 1'b1) @(negedge clk);
+    while (!(s_apb_penable === 1'b1 && s_apb_paddr === ctrl_reg(`RDN_CTRL_ID))) @(negedge clk);
     axi_outstanding_at_reset = u_memory.outstanding;
     rx_dma_checking = 0;
     fall_cycle      = cycle;

@@ -496,7 +496,7 @@ A line that no test can reach is left out of the count by a line of
 ``dv/coverage_exclusions.txt`` that names the file, the line and the
 reason. An exclusion that matches no counted line is reported.
 
-The file excludes 111 lines, all in the bodies of constant functions: the
+The file excludes 110 lines, all in the bodies of constant functions: the
 check matrix of the SECDED encoder, the syndrome table of the decoder and
 the macro choice of the two RAM wrappers. Each is called only to set a
 ``localparam``, so it runs at elaboration, where no coverage is counted.
@@ -504,9 +504,9 @@ the macro choice of the two RAM wrappers. Each is called only to set a
 Coverage results
 ----------------
 
-The last run of ``make coverage`` (``JOBS=3``) was made on the shared
-machine while seven other engineers built and ran their own work, with a
-load average of 50 to 75 on eight cores. Its 33 coverage builds took
+The last run of ``make coverage`` (``JOBS=3``) was made on a shared
+machine of eight cores, with a load average of 50 to 75 from other builds
+and runs. Its 33 coverage builds took
 73 minutes. Its tests were then run again on those builds with
 ``--runs-only`` and ``--jobs 3``, in an order that put the converter tests
 last, and the figures below were taken from the 64 of the 71 tests that
@@ -540,11 +540,10 @@ Unit         Lines                  Branches
 all          98.8 % (5152 of 5215)  98.2 % (6234 of 6348)
 ===========  =====================  =====================
 
-Of the 126 cover points, 116 were hit in that run. Those not hit
-are marked in the tables of section `Cover points`_. All of them are
-converter states, forms and transitions around MUTE and HOLD, which the
-converter tests missing from the run were written to reach. Whether they
-reach each of them has not been seen.
+Of the 126 cover points, 116 were hit in that run. Those not hit are
+marked in the tables of section `Cover points`_. All of them are converter
+states, forms and transitions around MUTE and HOLD. The converter tests
+missing from the run have not been seen to hit them.
 
 Time of the checks
 ------------------

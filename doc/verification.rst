@@ -367,9 +367,9 @@ The DMA recoveries are listed below.
 Cover point            Hit by
 =====================  ==============================================================
 ``c_dma_axi_stop``     tb_dma, tb_system_parity
-``c_dma_rx_overrun``   tb_audio, tb_dma, tb_system_faults, tb_system_reset and 2 more
+``c_dma_rx_overrun``   tb_audio, tb_dma, tb_system_faults, tb_system_reset and 3 more
 ``c_dma_slip_resume``  tb_audio, tb_dma, tb_system_faults
-``c_dma_tx_underrun``  tb_audio, tb_dma, tb_system_faults, tb_system_reset and 2 more
+``c_dma_tx_underrun``  tb_audio, tb_dma, tb_system_faults, tb_system_reset and 3 more
 ``c_dma_mute_axi``     tb_system_parity
 ``c_dma_mute_dmem``    tb_dma, tb_system_faults
 ``c_dma_mute_last``    tb_system_parity
@@ -379,71 +379,71 @@ Cover point            Hit by
 The TDM port modes and resyncs are listed below. A mode bin counts frames
 moved while the port runs.
 
-==========================================  ======================================================================
+==========================================  =====================================================================
 Cover point                                 Hit by
-==========================================  ======================================================================
+==========================================  =====================================================================
 ``cg_tdm_mode.cp_format.i2s``               tb_tdm_port
-``cg_tdm_mode.cp_format.tdm``               tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
-``cg_tdm_mode.cp_role.master``              tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
-``cg_tdm_mode.cp_role.slave``               tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.cp_format.tdm``               tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
+``cg_tdm_mode.cp_role.master``              tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
+``cg_tdm_mode.cp_role.slave``               tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 2 more
 ``cg_tdm_mode.cp_width.w16``                tb_tdm_port
 ``cg_tdm_mode.cp_width.w24``                tb_tdm_port
-``cg_tdm_mode.cp_width.w32``                tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
+``cg_tdm_mode.cp_width.w32``                tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
 ``cg_tdm_mode.x_role_format.master_x_i2s``  tb_tdm_port
-``cg_tdm_mode.x_role_format.master_x_tdm``  tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
+``cg_tdm_mode.x_role_format.master_x_tdm``  tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
 ``cg_tdm_mode.x_role_format.slave_x_i2s``   tb_tdm_port
-``cg_tdm_mode.x_role_format.slave_x_tdm``   tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.x_role_format.slave_x_tdm``   tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 2 more
 ``cg_tdm_mode.x_role_width.master_x_w16``   tb_tdm_port
 ``cg_tdm_mode.x_role_width.master_x_w24``   tb_tdm_port
-``cg_tdm_mode.x_role_width.master_x_w32``   tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 2 more
+``cg_tdm_mode.x_role_width.master_x_w32``   tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
 ``cg_tdm_mode.x_role_width.slave_x_w16``    tb_tdm_port
 ``cg_tdm_mode.x_role_width.slave_x_w24``    tb_tdm_port
-``cg_tdm_mode.x_role_width.slave_x_w32``    tb_audio, tb_system_faults, tb_system_reset, tb_system_soft and 1 more
+``cg_tdm_mode.x_role_width.slave_x_w32``    tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 2 more
 ``c_tdm_resync_clk_lost``                   tb_system_faults, tb_tdm_port
 ``c_tdm_resync_lost``                       tb_system_faults, tb_tdm_port
 ``c_tdm_resync_early``                      tb_system_faults, tb_system_reset, tb_tdm_port
 ``c_tdm_resync_missing``                    tb_system_faults, tb_tdm_port
-==========================================  ======================================================================
+==========================================  =====================================================================
 
 The converter channel states, forms and transitions are listed below, as the
 Sample-Rate Converter document names them. A state bin counts every
 write-back of a channel's state, and a transition counts a write-back whose
 new state differs from the stored one.
 
-==================================================  =====================================================
+==================================================  ================================================================
 Cover point                                         Hit by
-==================================================  =====================================================
-``cg_asrc_state.cp_form.direct``                    tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
-``cg_asrc_state.cp_form.transposed``                tb_asrc, tb_asrc_ratios, tb_asrc_random
-``cg_asrc_state.cp_state.acq``                      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+==================================================  ================================================================
+``cg_asrc_state.cp_form.direct``                    tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.cp_form.transposed``                tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+``cg_asrc_state.cp_state.acq``                      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
 ``cg_asrc_state.cp_state.hold``                     tb_asrc
-``cg_asrc_state.cp_state.locked``                   tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
-``cg_asrc_state.cp_state.mute``                     not hit
-``cg_asrc_state.cp_state.wait_s``                   tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
-``cg_asrc_state.x_state_form.acq_x_direct``         tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
-``cg_asrc_state.x_state_form.acq_x_transposed``     tb_asrc, tb_asrc_ratios, tb_asrc_random
+``cg_asrc_state.cp_state.locked``                   tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.cp_state.mute``                     tb_asrc_band
+``cg_asrc_state.cp_state.wait_s``                   tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.x_state_form.acq_x_direct``         tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.x_state_form.acq_x_transposed``     tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
 ``cg_asrc_state.x_state_form.hold_x_direct``        tb_asrc
 ``cg_asrc_state.x_state_form.hold_x_transposed``    not hit
-``cg_asrc_state.x_state_form.locked_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
-``cg_asrc_state.x_state_form.locked_x_transposed``  tb_asrc, tb_asrc_ratios, tb_asrc_random
-``cg_asrc_state.x_state_form.mute_x_direct``        not hit
+``cg_asrc_state.x_state_form.locked_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.x_state_form.locked_x_transposed``  tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+``cg_asrc_state.x_state_form.mute_x_direct``        tb_asrc_band
 ``cg_asrc_state.x_state_form.mute_x_transposed``    not hit
-``cg_asrc_state.x_state_form.wait_s_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+``cg_asrc_state.x_state_form.wait_s_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
 ``cg_asrc_state.x_state_form.wait_s_x_transposed``  tb_asrc_random
 ``c_asrc_acq_hold``                                 not hit
-``c_asrc_acq_locked``                               tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
+``c_asrc_acq_locked``                               tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
 ``c_asrc_acq_wait``                                 not hit
 ``c_asrc_form_to_direct``                           not hit
-``c_asrc_form_to_transposed``                       tb_asrc, tb_asrc_ratios, tb_asrc_random
+``c_asrc_form_to_transposed``                       tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
 ``c_asrc_hold_wait``                                tb_asrc
 ``c_asrc_locked_hold``                              tb_asrc
-``c_asrc_locked_mute``                              not hit
+``c_asrc_locked_mute``                              tb_asrc_band
 ``c_asrc_locked_wait``                              tb_asrc, tb_asrc_random
 ``c_asrc_mute_hold``                                not hit
-``c_asrc_mute_wait``                                not hit
-``c_asrc_wait_acq_direct``                          tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full
-``c_asrc_wait_acq_transposed``                      tb_asrc, tb_asrc_ratios, tb_asrc_random
-==================================================  =====================================================
+``c_asrc_mute_wait``                                tb_asrc_band
+``c_asrc_wait_acq_direct``                          tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``c_asrc_wait_acq_transposed``                      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+==================================================  ================================================================
 
 The resets are listed below.
 
@@ -459,7 +459,7 @@ Cover point               Hit by
 ``c_reset_dma_tx``        tb_dma, tb_system_reset
 ``c_reset_tdm_port``      tb_system_reset, tb_tdm_port
 ``c_reset_mclk_rst_n``    tb_system_reset, reset_mclk
-``c_reset_rst_n``         reset_chip
+``c_reset_rst_n``         tb_system_rst, reset_chip
 ========================  =========================================
 
 Coverage
@@ -509,11 +509,12 @@ machine of eight cores, with a load average of 50 to 75 from other builds
 and runs. Its 33 coverage builds took
 73 minutes. Its tests were then run again on those builds with
 ``--runs-only`` and ``--jobs 3``, in an order that put the converter tests
-last, and the figures below were taken from the 64 of the 71 tests that
-had written their data when this plan was written. All 64 passed.
-``tb_system_rst`` failed in that run, with a data window write answered
-PSLVERR after ``rst_n``, and wrote no data (section `Resets`_). The
-converter tests ``tb_asrc_band``, ``tb_asrc_switch``, ``tb_asrc_gen``,
+last, and the figures below were taken from the 67 of the 71 tests that
+had written their data when this plan was written. All 67 passed.
+``tb_system_rst`` failed in that pass, with a data window write answered
+PSLVERR after ``rst_n``, and wrote no data. After the fix of section
+`Resets`_ it was built again with coverage and passed, and the data of that
+run is included. The converter tests ``tb_asrc_switch``,
 ``tb_asrc_smoke``, ``tb_asrc_form`` and ``tb_asrc_top`` were still running
 or waiting and are missing from the figures, so the converter cover points
 that only they reach show as not hit. A full run of ``make coverage`` to
@@ -524,7 +525,7 @@ The line and branch coverage of that run is listed below per unit.
 ===========  =====================  =====================
 Unit         Lines                  Branches
 ===========  =====================  =====================
-``asrc``     96.7 % (1018 of 1053)  95.5 % (1198 of 1254)
+``asrc``     97.7 % (1029 of 1053)  96.8 % (1214 of 1254)
 ``axi``      100.0 % (33 of 33)     100.0 % (42 of 42)
 ``common``   100.0 % (133 of 133)   100.0 % (150 of 150)
 ``core``     99.7 % (724 of 726)    99.3 % (844 of 850)
@@ -537,10 +538,10 @@ Unit         Lines                  Branches
 ``include``  100.0 % (20 of 20)     100.0 % (24 of 24)
 ``l2``       97.8 % (672 of 687)    96.8 % (817 of 844)
 ``tdm``      98.7 % (380 of 385)    97.9 % (473 of 483)
-all          98.8 % (5152 of 5215)  98.2 % (6234 of 6348)
+all          99.0 % (5163 of 5215)  98.5 % (6250 of 6348)
 ===========  =====================  =====================
 
-Of the 126 cover points, 116 were hit in that run. Those not hit are
+Of the 126 cover points, 120 were hit in that run. Those not hit are
 marked in the tables of section `Cover points`_. All of them are converter
 states, forms and transitions around MUTE and HOLD. The converter tests
 missing from the run have not been seen to hit them.
@@ -1309,9 +1310,8 @@ Test                    State
 ``tb_system_reset``     passes in Verilator, in the four-state simulator and from a
                         random start, after the DMA drops a sink frame whose first
                         sample was not yet offered when its channel is reset
-``tb_system_rst``       passes in the four-state simulator; the Verilator runs of
-                        its current version, plain and with coverage, were not
-                        finished
+``tb_system_rst``       passes in the four-state simulator and in the coverage build
+                        of Verilator; its plain Verilator run was not finished
 ``tb_system_soft``      passes in Verilator, in the four-state simulator and from a
                         random start
 ``tb_system_parity``    passes in Verilator, in the four-state simulator and from a

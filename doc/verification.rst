@@ -1310,9 +1310,8 @@ Test                    State
 ``tb_system_reset``     passes in Verilator, in the four-state simulator and from a
                         random start, after the DMA drops a sink frame whose first
                         sample was not yet offered when its channel is reset
-``tb_system_rst``       passes in Verilator, in its coverage build and in the
-                        four-state simulator; the random start was not run again
-                        after the last fix
+``tb_system_rst``       passes in Verilator, in its coverage build, in the
+                        four-state simulator and from a random start
 ``tb_system_soft``      passes in Verilator, in the four-state simulator and from a
                         random start
 ``tb_system_parity``    passes in Verilator, in the four-state simulator and from a

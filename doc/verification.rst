@@ -307,39 +307,302 @@ instruction, each exception cause, the priorities, RETI and an interrupt.
 Cover points
 ============
 
-The cover points are ``cover property`` statements in ``tb_top`` on the
-commit trace, the core's register-space port and the AXI model. They are
-listed below with the programs that hit them. In a Verilator run of every
-program with user coverage (seed 1), all were hit except ``c_fetch_mc`` and
-``c_data_mc``, which the injection programs hit; that coverage run was made
-before they were added and has not been repeated.
+A cover point is a ``cover property`` statement or a bin of a covergroup.
+The points of the programs sit in ``tb_top`` on the commit trace, the
+core's register-space port and the AXI model. The points of the units sit
+in the SystemVerilog modules of ``dv/cover``, which are bound into the
+design and read its signals through their ports. ``dv/cover/cover.f`` lists
+them, and every build of both simulators compiles that list, so each test
+whose design holds a module carries the points bound to it. A bind whose
+target is not in a testbench's design is left out with a warning.
+
+The covergroups are sampled by an explicit ``sample`` call from a clocked
+block, because Verilator evaluates a covergroup's clocking event after the
+design's registers have taken their new values. Cover properties sample in
+the preponed region in both simulators.
+
+``make coverage`` (section `Coverage`_) requires every point below to be
+hit in Verilator at seed 1, and lists the tests that hit each one. The
+tables give the tests of the run of section `Coverage results`_, in which
+the tests still running at its end are missing.
+
+The points of ``tb_top`` are listed below.
+
+========================  =============================================================
+Cover point               Hit by
+========================  =============================================================
+``c_access``              exceptions, rand_1, rand_4, rand_5 and 7 more
+``c_axi_error``           fetch_error, inject_straddle
+``c_axi_reorder``         alu, branch, divide, exceptions and 33 more
+``c_back_to_back``        alu, branch, divide, exceptions and 34 more
+``c_data_mc``             inject_dmem, inj_1, inj_2
+``c_divide``              divide, rand_div_101, rand_div_102, rand_ext_201 and 3 more
+``c_divide_with_commit``  divide, rand_ext_201, rand_ext_204
+``c_fetch_bus``           fetch_error, inject_straddle
+``c_fetch_mc``            inject_lock, inject_straddle, inj_1, inj_2
+``c_illegal_bundle``      exceptions, rand_1, rand_2, rand_3 and 10 more
+``c_illegal_instr``       exceptions, rand_1, rand_2, rand_3 and 9 more
+``c_interrupt``           interrupts
+``c_misalign``            exceptions, rand_1, rand_2, rand_4 and 9 more
+``c_mmio_err``            exceptions, mmio
+``c_mmio_read``           exceptions, fir64_locked, inject_dmem, inject_lock and 7 more
+``c_mmio_write``          exceptions, fetch_error, fir64_locked, inject_lock and 3 more
+``c_mtsr``                alu, branch, divide, exceptions and 34 more
+``c_pair_and_alu``        fir64, fir64_locked, timing, rand_1 and 15 more
+``c_trap``                alu, branch, divide, exceptions and 34 more
+``c_two_aregs``           fir64, fir64_locked, ldst, reset_chip and 18 more
+``c_two_macs``            fir64, fir64_locked, mac, reset_mclk and 13 more
+``c_two_stores``          fir64, fir64_locked, inject_dmem, inject_lock and 20 more
+========================  =============================================================
+
+The points of the error sources are listed below. A single-bit error of a
+SECDED array is a correctable event and a double-bit error an uncorrectable
+one with a syndrome other than ``0x03``. An L1 double is two syllables, so
+two syndrome bits. A double-bit error of a parity array is one bit in each
+of two samples of a frame (``c_fifo_par_double``). ``tb_ctrl`` drives the
+error inputs of the control unit directly, so a point of ``rdn_cover_err``
+is hit by an injected error only where another test is listed.
+
+===========================  =======================================================
+Cover point                  Hit by
+===========================  =======================================================
+``c_err_dmem_dma_double``    tb_ctrl, tb_system_faults
+``c_err_dmem_dma_single``    tb_ctrl, tb_system_faults
+``c_err_dmem_load_double``   tb_ctrl, inject_dmem, inj_1, inj_2
+``c_err_dmem_load_single``   tb_ctrl, inject_dmem, inj_1, inj_2
+``c_err_dmem_scrub_double``  tb_ctrl, tb_system_faults
+``c_err_dmem_scrub_single``  tb_ctrl, tb_system_faults
+``c_err_l1i_data_double``    tb_ctrl, inj_1, inj_2
+``c_err_l1i_data_single``    inject_lock, inject_straddle, inj_1, inj_2
+``c_err_l1i_tag_double``     tb_ctrl, inject_straddle, inj_1, inj_2
+``c_err_l1i_tag_single``     tb_ctrl, inj_1, inj_2
+``c_err_l2_bus``             tb_ctrl, fetch_error, inject_straddle
+``c_err_l2_data_double``     tb_ctrl, inject_lock, inject_straddle, inj_1 and 1 more
+``c_err_l2_data_single``     tb_ctrl, inj_1, inj_2
+``c_err_l2_tag_double``      tb_ctrl, inj_1, inj_2
+``c_err_l2_tag_single``      tb_ctrl, inj_1, inj_2
+``c_err_tdm0_rx_par``        tb_system_faults
+``c_err_tdm0_tx_par``        tb_system_parity
+``c_err_tdm1_rx_par``        tb_system_parity
+``c_err_tdm1_tx_par``        tb_system_faults, tb_system_parity
+``c_err_tdm2_rx_par``        tb_system_parity
+``c_err_tdm2_tx_par``        tb_system_parity
+``c_err_tdm3_rx_par``        tb_system_parity
+``c_err_tdm3_tx_par``        tb_system_parity
+``c_err_asrc_buffer``        tb_asrc
+``c_err_asrc_in``            tb_asrc
+``c_err_asrc_out``           tb_asrc
+``c_err_dma_axi``            tb_dma, tb_system_parity
+``c_err_dma_data``           tb_dma, tb_system_faults, tb_system_parity
+``c_err_lock_lost``          tb_l2
+``c_err_lock_refused``       tb_l2
+``c_fifo_par_double``        tb_system_faults, tb_system_parity
+``c_fifo_par_single``        tb_system_faults, tb_system_parity, tb_tdm_port
+===========================  =======================================================
+
+The machine checks are listed below.
+
+==================  =======================================================
+Cover point         Hit by
+==================  =======================================================
+``c_mc_data``       tb_core, inject_dmem, inj_1, inj_2
+``c_mc_fetch``      tb_core, inject_lock, inject_straddle, inj_1 and 1 more
+``c_mc_fetch_bus``  tb_core, fetch_error, inject_straddle
+==================  =======================================================
+
+The DMA recoveries are listed below.
+
+=====================  ==============================================================
+Cover point            Hit by
+=====================  ==============================================================
+``c_dma_axi_stop``     tb_dma, tb_system_parity
+``c_dma_rx_overrun``   tb_audio, tb_dma, tb_system_faults, tb_system_reset and 3 more
+``c_dma_slip_resume``  tb_audio, tb_dma, tb_system_faults
+``c_dma_tx_underrun``  tb_audio, tb_dma, tb_system_faults, tb_system_reset and 3 more
+``c_dma_mute_axi``     tb_system_parity
+``c_dma_mute_dmem``    tb_dma, tb_system_faults
+``c_dma_mute_last``    tb_system_parity
+``c_dma_mute_parity``  tb_dma, tb_system_faults
+=====================  ==============================================================
+
+The TDM port modes and resyncs are listed below. A mode bin counts frames
+moved while the port runs.
+
+==========================================  =====================================================================
+Cover point                                 Hit by
+==========================================  =====================================================================
+``cg_tdm_mode.cp_format.i2s``               tb_tdm_port
+``cg_tdm_mode.cp_format.tdm``               tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
+``cg_tdm_mode.cp_role.master``              tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
+``cg_tdm_mode.cp_role.slave``               tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 2 more
+``cg_tdm_mode.cp_width.w16``                tb_tdm_port
+``cg_tdm_mode.cp_width.w24``                tb_tdm_port
+``cg_tdm_mode.cp_width.w32``                tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
+``cg_tdm_mode.x_role_format.master_x_i2s``  tb_tdm_port
+``cg_tdm_mode.x_role_format.master_x_tdm``  tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
+``cg_tdm_mode.x_role_format.slave_x_i2s``   tb_tdm_port
+``cg_tdm_mode.x_role_format.slave_x_tdm``   tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 2 more
+``cg_tdm_mode.x_role_width.master_x_w16``   tb_tdm_port
+``cg_tdm_mode.x_role_width.master_x_w24``   tb_tdm_port
+``cg_tdm_mode.x_role_width.master_x_w32``   tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 3 more
+``cg_tdm_mode.x_role_width.slave_x_w16``    tb_tdm_port
+``cg_tdm_mode.x_role_width.slave_x_w24``    tb_tdm_port
+``cg_tdm_mode.x_role_width.slave_x_w32``    tb_audio, tb_system_faults, tb_system_reset, tb_system_rst and 2 more
+``c_tdm_resync_clk_lost``                   tb_system_faults, tb_tdm_port
+``c_tdm_resync_lost``                       tb_system_faults, tb_tdm_port
+``c_tdm_resync_early``                      tb_system_faults, tb_system_reset, tb_tdm_port
+``c_tdm_resync_missing``                    tb_system_faults, tb_tdm_port
+==========================================  =====================================================================
+
+The converter channel states, forms and transitions are listed below, as the
+Sample-Rate Converter document names them. A state bin counts every
+write-back of a channel's state, and a transition counts a write-back whose
+new state differs from the stored one.
+
+==================================================  ================================================================
+Cover point                                         Hit by
+==================================================  ================================================================
+``cg_asrc_state.cp_form.direct``                    tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.cp_form.transposed``                tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+``cg_asrc_state.cp_state.acq``                      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.cp_state.hold``                     tb_asrc
+``cg_asrc_state.cp_state.locked``                   tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.cp_state.mute``                     tb_asrc_band
+``cg_asrc_state.cp_state.wait_s``                   tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.x_state_form.acq_x_direct``         tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.x_state_form.acq_x_transposed``     tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+``cg_asrc_state.x_state_form.hold_x_direct``        tb_asrc
+``cg_asrc_state.x_state_form.hold_x_transposed``    not hit
+``cg_asrc_state.x_state_form.locked_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.x_state_form.locked_x_transposed``  tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+``cg_asrc_state.x_state_form.mute_x_direct``        tb_asrc_band
+``cg_asrc_state.x_state_form.mute_x_transposed``    not hit
+``cg_asrc_state.x_state_form.wait_s_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``cg_asrc_state.x_state_form.wait_s_x_transposed``  tb_asrc_random
+``c_asrc_acq_hold``                                 not hit
+``c_asrc_acq_locked``                               tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``c_asrc_acq_wait``                                 not hit
+``c_asrc_form_to_direct``                           not hit
+``c_asrc_form_to_transposed``                       tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+``c_asrc_hold_wait``                                tb_asrc
+``c_asrc_locked_hold``                              tb_asrc
+``c_asrc_locked_mute``                              tb_asrc_band
+``c_asrc_locked_wait``                              tb_asrc, tb_asrc_random
+``c_asrc_mute_hold``                                not hit
+``c_asrc_mute_wait``                                tb_asrc_band
+``c_asrc_wait_acq_direct``                          tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
+``c_asrc_wait_acq_transposed``                      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+==================================================  ================================================================
+
+The resets are listed below.
 
 ========================  =========================================
 Cover point               Hit by
 ========================  =========================================
-``c_illegal_instr``       exceptions, rand
-``c_illegal_bundle``      exceptions, rand
-``c_fetch_bus``           fetch_error
-``c_fetch_mc``            inject_lock, inject_straddle, inj
-``c_misalign``            exceptions, rand
-``c_access``              exceptions, rand
-``c_data_mc``             inject_dmem, inj
-``c_mmio_err``            exceptions, mmio
-``c_trap``                every program
-``c_interrupt``           interrupts
-``c_back_to_back``        every program
-``c_two_stores``          ldst, mmio, rand
-``c_two_macs``            mac, fir64, rand
-``c_two_aregs``           ldst, rand
-``c_pair_and_alu``        ldst, rand
-``c_mtsr``                sysregs, loops, exceptions
-``c_divide``              divide, rand_div
-``c_divide_with_commit``  divide
-``c_mmio_read``           mmio, interrupts
-``c_mmio_write``          mmio, interrupts
-``c_axi_error``           fetch_error
-``c_axi_reorder``         any program with several misses in flight
+``c_reset_asrc_channel``  tb_asrc
+``c_reset_core_soft``     tb_ctrl, tb_system_soft, reset_core
+``c_reset_watchdog``      tb_ctrl
+``c_reset_dma_busy``      tb_dma, tb_system_reset
+``c_reset_dma_copy``      tb_dma, tb_system_reset, tb_system_parity
+``c_reset_dma_rx``        tb_dma, tb_system_reset, tb_system_parity
+``c_reset_dma_tx``        tb_dma, tb_system_reset
+``c_reset_tdm_port``      tb_system_reset, tb_tdm_port
+``c_reset_mclk_rst_n``    tb_system_reset, reset_mclk
+``c_reset_rst_n``         tb_system_rst, reset_chip
 ========================  =========================================
+
+Coverage
+========
+
+Measurement
+-----------
+
+``make coverage`` builds every testbench of ``make test`` in Verilator
+with line and user coverage, runs every test once at seed 1, and merges the
+counts of all runs. Line and branch coverage is counted over ``rtl/``,
+without the simulation models of the RAM macros, which the kit replaces.
+The goal is 90 % of lines and 90 % of branches over the whole design. The
+four-state simulator counts no coverage and only compiles the cover
+modules.
+
+The run fails when a build fails, when a test fails or writes no coverage
+data (a test listed in ``dv/known_failures.txt`` is reported and does not
+fail it), when lines or branches are below the goal, and when a cover point
+of ``dv/cover`` or ``tb_top`` is not hit. It prints the coverage per unit,
+each cover point with the tests that hit it, and its time.
+``COVERAGE_ARGS=--report`` reports again from the saved runs of the last
+full pass without building, for instance after a change of the exclusions.
+
+Coverage builds are compiled without C++ optimization. The coverage table
+of a top-level build is one function of about 17,000 calls, and a
+top-level coverage build at the optimization of ``make test`` did not
+finish in 40 minutes on the shared machine.
+
+Exclusions
+----------
+
+A line that no test can reach is left out of the count by a line of
+``dv/coverage_exclusions.txt`` that names the file, the line and the
+reason. An exclusion that matches no counted line is reported.
+
+The file excludes 110 lines, all in the bodies of constant functions: the
+check matrix of the SECDED encoder, the syndrome table of the decoder and
+the macro choice of the two RAM wrappers. Each is called only to set a
+``localparam``, so it runs at elaboration, where no coverage is counted.
+
+Coverage results
+----------------
+
+The last run of ``make coverage`` (``JOBS=3``) was made on a shared
+machine of eight cores, with a load average of 50 to 75 from other builds
+and runs. Its 33 coverage builds took
+73 minutes. Its tests were then run again on those builds with
+``--runs-only`` and ``--jobs 3``, in an order that put the converter tests
+last, and the figures below were taken from the 67 of the 71 tests that
+had written their data when this plan was written. All 67 passed.
+``tb_system_rst`` failed in that pass, with a data window write answered
+PSLVERR after ``rst_n``, and wrote no data. After the fix of section
+`Resets`_ it was built again with coverage and passed, and the data of that
+run is included. The converter tests ``tb_asrc_switch``,
+``tb_asrc_smoke``, ``tb_asrc_form`` and ``tb_asrc_top`` were still running
+or waiting and are missing from the figures, so the converter cover points
+that only they reach show as not hit. A full run of ``make coverage`` to
+its end has not been made.
+
+The line and branch coverage of that run is listed below per unit.
+
+===========  =====================  =====================
+Unit         Lines                  Branches
+===========  =====================  =====================
+``asrc``     97.7 % (1029 of 1053)  96.8 % (1214 of 1254)
+``axi``      100.0 % (33 of 33)     100.0 % (42 of 42)
+``common``   100.0 % (133 of 133)   100.0 % (150 of 150)
+``core``     99.7 % (724 of 726)    99.3 % (844 of 850)
+``ctrl``     100.0 % (253 of 253)   100.0 % (301 of 301)
+``div``      100.0 % (112 of 112)   100.0 % (149 of 149)
+``dma``      99.5 % (584 of 587)    99.0 % (719 of 726)
+``dmem``     100.0 % (334 of 334)   99.3 % (412 of 415)
+``exec``     100.0 % (440 of 440)   100.0 % (524 of 524)
+``fetch``    99.3 % (449 of 452)    99.1 % (581 of 586)
+``include``  100.0 % (20 of 20)     100.0 % (24 of 24)
+``l2``       97.8 % (672 of 687)    96.8 % (817 of 844)
+``tdm``      98.7 % (380 of 385)    97.9 % (473 of 483)
+all          99.0 % (5163 of 5215)  98.5 % (6250 of 6348)
+===========  =====================  =====================
+
+Of the 126 cover points, 120 were hit in that run. Those not hit are
+marked in the tables of section `Cover points`_. All of them are converter
+states, forms and transitions around MUTE and HOLD. The converter tests
+missing from the run have not been seen to hit them.
+
+Time of the checks
+------------------
+
+The time of ``.ci/run`` on a clean clone has not been measured. On the
+shared machine ``make coverage`` alone takes longer than half an hour: its
+builds took 73 minutes with three jobs, and the converter tests
+take about 10 minutes each at the load of that run, because coverage builds
+are compiled without optimization.
 
 Error injection
 ===============
@@ -1001,7 +1264,9 @@ System tests under faults and resets
 ====================================
 
 Four testbenches in ``dv/system`` run audio through the top level with no
-program on the core, except for the soft reset test. The host side of the
+program on the core, except for the soft reset test. A fifth,
+``tb_system_parity``, injects parity errors into the frame FIFOs of every
+port (section `Frame FIFO parity on every port`_). The host side of the
 testbench acts as software over APB. The audio path is checked frame by
 frame against a model written from the TDM Serial Ports and Audio DMA
 specifications, while bits of the storage arrays are flipped, frames are
@@ -1174,8 +1439,9 @@ port reset          ``tb_system_reset``  data-path registers answer PSLVERR, no 
                                          registers at reset values, port
                                          configuration answered with PSLVERR; the
                                          data memory walk starts from ``rst_n``,
-                                         every word reads zero after it; audio and a
-                                         copy run again
+                                         the data window refuses a read and a
+                                         write during it, every word reads zero
+                                         after it; audio and a copy run again
 core soft reset     ``tb_system_soft``   four trials during a store stream, two aimed
                                          at a register-space write: every committed
                                          store reaches memory, a register-space
@@ -1184,6 +1450,20 @@ core soft reset     ``tb_system_soft``   four trials during a store stream, two 
                                          SOFT_RESET and sets RUN restarts the core at
                                          ``BOOT_ADDR``
 ==================  ===================  ============================================
+
+The software of the testbench stops re-arming descriptors before
+``rst_n``, and the reset is applied only once the bus has had no owner for
+two falling edges and the APB read in its access phase is the ID read. The
+software first kept re-arming up to the reset, so one of its writes could
+be the access in flight at ``rst_n``, or wait behind it, and reach the data
+window during the walk, where it was refused with PSLVERR. Which of the
+waiting tasks the simulator resumed first on a clock edge decided the
+outcome, so the test passed in one Verilator build and failed in the
+coverage build. A first fix waited for one idle falling edge only, and
+failed in the coverage run of section `Coverage results`_ in the same
+way. The design follows the rule of section Accesses after a
+reset of the Redondo-DSP Interface Specification, which now lists when each
+window accepts an access after ``rst_n``.
 
 The ``rst_n`` and core soft reset checks follow section Effect of each
 reset of the Redondo-DSP Interface Specification, in which ``rst_n`` starts
@@ -1238,17 +1518,34 @@ Test                    State
 ``tb_system_reset``     passes in Verilator, in the four-state simulator and from a
                         random start, after the DMA drops a sink frame whose first
                         sample was not yet offered when its channel is reset
-``tb_system_rst``       passes in Verilator, in the four-state simulator and from a
-                        random start
+``tb_system_rst``       passes in Verilator, in its coverage build, in the
+                        four-state simulator and from a random start
 ``tb_system_soft``      passes in Verilator, in the four-state simulator and from a
+                        random start
+``tb_system_parity``    passes in Verilator, in the four-state simulator and from a
                         random start
 ======================  ==============================================================
 
-All four pass in ``make test`` on the design as committed. Two bits
+The other four pass in ``make test`` on the design as committed. Two bits
 flipped in one word of a frame FIFO or of a mover entry cancel in its
 parity and pass unnoticed, because those arrays carry one parity bit a
 sample. The TX mover case does not check the logged address, because the
 destination of a TX frame is an endpoint.
+
+Frame FIFO parity on every port
+-------------------------------
+
+``tb_system_parity`` runs ports 1 to 3 as masters in both directions, with
+every pad looped back, and port 0 as a master that sends only, because its
+RX side belongs to the frame model of the environment. Each direction is
+drained or fed by a DMA channel without descriptors, so no port logs an
+overrun or an underrun. In every RX FIFO (ports 1 to 3) and every TX FIFO
+(ports 0 to 3) the testbench flips one bit in one sample and then one bit
+in each of two samples, in the frame being written (RX) or the frame queued
+behind the one on the wire (TX). Each error must be logged on its port's
+source as uncorrectable with syndrome 0x01 (RX) or 0x02 (TX) and a count
+of one, no other log may be valid, ``PAR_CNT`` must read 1 and ``STATUS``
+must hold ``RX_PAR`` or ``TX_PAR``. Three quiet frames must follow.
 
 Sample-rate converter
 =====================

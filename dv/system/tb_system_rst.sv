@@ -105,6 +105,7 @@ module tb_system_rst;
     bit          id_done;
     int          tries;
     int          waited;
+    int          idle_edges;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -127,6 +128,20 @@ module tb_system_rst;
     u_memory.latency_max = 80;
     start_copy(1);
 
+    // Software stops re-arming and finishes the descriptor it is writing
+    // before the reset, because the data window refuses every write until
+    // the walk after rst_n is done. Left running, it could re-arm across the
+    // reset, and whether it did would depend on the order in which the
+    // simulator resumes the two APB tasks.
+    // A task that waits for the bus takes it at the next rising edge, so the
+    // bus counts as idle only after two falling edges without an owner.
+    software_on = 0;
+    idle_edges  = 0;
+    while (idle_edges < 2) begin
+      @(negedge clk);
+      idle_edges = apb_busy ? 0 : idle_edges + 1;
+    end
+
     // rst_n falls while bursts are outstanding and an APB read waits
     waited = 0;
     while (u_memory.outstanding < 3 && waited < 4000) begin
@@ -145,9 +160,8 @@ module tb_system_rst;
         id_done = 1;
       end
     join_none
-    while (s_apb_penable !== 1'b1) @(negedge clk);
+    while (!(s_apb_penable === 1'b1 && s_apb_paddr === ctrl_reg(`RDN_CTRL_ID))) @(negedge clk);
     axi_outstanding_at_reset = u_memory.outstanding;
-    software_on     = 0;
     rx_dma_checking = 0;
     fall_cycle      = cycle;
     pin_low         = 1;
@@ -188,12 +202,17 @@ module tb_system_rst;
     end
     $display("tb_system_rst: rst_n with %0d AXI transactions outstanding", axi_outstanding_at_reset);
 
-    // the data memory is walked to zero from rst_n and its window answers
-    // with errors until the walk ends
+    // the data memory is walked to zero from rst_n and its window refuses
+    // reads and writes until the walk ends
     apb_read(dmem_csr(`RDN_DMEM_REG_INIT_CTRL), value);
     check(value[`RDN_DMEM_INIT_CTRL_BUSY], $sformatf("INIT_CTRL %08h: no walk after rst_n", value));
     apb_access(1'b0, DMEM_WINDOW + 20'(RX_BUF), 32'h0, value, err);
-    check(err || !value[`RDN_DMEM_INIT_CTRL_BUSY], "data window served during the walk after rst_n");
+    check(err && value == 0, $sformatf("data window read during the walk after rst_n: %08h, error %0d",
+                                       value, err));
+    apb_access(1'b1, DMEM_WINDOW + 20'(RX_BUF + 4), 32'hDEAD_BEEF, value, err);
+    check(err, "data window write accepted during the walk after rst_n");
+    apb_read(dmem_csr(`RDN_DMEM_REG_INIT_CTRL), value);
+    check(value[`RDN_DMEM_INIT_CTRL_BUSY], $sformatf("INIT_CTRL %08h: walk ended before the window checks", value));
     tries = 0;
     do begin
       wait_cycles(500);

@@ -75,9 +75,9 @@ bind rdn_asrc_proc rdn_cover_asrc_state u_cover (
     .clk      (clk),
     .rst_n    (rst_n),
     .store    (pstate_reg == P_STORE && (!err_pending_reg || err_ready)),
-    .old_state(st_state[channel_reg]),
+    .old_state(ch_state[channel_reg*3+:3]),
     .new_state(state_reg),
-    .old_form (st_form[channel_reg]),
+    .old_form (ch_form[channel_reg]),
     .new_form (form_reg)
 );
 

@@ -137,13 +137,19 @@ total negative slack, ``clk``      0 ps
 failing endpoints, ``clk``         0
 worst slack, estimate with layout  -31 ps, TDM serial clocks (reset pins of the
                                    clock muxes, see `Serial clock estimate`_)
-clock miss of the estimate         128 ps (``FLOW-040``), see
-                                   `Serial clock estimate`_
+clock miss of the estimate         128 ps, see `Serial clock estimate`_
 =================================  ==============================================
 
 The path report meets the core clock at every endpoint, but the worst
 margin, 42 ps on the address-register loop, is below the spread that runs
 have shown, so the core clock is not closed with a firm margin.
+
+A later run of ``make synth`` on the design with the TDM, DMA and L2
+changes merged, and with the same core RTL, gave -162 ps on the same path
+group (``u_issue.ex1_areg_fwd`` through the post-modify adders into
+``u_issue.ex2_areg_data``) and a total negative slack of -1,033 ps. The
+core clock is therefore not met, and the tables below are those of the
+earlier run.
 
 Worst path per unit
 -------------------
@@ -251,8 +257,8 @@ timed before placement, which buffers them, and before placement only
 data pins are timed. They were not changed, and the estimate is reported
 as the tool gives it.
 
-``FLOW-040`` reports that the estimate misses a clock by 128 ps, and
-``FLOW-046`` names the path behind that figure: the handshake from
+The estimate's clock summary reports a miss of 128 ps, and its path
+note names the path behind that figure: the handshake from
 ``enable0_reg`` to ``enable0_seen_meta_reg`` inside ``rdn_clk_mux``,
 between a falling and a rising edge. In ``u_edge_mux`` of each TDM port,
 ``clk1`` is the inverse of ``clk0``, so this handshake, which is meant as

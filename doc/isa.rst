@@ -75,15 +75,18 @@ Syllable formats
 Every syllable has the stop bit in bit 31 and the major opcode in bits 30:26.
 The other fields are given per format below.
 
-==========  =======  =======  =======  =======  ===============================
-Format      25:21    20:16    15:11    10:0     Used by
-==========  =======  =======  =======  =======  ===============================
-R           rd       ra       rb       func     ALU, MUL, DIV, JR (ra only)
-I           rd       ra       imm16 (15:0)      ADDI, ANDI, ORI, XORI, LUI,
-                                                SLTI, SLTIU
-SH          rd       ra       shamt    func     SHIFTI
-B           ra       rb       cond 15:13, imm13 Bcc
-==========  =======  =======  =======  =======  ===============================
+==========  =======  =======  =====================  ===============================
+Format      25:21    20:16    15:0                   Used by
+==========  =======  =======  =====================  ===============================
+R           rd       ra       rb in 15:11, func in   ALU, MUL, DIV, JR (ra only)
+                              10:0
+I           rd       ra       imm16                  ADDI, ANDI, ORI, XORI, LUI,
+                                                     SLTI, SLTIU
+SH          rd       ra       shamt in 15:11, func   SHIFTI
+                              in 10:0
+B           ra       rb       cond in 15:13, imm13   Bcc
+                              in 12:0
+==========  =======  =======  =====================  ===============================
 
 The MAC format holds the accumulator in bits 25:23, ra in 20:16, rb in 15:11
 and the flags in 5:0. The LS format holds rd or rs in 25:21, the address

@@ -136,166 +136,166 @@ initialization walk. Counted from the release of ``rst_n``, as they were
 before, the resets of ``reset_core`` and ``reset_chip`` came before the
 first bundle.
 
-========================  ===================================================
-Plusarg                   Meaning
-========================  ===================================================
-``+prog=<file>``          code image, loaded into system memory and the ISS
-``+data=<file>``          DMEM image, written over APB before boot
-``+boot=<hex>``           boot address (default 0)
-``+seed=<n>``             random seed (default 1)
-``+instance_id=<n>``      strap value (default 1)
-``+timeout=<n>``          cycle limit (default 400,000)
-``+hang=<n>``             limit on cycles without a commit (default 20,000)
-``+axi_error=<hex>``      read or write bursts that cover this address answer
-                          SLVERR
-``+axi_error_count=<n>``  number of such bursts (default 1)
-``+axi_error_prefetched=  how many of the first SLVERR answers the program
-<n>``                     lets a next-line prefetch take, with no event
-``+axi_error_flushed=     how many of the first SLVERR answers go to a
-<n>``                     prefetch or to a fetch on a flushed path, with an
-                          optional ``L2_BUS`` event; the ISS and the
-                          required events get the answers left over
-``+axi_error_either``     any answer may go to a read that no bundle sees;
-                          a bus error that the design takes at a bundle
-                          touching the line is given to the ISS, at most
-                          one per answer, and every event is optional
-``+line_reads=<hex>``     at the end, the line must have been read from
-                          system memory at least ``+line_reads_min`` times
-                          (default 2)
-``+random_cycles``        inject at random cycles as well as at marks
-                          (section `Random cycles`_)
-``+faults_allowed``       ``fault_uncorrectable`` may rise; set by any
-                          injection and by ``+axi_error``
-``+inject_percent=<n>``   share of random marks that inject (default 60)
-``+event_limit=<n>``      cycles an expected error event may take
-                          (default 40,000)
-``+host_irq_at=<n>``      host doorbell written over APB n cycles after the
-                          first RUN write
-``+mac_rate_min=<n>``     report the MAC issue rate, fail below n percent
-``+soft_reset_at=<n>``    core soft reset over APB n cycles after the first
-                          RUN write, then RUN
-``+reset_at=<n>``         ``rst_n`` for 10 cycles, n cycles after the first RUN
-                          write, then boot
-``+mclk_reset_at=<n>``    ``mclk_rst_n`` for 8 ``mclk`` cycles, n cycles after
-                          the first RUN write
-``+axi_ready_pct=<n>``    AXI address and write-data ready rate
-``+axi_valid_pct=<n>``    AXI read-data and response valid rate
-``+axi_latency_max=<n>``  longest AXI response latency in cycles
-``+timing_checks=<n>``    print n timing checks from the result table
-``+codecs``               start the codec clocks
-========================  ===================================================
+==============================  ===================================================
+Plusarg                         Meaning
+==============================  ===================================================
+``+prog=<file>``                code image, loaded into system memory and the ISS
+``+data=<file>``                DMEM image, written over APB before boot
+``+boot=<hex>``                 boot address (default 0)
+``+seed=<n>``                   random seed (default 1)
+``+instance_id=<n>``            strap value (default 1)
+``+timeout=<n>``                cycle limit (default 400,000)
+``+hang=<n>``                   limit on cycles without a commit (default 20,000)
+``+axi_error=<hex>``            read or write bursts that cover this address answer
+                                SLVERR
+``+axi_error_count=<n>``        number of such bursts (default 1)
+``+axi_error_prefetched=<n>``   how many of the first SLVERR answers the program
+                                lets a next-line prefetch take, with no event
+``+axi_error_flushed=<n>``      how many of the first SLVERR answers go to a
+                                prefetch or to a fetch on a flushed path, with an
+                                optional ``L2_BUS`` event; the ISS and the
+                                required events get the answers left over
+``+axi_error_either``           any answer may go to a read that no bundle sees;
+                                a bus error that the design takes at a bundle
+                                touching the line is given to the ISS, at most
+                                one per answer, and every event is optional
+``+line_reads=<hex>``           at the end, the line must have been read from
+                                system memory at least ``+line_reads_min`` times
+                                (default 2)
+``+random_cycles``              inject at random cycles as well as at marks
+                                (section `Random cycles`_)
+``+faults_allowed``             ``fault_uncorrectable`` may rise; set by any
+                                injection and by ``+axi_error``
+``+inject_percent=<n>``         share of random marks that inject (default 60)
+``+event_limit=<n>``            cycles an expected error event may take
+                                (default 40,000)
+``+host_irq_at=<n>``            host doorbell written over APB n cycles after the
+                                first RUN write
+``+mac_rate_min=<n>``           report the MAC issue rate, fail below n percent
+``+soft_reset_at=<n>``          core soft reset over APB n cycles after the first
+                                RUN write, then RUN
+``+reset_at=<n>``               ``rst_n`` for 10 cycles, n cycles after the first RUN
+                                write, then boot
+``+mclk_reset_at=<n>``          ``mclk_rst_n`` for 8 ``mclk`` cycles, n cycles after
+                                the first RUN write
+``+axi_ready_pct=<n>``          AXI address and write-data ready rate
+``+axi_valid_pct=<n>``          AXI read-data and response valid rate
+``+axi_latency_max=<n>``        longest AXI response latency in cycles
+``+timing_checks=<n>``          print n timing checks from the result table
+``+codecs``                     start the codec clocks
+==============================  ===================================================
 
 Tests
 =====
 
 The directed programs and what each shows are listed below.
 
-====================  =========================================================
-Program               What it shows
-====================  =========================================================
-``alu``               every ALU and immediate operation on corner operands in
-                      both slots, saturation, shifts by register and immediate,
-                      a dependent chain across slots, writes to r0
-``mac``               MUL forms, every MAC flag combination, 64-bit saturation
-                      at both ends, 72-bit wrap, accumulator moves, AEXT with
-                      rounding and saturation, back-to-back MACs into one
-                      accumulator read at once, MAC operands from ALU and MUL
-``divide``            every divide form, zero divisor, most-negative dividend,
-                      square roots, results used at once, younger work during a
-                      divide, a divide committed just before a trap
-``ldst``              every size, offset and post-increment in both directions,
-                      circular buffers stepping up and down on one and two
-                      slots, bit-reversed order, store-to-load forwarding and
-                      partial overlap, two loads to one bank, address-register
-                      moves and post-modify chains
-``branch``            every condition taken and not, branches beside other
-                      syllables, a trained backward loop, alternating
-                      directions, J, CALL, JR, CALLR
-``loops``             counts 0, 1, 2 and from a register, bodies of one to four
-                      bundles with a mispredicted branch in each position,
-                      nested loops with inner bodies of one to four bundles,
-                      loop registers read and written in the body, a trap in a
-                      body, a loop end reached by a jump
-``exceptions``        every cause a program can raise, illegal fields of each
-                      format, each illegal-bundle rule, priorities and lowest
-                      slot, register-space size and count faults, the error
-                      response of an absent window, STATUS through entry and
-                      RETI, loop registers kept across entry
-``sysregs``           every system register read and written, ID, the
-                      counters, EI and DI, a moved EVEC
-``mmio``              register-space loads and stores next to DMEM traffic in
-                      one bundle, a register write after buffered stores
-``mmio_mfsr``         a register-space load and an MFSR in one bundle, both
-                      results landing at commit
-``interrupts``        core doorbell taken, masked until EI, WAIT with
-                      interrupts disabled, a doorbell inside a loop, the host
-                      doorbell over APB during the run
-``fetch_error``       with next-line prefetch on, three SLVERR answers on a
-                      line: the prefetch takes the first without an event,
-                      the demand that joins or follows it takes the other
-                      two as two precise bus errors, each logged on
-                      ``L2_BUS``, and the next fetch succeeds
-``prefetch_error``    with next-line prefetch on, the only SLVERR answer on
-                      a line goes to its prefetch: no event, no bundle sees
-                      it, and the line is read again before its code runs
-``inject_wrong_path`` a double-bit error in the L2 copy of a line that only
-                      a flushed fetch reads (past a branch that waits for a
-                      divide): ``L2_DATA`` logged, no machine check, the
-                      line read again from system memory, and its code
-                      runs clean afterwards
-``inject_dmem``       DMEM single-bit errors under a load and a byte store,
-                      double-bit errors under a load, a 64-bit load, the
-                      second load of a bundle, a halfword store, a word
-                      store to the other half, and a halfword store behind
-                      an older 64-bit store that hides the error (design
-                      review SR-4)
-``inject_lock``       parity error on a locked L1 line whose L2 copy has a
-                      double-bit error (design review DR-5)
-``inject_straddle``   a loop end bundle that straddles into a line which is
-                      missing (with next-line prefetch on, two SLVERR
-                      answers, of which the prefetch and flushed fetches
-                      may take both, so the bundle takes one bus error or
-                      none), poisoned in L2
-                      behind an L1 parity error, and dropped from L1 by a
-                      double-bit tag error
-``fir64``             64-tap FIR kernel, two outputs a pass, in a zero-overhead
-                      loop; MAC issue rate measured with CYCLE and MACS against
-                      the 95% target, after a warm-up pass
-``fir64_locked``      the same kernel after locking its lines into L1 through
-                      the cache control window
-``timing``            on a warm pass, timed with CYCLE against reference
-                      sequences: ALU, MAC, post-modify and address-register
-                      chains issue every cycle, load, multiply and MAC-to-AEXT
-                      results follow the latency table, predicted taken
-                      branches cost nothing, a mispredicted branch 4 cycles,
-                      LOOP 4 cycles once, back edges nothing for bodies of one
-                      to four bundles and for one-bundle bodies of two and four
-                      syllables at every word of a fetch packet
-``reset_core``        ``ldst`` with a core soft reset at cycle 1,200, then a
-                      full run from the boot address
-``reset_chip``        ``ldst`` with ``rst_n`` at cycle 1,200 while fills and
-                      stores are in flight, then boot again
-``reset_dmem``        ``rst_n`` at cycle 5,000 while a store loop runs; after
-                      the walk every word the first run wrote reads zero
-                      without a write, and partial stores merge into zero;
-                      a marker from the data image, written at the first
-                      boot only, tells the two runs apart
-``reset_mclk``        ``mac`` with ``mclk_rst_n`` alone at cycle 100 and the
-                      codec clocks running
-``slow_bus``          ``branch`` with AXI ready 25% of cycles, data valid 35%
-                      and latency up to 120 cycles
-``rand_<seed>``       random legal bundles of every class except divide,
-                      forward branches, loops of one to four bundles (nested),
-                      deliberate faults; seeds 1 to 8
-``rand_div_<seed>``   the same with divide and square root; seeds 101 and 102
-``rand_ext_<seed>``   the same with register-space reads and branches back to
-                      the loop start from a loop's last bundle; seeds 201 to
-                      204
-``inj_<seed>``        random injection program (section `Error injection`_);
-                      seeds 1 and 2 here, 1 to 40 in ``make campaign``
-``injc_<seed>``       the same program with injections at random cycles as
-                      well; seed 1 here, 1 to 40 in ``make campaign``
-====================  =========================================================
+======================  =========================================================
+Program                 What it shows
+======================  =========================================================
+``alu``                 every ALU and immediate operation on corner operands in
+                        both slots, saturation, shifts by register and immediate,
+                        a dependent chain across slots, writes to r0
+``mac``                 MUL forms, every MAC flag combination, 64-bit saturation
+                        at both ends, 72-bit wrap, accumulator moves, AEXT with
+                        rounding and saturation, back-to-back MACs into one
+                        accumulator read at once, MAC operands from ALU and MUL
+``divide``              every divide form, zero divisor, most-negative dividend,
+                        square roots, results used at once, younger work during a
+                        divide, a divide committed just before a trap
+``ldst``                every size, offset and post-increment in both directions,
+                        circular buffers stepping up and down on one and two
+                        slots, bit-reversed order, store-to-load forwarding and
+                        partial overlap, two loads to one bank, address-register
+                        moves and post-modify chains
+``branch``              every condition taken and not, branches beside other
+                        syllables, a trained backward loop, alternating
+                        directions, J, CALL, JR, CALLR
+``loops``               counts 0, 1, 2 and from a register, bodies of one to four
+                        bundles with a mispredicted branch in each position,
+                        nested loops with inner bodies of one to four bundles,
+                        loop registers read and written in the body, a trap in a
+                        body, a loop end reached by a jump
+``exceptions``          every cause a program can raise, illegal fields of each
+                        format, each illegal-bundle rule, priorities and lowest
+                        slot, register-space size and count faults, the error
+                        response of an absent window, STATUS through entry and
+                        RETI, loop registers kept across entry
+``sysregs``             every system register read and written, ID, the
+                        counters, EI and DI, a moved EVEC
+``mmio``                register-space loads and stores next to DMEM traffic in
+                        one bundle, a register write after buffered stores
+``mmio_mfsr``           a register-space load and an MFSR in one bundle, both
+                        results landing at commit
+``interrupts``          core doorbell taken, masked until EI, WAIT with
+                        interrupts disabled, a doorbell inside a loop, the host
+                        doorbell over APB during the run
+``fetch_error``         with next-line prefetch on, three SLVERR answers on a
+                        line: the prefetch takes the first without an event,
+                        the demand that joins or follows it takes the other
+                        two as two precise bus errors, each logged on
+                        ``L2_BUS``, and the next fetch succeeds
+``prefetch_error``      with next-line prefetch on, the only SLVERR answer on
+                        a line goes to its prefetch: no event, no bundle sees
+                        it, and the line is read again before its code runs
+``inject_wrong_path``   a double-bit error in the L2 copy of a line that only
+                        a flushed fetch reads (past a branch that waits for a
+                        divide): ``L2_DATA`` logged, no machine check, the
+                        line read again from system memory, and its code
+                        runs clean afterwards
+``inject_dmem``         DMEM single-bit errors under a load and a byte store,
+                        double-bit errors under a load, a 64-bit load, the
+                        second load of a bundle, a halfword store, a word
+                        store to the other half, and a halfword store behind
+                        an older 64-bit store that hides the error (design
+                        review SR-4)
+``inject_lock``         parity error on a locked L1 line whose L2 copy has a
+                        double-bit error (design review DR-5)
+``inject_straddle``     a loop end bundle that straddles into a line which is
+                        missing (with next-line prefetch on, two SLVERR
+                        answers, of which the prefetch and flushed fetches
+                        may take both, so the bundle takes one bus error or
+                        none), poisoned in L2
+                        behind an L1 parity error, and dropped from L1 by a
+                        double-bit tag error
+``fir64``               64-tap FIR kernel, two outputs a pass, in a zero-overhead
+                        loop; MAC issue rate measured with CYCLE and MACS against
+                        the 95% target, after a warm-up pass
+``fir64_locked``        the same kernel after locking its lines into L1 through
+                        the cache control window
+``timing``              on a warm pass, timed with CYCLE against reference
+                        sequences: ALU, MAC, post-modify and address-register
+                        chains issue every cycle, load, multiply and MAC-to-AEXT
+                        results follow the latency table, predicted taken
+                        branches cost nothing, a mispredicted branch 4 cycles,
+                        LOOP 4 cycles once, back edges nothing for bodies of one
+                        to four bundles and for one-bundle bodies of two and four
+                        syllables at every word of a fetch packet
+``reset_core``          ``ldst`` with a core soft reset at cycle 1,200, then a
+                        full run from the boot address
+``reset_chip``          ``ldst`` with ``rst_n`` at cycle 1,200 while fills and
+                        stores are in flight, then boot again
+``reset_dmem``          ``rst_n`` at cycle 5,000 while a store loop runs; after
+                        the walk every word the first run wrote reads zero
+                        without a write, and partial stores merge into zero;
+                        a marker from the data image, written at the first
+                        boot only, tells the two runs apart
+``reset_mclk``          ``mac`` with ``mclk_rst_n`` alone at cycle 100 and the
+                        codec clocks running
+``slow_bus``            ``branch`` with AXI ready 25% of cycles, data valid 35%
+                        and latency up to 120 cycles
+``rand_<seed>``         random legal bundles of every class except divide,
+                        forward branches, loops of one to four bundles (nested),
+                        deliberate faults; seeds 1 to 8
+``rand_div_<seed>``     the same with divide and square root; seeds 101 and 102
+``rand_ext_<seed>``     the same with register-space reads and branches back to
+                        the loop start from a loop's last bundle; seeds 201 to
+                        204
+``inj_<seed>``          random injection program (section `Error injection`_);
+                        seeds 1 and 2 here, 1 to 40 in ``make campaign``
+``injc_<seed>``         the same program with injections at random cycles as
+                        well; seed 1 here, 1 to 40 in ``make campaign``
+======================  =========================================================
 
 The assembler and the ISS have their own self-tests. ``dv/asm/test_asm.py``
 checks the encoding of every mnemonic against words encoded by hand from the
@@ -863,8 +863,8 @@ error hidden by a 64-bit store, which takes no machine check.
 
 ==========  ======  ===================  =================  =============================
 Array       Class   Injected and         Injected and       Machine checks
-                    recovered, Verilator recovered,
-                                         four-state
+                    recovered in         recovered in
+                    Verilator            four-state
 ==========  ======  ===================  =================  =============================
 L1 data     single  234                  239                none expected
 L1 data     double  254                  252                none expected

@@ -134,12 +134,12 @@ locked channel keeps it through the band of its form listed below, so a
 ratio that drifts across the form threshold never switches the form of a
 playing channel.
 
-=========  =====================================  ===========================
-Form       Band of the step ``S``                 Ratio ``f_out / f_in``
-=========  =====================================  ===========================
-direct     ``S_MIN`` to ``S_MAX_DIR``             above 1/2, up to 4
-transposed ``S_MIN`` to ``S_MAX``                 1/4 up to 1.005
-=========  =====================================  ===========================
+==========  =====================================  ===========================
+Form        Band of the step ``S``                 Ratio ``f_out / f_in``
+==========  =====================================  ===========================
+direct      ``S_MIN`` to ``S_MAX_DIR``             above 1/2, up to 4
+transposed  ``S_MIN`` to ``S_MAX``                 1/4 up to 1.005
+==========  =====================================  ===========================
 
 The two bands overlap between a ratio of 1/2 and 1.005, which holds the
 threshold at every input rate, and the upper limit of the transposed band

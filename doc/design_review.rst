@@ -155,6 +155,85 @@ The table below lists the findings.
        copy.
      - ``l2/tb_l2`` (inclusion: evicting an L2 line invalidates its L1 copy, and every repair of a line L1 holds hits in L2); passes.
 
+Review of later changes
+=======================
+
+The specification changes that came with the converter's form rule, the
+one-direction TDM ports, the DMA endpoint rule, the L2 answer to a failed
+prefetch, the wrong-path fill, the 32x32 multiply forwarded from EX3 and
+the SDOUT enable were reviewed on paper against the requirements, with the
+same method. The RTL was not read for this review. The findings below are
+open unless the last column names a fix, and the open ones stand in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Status
+   * - AR-1
+     - A port reset lands while the DMA offers a TX sample to port 0, and
+       software leaves the port without TX slots. A port without TX keeps
+       its sink closed, the offered sample is held, and the DMA, which
+       offers one sink at a time, stops serving every channel.
+     - high (hang)
+     - A port without TX keeps its sink ready and discards whole frames, or
+       a port leaving reset takes and discards the rest of a sink frame in
+       progress.
+     - open, no test
+   * - AR-2
+     - The timing budget table of the microarchitecture document reported
+       the core clock as met, while the synthesis results gave a later run
+       that misses by 162 ps.
+     - high (missed target reported as met)
+     - The budget table now reports the miss.
+     - fixed in the documents
+   * - AR-3
+     - An 88.2 kHz input loses one FSYNC while its channel is in WAIT, so
+       the measured input period doubles and the direct form is chosen. The
+       loop then settles at a step of about 1.84, inside the direct band, and
+       the channel locks in the direct form at 88.2 to 48 kHz, where input
+       content folds into the audio band with no report.
+     - high (silent wrong result)
+     - Bound the direct form below a ratio of one by the form rule at the
+       lock decision, and keep the wide band for LOCKED only.
+     - open, no test
+   * - AR-4
+     - A subroutine return at the last line of a code aperture lets fetch
+       miss on the next line before the redirect. The L2 logs the decode
+       error of that wrong-path fill as uncorrectable, so a fault-free
+       program raises the uncorrectable fault output.
+     - medium
+     - Log a bus error on an L1 demand fill only when a bundle takes the
+       faulted packet.
+     - open, no test
+   * - AR-5
+     - A converter channel reset acknowledged while one of its samples is on
+       offer at the group endpoint changes the payload under valid, against
+       the handshake rule of the unit interfaces.
+     - medium (contradiction between documents)
+     - Mask only positions not yet on offer, or state the exception in the
+       unit interfaces.
+     - open
+   * - AR-6
+     - A group frame accepted during the 64 clearing cycles after a channel
+       leaves reset can be read as pushed or as discarded, so the first
+       sample of the channel is not fixed by the converter document.
+     - medium (lost sample or model mismatch)
+     - State that the FIFOs are empty on release and that the channel takes
+       samples from the cycle after its clearing ends.
+     - open
+   * - AR-7
+     - The ISA gave a 32x32 multiply result two cycles after issue in one
+       section and three in another.
+     - low
+     - The ISA now gives three cycles in both.
+     - fixed in the documents
+
 Protocol model findings
 =======================
 

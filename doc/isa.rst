@@ -149,7 +149,7 @@ Multiply and accumulate
 =======================
 
 Multiplies to a general register (op ``0x09``, format R) deliver their result
-two cycles after issue.
+three cycles after issue, as section Pipeline latencies gives.
 
 ==========  ======  ====================================================
 Mnemonic    func    Operation

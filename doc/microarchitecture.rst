@@ -208,9 +208,11 @@ as given in Redondo-DSP Synthesis. No placement and routing has been run.
      - Measured by
    * - Core clock
      - 360 MHz (2.78 ns), slow corner
-     - met at every endpoint in the path report of the whole design, with
-       a worst slack of +42 ps on the address-register loop, which is below
-       the 50 to 250 ps by which runs have moved single paths. The layout
+     - not met. One run of the path report met every endpoint with a worst
+       slack of +42 ps on the address-register loop, and a later run of the
+       merged design, with the same core RTL, missed by 162 ps on the same
+       loop. Runs have moved single paths by 50 to 250 ps. The converter has
+       not been synthesized since its last changes. The layout
        estimate misses by 31 ps on the reset pins of the TDM clock muxes and
        reports a miss of 128 ps on the handshake inside the slave edge mux.
        Timing after routing is measured by the layout flow.

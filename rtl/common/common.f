@@ -2,6 +2,8 @@
 rtl/common/rdn_ram_sp.v
 rtl/common/rdn_ram_1r1w.v
 rtl/common/rdn_secded_enc.v
+rtl/common/rdn_secded7_enc.v
+rtl/common/rdn_secded7_dec.v
 rtl/common/rdn_secded_dec.v
 rtl/common/rdn_parity.v
 rtl/common/rdn_sync.v

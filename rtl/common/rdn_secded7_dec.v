@@ -1,0 +1,65 @@
+// =============================================================================
+// rdn_secded7_dec.v : SECDED check and correction, words up to 35 bits
+// =============================================================================
+
+module rdn_secded7_dec #(
+    parameter DATA_W = 32
+) (
+    input  [DATA_W-1:0] data,
+    input  [       6:0] check,
+    output [DATA_W-1:0] data_corrected,
+    output [       6:0] syndrome,
+    output              err_single,
+    output              err_double
+);
+
+  localparam CHECK_W = 7;
+
+  // same column order as the encoder
+  function [CHECK_W-1:0] hsiao_column;
+    input integer index;
+    integer value;
+    integer found;
+    begin
+      hsiao_column = {CHECK_W{1'b0}};
+      found        = 0;
+      for (value = 0; value < 128; value = value + 1) begin
+        if ((value[0] + value[1] + value[2] + value[3] + value[4] + value[5] + value[6]) == 3) begin
+          if (found == index) hsiao_column = value[CHECK_W-1:0];
+          found = found + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Syndrome
+  wire [CHECK_W-1:0] check_calc;
+
+  rdn_secded7_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data (data),
+      .check(check_calc)
+  );
+
+  assign syndrome = check_calc ^ check;
+
+  // Data bit flips
+  wire [DATA_W-1:0] flip;
+
+  genvar column;
+  generate
+    for (column = 0; column < DATA_W; column = column + 1) begin : g_flip
+      localparam [CHECK_W-1:0] COLUMN = hsiao_column(column);
+      assign flip[column] = (syndrome == COLUMN);
+    end
+  endgenerate
+
+  // A check-bit flip gives a weight-1 syndrome, and leaves the data as read.
+  wire check_flip = (syndrome != {CHECK_W{1'b0}}) && ((syndrome & (syndrome - 1'b1)) == {CHECK_W{1'b0}});
+
+  assign err_single     = check_flip || (|flip);
+  assign err_double     = (syndrome != {CHECK_W{1'b0}}) && !err_single;
+  assign data_corrected = data ^ flip;
+
+endmodule

@@ -1,0 +1,60 @@
+// =============================================================================
+// rdn_secded7_enc.v : SECDED check bits for words up to 35 bits
+// =============================================================================
+
+module rdn_secded7_enc #(
+    parameter DATA_W = 32
+) (
+    input  [DATA_W-1:0] data,
+    output [       6:0] check
+);
+
+  localparam CHECK_W = 7;
+
+  // ===========================================================================
+  // Code matrix
+  // ===========================================================================
+  // Data bit i takes the i-th weight-3 column of seven bits in ascending
+  // order; there are 35 of them, so DATA_W is at most 35.
+  function [CHECK_W-1:0] hsiao_column;
+    input integer index;
+    integer value;
+    integer found;
+    begin
+      hsiao_column = {CHECK_W{1'b0}};
+      found        = 0;
+      for (value = 0; value < 128; value = value + 1) begin
+        if ((value[0] + value[1] + value[2] + value[3] + value[4] + value[5] + value[6]) == 3) begin
+          if (found == index) hsiao_column = value[CHECK_W-1:0];
+          found = found + 1;
+        end
+      end
+    end
+  endfunction
+
+  function [CHECK_W*DATA_W-1:0] row_masks;
+    input integer unused;
+    integer row;
+    integer column;
+    reg [CHECK_W-1:0] bits;
+    begin
+      row_masks = {CHECK_W * DATA_W{1'b0}};
+      for (column = 0; column < DATA_W; column = column + 1) begin
+        bits = hsiao_column(column);
+        for (row = 0; row < CHECK_W; row = row + 1) begin
+          row_masks[row*DATA_W+column] = bits[row];
+        end
+      end
+    end
+  endfunction
+
+  localparam [CHECK_W*DATA_W-1:0] ROW_MASKS = row_masks(0);
+
+  genvar row;
+  generate
+    for (row = 0; row < CHECK_W; row = row + 1) begin : g_check
+      assign check[row] = ^(data & ROW_MASKS[row*DATA_W+:DATA_W]);
+    end
+  endgenerate
+
+endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// rdn_secded7_dec.v : SECDED check and correction, words up to 35 bits
+// rdn_secded7_dec.v : SECDED check and correction, words up to 56 bits
 // =============================================================================
 
 module rdn_secded7_dec #(
@@ -20,13 +20,16 @@ module rdn_secded7_dec #(
     input integer index;
     integer value;
     integer found;
+    integer weight;
     begin
       hsiao_column = {CHECK_W{1'b0}};
       found        = 0;
-      for (value = 0; value < 128; value = value + 1) begin
-        if ((value[0] + value[1] + value[2] + value[3] + value[4] + value[5] + value[6]) == 3) begin
-          if (found == index) hsiao_column = value[CHECK_W-1:0];
-          found = found + 1;
+      for (weight = 3; weight <= 5; weight = weight + 2) begin
+        for (value = 0; value < 128; value = value + 1) begin
+          if ((value[0] + value[1] + value[2] + value[3] + value[4] + value[5] + value[6]) == weight) begin
+            if (found == index) hsiao_column = value[CHECK_W-1:0];
+            found = found + 1;
+          end
         end
       end
     end

@@ -21,12 +21,18 @@ module rdn_secded7_enc #(
     integer value;
     integer found;
     integer weight;
+    integer ones;
+    integer bit_index;
     begin
       hsiao_column = {CHECK_W{1'b0}};
       found        = 0;
       for (weight = 3; weight <= 5; weight = weight + 2) begin
         for (value = 0; value < 128; value = value + 1) begin
-          if ((value[0] + value[1] + value[2] + value[3] + value[4] + value[5] + value[6]) == weight) begin
+          ones = 0;
+          for (bit_index = 0; bit_index < CHECK_W; bit_index = bit_index + 1) begin
+            ones = ones + ((value >> bit_index) & 1);
+          end
+          if (ones == weight) begin
             if (found == index) hsiao_column = value[CHECK_W-1:0];
             found = found + 1;
           end

@@ -59,29 +59,38 @@ module rdn_asrc_store #(
   localparam integer PHASE_AT = 246;
   localparam integer GAIN_AT = 278;
 
-  reg [WIDTH-1:0] record_reg[0:CHANNELS-1];
+  // One register per channel rather than an array, because synthesis takes
+  // an array of this size for a memory and refuses it.
+  wire [WIDTH-1:0] record_word[0:CHANNELS-1];
 
-  integer index;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (index = 0; index < CHANNELS; index = index + 1) begin
-        record_reg[index] <= {WIDTH{1'b0}};
+  genvar record;
+  generate
+    for (record = 0; record < CHANNELS; record = record + 1) begin : g_record
+      localparam [3:0] INDEX = record;
+      reg [WIDTH-1:0] record_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          record_reg <= {WIDTH{1'b0}};
+        end else if (wr_en && (channel == INDEX)) begin
+          record_reg <= wr_data;
+        end
       end
-    end else if (wr_en) begin
-      record_reg[channel] <= wr_data;
-    end
-  end
 
-  assign rd_data = record_reg[channel];
+      assign record_word[record] = record_reg;
+    end
+  endgenerate
+
+  assign rd_data = record_word[channel];
 
   genvar view;
   generate
     for (view = 0; view < CHANNELS; view = view + 1) begin : g_view
-      assign ch_state[view*3+:3]   = record_reg[view][2:0];
-      assign ch_form[view]         = record_reg[view][FORM_AT];
-      assign ch_ratio[view*32+:32] = record_reg[view][STEP_AT+2+:32];
-      assign ch_phase[view*32+:32] = record_reg[view][PHASE_AT+:32];
-      assign ch_gain[view*16+:16]  = record_reg[view][GAIN_AT+:16];
+      assign ch_state[view*3+:3]   = record_word[view][2:0];
+      assign ch_form[view]         = record_word[view][FORM_AT];
+      assign ch_ratio[view*32+:32] = record_word[view][STEP_AT+2+:32];
+      assign ch_phase[view*32+:32] = record_word[view][PHASE_AT+:32];
+      assign ch_gain[view*16+:16]  = record_word[view][GAIN_AT+:16];
     end
   endgenerate
 
@@ -91,6 +100,8 @@ module rdn_asrc_store #(
   reg [CHANNELS-1:0] busy_reg;
   reg [CHANNELS-1:0] clear_reg;
   reg [CHANNELS-1:0] restart_reg;
+
+  integer index;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -91,8 +91,10 @@ The table below lists the findings.
        256 and as a single-bit error for 72 in 256.
      - high
      - A poisoned word carries the check bits of its data XOR a fixed
-       weight-2 mask, which always decodes as uncorrectable.
-     - ``common/tb_secded`` (the poison mask always decodes as uncorrectable) and ``dmem/tb_dmem`` (a double-bit error under a partial merge, then loads, DMA reads and scrubber passes all report poison); both pass.
+       weight-7 mask (``8'h7F``), which decodes as uncorrectable also with one
+       more flipped bit. The weight-2 mask used first decoded as a single-bit
+       error after one more flip in 52 of 72 positions (finding CR-14).
+     - ``common/tb_secded`` (the poison mask decodes as uncorrectable alone and with each of the 72 single flips, and no double-bit error gives its syndrome; 624 failures with the weight-2 mask) and ``dmem/tb_dmem`` (a double-bit error under a partial merge, then loads, DMA reads and scrubber passes all report poison); both pass.
    * - DR-9
      - A raised store-buffer read-modify-write and a scrubber correction held
        a bank for four cycles, so DMA waited ten.

@@ -267,7 +267,7 @@ Read errors
 -----------
 
 The outcome of a read depends on the word and the reader, as listed below.
-A poisoned word decodes with syndrome ``0x03`` and is handled as
+A poisoned word decodes with syndrome ``0x7F`` and is handled as
 uncorrectable.
 
 ===============  ==============  ================================  ==============================
@@ -554,7 +554,7 @@ Source    Name            Syndrome                     Address
 3         L2_TAG          tag SECDED syndrome          byte address of the request
 4         L2_BUS          0, for a fill that L1 or     line byte address
                           the lock walker asked for
-5         DMEM_LOAD       SECDED syndrome, ``0x03``    byte address of the word
+5         DMEM_LOAD       SECDED syndrome, ``0x7F``    byte address of the word
                           for a poisoned word
 6         DMEM_DMA        as source 5                  as source 5
 7         DMEM_SCRUB      as source 5                  as source 5

@@ -96,9 +96,13 @@ any other              ``err_double``, data unchanged
 =====================  ==================================================
 
 A word is poisoned by writing its check bits XOR ``RDN_POISON_MASK``
-(``8'h03``). The mask has weight two, so a poisoned word always decodes as
-uncorrectable. Note that 312 of the 2,556 double-bit error patterns of a
-word also give syndrome ``8'h03`` and are reported as poison.
+(``8'h7F``). The mask has weight seven. Every column of the code has odd
+weight and no column has weight seven, so a poisoned word decodes as
+uncorrectable, and with one more flipped bit anywhere in the word its
+syndrome has even weight and still decodes as uncorrectable, never as a
+single-bit error. No double-bit error gives the mask's syndrome, because
+its syndrome has even weight. A poisoned word with one more flip reports
+``err_double`` without ``err_poison``.
 
 ``rdn_parity`` gives the XOR of all bits of its input (even parity).
 

@@ -163,6 +163,7 @@ module tb_secded;
   integer poison_hits;
   reg [63:0] data;
   reg [7:0] check;
+  reg [71:0] code_flip;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -200,6 +201,17 @@ module tb_secded;
         errors = errors + 1;
       end
 
+      // a poisoned word with one more flip stays uncorrectable
+      for (first = 0; first < CODE_W; first = first + 1) begin
+        code_flip = {check ^ `RDN_POISON_MASK, data};
+        code_flip[first] = !code_flip[first];
+        apply_code(code_flip);
+        if (err_single || !err_double) begin
+          $error("poisoned word %h with bit %0d flipped decodes as correctable", data, first);
+          errors = errors + 1;
+        end
+      end
+
       // every single and double error pattern
       for (first = 0; first < CODE_W; first = first + 1) begin
         check_single(data, check, first);
@@ -224,7 +236,10 @@ module tb_secded;
       expect_clean(data);
     end
 
-    $display("double-error patterns that alias the poison mask: %0d", poison_hits);
+    if (poison_hits != 0) begin
+      $error("%0d double-error patterns alias the poison mask", poison_hits);
+      errors = errors + 1;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;

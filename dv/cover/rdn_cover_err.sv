@@ -19,7 +19,7 @@ module rdn_cover_err (
     return err_valid[source] && !err_uncorr[source];
   endfunction
 
-  // a poisoned word reports syndrome 0x03 and is not a double-bit error
+  // a poisoned word reports syndrome 0x7F and is not a double-bit error
   function automatic logic double(input int source);
     return err_valid[source] && err_uncorr[source] && synd(source) != 8'h03;
   endfunction

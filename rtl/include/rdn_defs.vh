@@ -103,7 +103,7 @@
 `define RDN_DMEM_ERR_UNCORR    2'd2
 
 // (72,64) Hsiao code: poisoned words carry check bits XOR this mask
-`define RDN_POISON_MASK        8'h03
+`define RDN_POISON_MASK        8'h7F
 
 // =============================================================================
 // Syllable fields

@@ -57,11 +57,12 @@ set_keep_hierarchy -in_place rdn_clk_mux
 
 read_sdc $sdc
 
-# Build for 90% of each period. The reports time large nets without the
+# Build for 85% of each period. The reports time large nets without the
 # buffers that the layout estimate counts on, and left at the full period
 # the build trades every spare picosecond for area, so those reports read
-# up to some 250 ps late on the core clock.
-set_layout_estimate -figures {aim 0.9}
+# up to some 250 ps late on the core clock. At 90% single core paths still
+# read up to 162 ps late, at the same area within 0.1%.
+set_layout_estimate -figures {aim 0.85}
 synthesize
 
 # -----------------------------------------------------------------------------

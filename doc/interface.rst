@@ -51,7 +51,10 @@ synchronizers.
 While the logic behind an interface is in reset, that interface accepts no
 transfer. During ``rst_n`` the APB slave holds PREADY low, and the AXI
 master holds every valid and ready low during reset and in the first cycle
-after it. A stream endpoint in reset reports not ready. A register window
+after it. A stream sink in reset reports not ready. A stream source in
+reset withdraws its offer at once, also in the middle of a frame, which is
+the one exception to the handshake rule of the stream endpoints (Audio DMA,
+section Stream endpoints). A register window
 whose logic is held in a soft reset answers the registers behind that reset
 with PSLVERR, as listed in section `Error answers`_.
 
@@ -120,7 +123,14 @@ The effect of each reset, applied alone, is listed below.
        The configuration registers are kept. The RX endpoint is not valid,
        the TX endpoint not ready and SDOUT not driven until
        ``CTRL.IN_RESET`` clears, and the first two frames after the port
-       leaves reset are never delivered. Other ports are not touched.
+       leaves reset are never delivered. An RX frame that the DMA is taking
+       at the request is cut (section `Audio DMA window`_). A TX frame that
+       the DMA is sending at the request waits at the sink until
+       ``CTRL.IN_RESET`` clears, and the DMA moves no frame on any channel
+       meanwhile. The sink then takes the rest of that frame, drops it with
+       a ``TX_FRAME`` event when TX is enabled and samples of it were taken
+       before the request, and discards it with no event when TX is not
+       enabled. Other ports are not touched.
    * - DMA channel reset
      - ``ENABLE`` is cleared and the channel is aborted. Every bus transfer
        the channel has started is finished: an AXI write burst whose address
@@ -391,6 +401,12 @@ below.
        An L1 or lock request that joined the prefetch's fill is answered
        from a second read of the line, made at once as an ordinary fill. A
        later demand for the line misses and reads it again.
+   * - DMA AXI error and data error in one cycle
+     - Both are logged on error source 12, the AXI error first and the data
+       error in the next cycle that logs no AXI error (section `Audio DMA
+       window`_).
+   * - Two refused ``CH_CTRL`` writes before the first is logged
+     - One event is logged, with the channel number of the later write.
    * - DMA channel reset and a data memory write of that channel
      - At most the one write already offered to the data memory lands after
        the reset request.
@@ -715,8 +731,11 @@ for a slot of the frame, below SLOTS (below 2 in I2S). A port may run with
 one direction enabled, or none. A direction that is not enabled moves no
 frame and reports no event. Without RX, no frame enters the RX FIFO, the RX
 endpoint is never valid and RX_OVF and RX_PAR are never reported. Without
-TX, the TX endpoint is never ready, SDOUT is never driven and TX_UNF, TX_PAR
-and TX_FRAME are never reported. Frame events, ``PERIOD`` and the FSYNC
+TX, the TX endpoint is ready whenever ``CTRL.IN_RESET`` reads 0 and takes
+and discards every sample offered, with no length check, count, event or
+log entry, so a DMA channel that sends to the port never waits on it. Nothing
+enters the TX FIFO, SDOUT is never driven and TX_UNF, TX_PAR and TX_FRAME
+are never reported. Frame events, ``PERIOD`` and the FSYNC
 checks do not depend on the directions.
 
 Each ``STATUS`` event is also logged on error source 8 + ``p`` with the
@@ -786,6 +805,24 @@ response stops the channel until it is reset. Channel ``c`` drives interrupt
 source ``c``, and the DMA logs its errors on error source 12. The rules for
 overrun, underrun and resumption are given in the Audio DMA, section Channel
 operation.
+
+A source endpoint that is reset drops its offer. A frame of an RX channel
+whose source drops ``valid`` before its ``last`` sample is taken, or before
+its first, is a cut frame. The channel takes no more of it and starts its
+next frame with the source's next offer. When the channel owns a descriptor,
+WIDTH + 1 zeros are written at the frame's buffer position. A cut frame is
+counted in ``CH_SUBST`` and not in ``CH_FRAMES``, sets SLIP in ``CH_STATUS``
+and in the descriptor status and raises the channel interrupt. It sets no
+DATA_ERR and is not logged. A cut frame of a channel without an owned
+descriptor is counted once, as its overrun.
+
+Every DMA error is logged on error source 12, one event a cycle. An AXI
+error is logged in the cycle its frame retires. A data error is logged in
+the cycle its frame is checked, or, when an AXI error is logged in that
+cycle, in the next cycle that logs no AXI error. Data errors are logged in
+the order they occur. A refusal is logged in the first cycle that logs
+neither, and a second refusal that comes while one waits replaces it, so
+the two give one event with the channel number of the later write.
 
 Converter window
 ----------------

@@ -38,9 +38,13 @@ through a two-entry skid buffer whose main stage drives the pins. The drain
 pushes a sample while the spare stage is empty, and the spare stage takes
 the sample pushed in a cycle where the sink stalls. The scheduler sees the
 source offers and sink readiness one cycle late, which keeps the endpoint
-pins off its path. A source holds ``valid`` until its frame is taken, so a
-late offer is never stale, and a TX job issued on a ``ready`` that has since
-dropped waits in the mover until the sink takes the frame.
+pins off its path. A source holds ``valid`` until its frame is taken or
+the source is reset, so a late offer is stale only after a reset, and its
+fill then ends as a cut frame. A TX job issued on a ``ready`` that has since
+dropped waits in the mover until the sink takes the frame. The drain stage
+sends one frame at a time in allocation order, so a sink that stops taking
+a frame in its middle (a TDM port held in port reset) stops every channel
+until it takes the frame.
 
 A job names a source and a destination, each one of none, endpoint, DMEM or
 AXI. The fill stage reads the source into the entry and the drain stage
@@ -73,6 +77,15 @@ frame is never starved in its middle. A sink raises ``ready`` only when it
 can take a whole frame. An endpoint whose logic is in reset holds ``valid``
 and ``ready`` low. Parity travels with the sample from end to end and is
 checked wherever the sample is stored.
+
+A reset of the logic behind a source is the one exception to the handshake
+rule. The source drops ``valid`` at once, also with a sample offered and not
+taken and in the middle of a frame, and offers nothing until the reset
+ends. Its next offer starts a new frame. The DMA therefore takes ``valid``
+low in a cycle in which its own ``ready`` for that source is high as the end
+of the frame (a cut frame, see section Channel operation). A sink in reset
+only holds ``ready`` low, and the DMA keeps its offer until the sink takes
+it.
 
 The DMA has eight source and eight sink endpoints, packed as vectors
 (``s_ep_*`` and ``m_ep_*``, endpoint e in bit e or bits 32e + 31 to 32e).
@@ -145,6 +158,20 @@ channel interrupt and polls the ring once. The first frame after a poll that
 finds the descriptor owned goes to that descriptor, so the channel resumes at
 a frame boundary.
 
+A frame that its source cuts before its ``last`` sample is taken, or that
+its source withdraws before the first sample is taken, ends the fill at
+once. The channel takes no further sample for it, and its next job starts
+with the source's next frame. The cut frame is muted: for a channel with an
+owned descriptor, ``WIDTH`` + 1 zeros are written in its place at its
+buffer position, so the frames after it keep their positions. A cut frame
+is counted in ``SUBST`` (not in ``CH_FRAMES``), sets the ``SLIP`` status
+bit in ``CH_STATUS`` and in the descriptor and raises the channel
+interrupt, like an overrun. A cut frame of a channel without an owned
+descriptor is counted once, as the overrun it already is. A cut frame is
+not a data error. It sets no ``DATA_ERR`` and is not logged, and the check
+of its parity and ``last`` flag is skipped, because its missing samples were
+never written.
+
 Each endpoint is served by at most one channel. An enabled RX channel
 serves source endpoint ``EP`` and an enabled TX channel sink endpoint
 ``EP``. An RX and a TX channel may therefore use one endpoint number, and a
@@ -190,9 +217,25 @@ set, the current descriptor is written back with ``AXI_ERR`` and without
 syndrome 0x02 and the channel number. The channel stays stopped until it is
 reset.
 
-The DMA logs one event a cycle. When an AXI error and a data error meet in
-one cycle, only the AXI error is logged. A refused ``CH_CTRL`` write is held
-and logged in the first cycle in which neither is logged.
+Every AXI error and every data error is logged, one event a cycle, in the
+order listed below.
+
+1. An AXI error is logged in the cycle its frame retires.
+2. A data error is logged in the cycle its frame is checked when no AXI
+   error is logged in that cycle. Otherwise it waits in a one-entry queue
+   and is logged in the next cycle that logs no AXI error, ahead of any
+   later data error. While the queue is full the drain of the next frame
+   does not start, so a data error never finds the queue full.
+3. A refused ``CH_CTRL`` write is held in one register and logged in the
+   first cycle that logs neither an AXI error nor a data error. A refusal
+   that comes while another is still held replaces it, so the two are logged
+   as one event, with the channel number of the later write. A refusal that
+   comes in the cycle the held one is logged is held in turn and logged as
+   its own event.
+
+Each event keeps its own syndrome, class and address. A data error and an
+AXI error of one frame are never both logged, because a frame that has met
+an AXI error is logged as an AXI error only.
 
 Writing ``CH_CTRL.RESET`` clears ``ENABLE`` and aborts the channel. An entry
 of the channel finishes every bus transfer it has started, so an AXI burst

@@ -109,13 +109,17 @@ Direction  When not enabled
 RX         No frame is written to the RX FIFO. The RX endpoint is never
            valid, ``RX_FRAMES`` stays zero, and ``RX_OVF`` and ``RX_PAR`` are
            never reported.
-TX         The TX endpoint is never ready, so the FIFO stays empty, and
-           SDOUT is never driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME``
-           are never reported.
+TX         The TX endpoint is ready whenever ``CTRL.IN_RESET`` reads 0 and
+           discards every sample it takes. No frame enters the TX FIFO, no
+           frame length is checked, no counter steps, and SDOUT is never
+           driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME`` are never
+           reported.
 =========  ==================================================================
 
-The serial side decodes both enables from the static configuration, and
-the core side holds the TX enable in a register that follows it.
+A DMA channel that sends to a port without TX therefore never waits on
+it, and runs through its descriptors at the rate of the DMA. The serial
+side decodes both enables from the static configuration, and the core side
+holds the TX enable in a register that follows it.
 
 Frame FIFOs
 -----------
@@ -264,6 +268,19 @@ interface (Audio DMA, section Stream endpoints). An RX frame has ``RX_CH`` +
 1 samples. A TX frame must have ``TX_CH`` + 1 samples. A TX frame whose
 ``last`` flag comes early or late is dropped with a ``TX_FRAME`` event, and
 the sink starts a new frame after the next ``last``.
+
+A port reset request closes both endpoints before ``CTRL.IN_RESET`` first
+reads 1. The RX endpoint drops ``valid`` at once, also in the middle of a
+frame or with a sample offered and not taken, and the rest of that frame is
+lost with the RX FIFO. The DMA takes it as a cut frame. After the reset the
+RX endpoint offers whole frames again from the first frame delivered. The
+TX endpoint drops ``ready``, so a DMA frame in progress waits at the sink
+for as long as the port is held in reset. The sink forgets the samples of
+that frame that it has taken. When the reset ends, the sink takes the rest
+of the frame as a new frame. With TX enabled, a rest that lacks samples has
+its ``last`` flag early and is dropped with a ``TX_FRAME`` event, and a
+frame of which no sample was taken before the reset is sent whole. Without
+TX, the rest is discarded with no event.
 
 Registers
 ---------

@@ -372,7 +372,10 @@ module rdn_tdm_core #(
   end
 
   // Hold off for one cycle after a commit, until the full flag has seen it.
-  assign s_tx_ready = running_reg && tx_enabled_reg && !tx_full && !tx_commit;
+  // Without TX the sink stays open and drops every sample, so that a DMA
+  // frame cut by a port reset can finish and no channel waits on the port.
+  assign s_tx_ready = running_reg && (!tx_enabled_reg || (!tx_full && !tx_commit));
+  wire tx_keep = tx_take && tx_enabled_reg;
 
   // A frame whose last flag disagrees with the configured channel count is
   // dropped, and the sink realigns on the sample after the next last flag.
@@ -389,7 +392,7 @@ module rdn_tdm_core #(
       tx_wr_en       <= 1'b0;
       tx_commit      <= 1'b0;
       tx_frame_event <= 1'b0;
-      if (tx_take) begin
+      if (tx_keep) begin
         tx_wr_en   <= !tx_skip_reg;
         tx_wr_slot <= tx_pos_reg;
         tx_wr_data <= {s_tx_par, s_tx_data};

@@ -273,6 +273,10 @@ module tb_tdm_port;
   bit tx_silent_ok = 1'b0;
   int tx_mute_pending = 0;
   bit tx_hold = 1'b0;
+  bit tx_keep_offer = 1'b0;
+  bit tx_cut_arm = 1'b0;
+  bit tx_cut_paused = 1'b0;
+  int tx_src_frames = 0;
   bit tx_inject_bad = 1'b0;
   int tx_gap_ok = 0;
   bit tx_check_on = 1'b0;
@@ -376,6 +380,8 @@ module tb_tdm_port;
     epoch = 0;
     forever begin
       @(posedge clk);
+      // like the DMA, a source that keeps its offer through a port reset
+      if (tx_keep_offer) epoch = port_epoch;
       if (epoch != port_epoch) begin
         epoch = port_epoch;
         if (pos != 0) tx_gid++;
@@ -386,12 +392,17 @@ module tb_tdm_port;
         if (pos == c_tx_ch - 1 || s_tx_last) begin
           pos = 0;
           tx_gid++;
+          tx_src_frames++;
         end else begin
           pos++;
+          if (tx_cut_arm) begin
+            tx_cut_arm = 1'b0;
+            tx_cut_paused = 1'b1;
+          end
         end
       end
-      if (!(s_tx_valid && !s_tx_ready) && epoch == port_epoch && !tx_hold && c_tx_ch > 0 &&
-          rnd(1, 100) <= tx_valid_pct) begin
+      if (!(s_tx_valid && !s_tx_ready) && epoch == port_epoch && !tx_hold && !tx_cut_paused &&
+          c_tx_ch > 0 && rnd(1, 100) <= tx_valid_pct) begin
         if (pos == 0) begin
           for (int p = 0; p < 16; p++)
             tx_sent[tx_gid%256][p] = {8'(tx_gid), 4'(p), 1'b1, 19'($urandom)};
@@ -715,8 +726,8 @@ module tb_tdm_port;
   // ===========================================================================
   // Quiet monitor for one-direction runs
   // ===========================================================================
-  // A direction that is not enabled must report no event and must never offer
-  // or accept a sample or drive SDOUT.
+  // A direction that is not enabled must report no event, never offer an RX
+  // sample or drive SDOUT, and take and drop every TX sample while running.
   bit quiet_on = 1'b0;
   bit quiet_rx_off = 1'b0;
   bit quiet_tx_off = 1'b0;
@@ -731,7 +742,9 @@ module tb_tdm_port;
                                         err_valid, err_synd, irq);
       end
       if (quiet_rx_off && m_rx_valid) quiet_endpoint++;
-      if (quiet_tx_off && (s_tx_ready || tdm_sdout_oe)) quiet_endpoint++;
+      if (quiet_tx_off && (tdm_sdout_oe || dut.u_core.tx_wr_en || dut.u_core.tx_commit ||
+                           (dut.u_core.running_reg && !s_tx_ready)))
+        quiet_endpoint++;
     end
   end
 
@@ -899,11 +912,12 @@ module tb_tdm_port;
     int sync_cnt, ovf, unf, par;
     int rx_before = rx_frames;
     int tx_before = tx_frames;
+    int taken_before = tx_src_frames;
     logic [31:0] value;
     if (rx_side) c_tx_en = '0;
     else c_rx_en = '0;
     rx_ready_pct = rx_side ? 70 : 0;
-    tx_hold = rx_side;
+    tx_hold = 1'b0;
     quiet_rx_off = !rx_side;
     quiet_tx_off = rx_side;
     quiet_events = 0;
@@ -933,9 +947,92 @@ module tb_tdm_port;
       begin errors++; $error("TX only: %0d RX frames delivered", value); end
     if (!rx_side && tx_frames - tx_before < frames - 4)
       begin errors++; $error("TX only: %0d frames in a run of %0d", tx_frames - tx_before, frames); end
+    if (rx_side && tx_src_frames - taken_before < frames)
+      begin errors++; $error("RX only: %0d TX frames taken and dropped in a run of %0d", tx_src_frames - taken_before,
+                             frames); end
     if (!c_master) codec_drain();
     rx_ready_pct = 70;
     tx_hold = 1'b0;
+  endtask
+
+  // A port reset lands while the source, which keeps its offer as the DMA
+  // does, is in the middle of a TX frame. The port comes back with or
+  // without TX, and the source must finish its frame and go on within a
+  // bound of core cycles.
+  task automatic run_reset_on_offer(bit tx_after);
+    logic [31:0] value;
+    int taken_mark;
+    int frame_mark;
+    int checked_mark;
+    int waited;
+    int target;
+    do random_frame(1'b1, 1'b0, rnd(2, 6), 32); while (c_tx_ch < 2);
+    start_port();
+    target = codec_fid + 4;
+    wait (codec_fid >= target);
+
+    // stop after a sample inside the frame, then reset with the rest on offer
+    tx_keep_offer = 1'b1;
+    tx_cut_arm = 1'b1;
+    waited = 0;
+    while (!tx_cut_paused && waited < 10000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!tx_cut_paused) begin errors++; $error("TX source never stopped inside a frame"); end
+    reg_write(`RDN_TDM_CTRL, 32'h1);
+    port_epoch++;
+    tx_check_on = 1'b0;
+    slave_on = 1'b0;
+    tx_cut_paused = 1'b0;
+    do reg_read(`RDN_TDM_CTRL, value); while (value[`RDN_TDM_CTRL_SERIAL_RESET] !== 1'b1);
+    if (!s_tx_valid) begin errors++; $error("TX sample not on offer during the port reset"); end
+    slave_synced = 1'b0;
+    slave_fs_prev = 1'b1;
+    slave_fs_len = 0;
+    slave_pos = 0;
+    if (!tx_after) c_tx_en = '0;
+    port_configure();
+    frame_mark = err_count[`RDN_TDM_SYND_TX_FRAME];
+    taken_mark = tx_src_frames;
+    quiet_rx_off = 1'b0;
+    quiet_tx_off = !tx_after;
+    quiet_events = 0;
+    quiet_endpoint = 0;
+    port_reset_leave();
+    quiet_on = !tx_after;
+    slave_on = 1'b1;
+    tx_check_on = 1'b1;
+    checked_mark = tx_frames;
+
+    // cycle watchdog of the phase: the rest of the cut frame and four more
+    waited = 0;
+    while (tx_src_frames < taken_mark + 5 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (tx_src_frames < taken_mark + 5)
+      begin errors++; $error("TX %0s after the reset: %0d of 5 frames taken in %0d core cycles", tx_after ? "on" : "off",
+                             tx_src_frames - taken_mark, waited); end
+    target = codec_fid + 8;
+    wait (codec_fid >= target);
+    quiet_on = 1'b0;
+    reg_read(`RDN_TDM_STATUS, value);
+    if (tx_after) begin
+      if (err_count[`RDN_TDM_SYND_TX_FRAME] != frame_mark + 1 || !value[`RDN_TDM_ST_TX_FRAME])
+        begin errors++; $error("rest of the cut TX frame: %0d TX_FRAME events, status 0x%08h",
+                               err_count[`RDN_TDM_SYND_TX_FRAME] - frame_mark, value); end
+      if (tx_frames - checked_mark < 4)
+        begin errors++; $error("only %0d TX frames checked after the reset", tx_frames - checked_mark); end
+    end else begin
+      if (quiet_events != 0 || quiet_endpoint != 0 || value[15:8] != 0)
+        begin errors++; $error("TX off after the reset: %0d events, %0d cycles of TX activity, status 0x%08h",
+                               quiet_events, quiet_endpoint, value); end
+      if (tx_src_frames - taken_mark < 100)
+        begin errors++; $error("TX off after the reset: only %0d frames dropped", tx_src_frames - taken_mark); end
+    end
+    tx_keep_offer = 1'b0;
+    quiet_tx_off = 1'b0;
   endtask
 
   // ===========================================================================
@@ -990,6 +1087,10 @@ module tb_tdm_port;
         end
       end
     end
+
+    $display("%0t phase: port reset with a TX frame on offer", $time);
+    run_reset_on_offer(1'b0);
+    run_reset_on_offer(1'b1);
 
     // frame sync faults in slave mode
     for (int kind = DIS_LATE; kind <= DIS_SLOT_LATE; kind++) begin

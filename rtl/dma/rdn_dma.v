@@ -192,6 +192,9 @@ module rdn_dma #(
   wire [3:0] ret_chan;
   wire ret_axi_err;
   wire ret_data_err;
+  wire ret_cut;
+  wire [7:0] src_pending;
+  reg data_pend_reg;
   wire mover_req_valid;
   wire mover_req_ready;
   wire mover_req_write;
@@ -218,7 +221,10 @@ module rdn_dma #(
       .ret_chan      (ret_chan),
       .ret_axi_err   (ret_axi_err),
       .ret_data_err  (ret_data_err),
+      .ret_cut       (ret_cut),
       .chan_kill     (resetting_reg),
+      .src_pending   (src_pending),
+      .check_hold    (data_pend_reg),
       .s_ep_valid    (s_ep_valid),
       .s_ep_ready    (s_ep_ready),
       .s_ep_data     (s_ep_data),
@@ -483,18 +489,23 @@ module rdn_dma #(
   // ===========================================================================
   // Endpoint offers and sink readiness are seen one cycle late, to keep the
   // endpoint pins off the scheduler path. A source holds valid until its
-  // frame is taken, so an offer register that is set still means a frame
-  // waits. A TX job issued on a ready that has since dropped only waits in
-  // the mover until the sink takes it.
-  reg [7:0] ep_offer_reg;
-  reg [7:0] ep_space_reg;
+  // frame is taken or it is reset, so an offer register that is set means a
+  // frame waits, and a job whose offer was withdrawn ends as a cut frame. A
+  // TX job issued on a ready that has since dropped only waits in the mover
+  // until the sink takes it. An offer is not counted while a job for that
+  // source waits to fill, so a channel that takes over an endpoint never
+  // issues a job for the frame that the old channel's job will take.
+  reg  [7:0] ep_offer_reg;
+  reg  [7:0] ep_space_reg;
+  wire [7:0] job_pending = (job_valid_reg && (job_src_reg == `RDN_DMA_END_EP)) ?
+      (8'd1 << job_ep_reg) : 8'd0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ep_offer_reg <= 8'd0;
       ep_space_reg <= 8'd0;
     end else begin
-      ep_offer_reg <= s_ep_valid & ~s_ep_ready;
+      ep_offer_reg <= s_ep_valid & ~s_ep_ready & ~src_pending & ~job_pending;
       ep_space_reg <= m_ep_ready;
     end
   end
@@ -582,8 +593,9 @@ module rdn_dma #(
   integer c;
   reg refuse_pend_reg;
   reg [3:0] refuse_chan_reg;
+  reg [31:0] pend_addr_reg;
   wire axi_err_logged = ret_valid && ret_axi_err && !resetting_reg[ret_chan];
-  wire data_err_logged = data_err_event && !(ret_valid && ret_axi_err);
+  wire data_err_logged = !axi_err_logged && (data_pend_reg || data_err_event);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -614,6 +626,8 @@ module rdn_dma #(
       err_addr         <= 32'd0;
       refuse_pend_reg  <= 1'b0;
       refuse_chan_reg  <= 4'd0;
+      data_pend_reg    <= 1'b0;
+      pend_addr_reg    <= 32'd0;
       for (c = 0; c < CH; c = c + 1) begin
         ctrl_reg[c]        <= {`RDN_DMA_CTRL_W{1'b0}};
         ring_reg[c]        <= 14'd0;
@@ -697,7 +711,14 @@ module rdn_dma #(
       // ----------------------------------------------------------------------
       if (ret_valid) begin
         busy_reg[ret_chan] <= 1'b0;
-        if (!subst_job_reg[ret_chan]) frames_reg[ret_chan] <= frames_reg[ret_chan] + 16'd1;
+        if (!subst_job_reg[ret_chan] && !ret_cut) frames_reg[ret_chan] <= frames_reg[ret_chan] + 16'd1;
+        if (ret_cut && !subst_job_reg[ret_chan]) begin
+          subst_pend_reg[ret_chan]  <= subst_pend_reg[ret_chan] + 16'd1;
+          subst_total_reg[ret_chan] <= subst_total_reg[ret_chan] + 16'd1;
+          desc_slip_reg[ret_chan]   <= 1'b1;
+          sticky_reg[ret_chan][2]   <= 1'b1;
+          irq[ret_chan]             <= 1'b1;
+        end
         if (ret_data_err) begin
           desc_err_reg[ret_chan]  <= 1'b1;
           sticky_reg[ret_chan][1] <= 1'b1;
@@ -717,11 +738,19 @@ module rdn_dma #(
         if (cur_valid_reg[ret_chan] && !next_valid_reg[ret_chan]) need_fetch_reg[ret_chan] <= 1'b1;
       end
 
-      if (data_err_event && !(ret_valid && ret_axi_err)) begin
+      // A data error that meets an AXI error waits one entry deep, and the
+      // mover checks no further frame until it is logged.
+      if (data_err_logged) begin
         err_valid  <= 1'b1;
         err_uncorr <= 1'b1;
         err_synd   <= `RDN_DMA_SYND_DATA;
-        err_addr   <= data_err_addr;
+        err_addr   <= data_pend_reg ? pend_addr_reg : data_err_addr;
+      end
+      if (data_err_event && (axi_err_logged || data_pend_reg)) begin
+        data_pend_reg      <= 1'b1;
+        pend_addr_reg <= data_err_addr;
+      end else if (data_err_logged) begin
+        data_pend_reg <= 1'b0;
       end
 
       // a refused CH_CTRL write waits for a cycle with no other event

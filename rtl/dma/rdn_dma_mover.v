@@ -24,7 +24,12 @@ module rdn_dma_mover (
     output reg  [ 3:0] ret_chan,
     output reg         ret_axi_err,
     output reg         ret_data_err,
+    output reg         ret_cut,
     input  wire [15:0] chan_kill,
+
+    // sources with a frame still to fill, and a hold on frame checks
+    output reg  [ 7:0] src_pending,
+    input  wire        check_hold,
 
     // stream endpoints
     input  wire [  7:0] s_ep_valid,
@@ -101,6 +106,7 @@ module rdn_dma_mover (
   reg  [ENTRIES-1:0] data_err_reg;
   reg  [ENTRIES-1:0] filled_reg;
   reg  [ENTRIES-1:0] drained_reg;
+  reg  [ENTRIES-1:0] cut_reg;
   reg  [        1:0] b_open_reg                                      [        0:ENTRIES-1];
   reg  [ENTRIES-1:0] r_split_reg;
 
@@ -181,6 +187,11 @@ module rdn_dma_mover (
   wire [2:0] fill_ep = ep_reg[fill_entry];
   wire       fill_ep_take = fill_busy && (fill_src == `RDN_DMA_END_EP) && s_ep_valid[fill_ep] &&
       s_ep_ready[fill_ep];
+
+  // A source drops valid under a fill only when it is reset, so the frame
+  // ends there and its entry is written out as zeros.
+  wire fill_ep_cut = fill_busy && (fill_src == `RDN_DMA_END_EP) && !s_ep_valid[fill_ep] &&
+      s_ep_ready[fill_ep];
   wire fill_ep_last = s_ep_last[fill_ep];
   wire fill_dmem = fill_busy && (fill_src == `RDN_DMA_END_DMEM);
   wire fill_axi = fill_busy && (fill_src == `RDN_DMA_END_AXI) && !fill_kill;
@@ -208,7 +219,7 @@ module rdn_dma_mover (
   reg [3:0] w_beat_reg;
   wire [1:0] drain_dst = dst_reg[drain_entry];
   wire [2:0] drain_ep = ep_reg[drain_entry];
-  wire drain_ready = drain_busy && filled_reg[drain_entry];
+  wire drain_ready = drain_busy && filled_reg[drain_entry] && !check_hold;
   wire [7:0] drain_len = burst_len(dst_addr_reg[drain_entry][3:2], count_reg[drain_entry]);
   wire [8:0] drain_end = page_end(dst_addr_reg[drain_entry][11:4], drain_len);
   wire drain_split = drain_end[8];
@@ -316,7 +327,7 @@ module rdn_dma_mover (
       (ar_rest_reg || !fill_split);
   wire       fill_skip = fill_busy && !ar_rest_reg && ((fill_src == `RDN_DMA_END_NONE) ||
       (fill_kill && (fill_src == `RDN_DMA_END_AXI) && !dma_ar_valid));
-  wire fill_done = fill_ep_done || fill_dmem_done || fill_axi_done || fill_skip;
+  wire fill_done = fill_ep_done || fill_ep_cut || fill_dmem_done || fill_axi_done || fill_skip;
 
   integer entry_index;
   integer lane;
@@ -370,6 +381,8 @@ module rdn_dma_mover (
       ret_chan        <= 4'd0;
       ret_axi_err     <= 1'b0;
       ret_data_err    <= 1'b0;
+      ret_cut         <= 1'b0;
+      cut_reg         <= {ENTRIES{1'b0}};
       data_err_event  <= 1'b0;
       data_err_addr   <= 32'd0;
       for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
@@ -400,6 +413,7 @@ module rdn_dma_mover (
         data_err_reg[alloc_entry] <= 1'b0;
         filled_reg[alloc_entry]   <= 1'b0;
         drained_reg[alloc_entry]  <= 1'b0;
+        cut_reg[alloc_entry]      <= 1'b0;
         r_split_reg[alloc_entry]  <= 1'b0;
         r_beat_reg[alloc_entry]   <= 4'd0;
       end
@@ -454,6 +468,11 @@ module rdn_dma_mover (
         if (fill_src == `RDN_DMA_END_EP || fill_skip) begin
           filled_reg[fill_entry] <= 1'b1;
           if (fill_skip) silent_reg[fill_entry] <= 1'b1;
+        end
+        if (fill_ep_cut) begin
+          cut_reg[fill_entry]      <= 1'b1;
+          silent_reg[fill_entry]   <= 1'b1;
+          data_err_reg[fill_entry] <= 1'b0;
         end
       end
 
@@ -559,6 +578,7 @@ module rdn_dma_mover (
         ret_chan       <= chan_reg[retire_entry];
         ret_axi_err    <= axi_err_reg[retire_entry];
         ret_data_err   <= data_err_reg[retire_entry];
+        ret_cut        <= cut_reg[retire_entry];
       end
     end
   end
@@ -577,6 +597,21 @@ module rdn_dma_mover (
   wire [1:0] fill_next_src = fill_next_new ? job_src : src_reg[fill_ptr_next[1:0]];
   wire [2:0] fill_next_ep = fill_next_new ? job_ep : ep_reg[fill_ptr_next[1:0]];
   wire fill_next_busy = (fill_ptr_next != alloc_ptr_next);
+
+  // sources of the entries that have not finished their fill
+  wire    [2:0] fill_queued = alloc_ptr_reg - fill_ptr_reg;
+  reg     [1:0] pend_offset;
+  integer       pend_index;
+
+  always @(*) begin
+    src_pending = 8'd0;
+    for (pend_index = 0; pend_index < ENTRIES; pend_index = pend_index + 1) begin
+      pend_offset = pend_index[1:0] - fill_entry;
+      if (({1'b0, pend_offset} < fill_queued) && (src_reg[pend_index] == `RDN_DMA_END_EP)) begin
+        src_pending[ep_reg[pend_index]] = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

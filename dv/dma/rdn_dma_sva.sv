@@ -39,7 +39,12 @@ module rdn_dma_sva (
     input logic         job_ready,
     input logic [ 15:0] busy_reg,
     input logic [ 15:0] resetting_reg,
-    input logic [ 15:0] cur_valid_reg
+    input logic [ 15:0] cur_valid_reg,
+    input logic         data_err_event,
+    input logic         data_pend_reg,
+    input logic         axi_err_logged,
+    input logic         err_valid,
+    input logic [  7:0] err_synd
 );
 
   default clocking @(posedge clk); endclocking
@@ -79,45 +84,57 @@ module rdn_dma_sva (
   a_job_hold : assert property (job_valid_reg && !job_ready |=> job_valid_reg);
   a_reset_quiet : assert property ($fell(resetting_reg[0]) |-> !busy_reg[0] && !cur_valid_reg[0]);
 
+  // error events: a data error never finds the queue full, and every event
+  // is logged in its own cycle or waits for the next free one
+  a_data_queue_free : assert property (!(data_err_event && data_pend_reg));
+  a_axi_logged : assert property (axi_err_logged |=> err_valid && (err_synd == `RDN_DMA_SYND_AXI));
+  a_data_logged : assert property ((data_err_event || data_pend_reg) && !axi_err_logged |=>
+      err_valid && (err_synd == `RDN_DMA_SYND_DATA));
+
 endmodule
 
 bind rdn_dma rdn_dma_sva u_sva (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rb_req       (rb_req),
-    .rb_ack       (rb_ack),
-    .rb_rdata     (rb_rdata),
-    .rb_err       (rb_err),
-    .m_ep_valid   (m_ep_valid),
-    .m_ep_ready   (m_ep_ready),
-    .m_ep_data    (m_ep_data),
-    .m_ep_last    (m_ep_last),
-    .dma_req_valid(dma_req_valid),
-    .dma_req_ready(dma_req_ready),
-    .dma_req_write(dma_req_write),
-    .dma_req_addr (dma_req_addr),
-    .dma_req_wdata(dma_req_wdata),
-    .dma_req_mask (dma_req_mask),
-    .dma_ar_valid (dma_ar_valid),
-    .dma_ar_ready (dma_ar_ready),
-    .dma_ar_id    (dma_ar_id),
-    .dma_ar_addr  (dma_ar_addr),
-    .dma_ar_len   (dma_ar_len),
-    .dma_aw_valid (dma_aw_valid),
-    .dma_aw_ready (dma_aw_ready),
-    .dma_aw_id    (dma_aw_id),
-    .dma_aw_addr  (dma_aw_addr),
-    .dma_aw_len   (dma_aw_len),
-    .dma_w_valid  (dma_w_valid),
-    .dma_w_ready  (dma_w_ready),
-    .dma_w_data   (dma_w_data),
-    .dma_w_strb   (dma_w_strb),
-    .dma_w_last   (dma_w_last),
-    .job_valid_reg(job_valid_reg),
-    .job_ready    (job_ready),
-    .busy_reg     (busy_reg),
-    .resetting_reg(resetting_reg),
-    .cur_valid_reg(cur_valid_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rb_req        (rb_req),
+    .rb_ack        (rb_ack),
+    .rb_rdata      (rb_rdata),
+    .rb_err        (rb_err),
+    .m_ep_valid    (m_ep_valid),
+    .m_ep_ready    (m_ep_ready),
+    .m_ep_data     (m_ep_data),
+    .m_ep_last     (m_ep_last),
+    .dma_req_valid (dma_req_valid),
+    .dma_req_ready (dma_req_ready),
+    .dma_req_write (dma_req_write),
+    .dma_req_addr  (dma_req_addr),
+    .dma_req_wdata (dma_req_wdata),
+    .dma_req_mask  (dma_req_mask),
+    .dma_ar_valid  (dma_ar_valid),
+    .dma_ar_ready  (dma_ar_ready),
+    .dma_ar_id     (dma_ar_id),
+    .dma_ar_addr   (dma_ar_addr),
+    .dma_ar_len    (dma_ar_len),
+    .dma_aw_valid  (dma_aw_valid),
+    .dma_aw_ready  (dma_aw_ready),
+    .dma_aw_id     (dma_aw_id),
+    .dma_aw_addr   (dma_aw_addr),
+    .dma_aw_len    (dma_aw_len),
+    .dma_w_valid   (dma_w_valid),
+    .dma_w_ready   (dma_w_ready),
+    .dma_w_data    (dma_w_data),
+    .dma_w_strb    (dma_w_strb),
+    .dma_w_last    (dma_w_last),
+    .job_valid_reg (job_valid_reg),
+    .job_ready     (job_ready),
+    .busy_reg      (busy_reg),
+    .resetting_reg (resetting_reg),
+    .cur_valid_reg (cur_valid_reg),
+    .data_err_event(data_err_event),
+    .data_pend_reg (data_pend_reg),
+    .axi_err_logged(axi_err_logged),
+    .err_valid     (err_valid),
+    .err_synd      (err_synd)
 );
 
 // =============================================================================

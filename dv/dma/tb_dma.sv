@@ -389,6 +389,35 @@ module tb_dma;
   int src_queued[8];
   int src_port_drops[8];
 
+  // A port reset cuts a frame after the sample at src_cut_at, or withdraws
+  // an offer that a job of channel src_withdraw_chan waits to fill. The rest
+  // of that frame is lost and the source offers nothing for a while.
+  int src_cut_at[8];
+  int src_withdraw_chan[8];
+  int src_quiet[8];
+  int src_cuts[8];
+  int src_cut_ids[8][$];
+
+  function automatic bit job_waits_fill(int ch);
+    if (dut.job_valid_reg && dut.job_chan_reg == 4'(ch)) return 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      automatic int e = (int'(dut.u_mover.fill_ptr_reg) + k) % 4;
+      if (k < int'(3'(dut.u_mover.alloc_ptr_reg - dut.u_mover.fill_ptr_reg)) &&
+          dut.u_mover.chan_reg[e] == 4'(ch))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic src_lose_frame(int ep);
+    src_cut_ids[ep].push_back(src_next_id[ep]);
+    src_queued[ep]--;
+    src_next_id[ep]++;
+    src_pos[ep] = 0;
+    src_quiet[ep] = 200;
+    src_cuts[ep]++;
+  endtask
+
   function automatic logic [31:0] sample_word(int ep, int id, int pos);
     return {3'(ep), 13'(id), 4'(pos), 12'(id * 7 + pos * 13 + ep)};
   endfunction
@@ -417,9 +446,20 @@ module tb_dma;
             src_pos[ep] = 0;
           end else begin
             src_pos[ep]++;
+            if (src_cut_at[ep] == src_pos[ep] - 1) begin
+              src_cut_at[ep] = -1;
+              src_lose_frame(ep);
+            end
           end
+        end else if (src_withdraw_chan[ep] >= 0 && s_ep_valid[ep] && src_pos[ep] == 0 &&
+                     job_waits_fill(src_withdraw_chan[ep])) begin
+          src_withdraw_chan[ep] = -1;
+          src_lose_frame(ep);
         end
-        if (src_queued[ep] > 0) begin
+        if (src_quiet[ep] > 0) begin
+          src_quiet[ep]--;
+          s_ep_valid[ep] <= 1'b0;
+        end else if (src_queued[ep] > 0) begin
           automatic logic [31:0] w = sample_word(ep, src_next_id[ep], src_pos[ep]);
           s_ep_valid[ep] <= 1'b1;
           s_ep_data[ep*32+:32] <= w;
@@ -559,6 +599,26 @@ module tb_dma;
   int ep_refused_chan[$];
   bit ep_refused_uncorr = 1'b0;
 
+  // every data error found by the mover and every AXI error of a channel not
+  // in reset must reach the error output, in a later cycle if they meet
+  int found_data = 0;
+  int found_axi = 0;
+  int errors_met = 0;
+  int err_log_synd[$];
+  int err_log_addr[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_mover.data_err_event) found_data++;
+      if (dut.axi_err_logged) found_axi++;
+      if (dut.u_mover.data_err_event && dut.axi_err_logged) errors_met++;
+      if (err_valid) begin
+        err_log_synd.push_back(int'(err_synd));
+        err_log_addr.push_back(int'(err_addr));
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (err_valid) err_events[err_synd]++;
     if (err_valid && err_synd == `RDN_DMA_SYND_EP) begin
@@ -612,6 +672,58 @@ module tb_dma;
         next_id++;
       end
       repeat (hold_cycles) @(posedge clk);
+      put_desc(desc, bufs[slot], frames, width, slot == 1, 1'b1);
+      slot = 1 - slot;
+      ring_slot[ch] = slot;
+    end
+  endtask
+
+  // RX with cut frames: every frame of the ring is whole or all zeros, a
+  // zero frame stands for a frame that the source cut, and the descriptor
+  // counts exactly its zero frames in SUBST.
+  task automatic rx_cut_check(int ch, int ep, int ring, int bufs[2], int frames, int width,
+                              int count, ref int next_id, output int zero_frames);
+    int slot;
+    slot = ring_slot[ch];
+    zero_frames = 0;
+    repeat (count) begin
+      int desc = ring + slot * 16;
+      int desc_zero;
+      logic [31:0] status;
+      automatic int waited = 0;
+      while (dmem_word32(desc + 4) & 32'h8000_0000) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 100000) begin errors++; $error("channel %0d: descriptor %0d never completed", ch, slot); return; end
+      end
+      status = dmem_word32(desc + 12);
+      if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_AXI_ERR] || status[`RDN_DMA_DSTAT_DATA_ERR])
+        begin errors++; $error("channel %0d: descriptor status 0x%08h", ch, status); end
+      desc_zero = 0;
+      for (int f = 0; f < frames; f++) begin
+        bit zero = 1'b1;
+        for (int p = 0; p < width; p++) begin
+          int a = bufs[slot] + (f * width + p) * 4;
+          if (dmem_word32(a) != 0) zero = 1'b0;
+        end
+        if (zero) begin
+          automatic bit was_cut = 1'b0;
+          foreach (src_cut_ids[ep][i]) if (src_cut_ids[ep][i] == next_id) was_cut = 1'b1;
+          if (!was_cut) begin errors++; $error("channel %0d: zero frame in place of frame %0d, which was not cut", ch, next_id); end
+          desc_zero++;
+        end else begin
+          for (int p = 0; p < width; p++) begin
+            int a = bufs[slot] + (f * width + p) * 4;
+            logic [31:0] got = dmem_word32(a);
+            logic [31:0] expected = sample_word(ep, next_id, p);
+            if (got !== expected) begin errors++; $error("channel %0d buffer %0d frame %0d sample %0d: 0x%08h, expected 0x%08h", ch, slot, f, p, got, expected); end
+          end
+        end
+        next_id++;
+      end
+      if (int'(status[`RDN_DMA_DSTAT_SUBST]) != desc_zero || status[`RDN_DMA_DSTAT_SLIP] != (desc_zero != 0))
+        begin errors++; $error("channel %0d: %0d cut frames, descriptor status 0x%08h", ch, desc_zero, status); end
+      zero_frames += desc_zero;
       put_desc(desc, bufs[slot], frames, width, slot == 1, 1'b1);
       slot = 1 - slot;
       ring_slot[ch] = slot;
@@ -682,6 +794,10 @@ module tb_dma;
       src_on[ep] = 1'b0;
       snk_on[ep] = 1'b0;
       src_next_id[ep] = 0;
+      src_cut_at[ep] = -1;
+      src_withdraw_chan[ep] = -1;
+      src_quiet[ep] = 0;
+      src_cuts[ep] = 0;
       src_width[ep] = 1;
       snk_width[ep] = 1;
       src_period[ep] = 300;
@@ -1183,6 +1299,151 @@ module tb_dma;
                                ep_refused_chan[1], ep_refused_chan[2]); end
       $display("%0t endpoint refusals: %0d logged", $time, ep_refused_chan.size());
     end
+
+    // ------------------------------------------------------------------------
+    // RX frames cut by a reset of their source
+    // ------------------------------------------------------------------------
+    // The source drops valid inside a frame, withdraws a frame that a job
+    // already waits for, and once stays silent after the cut while a copy
+    // channel must still run. Each cut frame takes its buffer place as zeros.
+    begin
+      automatic int next_id;
+      automatic int zero_frames = 0;
+      automatic int zeros;
+      automatic int cut_mark = src_cuts[0];
+      automatic int err_mark = err_log_synd.size();
+      automatic int irq_mark;
+      automatic int waited;
+      int bufs_e[2];
+      bufs_e = '{32'h4000, 32'h4200};
+      ch_write(0, `RDN_DMA_CH_CTRL, 32'h2);
+      do ch_read(0, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      put_desc(32'h0780, bufs_e[0], 4, 4, 1'b0, 1'b1);
+      put_desc(32'h0790, bufs_e[1], 4, 4, 1'b1, 1'b1);
+      src_width[0] = 4;
+      src_period[0] = 90;
+      src_on[0] = 1'b0;
+      repeat (200) @(posedge clk);
+      src_queued[0] = 0;
+      src_pos[0] = 0;
+      next_id = src_next_id[0];
+      ring_slot[0] = 0;
+      irq_mark = irq_events[0];
+      ch_write(0, `RDN_DMA_CH_RING, 32'h0780);
+      ch_write(0, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_RX, 0, 1'b0, 4));
+      src_on[0] = 1'b1;
+      rx_cut_check(0, 0, 32'h0780, bufs_e, 4, 4, 1, next_id, zeros);
+      zero_frames += zeros;
+
+      // cut after the second sample, then a withdrawn offer
+      src_cut_at[0] = 1;
+      rx_cut_check(0, 0, 32'h0780, bufs_e, 4, 4, 2, next_id, zeros);
+      zero_frames += zeros;
+      src_withdraw_chan[0] = 0;
+      rx_cut_check(0, 0, 32'h0780, bufs_e, 4, 4, 2, next_id, zeros);
+      zero_frames += zeros;
+      if (src_cut_at[0] >= 0 || src_withdraw_chan[0] >= 0) begin errors++; $error("source 0 was never cut"); end
+
+      // cut, and the source stays silent while a copy must complete
+      for (int i = 0; i < 16; i++) dmem_put32(32'h3000 + i * 4, 32'h0C07_0000 + i);
+      put_desc(32'h0680, 32'h3000, 1, 16, 1'b0, 1'b1, 32'hB000);
+      put_desc(32'h0690, 0, 1, 1, 1'b0, 1'b0);
+      ch_write(12, `RDN_DMA_CH_RING, 32'h0680);
+      src_cut_at[0] = 2;
+      waited = 0;
+      while (src_cut_at[0] >= 0 && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      src_on[0] = 1'b0;
+      src_queued[0] = 0;
+      ch_write(12, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16));
+      waited = 0;
+      while ((dmem_word32(32'h0684) & 32'h8000_0000) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (dmem_word32(32'h0684) & 32'h8000_0000)
+        begin errors++; $error("copy channel 12 stalled behind the cut frame of source 0 for %0d cycles", waited); end
+      if (dut.busy_reg[0]) begin errors++; $error("channel 0 still waits on its cut frame"); end
+      src_on[0] = 1'b1;
+      rx_cut_check(0, 0, 32'h0780, bufs_e, 4, 4, 2, next_id, zeros);
+      zero_frames += zeros;
+
+      if (src_cuts[0] - cut_mark != 3 || zero_frames != 3)
+        begin errors++; $error("%0d frames cut, %0d zero frames in the ring", src_cuts[0] - cut_mark, zero_frames); end
+      ch_read(0, `RDN_DMA_CH_STATUS, value);
+      if (!value[`RDN_DMA_ST_SLIP] || value[`RDN_DMA_ST_DATA_ERR])
+        begin errors++; $error("channel 0 status after cut frames 0x%08h", value); end
+      ch_read(0, `RDN_DMA_CH_SUBST, value);
+      if (value != 3) begin errors++; $error("channel 0 counted %0d substituted frames, expected 3", value); end
+      if (irq_events[0] - irq_mark < 3) begin errors++; $error("cut frames raised %0d interrupts", irq_events[0] - irq_mark); end
+      if (err_log_synd.size() != err_mark) begin errors++; $error("cut frames logged %0d error events", err_log_synd.size() - err_mark); end
+      $display("%0t cut frames: %0d, each written as zeros and counted", $time, zero_frames);
+      src_on[0] = 1'b0;
+      ch_write(0, `RDN_DMA_CH_CTRL, 32'h2);
+      ch_write(12, `RDN_DMA_CH_CTRL, 32'h2);
+    end
+
+    // ------------------------------------------------------------------------
+    // an AXI error and a data error in one cycle: both are logged
+    // ------------------------------------------------------------------------
+    // Channel 12 reads a frame of 16 words from an AXI error window, and
+    // channel 13 copies one poisoned DMEM word right behind it. The muted
+    // frame of channel 12 retires in the cycle that the frame of channel 13
+    // is checked, which the attempts vary until it happens.
+    begin
+      automatic int attempts = 0;
+      automatic int met_mark;
+      while (attempts < 8 && errors_met == 0) begin
+        automatic int err_mark = err_log_synd.size();
+        automatic int waited = 0;
+        automatic int axi_at = -1;
+        automatic int data_at = -1;
+        met_mark = errors_met;
+        attempts++;
+        for (int k = 0; k < 2; k++) do ch_read(12 + k, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+        dmem_ready_pct = 100 - 10 * (attempts % 4);
+        axi_err_lo = 32'h9000;
+        axi_err_hi = 32'h9040;
+        dmem_poison[32'h3C00 / 8] = 1'b1;
+        put_desc(32'h06C0, 32'h9000, 1, 16, 1'b0, 1'b1, 32'h3800, 1'b0);
+        put_desc(32'h06D0, 0, 1, 1, 1'b0, 1'b0);
+        put_desc(32'h06E0, 32'h3C00, 1, 1, 1'b0, 1'b1, 32'hA000, 1'b0);
+        put_desc(32'h06F0, 0, 1, 1, 1'b0, 1'b0);
+        ch_write(12, `RDN_DMA_CH_RING, 32'h06C0);
+        ch_write(13, `RDN_DMA_CH_RING, 32'h06E0);
+        ch_write(12, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16, 1'b1));
+        repeat (attempts / 2) @(posedge clk);
+        ch_write(13, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 1));
+        while ((!dut.stopped_reg[12] || (dmem_word32(32'h06E4) & 32'h8000_0000)) && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        repeat (50) @(posedge clk);
+        for (int i = err_mark; i < err_log_synd.size(); i++) begin
+          if (err_log_synd[i] == `RDN_DMA_SYND_AXI && err_log_addr[i] == 12 && axi_at < 0) axi_at = i;
+          if (err_log_synd[i] == `RDN_DMA_SYND_DATA && err_log_addr[i] == 32'hA000 && data_at < 0) data_at = i;
+        end
+        if (err_log_synd.size() - err_mark != 2 || axi_at < 0 || data_at < 0)
+          begin errors++; $error("attempt %0d: %0d events logged, AXI error %0s, data error %0s", attempts,
+                                 err_log_synd.size() - err_mark, axi_at < 0 ? "missing" : "logged",
+                                 data_at < 0 ? "missing" : "logged"); end
+        else if (errors_met != met_mark && axi_at > data_at)
+          begin errors++; $error("attempt %0d: the data error was logged ahead of the AXI error it met", attempts); end
+        dmem_poison.delete(32'h3C00 / 8);
+        axi_err_lo = -1;
+        axi_err_hi = -1;
+        for (int k = 0; k < 2; k++) ch_write(12 + k, `RDN_DMA_CH_CTRL, 32'h2);
+      end
+      dmem_ready_pct = 80;
+      if (errors_met == 0) begin errors++; $error("no AXI error met a data error in one cycle in %0d attempts", attempts); end
+      $display("%0t AXI and data errors met in %0d cycles, %0d attempts", $time, errors_met, attempts);
+    end
+
+    if (found_data != err_events[`RDN_DMA_SYND_DATA] || found_axi != err_events[`RDN_DMA_SYND_AXI])
+      begin errors++; $error("data errors found %0d, logged %0d; AXI errors found %0d, logged %0d", found_data,
+                             err_events[`RDN_DMA_SYND_DATA], found_axi, err_events[`RDN_DMA_SYND_AXI]); end
 
     $display("AXI outstanding peak %0d, error events data %0d axi %0d", axi_max_outstanding,
              err_events[`RDN_DMA_SYND_DATA], err_events[`RDN_DMA_SYND_AXI]);

@@ -809,7 +809,9 @@ operation.
 A source endpoint that is reset drops its offer. A frame of an RX channel
 whose source drops ``valid`` before its ``last`` sample is taken, or before
 its first, is a cut frame. The channel takes no more of it and starts its
-next frame with the source's next offer. When the channel owns a descriptor,
+next frame with the source's next offer. A withdrawn first sample is seen
+only if the channel's fill reaches the frame before the source offers again
+(Audio DMA, section Channel operation). When the channel owns a descriptor,
 WIDTH + 1 zeros are written at the frame's buffer position. A cut frame is
 counted in ``CH_SUBST`` and not in ``CH_FRAMES``, sets SLIP in ``CH_STATUS``
 and in the descriptor status and raises the channel interrupt. It sets no

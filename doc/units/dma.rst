@@ -172,6 +172,17 @@ not a data error. It sets no ``DATA_ERR`` and is not logged, and the check
 of its parity and ``last`` flag is skipped, because its missing samples were
 never written.
 
+The DMA sees a withdrawn offer only if the fill reaches the job while the
+source still offers nothing. A source that offers its next frame before
+that gives the job a whole frame, and the withdrawn frame is lost with no
+report from the DMA. A TDM port offers no frame for at least two frame
+periods after its reset, so on its endpoints this needs a fill stage held
+that long by the memory buses.
+
+While a job waits to fill from a source, a new offer of that source starts
+no job. A channel that takes over an endpoint therefore never gets a job
+for the frame that the job of the old channel takes.
+
 Each endpoint is served by at most one channel. An enabled RX channel
 serves source endpoint ``EP`` and an enabled TX channel sink endpoint
 ``EP``. An RX and a TX channel may therefore use one endpoint number, and a
@@ -306,12 +317,23 @@ channel number), accepts an RX channel on the same endpoint number, a reset
 with the refused fields, and the second channel once the first is
 disabled, after which the first is refused, flips a
 stored bit in a filled mover entry and checks the muted frame, and poisons
-DMEM words under TX frames. The test
+DMEM words under TX frames. Its sources cut an RX frame after its second
+sample, withdraw an offer that a job already waits for, and cut a frame and
+then stay silent, and the test checks that each cut frame lies in the ring
+as zeros in its own place, that ``SUBST``, ``SLIP`` and the interrupt count
+it, that nothing is logged, and that a copy channel completes within 5,000
+cycles while the source stays silent. It makes a frame muted by an AXI
+read error retire in the cycle in which a poisoned frame is checked, up to
+eight attempts until they meet, and requires both events, the AXI error
+first. Over the whole run every data error found by the mover and every
+AXI error of a channel not in reset must be logged. The test
 passes in Verilator and in the four-state simulator, from reset and from a
 random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
 channels for valid held and payload stable, beat-aligned bursts inside 4
-KiB, and the job handshake. In the mover they check that the registered
+KiB, and the job handshake. They check that a data error never finds the
+error queue full and that every AXI error, and every data error that meets
+none, is logged in the next cycle. In the mover they check that the registered
 source ``ready`` matches the entry being filled in every cycle, that at most
 one sink is offered a sample, that the spare stage is never full while the
 main stage is empty, and that the drain of a frame ends with its ``last``

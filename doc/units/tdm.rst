@@ -356,9 +356,17 @@ one slot late, and one extra BCLK edge in slot 3, and checks every frame
 delivered against the frame numbering rule above and the slot map. In
 each role, in TDM and in I2S, it runs a port with only RX enabled and one
 with only TX enabled for 40 frames each, with the other endpoint left
-unserved. The enabled direction is checked frame by frame, and the error,
-interrupt and counter outputs must stay quiet, the disabled endpoint must
-never offer or take a sample, and SDOUT must stay undriven without TX. It
+unserved, except that the TX source offers frames in the runs without TX.
+The enabled direction is checked frame by frame, and the error, interrupt
+and counter outputs must stay quiet. Without RX the endpoint must never
+offer a sample. Without TX the sink must be ready in every cycle the port
+runs, every frame offered must be taken, nothing may enter the TX FIFO and
+SDOUT must stay undriven. In master mode it resets the port while the TX
+source, which keeps its offer through the reset as the DMA does, is in the
+middle of a frame, and brings the port back once without TX and once with
+it. The rest of the frame and four more must be taken within 5,000 core
+cycles. Without TX nothing may be reported, and with TX the rest must be
+dropped with one ``TX_FRAME`` event and the frames after it sent. It
 stalls the RX endpoint and starves the TX endpoint and compares the missing
 and silent frames with the counters, flips a stored bit in each FIFO and
 checks the muted frame and its log entry, stops BCLK in mid-frame and checks

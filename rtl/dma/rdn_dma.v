@@ -495,8 +495,8 @@ module rdn_dma #(
   // until the sink takes it. An offer is not counted while a job for that
   // source waits to fill, so a channel that takes over an endpoint never
   // issues a job for the frame that the old channel's job will take.
-  reg  [7:0] ep_offer_reg;
-  reg  [7:0] ep_space_reg;
+  reg [7:0] ep_offer_reg;
+  reg [7:0] ep_space_reg;
   wire [7:0] job_pending = (job_valid_reg && (job_src_reg == `RDN_DMA_END_EP)) ?
       (8'd1 << job_ep_reg) : 8'd0;
 
@@ -711,7 +711,8 @@ module rdn_dma #(
       // ----------------------------------------------------------------------
       if (ret_valid) begin
         busy_reg[ret_chan] <= 1'b0;
-        if (!subst_job_reg[ret_chan] && !ret_cut) frames_reg[ret_chan] <= frames_reg[ret_chan] + 16'd1;
+        if (!subst_job_reg[ret_chan] && !ret_cut)
+          frames_reg[ret_chan] <= frames_reg[ret_chan] + 16'd1;
         if (ret_cut && !subst_job_reg[ret_chan]) begin
           subst_pend_reg[ret_chan]  <= subst_pend_reg[ret_chan] + 16'd1;
           subst_total_reg[ret_chan] <= subst_total_reg[ret_chan] + 16'd1;
@@ -747,7 +748,7 @@ module rdn_dma #(
         err_addr   <= data_pend_reg ? pend_addr_reg : data_err_addr;
       end
       if (data_err_event && (axi_err_logged || data_pend_reg)) begin
-        data_pend_reg      <= 1'b1;
+        data_pend_reg <= 1'b1;
         pend_addr_reg <= data_err_addr;
       end else if (data_err_logged) begin
         data_pend_reg <= 1'b0;

@@ -28,8 +28,8 @@ module rdn_dma_mover (
     input  wire [15:0] chan_kill,
 
     // sources with a frame still to fill, and a hold on frame checks
-    output reg  [ 7:0] src_pending,
-    input  wire        check_hold,
+    output reg  [7:0] src_pending,
+    input  wire       check_hold,
 
     // stream endpoints
     input  wire [  7:0] s_ep_valid,
@@ -598,6 +598,15 @@ module rdn_dma_mover (
   wire [2:0] fill_next_ep = fill_next_new ? job_ep : ep_reg[fill_ptr_next[1:0]];
   wire fill_next_busy = (fill_ptr_next != alloc_ptr_next);
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_ep_ready <= 8'd0;
+    end else begin
+      s_ep_ready <= 8'd0;
+      if (fill_next_busy && (fill_next_src == `RDN_DMA_END_EP)) s_ep_ready[fill_next_ep] <= 1'b1;
+    end
+  end
+
   // sources of the entries that have not finished their fill
   wire    [2:0] fill_queued = alloc_ptr_reg - fill_ptr_reg;
   reg     [1:0] pend_offset;
@@ -610,15 +619,6 @@ module rdn_dma_mover (
       if (({1'b0, pend_offset} < fill_queued) && (src_reg[pend_index] == `RDN_DMA_END_EP)) begin
         src_pending[ep_reg[pend_index]] = 1'b1;
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s_ep_ready <= 8'd0;
-    end else begin
-      s_ep_ready <= 8'd0;
-      if (fill_next_busy && (fill_next_src == `RDN_DMA_END_EP)) s_ep_ready[fill_next_ep] <= 1'b1;
     end
   end
 

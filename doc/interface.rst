@@ -51,10 +51,11 @@ synchronizers.
 While the logic behind an interface is in reset, that interface accepts no
 transfer. During ``rst_n`` the APB slave holds PREADY low, and the AXI
 master holds every valid and ready low during reset and in the first cycle
-after it. A stream sink in reset reports not ready. A stream source in
-reset withdraws its offer at once, also in the middle of a frame, which is
-the one exception to the handshake rule of the stream endpoints (Audio DMA,
-section Stream endpoints). A register window
+after it. A stream sink in reset reports not ready and raises ``closed``,
+and the DMA then withdraws its offer to it. A stream source in reset
+withdraws its offer at once. Both are allowed also in the middle of a
+frame, as the exceptions to the handshake rule of the stream endpoints
+(Audio DMA, section Stream endpoints). A register window
 whose logic is held in a soft reset answers the registers behind that reset
 with PSLVERR, as listed in section `Error answers`_.
 
@@ -124,13 +125,9 @@ The effect of each reset, applied alone, is listed below.
        the TX endpoint not ready and SDOUT not driven until
        ``CTRL.IN_RESET`` clears, and the first two frames after the port
        leaves reset are never delivered. An RX frame that the DMA is taking
-       at the request is cut (section `Audio DMA window`_). A TX frame that
-       the DMA is sending at the request waits at the sink until
-       ``CTRL.IN_RESET`` clears, and the DMA moves no frame on any channel
-       meanwhile. The sink then takes the rest of that frame, drops it with
-       a ``TX_FRAME`` event when TX is enabled and samples of it were taken
-       before the request, and discards it with no event when TX is not
-       enabled. Other ports are not touched.
+       at the request is cut, and a TX frame that the DMA is sending is
+       dropped by the DMA when the sink closes (section `Audio DMA
+       window`_). Other ports and DMA channels are not touched.
    * - DMA channel reset
      - ``ENABLE`` is cleared and the channel is aborted. Every bus transfer
        the channel has started is finished: an AXI write burst whose address
@@ -731,11 +728,13 @@ for a slot of the frame, below SLOTS (below 2 in I2S). A port may run with
 one direction enabled, or none. A direction that is not enabled moves no
 frame and reports no event. Without RX, no frame enters the RX FIFO, the RX
 endpoint is never valid and RX_OVF and RX_PAR are never reported. Without
-TX, the TX endpoint is ready whenever ``CTRL.IN_RESET`` reads 0 and takes
-and discards every sample offered, with no length check, count, event or
-log entry, so a DMA channel that sends to the port never waits on it. Nothing
-enters the TX FIFO, SDOUT is never driven and TX_UNF, TX_PAR and TX_FRAME
-are never reported. Frame events, ``PERIOD`` and the FSYNC
+TX, the TX endpoint takes and discards frames, with no length check, count,
+event or log entry. It takes four frames after the port reset and one more
+at every frame event, holding up to four, and once it has taken the first
+sample of a frame it takes the rest without waiting. A DMA channel that
+sends to the port therefore runs at the frame rate and never waits in the
+middle of a frame. Nothing enters the TX FIFO, SDOUT is never driven and
+TX_UNF, TX_PAR and TX_FRAME are never reported. Frame events, ``PERIOD`` and the FSYNC
 checks do not depend on the directions.
 
 Each ``STATUS`` event is also logged on error source 8 + ``p`` with the
@@ -816,13 +815,18 @@ WIDTH + 1 zeros are written at the frame's buffer position. A cut frame is
 counted in ``CH_SUBST`` and not in ``CH_FRAMES``, sets SLIP in ``CH_STATUS``
 and in the descriptor status and raises the channel interrupt. It sets no
 DATA_ERR and is not logged. A cut frame of a channel without an owned
-descriptor is counted once, as its overrun.
+descriptor is counted once, as its overrun. A TX frame whose sink closes
+(a TDM port in port reset) before it takes the ``last`` sample, or that
+reaches the sink while it is closed, is dropped with the same counts,
+SLIP and interrupt, and is not logged.
 
 Every DMA error is logged on error source 12, one event a cycle. An AXI
 error is logged in the cycle its frame retires. A data error is logged in
 the cycle its frame is checked, or, when an AXI error is logged in that
 cycle, in the next cycle that logs no AXI error. Data errors are logged in
-the order they occur. A refusal is logged in the first cycle that logs
+the order they occur. A frame whose read met an AXI error logs the AXI
+error only, and a frame can log a data error when it is checked and an AXI
+error of its write burst when it retires. A refusal is logged in the first cycle that logs
 neither, and a second refusal that comes while one waits replaces it, so
 the two give one event with the channel number of the later write.
 

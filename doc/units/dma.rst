@@ -41,10 +41,7 @@ source offers and sink readiness one cycle late, which keeps the endpoint
 pins off its path. A source holds ``valid`` until its frame is taken or
 the source is reset, so a late offer is stale only after a reset, and its
 fill then ends as a cut frame. A TX job issued on a ``ready`` that has since
-dropped waits in the mover until the sink takes the frame. The drain stage
-sends one frame at a time in allocation order, so a sink that stops taking
-a frame in its middle (a TDM port held in port reset) stops every channel
-until it takes the frame.
+dropped waits in the mover until the sink takes the frame or closes.
 
 A job names a source and a destination, each one of none, endpoint, DMEM or
 AXI. The fill stage reads the source into the entry and the drain stage
@@ -60,15 +57,16 @@ A stream endpoint carries frames of 32-bit samples, one sample per
 transfer, with the valid/ready rule of the unit interfaces. The signals of
 one endpoint are listed below, seen from its source.
 
-===========  =====  ========================================================
-Signal       Width  Meaning
-===========  =====  ========================================================
-valid        1      a sample is offered
-ready        1      the sink takes it
-data         32     sample, left-aligned
-par          1      even parity of data
-last         1      last sample of the frame
-===========  =====  ========================================================
+===========  =====  =========  ==============================================
+Signal       Width  Driven by  Meaning
+===========  =====  =========  ==============================================
+valid        1      source     a sample is offered
+ready        1      sink       the sink takes it
+closed       1      sink       the sink is in reset and takes nothing
+data         32     source     sample, left-aligned
+par          1      source     even parity of data
+last         1      source     last sample of the frame
+===========  =====  =========  ==============================================
 
 A frame is the samples up to and including ``last``. Samples of a frame
 follow each other in position order, and a source offers the first sample of
@@ -83,12 +81,17 @@ rule. The source drops ``valid`` at once, also with a sample offered and not
 taken and in the middle of a frame, and offers nothing until the reset
 ends. Its next offer starts a new frame. The DMA therefore takes ``valid``
 low in a cycle in which its own ``ready`` for that source is high as the end
-of the frame (a cut frame, see section Channel operation). A sink in reset
-only holds ``ready`` low, and the DMA keeps its offer until the sink takes
-it.
+of the frame (a cut frame, see section Channel operation). A sink raises
+``closed`` while its logic is in reset, and never together with ``ready``.
+``closed`` is the one exception to the handshake rule on the sink side. The
+DMA withdraws its offer to a closed sink, also in the middle of a frame, and
+sends nothing more of that frame, so a sink leaves reset at a frame
+boundary. A sink with no reset of its own holds ``closed`` low.
 
 The DMA has eight source and eight sink endpoints, packed as vectors
 (``s_ep_*`` and ``m_ep_*``, endpoint e in bit e or bits 32e + 31 to 32e).
+The TDM ports drive ``closed`` of sinks 0 to 3 from their port reset, and
+``closed`` of sinks 4 to 7 is held low at the top level.
 The sink payload (``data``, ``par`` and ``last``) is the same on every sink,
 and only ``m_ep_valid`` selects the sink that is offered a sample, so a sink
 must not read the payload while its ``valid`` is low. At most one sink is
@@ -183,6 +186,16 @@ While a job waits to fill from a source, a new offer of that source starts
 no job. A channel that takes over an endpoint therefore never gets a job
 for the frame that the job of the old channel takes.
 
+A TX frame whose sink closes before it takes the ``last`` sample is
+dropped: the offer is withdrawn and the rest of the entry is discarded. A
+frame that reaches the drain while its sink is closed is dropped whole. A
+dropped TX frame is counted in ``SUBST`` (not in ``CH_FRAMES``), sets
+``SLIP`` and raises the channel interrupt, like a cut RX frame, and is not
+logged. A dropped frame of a channel without an owned descriptor is counted
+once, as the underrun it already is. No TX job is issued to a closed sink,
+because it is not ready, so the channel waits between frames until the sink
+opens, and no other channel waits on it.
+
 Each endpoint is served by at most one channel. An enabled RX channel
 serves source endpoint ``EP`` and an enabled TX channel sink endpoint
 ``EP``. An RX and a TX channel may therefore use one endpoint number, and a
@@ -244,9 +257,11 @@ order listed below.
    comes in the cycle the held one is logged is held in turn and logged as
    its own event.
 
-Each event keeps its own syndrome, class and address. A data error and an
-AXI error of one frame are never both logged, because a frame that has met
-an AXI error is logged as an AXI error only.
+Each event keeps its own syndrome, class and address. A frame that has met
+an AXI error on its read is logged as an AXI error only, because that error
+is known when the frame is checked. A write burst answers after the check,
+so a frame can log a data error when it is checked and an AXI error of its
+write when it retires.
 
 Writing ``CH_CTRL.RESET`` clears ``ENABLE`` and aborts the channel. An entry
 of the channel finishes every bus transfer it has started, so an AXI burst

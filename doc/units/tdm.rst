@@ -109,17 +109,22 @@ Direction  When not enabled
 RX         No frame is written to the RX FIFO. The RX endpoint is never
            valid, ``RX_FRAMES`` stays zero, and ``RX_OVF`` and ``RX_PAR`` are
            never reported.
-TX         The TX endpoint is ready whenever ``CTRL.IN_RESET`` reads 0 and
-           discards every sample it takes. No frame enters the TX FIFO, no
-           frame length is checked, no counter steps, and SDOUT is never
+TX         The TX endpoint takes frames and discards them, at the pace at
+           which the TX FIFO would free them. No frame enters the TX FIFO,
+           no frame length is checked, no counter steps, and SDOUT is never
            driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME`` are never
            reported.
 =========  ==================================================================
 
-A DMA channel that sends to a port without TX therefore never waits on
-it, and runs through its descriptors at the rate of the DMA. The serial
-side decodes both enables from the static configuration, and the core side
-holds the TX enable in a register that follows it.
+Without TX the sink keeps a count of frames it may take. The count is
+four when the port leaves reset, steps up by one at every frame event up to
+four, and steps down by one at the first sample of every frame taken. The
+sink is ready while the count is not zero, and from the first sample of a
+frame until its ``last`` sample in any case. A DMA channel that sends to a
+port without TX therefore runs at the frame rate, as it would with TX, and
+never waits in the middle of a frame. The serial side decodes both enables
+from the static configuration, and the core side holds the TX enable in a
+register that follows it.
 
 Frame FIFOs
 -----------
@@ -274,13 +279,14 @@ reads 1. The RX endpoint drops ``valid`` at once, also in the middle of a
 frame or with a sample offered and not taken, and the rest of that frame is
 lost with the RX FIFO. The DMA takes it as a cut frame. After the reset the
 RX endpoint offers whole frames again from the first frame delivered. The
-TX endpoint drops ``ready``, so a DMA frame in progress waits at the sink
-for as long as the port is held in reset. The sink forgets the samples of
-that frame that it has taken. When the reset ends, the sink takes the rest
-of the frame as a new frame. With TX enabled, a rest that lacks samples has
-its ``last`` flag early and is dropped with a ``TX_FRAME`` event, and a
-frame of which no sample was taken before the reset is sent whole. Without
-TX, the rest is discarded with no event.
+TX endpoint drops ``ready`` and raises ``closed`` (``s_tx_closed``) while
+``CTRL.IN_RESET`` reads 1, so the DMA withdraws a frame in progress and
+drops the rest of it, and the sink forgets the samples of that frame that
+it has taken. The sink therefore starts at a frame boundary after the
+reset. A source that keeps its offer through the reset (which the DMA does
+not) has the rest of its frame taken as a new frame, dropped with a
+``TX_FRAME`` event when TX is enabled and samples were taken before the
+reset, and discarded with no event without TX.
 
 Registers
 ---------

@@ -39,6 +39,7 @@ module rdn_dma_mover (
     input  wire [  7:0] s_ep_last,
     output reg  [  7:0] m_ep_valid,
     input  wire [  7:0] m_ep_ready,
+    input  wire [  7:0] m_ep_closed,
     output reg  [255:0] m_ep_data,
     output reg  [  7:0] m_ep_par,
     output reg  [  7:0] m_ep_last,
@@ -276,8 +277,13 @@ module rdn_dma_mover (
   // completed with zeros.
   wire drain_ep_drop = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg &&
       drain_kill && (drain_index_reg == 4'd0);
+
+  // A sink that closes takes no more of its frame, so the offer is withdrawn
+  // and the rest of the entry is dropped.
+  wire drain_ep_closed = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg &&
+      m_ep_closed[drain_ep];
   wire        drain_done = drain_ep_done || drain_dmem_done || drain_axi_done || drain_none_done ||
-      drain_ep_skip || drain_ep_drop;
+      drain_ep_skip || drain_ep_drop || drain_ep_closed;
 
   // ===========================================================================
   // DMEM requests: drain writes ahead of fill reads
@@ -554,6 +560,9 @@ module rdn_dma_mover (
         w_beat_reg <= w_beat_reg + 4'd1;
       end
 
+      if (drain_ep_closed) begin
+        cut_reg[drain_entry] <= 1'b1;
+      end
       if (drain_done) begin
         drain_go_reg             <= 1'b0;
         drain_ptr_reg            <= drain_ptr_reg + 3'd1;
@@ -587,7 +596,7 @@ module rdn_dma_mover (
   // Endpoint handshakes
   // ===========================================================================
   assign drain_to_ep = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg &&
-      !drain_ep_drop;
+      !drain_ep_drop && !drain_ep_closed;
   assign out_held = dma_w_valid && !dma_w_ready;
 
   // source ready for the entry that fills in the next cycle
@@ -637,6 +646,9 @@ module rdn_dma_mover (
       ep_main_reg        <= 34'd0;
       ep_spare_valid_reg <= 1'b0;
       ep_spare_reg       <= 34'd0;
+    end else if (drain_ep_closed) begin
+      m_ep_valid         <= 8'd0;
+      ep_spare_valid_reg <= 1'b0;
     end else if (ep_main_load) begin
       m_ep_valid <= 8'd0;
       if (ep_spare_valid_reg || ep_push) begin

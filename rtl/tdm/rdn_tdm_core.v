@@ -68,6 +68,7 @@ module rdn_tdm_core #(
     // TX stream sink
     input  wire        s_tx_valid,
     output wire        s_tx_ready,
+    output wire        s_tx_closed,
     input  wire [31:0] s_tx_data,
     input  wire        s_tx_par,
     input  wire        s_tx_last,
@@ -371,10 +372,36 @@ module rdn_tdm_core #(
     end
   end
 
+  // Without TX the sink drops frames at the pace the TX FIFO would free
+  // them: four after the reset and one more at each frame event. A frame
+  // once started is taken to its end, so the DMA never waits inside it.
+  localparam [2:0] DROP_AHEAD = 3'd4;
+
+  reg  [2:0] drop_credit_reg;
+  reg        drop_frame_reg;
+  wire       drop_take = tx_take && !tx_enabled_reg;
+  wire       drop_start = drop_take && !drop_frame_reg;
+  wire       drop_open = drop_frame_reg || (drop_credit_reg != 3'd0);
+
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      drop_credit_reg <= DROP_AHEAD;
+      drop_frame_reg  <= 1'b0;
+    end else begin
+      if (drop_take) begin
+        drop_frame_reg <= !s_tx_last;
+      end
+      if (ev_frame && !drop_start && (drop_credit_reg != DROP_AHEAD)) begin
+        drop_credit_reg <= drop_credit_reg + 3'd1;
+      end else if (drop_start && !ev_frame) begin
+        drop_credit_reg <= drop_credit_reg - 3'd1;
+      end
+    end
+  end
+
   // Hold off for one cycle after a commit, until the full flag has seen it.
-  // Without TX the sink stays open and drops every sample, so that a DMA
-  // frame cut by a port reset can finish and no channel waits on the port.
-  assign s_tx_ready = running_reg && (!tx_enabled_reg || (!tx_full && !tx_commit));
+  assign s_tx_ready  = running_reg && (tx_enabled_reg ? (!tx_full && !tx_commit) : drop_open);
+  assign s_tx_closed = !running_reg;
   wire tx_keep = tx_take && tx_enabled_reg;
 
   // A frame whose last flag disagrees with the configured channel count is

@@ -32,6 +32,7 @@ module rdn_tdm_port #(
     // TX stream sink
     input  wire        s_tx_valid,
     output wire        s_tx_ready,
+    output wire        s_tx_closed,
     input  wire [31:0] s_tx_data,
     input  wire        s_tx_par,
     input  wire        s_tx_last,
@@ -147,6 +148,7 @@ module rdn_tdm_port #(
       .m_rx_last       (m_rx_last),
       .s_tx_valid      (s_tx_valid),
       .s_tx_ready      (s_tx_ready),
+      .s_tx_closed     (s_tx_closed),
       .s_tx_data       (s_tx_data),
       .s_tx_par        (s_tx_par),
       .s_tx_last       (s_tx_last),

@@ -634,6 +634,7 @@ module rdn_dsp_top (
   wire [PORTS-1:0]        rx_last;
   wire [PORTS-1:0]        tx_valid;
   wire [PORTS-1:0]        tx_ready;
+  wire [PORTS-1:0]        tx_closed;
   wire [PORTS*32-1:0]     tx_data;
   wire [PORTS-1:0]        tx_par;
   wire [PORTS-1:0]        tx_last;
@@ -667,6 +668,7 @@ module rdn_dsp_top (
           .m_rx_last      (rx_last[port]),
           .s_tx_valid     (tx_valid[port]),
           .s_tx_ready     (tx_ready[port]),
+          .s_tx_closed    (tx_closed[port]),
           .s_tx_data      (tx_data[port*32+:32]),
           .s_tx_par       (tx_par[port]),
           .s_tx_last      (tx_last[port]),
@@ -748,6 +750,7 @@ module rdn_dsp_top (
       .s_ep_last    (ep_src_last),
       .m_ep_valid   (ep_snk_valid),
       .m_ep_ready   (ep_snk_ready),
+      .m_ep_closed  ({{GROUPS{1'b0}}, tx_closed}),
       .m_ep_data    (ep_snk_data),
       .m_ep_par     (ep_snk_par),
       .m_ep_last    (ep_snk_last),

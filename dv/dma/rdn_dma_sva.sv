@@ -12,6 +12,7 @@ module rdn_dma_sva (
     input logic         rb_err,
     input logic [  7:0] m_ep_valid,
     input logic [  7:0] m_ep_ready,
+    input logic [  7:0] m_ep_closed,
     input logic [255:0] m_ep_data,
     input logic [  7:0] m_ep_last,
     input logic         dma_req_valid,
@@ -55,12 +56,14 @@ module rdn_dma_sva (
   a_rb_not_combinational : assert property (rb_ack |-> $past(rb_req));
   a_rb_quiet : assert property (!rb_ack |-> (rb_rdata == 32'd0) && !rb_err);
 
-  // stream sinks: valid held, payload stable
+  // stream sinks: valid held and payload stable unless the sink closes, and
+  // an offer to a closed sink withdrawn in the next cycle
   genvar ep;
   generate
     for (ep = 0; ep < 8; ep = ep + 1) begin : g_ep
-      a_ep_hold : assert property (m_ep_valid[ep] && !m_ep_ready[ep] |=>
+      a_ep_hold : assert property (m_ep_valid[ep] && !m_ep_ready[ep] && !m_ep_closed[ep] |=>
           m_ep_valid[ep] && $stable(m_ep_data[ep*32+:32]) && $stable(m_ep_last[ep]));
+      a_ep_withdrawn : assert property (m_ep_valid[ep] && m_ep_closed[ep] |=> !m_ep_valid[ep]);
     end
   endgenerate
 
@@ -102,6 +105,7 @@ bind rdn_dma rdn_dma_sva u_sva (
     .rb_err        (rb_err),
     .m_ep_valid    (m_ep_valid),
     .m_ep_ready    (m_ep_ready),
+    .m_ep_closed   (m_ep_closed),
     .m_ep_data     (m_ep_data),
     .m_ep_last     (m_ep_last),
     .dma_req_valid (dma_req_valid),

@@ -61,6 +61,7 @@ module tb_dma;
   logic [  7:0] s_ep_last;
   logic [  7:0] m_ep_valid;
   logic [  7:0] m_ep_ready;
+  logic [  7:0] m_ep_closed;
   logic [255:0] m_ep_data;
   logic [  7:0] m_ep_par;
   logic [  7:0] m_ep_last;
@@ -125,6 +126,7 @@ module tb_dma;
       .s_ep_last    (s_ep_last),
       .m_ep_valid   (m_ep_valid),
       .m_ep_ready   (m_ep_ready),
+      .m_ep_closed  (m_ep_closed),
       .m_ep_data    (m_ep_data),
       .m_ep_par     (m_ep_par),
       .m_ep_last    (m_ep_last),
@@ -476,6 +478,10 @@ module tb_dma;
   int snk_last_id[8];
   bit snk_stall[8];
   bit snk_resync[8];
+  bit snk_closed[8];
+  int snk_gaps[8];
+  int snk_closed_offers = 0;
+  bit snk_offer_closed[8];
   int snk_silent[8];
   int tx_refill_id[8];
   int snk_period[8];
@@ -502,6 +508,7 @@ module tb_dma;
     if (snk_resync[ep]) begin
       if (id <= snk_last_id[ep] && snk_last_id[ep] >= 0) begin errors++; $error("sink %0d: frame %0d repeated or out of order", ep, id); end
     end else if (id != snk_last_id[ep] + 1) begin errors++; $error("sink %0d: frame %0d after frame %0d", ep, id, snk_last_id[ep]); end
+    if (snk_last_id[ep] >= 0 && id > snk_last_id[ep] + 1) snk_gaps[ep] += id - snk_last_id[ep] - 1;
     snk_last_id[ep] = id;
   endtask
 
@@ -509,6 +516,7 @@ module tb_dma;
     for (int ep = 0; ep < 8; ep++) begin
       if (!rst_n) begin
         m_ep_ready[ep] <= 1'b0;
+        m_ep_closed[ep] <= 1'b0;
         snk_fill[ep] = 0;
         snk_pos[ep] = 0;
         snk_timer[ep] = 0;
@@ -535,7 +543,15 @@ module tb_dma;
             snk_pos[ep]++;
           end
         end
-        m_ep_ready[ep] <= (snk_fill[ep] < 4) && (rnd(0, 3) != 0) && !snk_stall[ep];
+        // a closed sink forgets the frame it was taking, and the DMA must
+        // withdraw its offer at once
+        if (m_ep_closed[ep]) begin
+          snk_pos[ep] = 0;
+          if (m_ep_valid[ep] && snk_offer_closed[ep]) snk_closed_offers++;
+        end
+        snk_offer_closed[ep] = m_ep_valid[ep] && m_ep_closed[ep];
+        m_ep_closed[ep] <= snk_closed[ep];
+        m_ep_ready[ep] <= (snk_fill[ep] < 4) && (rnd(0, 3) != 0) && !snk_stall[ep] && !snk_closed[ep];
       end
     end
   end
@@ -789,6 +805,8 @@ module tb_dma;
     for (int ep = 0; ep < 8; ep++) begin
       snk_last_id[ep] = -1;
       snk_stall[ep] = 1'b0;
+      snk_closed[ep] = 1'b0;
+      snk_gaps[ep] = 0;
       snk_silent[ep] = 0;
       tx_refill_id[ep] = 0;
       src_on[ep] = 1'b0;
@@ -1439,6 +1457,70 @@ module tb_dma;
       dmem_ready_pct = 80;
       if (errors_met == 0) begin errors++; $error("no AXI error met a data error in one cycle in %0d attempts", attempts); end
       $display("%0t AXI and data errors met in %0d cycles, %0d attempts", $time, errors_met, attempts);
+    end
+
+    // ------------------------------------------------------------------------
+    // a TX frame whose sink closes in its middle is dropped
+    // ------------------------------------------------------------------------
+    // Sink 1 closes, as a TDM port in port reset does, while the DMA offers
+    // the second sample of a frame of channel 5, and stays closed while a
+    // copy channel must complete. The DMA withdraws the offer and drops the
+    // rest of the frame, which the descriptor counts in SUBST.
+    begin
+      automatic int waited = 0;
+      automatic int err_mark = err_log_synd.size();
+      automatic int gap_mark = snk_gaps[1];
+      automatic int irq_mark;
+      automatic int dropped_rep;
+      do ch_read(5, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      dmem_poison.delete();
+      tx_fill(1, bufs_b[0], 4, 2, 1'b0, tx_refill_id[1]);
+      tx_fill(1, bufs_b[1], 4, 2, 1'b0, tx_refill_id[1] + 4);
+      tx_refill_id[1] += 8;
+      put_desc(32'h0300, bufs_b[0], 4, 2, 1'b0, 1'b1);
+      put_desc(32'h0310, bufs_b[1], 4, 2, 1'b1, 1'b1);
+      ring_slot[5] = 0;
+      irq_mark = irq_events[5];
+      ch_write(5, `RDN_DMA_CH_RING, 32'h0300);
+      ch_write(5, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_TX, 1, 1'b0, 2));
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(m_ep_valid[1] && !m_ep_ready[1] && snk_pos[1] == 1) && waited < 20000);
+      if (waited >= 20000) begin errors++; $error("sink 1 never seen in the middle of a frame"); end
+      snk_closed[1] = 1'b1;
+
+      // the closed sink must not hold the other channels
+      for (int i = 0; i < 16; i++) dmem_put32(32'h3000 + i * 4, 32'h0C1D_0000 + i);
+      put_desc(32'h0680, 32'h3000, 1, 16, 1'b0, 1'b1, 32'hB400);
+      put_desc(32'h0690, 0, 1, 1, 1'b0, 1'b0);
+      do ch_read(12, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+      ch_write(12, `RDN_DMA_CH_RING, 32'h0680);
+      ch_write(12, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16));
+      waited = 0;
+      while ((dmem_word32(32'h0684) & 32'h8000_0000) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (dmem_word32(32'h0684) & 32'h8000_0000)
+        begin errors++; $error("copy channel 12 stalled behind the closed sink 1 for %0d cycles", waited); end
+      repeat (2000) @(posedge clk);
+      if (m_ep_valid[1] || snk_closed_offers != 0)
+        begin errors++; $error("offer to the closed sink 1 kept (%0d cycles)", snk_closed_offers); end
+      snk_closed[1] = 1'b0;
+
+      tx_ring_run(5, 1, 32'h0300, bufs_b, 4, 2, 1'b0, 3, 0, dropped_rep);
+      ch_read(5, `RDN_DMA_CH_STATUS, value);
+      if (snk_gaps[1] - gap_mark != 1 || dropped_rep < 1 || !value[`RDN_DMA_ST_SLIP] ||
+          irq_events[5] == irq_mark)
+        begin errors++; $error("closed sink: %0d frames missing at the sink, %0d reported, status 0x%08h",
+                               snk_gaps[1] - gap_mark, dropped_rep, value); end
+      if (err_log_synd.size() != err_mark)
+        begin errors++; $error("closed sink: %0d error events logged", err_log_synd.size() - err_mark); end
+      $display("%0t closed sink: %0d frame dropped, %0d reported in SUBST", $time, snk_gaps[1] - gap_mark,
+               dropped_rep);
+      ch_write(5, `RDN_DMA_CH_CTRL, 32'h2);
+      ch_write(12, `RDN_DMA_CH_CTRL, 32'h2);
     end
 
     if (found_data != err_events[`RDN_DMA_SYND_DATA] || found_axi != err_events[`RDN_DMA_SYND_AXI])

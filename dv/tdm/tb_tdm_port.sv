@@ -38,6 +38,7 @@ module tb_tdm_port;
   logic        m_rx_last;
   logic        s_tx_valid = 1'b0;
   logic        s_tx_ready;
+  logic        s_tx_closed;
   logic [31:0] s_tx_data = '0;
   logic        s_tx_par = 1'b0;
   logic        s_tx_last = 1'b0;
@@ -82,6 +83,7 @@ module tb_tdm_port;
       .m_rx_last      (m_rx_last),
       .s_tx_valid     (s_tx_valid),
       .s_tx_ready     (s_tx_ready),
+      .s_tx_closed    (s_tx_closed),
       .s_tx_data      (s_tx_data),
       .s_tx_par       (s_tx_par),
       .s_tx_last      (s_tx_last),
@@ -274,6 +276,8 @@ module tb_tdm_port;
   int tx_mute_pending = 0;
   bit tx_hold = 1'b0;
   bit tx_keep_offer = 1'b0;
+  bit tx_drop_on_close = 1'b0;
+  int tx_closed_drops = 0;
   bit tx_cut_arm = 1'b0;
   bit tx_cut_paused = 1'b0;
   int tx_src_frames = 0;
@@ -380,9 +384,17 @@ module tb_tdm_port;
     epoch = 0;
     forever begin
       @(posedge clk);
-      // like the DMA, a source that keeps its offer through a port reset
+      // a source that keeps its offer through a port reset, or one that drops
+      // the rest of its frame when the sink closes, as the DMA does
       if (tx_keep_offer) epoch = port_epoch;
-      if (epoch != port_epoch) begin
+      if (tx_drop_on_close && s_tx_closed) begin
+        if (s_tx_valid || pos != 0) begin
+          tx_closed_drops++;
+          tx_gid++;
+        end
+        pos = 0;
+        s_tx_valid <= 1'b0;
+      end else if (epoch != port_epoch) begin
         epoch = port_epoch;
         if (pos != 0) tx_gid++;
         pos = 0;
@@ -402,7 +414,7 @@ module tb_tdm_port;
         end
       end
       if (!(s_tx_valid && !s_tx_ready) && epoch == port_epoch && !tx_hold && !tx_cut_paused &&
-          c_tx_ch > 0 && rnd(1, 100) <= tx_valid_pct) begin
+          !(tx_drop_on_close && s_tx_closed) && c_tx_ch > 0 && rnd(1, 100) <= tx_valid_pct) begin
         if (pos == 0) begin
           for (int p = 0; p < 16; p++)
             tx_sent[tx_gid%256][p] = {8'(tx_gid), 4'(p), 1'b1, 19'($urandom)};
@@ -742,9 +754,45 @@ module tb_tdm_port;
                                         err_valid, err_synd, irq);
       end
       if (quiet_rx_off && m_rx_valid) quiet_endpoint++;
-      if (quiet_tx_off && (tdm_sdout_oe || dut.u_core.tx_wr_en || dut.u_core.tx_commit ||
-                           (dut.u_core.running_reg && !s_tx_ready)))
+      if (quiet_tx_off && (tdm_sdout_oe || dut.u_core.tx_wr_en || dut.u_core.tx_commit))
         quiet_endpoint++;
+    end
+  end
+
+  // ===========================================================================
+  // TX sink without TX, and the closed flag
+  // ===========================================================================
+  // Without TX the sink takes four frames after the reset and one more at
+  // each frame event, holding up to four, and takes a started frame to its
+  // end. The closed flag is set exactly while the core side is held.
+  int drop_credit = 4;
+  bit drop_in_frame = 1'b0;
+  int drop_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_tx_closed !== !dut.u_core.running_reg) begin
+        errors++;
+        $error("s_tx_closed %0b with running %0b", s_tx_closed, dut.u_core.running_reg);
+      end
+      if (s_tx_closed && s_tx_ready) begin errors++; $error("TX sink ready while closed"); end
+      if (!dut.u_core.running_reg) begin
+        drop_credit = 4;
+        drop_in_frame = 1'b0;
+      end else if (!dut.u_core.tx_enabled_reg) begin
+        if (s_tx_ready !== (drop_in_frame || drop_credit > 0)) begin
+          errors++;
+          drop_errors++;
+          if (drop_errors <= 3)
+            $error("TX sink without TX: ready %0b with %0d frames allowed, in frame %0b", s_tx_ready,
+                   drop_credit, drop_in_frame);
+        end
+        if (s_tx_valid && s_tx_ready) begin
+          if (!drop_in_frame) drop_credit--;
+          drop_in_frame = !s_tx_last;
+        end
+        if (dut.u_core.ev_frame && drop_credit < 4) drop_credit++;
+      end
     end
   end
 
@@ -947,7 +995,7 @@ module tb_tdm_port;
       begin errors++; $error("TX only: %0d RX frames delivered", value); end
     if (!rx_side && tx_frames - tx_before < frames - 4)
       begin errors++; $error("TX only: %0d frames in a run of %0d", tx_frames - tx_before, frames); end
-    if (rx_side && tx_src_frames - taken_before < frames)
+    if (rx_side && tx_src_frames - taken_before < frames - 4)
       begin errors++; $error("RX only: %0d TX frames taken and dropped in a run of %0d", tx_src_frames - taken_before,
                              frames); end
     if (!c_master) codec_drain();
@@ -955,11 +1003,11 @@ module tb_tdm_port;
     tx_hold = 1'b0;
   endtask
 
-  // A port reset lands while the source, which keeps its offer as the DMA
-  // does, is in the middle of a TX frame. The port comes back with or
-  // without TX, and the source must finish its frame and go on within a
-  // bound of core cycles.
-  task automatic run_reset_on_offer(bit tx_after);
+  // A port reset lands while the source is in the middle of a TX frame. The
+  // source either keeps its offer through the reset, or drops the rest of its
+  // frame when the sink closes, as the DMA does. The port comes back with or
+  // without TX, and the source must go on within a bound of core cycles.
+  task automatic run_reset_on_offer(bit tx_after, bit dma_like = 1'b0);
     logic [31:0] value;
     int taken_mark;
     int frame_mark;
@@ -972,7 +1020,8 @@ module tb_tdm_port;
     wait (codec_fid >= target);
 
     // stop after a sample inside the frame, then reset with the rest on offer
-    tx_keep_offer = 1'b1;
+    tx_keep_offer = !dma_like;
+    tx_drop_on_close = dma_like;
     tx_cut_arm = 1'b1;
     waited = 0;
     while (!tx_cut_paused && waited < 10000) begin
@@ -986,7 +1035,8 @@ module tb_tdm_port;
     slave_on = 1'b0;
     tx_cut_paused = 1'b0;
     do reg_read(`RDN_TDM_CTRL, value); while (value[`RDN_TDM_CTRL_SERIAL_RESET] !== 1'b1);
-    if (!s_tx_valid) begin errors++; $error("TX sample not on offer during the port reset"); end
+    if (s_tx_valid === dma_like) begin errors++; $error("TX offer %0s during the port reset", dma_like ? "kept" : "lost"); end
+    if (dma_like && tx_closed_drops == 0) begin errors++; $error("TX source saw no closed sink"); end
     slave_synced = 1'b0;
     slave_fs_prev = 1'b1;
     slave_fs_len = 0;
@@ -1005,21 +1055,23 @@ module tb_tdm_port;
     tx_check_on = 1'b1;
     checked_mark = tx_frames;
 
-    // cycle watchdog of the phase: the rest of the cut frame and four more
+    // cycle watchdog of the phase: four frames, the first of them the rest of
+    // the cut frame when the source kept its offer
     waited = 0;
-    while (tx_src_frames < taken_mark + 5 && waited < 5000) begin
+    while (tx_src_frames < taken_mark + 4 && waited < 2000) begin
       @(posedge clk);
       waited++;
     end
-    if (tx_src_frames < taken_mark + 5)
-      begin errors++; $error("TX %0s after the reset: %0d of 5 frames taken in %0d core cycles", tx_after ? "on" : "off",
+    if (tx_src_frames < taken_mark + 4)
+      begin errors++; $error("TX %0s after the reset: %0d of 4 frames taken in %0d core cycles", tx_after ? "on" : "off",
                              tx_src_frames - taken_mark, waited); end
     target = codec_fid + 8;
     wait (codec_fid >= target);
     quiet_on = 1'b0;
     reg_read(`RDN_TDM_STATUS, value);
     if (tx_after) begin
-      if (err_count[`RDN_TDM_SYND_TX_FRAME] != frame_mark + 1 || !value[`RDN_TDM_ST_TX_FRAME])
+      if (err_count[`RDN_TDM_SYND_TX_FRAME] != frame_mark + (dma_like ? 0 : 1) ||
+          value[`RDN_TDM_ST_TX_FRAME] == dma_like)
         begin errors++; $error("rest of the cut TX frame: %0d TX_FRAME events, status 0x%08h",
                                err_count[`RDN_TDM_SYND_TX_FRAME] - frame_mark, value); end
       if (tx_frames - checked_mark < 4)
@@ -1028,10 +1080,11 @@ module tb_tdm_port;
       if (quiet_events != 0 || quiet_endpoint != 0 || value[15:8] != 0)
         begin errors++; $error("TX off after the reset: %0d events, %0d cycles of TX activity, status 0x%08h",
                                quiet_events, quiet_endpoint, value); end
-      if (tx_src_frames - taken_mark < 100)
+      if (tx_src_frames - taken_mark < 8)
         begin errors++; $error("TX off after the reset: only %0d frames dropped", tx_src_frames - taken_mark); end
     end
     tx_keep_offer = 1'b0;
+    tx_drop_on_close = 1'b0;
     quiet_tx_off = 1'b0;
   endtask
 
@@ -1091,6 +1144,9 @@ module tb_tdm_port;
     $display("%0t phase: port reset with a TX frame on offer", $time);
     run_reset_on_offer(1'b0);
     run_reset_on_offer(1'b1);
+    run_reset_on_offer(1'b0, 1'b1);
+    run_reset_on_offer(1'b1, 1'b1);
+    if (drop_errors != 0) begin errors++; $error("%0d cycles of the TX sink without TX off its pace", drop_errors); end
 
     // frame sync faults in slave mode
     for (int kind = DIS_LATE; kind <= DIS_SLOT_LATE; kind++) begin

@@ -340,13 +340,19 @@ it, that nothing is logged, and that a copy channel completes within 5,000
 cycles while the source stays silent. It makes a frame muted by an AXI
 read error retire in the cycle in which a poisoned frame is checked, up to
 eight attempts until they meet, and requires both events, the AXI error
-first. Over the whole run every data error found by the mover and every
-AXI error of a channel not in reset must be logged. The test
+first. It closes a sink while the DMA offers the second sample of a TX
+frame and holds it closed for 7,000 cycles. The offer must be withdrawn in
+the next cycle, a copy channel must complete within 5,000 cycles, exactly
+one frame must be missing at the sink, and the descriptor must count it in
+``SUBST`` with ``SLIP`` and an interrupt and no error event. Over the whole
+run every data error found by the mover and every AXI error of a channel
+not in reset must be logged. The test
 passes in Verilator and in the four-state simulator, from reset and from a
 random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
-channels for valid held and payload stable, beat-aligned bursts inside 4
-KiB, and the job handshake. They check that a data error never finds the
+channels for valid held and payload stable (on a sink unless it is
+closed), an offer to a closed sink withdrawn in the next cycle, beat-aligned
+bursts inside 4 KiB, and the job handshake. They check that a data error never finds the
 error queue full and that every AXI error, and every data error that meets
 none, is logged in the next cycle. In the mover they check that the registered
 source ``ready`` matches the entry being filled in every cycle, that at most

@@ -365,14 +365,18 @@ with only TX enabled for 40 frames each, with the other endpoint left
 unserved, except that the TX source offers frames in the runs without TX.
 The enabled direction is checked frame by frame, and the error, interrupt
 and counter outputs must stay quiet. Without RX the endpoint must never
-offer a sample. Without TX the sink must be ready in every cycle the port
-runs, every frame offered must be taken, nothing may enter the TX FIFO and
-SDOUT must stay undriven. In master mode it resets the port while the TX
-source, which keeps its offer through the reset as the DMA does, is in the
-middle of a frame, and brings the port back once without TX and once with
-it. The rest of the frame and four more must be taken within 5,000 core
-cycles. Without TX nothing may be reported, and with TX the rest must be
-dropped with one ``TX_FRAME`` event and the frames after it sent. It
+offer a sample. Without TX, nothing may enter the TX FIFO and SDOUT must
+stay undriven, and in every cycle of every run the sink's ``ready`` must
+equal that of a model of the frame count above. ``s_tx_closed`` must equal
+the inverse of the run flag in every cycle, and ``ready`` must never be high
+with it. In master mode it resets the port while the TX source is in the
+middle of a frame, with a source that keeps its offer through the reset and
+with one that drops the rest of its frame when the sink closes, as the DMA
+does, and brings the port back once without TX and once with it. Four
+frames must be taken within 2,000 core cycles. Without TX nothing may be
+reported. With TX a rest of a frame must be dropped with one ``TX_FRAME``
+event, no event may come when the source dropped the rest, and the frames
+after it must be sent. It
 stalls the RX endpoint and starves the TX endpoint and compares the missing
 and silent frames with the counters, flips a stored bit in each FIFO and
 checks the muted frame and its log entry, stops BCLK in mid-frame and checks

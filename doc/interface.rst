@@ -348,8 +348,8 @@ below.
        is not installed. A later request for the line waits until that fill
        is gone and then misses. L1 installs the refetch of a locked way that
        meets a non-forced invalidate.
-   * - L1 parity repair and a fill request to the same way
-     - A request issued to the way in the cycle the parity error is found
+   * - L1 syllable repair and a fill request to the same way
+     - A request issued to the way in the cycle the check error is found
        keeps the way; no repair is made, and the fetch of the damaged line
        is replayed as an ordinary miss.
    * - Non-forced invalidate and a locked or pinned line
@@ -545,7 +545,7 @@ raises source 23. The error sources are listed below.
 Source    Name            Syndrome                     Address
 ========  ==============  ===========================  ============================
 0         L1I_DATA        one bit per syllable of the  packet byte address
-                          packet that failed parity
+                          packet that failed its check
 1         L1I_TAG         tag SECDED syndrome          line byte address, for a
                                                        double-bit error the set
                                                        index in bits 12:6
@@ -562,6 +562,8 @@ Source    Name            Syndrome                     Address
 12        DMA             ``0x01`` data error,         destination address, or the
                           ``0x02`` AXI error,          channel number
                           ``0x03`` endpoint served
+                          (correctable), ``0x04``
+                          frame corrected
                           (correctable)
 13        ASRC            ``0x01`` sample buffer,      channel x 256 + entry
                           ``0x02`` input FIFO,
@@ -574,12 +576,52 @@ Source    Name            Syndrome                     Address
                           (correctable)
 ========  ==============  ===========================  ============================
 
-The L1 instruction cache protects each 32-bit syllable with one even parity
-bit. An odd number of flipped bits in a syllable is found and repaired from
-L2, and is logged as correctable on ``L1I_DATA`` with one syndrome bit per
-failing syllable, so two flips in two syllables of a packet set two bits.
-Two flips in one syllable leave its parity intact and are not detected. The
-syllable is then executed as it reads.
+The requirements ask for parity on every L1 syllable, with a refetch from
+L2 on an error. Each 32-bit syllable carries seven check bits of the SECDED
+code of section `Storage code`_ in place of that parity bit, and they are
+used for detection only. A syllable whose check bits disagree with its data
+(any nonzero syndrome) is never executed. The line is refetched from L2
+exactly as for a parity error, and the event is logged as correctable on
+``L1I_DATA`` with one syndrome bit per failing syllable, so flips in two
+syllables of a packet set two bits. The refetch rule is kept, and two flips
+in one syllable are caught as well. Every error of one, two or three bits in
+one syllable is detected, because the code has a minimum distance of four.
+
+Storage code
+------------
+
+The L1 data check bits, the TDM frame FIFOs and the DMA frame buffers use
+one SECDED code with seven check bits over a 32-bit word. It is the Hsiao
+code whose data columns are the 35 seven-bit columns of weight three in
+ascending order, of which data bit ``i`` takes column ``i``. Check bit
+``r`` is the even parity of the data bits whose column has bit ``r`` set.
+The syndrome is the stored check bits XOR the check bits computed from the
+stored data. The syndromes are decoded as listed below.
+
+=========================  ==============  ==================================
+Syndrome                   Class           Word delivered
+=========================  ==============  ==================================
+zero                       no error        as stored
+equal to data column i     single-bit      data bit i inverted
+weight one                 single-bit      as stored (a check bit flipped)
+any other nonzero value    uncorrectable   none, the frame is muted
+=========================  ==============  ==================================
+
+A sample enters a frame FIFO or a frame buffer with one even parity bit, as
+it travels on the endpoints. The parity is checked as the sample is
+written, and the seven check bits are computed from the data. A sample
+whose parity fails is stored with check bits 0 and 1 inverted, so that it
+reads back as uncorrectable. A sample read out leaves with the even parity
+of the word delivered.
+
+Every stored frame is checked as a whole before its first sample leaves,
+over the samples that it delivers. A frame with an uncorrectable sample is
+muted as a whole. It is delivered or sent as zeros with zero parity, and
+logged as uncorrectable. A frame with single-bit errors only is delivered
+with every sample corrected, and logged as correctable once. A frame counts
+as one event whatever number of its samples are in error. Neither the FIFO
+nor the frame buffer is written back, so an error in a sample stays until
+the frame is released.
 
 Cache control window
 --------------------
@@ -695,7 +737,9 @@ Offset  Name        Access  Reset     Fields
                                       saturating
 0x048   OVF_CNT     WC      0x0       15:0 RX overflows, saturating
 0x04C   UNF_CNT     WC      0x0       15:0 TX underflows, saturating
-0x050   PAR_CNT     WC      0x0       15:0 parity errors, RX and TX, saturating
+0x050   PAR_CNT     WC      0x0       15:0 frames with a storage error,
+                                      corrected or muted, RX and TX,
+                                      saturating
 0x054   PERIOD      RO      0x0       23:0 core cycles between the last two
                                       frame events
 0x058   RX_FRAMES   WC      0x0       31:0 frames delivered on the RX endpoint,
@@ -720,7 +764,11 @@ and TX_FRAME are never reported. Frame events, ``PERIOD`` and the FSYNC
 checks do not depend on the directions.
 
 Each ``STATUS`` event is also logged on error source 8 + ``p`` with the
-syndrome listed below. When events meet in one cycle, the first in the table
+syndrome listed below. ``RX_PAR`` and ``TX_PAR`` are frames of the RX and TX
+FIFOs muted for an uncorrectable sample, and ``RX_CORR`` and ``TX_CORR`` are
+frames delivered with corrected samples (section `Storage code`_). Both are
+counted in ``PAR_CNT``. A corrected frame sets no ``STATUS`` bit and does not
+pulse the port interrupt. When events meet in one cycle, the first in the table
 is logged, and every event is still counted. The port interrupt (source
 16 + ``p``) pulses whenever an event enabled in ``IRQ_EN`` occurs.
 
@@ -729,6 +777,8 @@ Syndrome    Event      Class
 ==========  =========  =============
 0x01        RX_PAR     uncorrectable
 0x02        TX_PAR     uncorrectable
+0x03        RX_CORR    correctable
+0x04        TX_CORR    correctable
 0x10        RX_OVF     correctable
 0x11        TX_UNF     correctable
 0x20        SYNC_ERR   correctable
@@ -786,6 +836,18 @@ response stops the channel until it is reset. Channel ``c`` drives interrupt
 source ``c``, and the DMA logs its errors on error source 12. The rules for
 overrun, underrun and resumption are given in the Audio DMA, section Channel
 operation.
+
+The frame buffers hold each sample with the check bits of section `Storage
+code`_. A frame with an uncorrectable sample is muted, sets ``DATA_ERR`` and
+raises the channel interrupt, and is logged with syndrome ``0x01``, as a data
+error. A frame with single-bit errors only is written or sent with every
+sample corrected, and is logged as correctable with syndrome ``0x04`` and
+the destination address. It sets no ``CH_STATUS`` bit and raises no channel
+interrupt. A frame that is muted for another reason, or that carries no data
+(a substituted frame), logs no correctable event. The DMA logs one event a
+cycle. A corrected frame is not logged when an AXI error or a data error is
+logged in its cycle, and a held refused ``CH_CTRL`` write waits for a cycle
+in which none of the three is logged.
 
 Converter window
 ----------------

@@ -21,8 +21,8 @@ has three parts:
 * a scheduler, which serves ready channels round robin and issues one frame
   job a cycle, with at most one job in flight per channel;
 * the mover (``rdn_dma_mover``), which holds four frame entries of sixteen
-  33-bit words and runs them through fill, drain and retire stages in
-  allocation order.
+  39-bit words (a sample and seven check bits) and runs them through fill,
+  drain and retire stages in allocation order.
 
 The scheduler picks a channel one cycle ahead and issues its job in the
 next cycle if the channel still wants one. The scan of that cycle leaves the
@@ -71,8 +71,10 @@ follow each other in position order, and a source offers the first sample of
 a frame only when the whole frame is available, so a sink that starts a
 frame is never starved in its middle. A sink raises ``ready`` only when it
 can take a whole frame. An endpoint whose logic is in reset holds ``valid``
-and ``ready`` low. Parity travels with the sample from end to end and is
-checked wherever the sample is stored.
+and ``ready`` low. Parity travels with the sample on every endpoint. Where
+a sample is stored in a frame FIFO or a frame buffer, its parity is checked
+as it is written and it is kept with seven check bits instead, as given in
+Redondo-DSP Interface, section Storage code.
 
 The DMA has eight source and eight sink endpoints, packed as vectors
 (``s_ep_*`` and ``m_ep_*``, endpoint e in bit e or bits 32e + 31 to 32e).
@@ -176,12 +178,23 @@ boundary.
 Errors and channel reset
 ------------------------
 
-A frame is checked as a whole before its drain starts. A parity error in the
-entry, a DMEM read with an uncorrectable error or a frame whose ``last`` flag
-disagrees with the descriptor width mutes the frame (zeros are written or
-sent), sets ``DATA_ERR`` in the channel and descriptor status, raises the
-channel interrupt and is logged on ``RDN_ERR_DMA`` as uncorrectable with
-syndrome 0x01 and the destination address.
+Every sample written into an entry gets the check bits of the storage code.
+Samples from an endpoint have their parity checked first, and one whose
+parity fails is stored with check bits 0 and 1 inverted, so that it reads
+back as uncorrectable. Every sample of the drain entry has a decoder of its
+own, so a frame is checked as a whole before its drain starts, and the
+drain and the AXI write lanes only select corrected samples.
+
+An uncorrectable sample in the entry, a DMEM read with an uncorrectable
+error or a frame whose ``last`` flag disagrees with the descriptor width
+mutes the frame (zeros are written or sent), sets ``DATA_ERR`` in the
+channel and descriptor status, raises the channel interrupt and is logged on
+``RDN_ERR_DMA`` as uncorrectable with syndrome 0x01 and the destination
+address. A frame that is not muted and held single-bit errors only is
+written or sent corrected and logged as correctable with syndrome 0x04 and
+the destination address, without a status bit or an interrupt. It yields
+the log to an AXI error or a data error of the same cycle, and a held
+refused ``CH_CTRL`` write waits for a cycle without any of them.
 
 An AXI error response on a burst of the channel stops the channel. A frame
 read with an error response is delivered muted. ``CH_STATUS.AXI_ERR`` is

@@ -120,14 +120,24 @@ the core side holds the TX enable in a register that follows it.
 Frame FIFOs
 -----------
 
-``rdn_frame_fifo`` stores ``FRAMES`` x 16 words of 33 bits (sample and even
-parity), addressed by frame index and position. Only a Gray-coded frame
-counter of log2(``FRAMES``) + 1 bits crosses the clock boundary, and it
-steps once for each frame committed or released. The reader therefore sees
-whole frames only, and a slip moves whole frames. The port uses four frames
-in each direction. A sample is written with its parity and checked on read.
-A frame is checked as a whole before its first sample leaves, so an error
-mutes the complete frame.
+``rdn_frame_fifo`` stores ``FRAMES`` x 16 words of 39 bits, a 32-bit
+sample and seven check bits, addressed by frame index and position. The
+check bits are those of the storage code of Redondo-DSP Interface, section
+Storage code. Only a Gray-coded frame counter of log2(``FRAMES``) + 1 bits
+crosses the clock boundary, and it steps once for each frame committed or
+released. The reader therefore sees whole frames only, and a slip moves
+whole frames. The port uses four frames in each direction.
+
+A sample enters the FIFO with its even parity. The parity is checked and
+the check bits are computed as the sample is written, and a sample whose
+parity fails is stored with check bits 0 and 1 inverted, so that it reads
+back as uncorrectable. Every slot of the head frame has a decoder of its
+own, so the whole frame is judged before its first sample leaves and a
+read only selects the corrected sample of a slot, with its parity. The
+FIFO reports an uncorrectable error (``rd_check_err``) when a position
+named in ``rd_check`` holds one, and otherwise a corrected frame
+(``rd_check_corr``) when such a position held a single-bit error. An
+uncorrectable error mutes the complete frame.
 
 The rules at the FIFO ends of an enabled direction are listed below.
 
@@ -138,10 +148,14 @@ RX frame while FIFO full     frame dropped whole, ``OVF_CNT`` + 1,
                              ``RX_OVF`` event
 TX frame start, FIFO empty   silent frame sent in the enabled slots,
                              ``UNF_CNT`` + 1, ``TX_UNF`` event
-RX parity error              frame delivered as zeros, ``PAR_CNT`` + 1,
+RX uncorrectable sample      frame delivered as zeros, ``PAR_CNT`` + 1,
                              ``RX_PAR`` event, logged uncorrectable
-TX parity error              frame sent as zeros, ``PAR_CNT`` + 1,
+TX uncorrectable sample      frame sent as zeros, ``PAR_CNT`` + 1,
                              ``TX_PAR`` event, logged uncorrectable
+RX single-bit errors only    frame delivered corrected, ``PAR_CNT`` + 1,
+                             logged correctable as ``RX_CORR``
+TX single-bit errors only    frame sent corrected, ``PAR_CNT`` + 1,
+                             logged correctable as ``TX_CORR``
 ===========================  ============================================
 
 The RX space check is made on bit 2 of slot 0, after the commit of the
@@ -295,7 +309,8 @@ Offset  Name        Access  Fields
                             a write clears
 0x048   OVF_CNT     RW      RX overflows
 0x04C   UNF_CNT     RW      TX underflows
-0x050   PAR_CNT     RW      parity errors, RX and TX
+0x050   PAR_CNT     RW      frames with a storage error, corrected or
+                            muted, RX and TX
 0x054   PERIOD      RO      core cycles between the last two frame events
 0x058   RX_FRAMES   RW      frames delivered on the RX endpoint
 ======  ==========  ======  ==============================================
@@ -306,7 +321,9 @@ Errors and interrupts
 ---------------------
 
 Each ``STATUS`` event is also logged on the port error source
-``RDN_ERR_TDM0`` + p, with the syndromes below. When events meet in one
+``RDN_ERR_TDM0`` + p, with the syndromes below. A corrected frame is logged
+as ``RX_CORR`` or ``TX_CORR`` as well, but it sets no ``STATUS`` bit and does
+not pulse the port interrupt. When events meet in one
 cycle, the first in the table is logged, and every event is still counted.
 ``err_addr`` carries the core cycle counter.
 
@@ -315,6 +332,8 @@ Syndrome    Event      Class
 ==========  =========  =============
 0x01        RX_PAR     uncorrectable
 0x02        TX_PAR     uncorrectable
+0x03        RX_CORR    correctable
+0x04        TX_CORR    correctable
 0x10        RX_OVF     correctable
 0x11        TX_UNF     correctable
 0x20        SYNC_ERR   correctable
@@ -362,14 +381,19 @@ that ``tdm_sdout_oe`` is low whenever the core side is held. The
 checkers of each serial and FIFO clock domain start at the first reset seen
 in that domain, because a random start state holds until the reset reaches
 its clock. A check that compares with the previous edge also needs that edge
-out of reset.
+out of reset. A reference queue of committed frames
+(``rdn_frame_fifo_props_sva``) checks every sample read at a position named
+in ``rd_check`` against the sample written, which it must equal, with any
+single flipped bit corrected, unless the FIFO reports the frame
+uncorrectable.
 
-Two SymbiYosys proofs are in ``dv/formal/fifo``. ``fifo.sby`` proves with
-``abc pdr``, unbounded, that a four-frame FIFO of two slots delivers every
-frame once, in order and with good parity, and never holds more than four
-frames, with both clocks free. Its synchronizer model lets every bit that
-changed since the previous edge resolve to its old value, each bit on its
-own, and each frame counter steps at most once between two edges of the
+Two SymbiYosys proofs are in ``dv/formal/fifo``. ``fifo.sby`` proves by
+k-induction at depth 8, unbounded, that a four-frame FIFO of two slots of
+three data bits stores every sample with the check bits of the encoder and
+delivers every frame once, in order, clean and with good parity, and never
+holds more than four frames, with both clocks free. Its synchronizer model
+lets every bit that changed since the previous edge resolve to its old
+value, each bit on its own, and each frame counter steps at most once between two edges of the
 other clock. Both sides leave reset only after each has been clocked in
 reset with the other side settled, as the port reset handshake ensures.
 Under this model a FIFO that passes binary frame counters fails at step 53,

@@ -665,6 +665,8 @@ module tb_dma;
     bit bus_err;
     int flip_addr;
     int flip_mark;
+    int fix_addr;
+    int fix_mark;
     bit flip_dst_axi;
 
     s_ep_valid = '0;
@@ -943,8 +945,10 @@ module tb_dma;
       for (int k = 0; k < 4; k++)
         ch_write(12 + k, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16, k >= 2));
 
-      // flip a stored bit of a filled entry that waits behind the drain
+      // flip two stored bits of one sample of a filled entry that waits
+      // behind the drain, then one bit of a later entry
       flip_mark = err_events[`RDN_DMA_SYND_DATA];
+      fix_mark = err_events[`RDN_DMA_SYND_CORR];
       flip_addr = -1;
       flip_chan = -1;
       while (flip_addr < 0 && waited < 200000) begin
@@ -958,10 +962,26 @@ module tb_dma;
             flip_chan = int'(dut.u_mover.chan_reg[e]);
             flip_dst_axi = (dut.u_mover.dst_reg[e] == `RDN_DMA_END_AXI);
             dut.u_mover.buf_reg[e*16+3][5] = !dut.u_mover.buf_reg[e*16+3][5];
+            dut.u_mover.buf_reg[e*16+3][36] = !dut.u_mover.buf_reg[e*16+3][36];
           end
         end
       end
       if (flip_addr < 0) begin errors++; $error("no filled entry waited for the drain"); end
+      fix_addr = -1;
+      while (fix_addr < 0 && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+        for (int k = 1; k < 4; k++) begin
+          automatic int e = (int'(dut.u_mover.drain_ptr_reg) + k) % 4;
+          if (fix_addr < 0 && k < int'(3'(dut.u_mover.fill_ptr_reg - dut.u_mover.drain_ptr_reg)) &&
+              dut.u_mover.filled_reg[e] && !dut.u_mover.silent_reg[e] &&
+              int'(dut.u_mover.dst_addr_reg[e]) != flip_addr) begin
+            fix_addr = int'(dut.u_mover.dst_addr_reg[e]);
+            dut.u_mover.buf_reg[e*16+9][17] = !dut.u_mover.buf_reg[e*16+9][17];
+          end
+        end
+      end
+      if (fix_addr < 0) begin errors++; $error("no second filled entry waited for the drain"); end
       waited = 0;
       while (((dmem_word32(32'h0504) | dmem_word32(32'h0524) | dmem_word32(32'h0544) |
                dmem_word32(32'h0564)) & 32'h8000_0000) && waited < 200000) begin
@@ -990,7 +1010,8 @@ module tb_dma;
         end
       $display("%0t copies done, AXI outstanding peak %0d, flipped frame at 0x%05h", $time,
                axi_max_outstanding, flip_addr);
-      if (err_events[`RDN_DMA_SYND_DATA] != flip_mark + 1) begin errors++; $error("entry parity error not logged once"); end
+      if (err_events[`RDN_DMA_SYND_DATA] != flip_mark + 1) begin errors++; $error("entry double-bit error not logged once"); end
+      if (err_events[`RDN_DMA_SYND_CORR] != fix_mark + 1) begin errors++; $error("corrected entry not logged once"); end
       if (axi_max_outstanding < 3 || axi_max_outstanding > 4) begin errors++; $error("AXI outstanding peak %0d", axi_max_outstanding); end
       for (int k = 0; k < 4; k++) ch_write(12 + k, `RDN_DMA_CH_CTRL, 32'h2);
     end

@@ -90,31 +90,49 @@ module tb_system_faults;
   endfunction
 
   // ===========================================================================
-  // TDM RX FIFO: flip bits of the frame being written
+  // TDM RX FIFO: flip bits of sample 0 of the frame being written
   // ===========================================================================
+  // One flip is corrected, two are an uncorrectable error that mutes the frame.
   task automatic inject_rx_fifo(input int bits);
     int unsigned frame;
     logic [1:0]  index;
     int          cls;
+    int          first;
     bit          seen;
     logic [31:0] value;
-    cls = bits - 1;
+    cls   = bits - 1;
+    first = $urandom_range(38);
     while (!(u_codec.bit_count >= 70 && u_codec.bit_count < 90)) @(negedge clk);
     frame = u_codec.frames;
     index = dut.g_tdm[RX_PORT].u_tdm.u_rx_fifo.wr_bin_reg[1:0];
     for (int b = 0; b < bits; b++) begin
       int bit_index;
-      bit_index = $urandom_range(32);
-      dut.g_tdm[RX_PORT].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-          ~dut.g_tdm[RX_PORT].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
+      bit_index = b == 0 ? first : (first + 1 + $urandom_range(37)) % 39;
+      dut.g_tdm[RX_PORT].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index] =
+          ~dut.g_tdm[RX_PORT].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index];
     end
-    rx_mute[frame] = 1;
+    if (bits == 2) rx_mute[frame] = 1;
     injected[A_RX_FIFO][cls]++;
 
     wait_logs(16'h1 << `RDN_ERR_TDM0, 6 * FRAME_CYCLES, seen);
     check(seen, $sformatf("RX FIFO error in frame %0d never logged", frame));
     wait_cycles(FRAME_CYCLES);
     if (seen) detected[A_RX_FIFO][cls]++;
+    if (bits == 1) begin
+      check(rx_next > frame, $sformatf("corrected RX frame %0d never came out", frame));
+      if (rx_next > frame) recovered[A_RX_FIFO][cls]++;
+      expect_log(`RDN_ERR_TDM0, 0, `RDN_TDM_SYND_RX_CORR, 0, 0, 1, 1);
+      expect_valid(16'h1 << `RDN_ERR_TDM0, "RX FIFO single-bit error");
+      expect_fault_pins(1, 0, "RX FIFO single-bit error");
+      expect_pending(32'h1 << `RDN_IRQ_ERR_CORR, "RX FIFO single-bit error");
+      read_and_clear(tdm_reg(RX_PORT, `RDN_TDM_PAR_CNT), value);
+      check(value == 1, $sformatf("RX port PAR_CNT %0d after one corrected frame", value));
+      read_and_clear(tdm_reg(RX_PORT, `RDN_TDM_STATUS), value);
+      check(value[`RDN_TDM_EVENTS] == 0, $sformatf("RX port STATUS %08h after a corrected frame", value));
+      clear_errors();
+      quiet_check("after RX FIFO single-bit error");
+      return;
+    end
     check(!rx_mute.exists(frame) && rx_next > frame, $sformatf("RX frame %0d never came out muted", frame));
     if (!rx_mute.exists(frame)) muted[A_RX_FIFO][cls]++;
     expect_log(`RDN_ERR_TDM0, 1, `RDN_TDM_SYND_RX_PAR, 0, 0, 1, 1);
@@ -131,7 +149,8 @@ module tb_system_faults;
   endtask
 
   // ===========================================================================
-  // TDM TX FIFO: flip bits of the frame queued behind the one on the wire
+  // TDM TX FIFO: flip bits of sample 0 of the frame queued behind the one on
+  // the wire
   // ===========================================================================
   task automatic inject_tx_fifo(input int bits);
     logic [2:0]  write_ptr;
@@ -139,11 +158,14 @@ module tb_system_faults;
     logic [1:0]  index;
     logic [31:0] sample0;
     int unsigned serial;
+    int unsigned checked;
     int          cls;
+    int          first;
     bit          found;
     bit          seen;
     logic [31:0] value;
     cls   = bits - 1;
+    first = $urandom_range(38);
     found = 0;
     while (!found) begin
       while (!(u_sink.bit_position >= 40 && u_sink.bit_position < 90)) @(negedge clk);
@@ -165,17 +187,33 @@ module tb_system_faults;
     if (!found) return;
     for (int b = 0; b < bits; b++) begin
       int bit_index;
-      bit_index = $urandom_range(32);
-      dut.g_tdm[TX_PORT].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-          ~dut.g_tdm[TX_PORT].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
+      bit_index = b == 0 ? first : (first + 1 + $urandom_range(37)) % 39;
+      dut.g_tdm[TX_PORT].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index] =
+          ~dut.g_tdm[TX_PORT].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index];
     end
-    tx_mute[serial] = 1;
+    if (bits == 2) tx_mute[serial] = 1;
     injected[A_TX_FIFO][cls]++;
+    checked = tx_frames_checked;
 
     wait_logs(16'h1 << (`RDN_ERR_TDM0 + TX_PORT), 6 * FRAME_CYCLES, seen);
     check(seen, $sformatf("TX FIFO error in frame %0d never logged", serial));
     if (seen) detected[A_TX_FIFO][cls]++;
     wait_cycles(2 * FRAME_CYCLES);
+    if (bits == 1) begin
+      check(tx_frames_checked > checked, $sformatf("no TX frame checked after corrected frame %0d", serial));
+      if (tx_frames_checked > checked) recovered[A_TX_FIFO][cls]++;
+      expect_log(`RDN_ERR_TDM0 + TX_PORT, 0, `RDN_TDM_SYND_TX_CORR, 0, 0, 1, 1);
+      expect_valid(16'h1 << (`RDN_ERR_TDM0 + TX_PORT), "TX FIFO single-bit error");
+      expect_fault_pins(1, 0, "TX FIFO single-bit error");
+      expect_pending(32'h1 << `RDN_IRQ_ERR_CORR, "TX FIFO single-bit error");
+      read_and_clear(tdm_reg(TX_PORT, `RDN_TDM_PAR_CNT), value);
+      check(value == 1, $sformatf("TX port PAR_CNT %0d after one corrected frame", value));
+      read_and_clear(tdm_reg(TX_PORT, `RDN_TDM_STATUS), value);
+      check(value[`RDN_TDM_EVENTS] == 0, $sformatf("TX port STATUS %08h after a corrected frame", value));
+      clear_errors();
+      quiet_check("after TX FIFO single-bit error");
+      return;
+    end
     check(!tx_mute.exists(serial), $sformatf("TX frame %0d never came out muted", serial));
     if (!tx_mute.exists(serial)) muted[A_TX_FIFO][cls]++;
     expect_log(`RDN_ERR_TDM0 + TX_PORT, 1, `RDN_TDM_SYND_TX_PAR, 0, 0, 1, 1);
@@ -221,17 +259,9 @@ module tb_system_faults;
       end
     end
     if (entry < 0) return;
+    // a data bit, and for a double-bit error a check bit, of sample 0
     dut.u_dma.u_mover.buf_reg[entry][5] = ~dut.u_dma.u_mover.buf_reg[entry][5];
-    if (bits == 2) begin
-      // the second bit goes into sample 1 once it has landed
-      waited = 0;
-      while (dut.u_dma.u_mover.buf_reg[entry+1][31:0] != samples[1] && waited < 8) begin
-        @(negedge clk);
-        waited++;
-      end
-      if (waited >= 8) return;
-      dut.u_dma.u_mover.buf_reg[entry+1][32] = ~dut.u_dma.u_mover.buf_reg[entry+1][32];
-    end
+    if (bits == 2) dut.u_dma.u_mover.buf_reg[entry][36] = ~dut.u_dma.u_mover.buf_reg[entry][36];
     done = 1;
   endtask
 
@@ -245,7 +275,7 @@ module tb_system_faults;
     cls   = bits - 1;
     frame = u_codec.frames + 2;
     for (int s = 0; s < WIDTH; s++) samples[s] = rx_sample(frame, s);
-    rx_dma_mute[frame] = 1;
+    if (bits == 2) rx_dma_mute[frame] = 1;
     rx_muted_slot_seen = 0;
     flip_mover(samples, bits, done);
     check(done, $sformatf("RX frame %0d never seen filling a DMA buffer entry", frame));
@@ -256,6 +286,19 @@ module tb_system_faults;
     check(seen, $sformatf("DMA buffer error in RX frame %0d never logged", frame));
     if (seen) detected[A_MOVER_RX][cls]++;
     wait_cycles(FRAME_CYCLES);
+    if (bits == 1) begin
+      check(!rx_muted_slot_seen, "corrected RX frame written to memory muted");
+      if (!rx_muted_slot_seen) recovered[A_MOVER_RX][cls]++;
+      expect_log(`RDN_ERR_DMA, 0, `RDN_DMA_SYND_CORR, 0, 0, 1, 1);
+      expect_valid(16'h1 << `RDN_ERR_DMA, "DMA buffer single-bit error, RX");
+      expect_fault_pins(1, 0, "DMA buffer single-bit error, RX");
+      expect_pending(32'h1 << `RDN_IRQ_ERR_CORR, "DMA buffer single-bit error, RX");
+      apb_read(dma_reg(RX_CH, `RDN_DMA_CH_STATUS), status);
+      check(!status[`RDN_DMA_ST_DATA_ERR], $sformatf("RX CH_STATUS %08h has DATA_ERR after a corrected frame", status));
+      clear_errors();
+      quiet_check("after DMA buffer single-bit error, RX");
+      return;
+    end
     check(!rx_dma_mute.exists(frame), $sformatf("RX frame %0d never reached memory muted", frame));
     if (!rx_dma_mute.exists(frame)) muted[A_MOVER_RX][cls]++;
     check(rx_muted_slot_seen, "muted RX frame never written to memory");
@@ -273,13 +316,15 @@ module tb_system_faults;
 
   task automatic inject_mover_tx(input int bits);
     int unsigned serial;
+    int unsigned checked;
     logic [31:0] status;
     bit          done;
     bit          seen;
     int          cls;
     cls    = bits - 1;
     serial = serial_at(8);
-    tx_mute[serial] = 1;
+    if (bits == 2) tx_mute[serial] = 1;
+    checked = tx_frames_checked;
     flip_mover(tx_expected[8].samples, bits, done);
     check(done, $sformatf("TX frame %0d never seen filling a DMA buffer entry", serial));
     if (!done) return;
@@ -289,6 +334,20 @@ module tb_system_faults;
     check(seen, $sformatf("DMA buffer error in TX frame %0d never logged", serial));
     if (seen) detected[A_MOVER_TX][cls]++;
     wait_cycles(8 * FRAME_CYCLES);
+    if (bits == 1) begin
+      check(tx_frames_checked > checked + 8, $sformatf("TX frame %0d not checked after its correction", serial));
+      if (tx_frames_checked > checked + 8) recovered[A_MOVER_TX][cls]++;
+      expect_log(`RDN_ERR_DMA, 0, `RDN_DMA_SYND_CORR, 0, 0, 1, 1);
+      expect_valid(16'h1 << `RDN_ERR_DMA, "DMA buffer single-bit error, TX");
+      expect_fault_pins(1, 0, "DMA buffer single-bit error, TX");
+      expect_pending(32'h1 << `RDN_IRQ_ERR_CORR, "DMA buffer single-bit error, TX");
+      apb_read(dma_reg(TX_CH, `RDN_DMA_CH_STATUS), status);
+      check(!status[`RDN_DMA_ST_DATA_ERR], $sformatf("TX CH_STATUS %08h has DATA_ERR after a corrected frame", status));
+      apb_write(dma_reg(RX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+      apb_write(dma_reg(TX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+      clear_errors();
+      return;
+    end
     check(!tx_mute.exists(serial), $sformatf("TX frame %0d never came out muted", serial));
     if (!tx_mute.exists(serial)) muted[A_MOVER_TX][cls]++;
     expect_log(`RDN_ERR_DMA, 1, `RDN_DMA_SYND_DATA, 0, 0, 1, 1);

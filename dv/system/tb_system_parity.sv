@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_system_parity.sv : frame FIFO parity on every port, DMA frame errors
+// tb_system_parity.sv : frame FIFO errors on every port, DMA frame errors
 // =============================================================================
 `timescale 1ps / 1ps
 `include "rdn_defs.vh"
@@ -55,12 +55,13 @@ module tb_system_parity;
   // ===========================================================================
   // RX: bits of the frame being written, once slots 0 and 1 are in.
   // TX: bits of the frame queued behind the one on the wire, mid-frame.
-  // A double-bit error is one bit in each of two samples, because two bits
-  // in one sample cancel in its parity bit.
+  // All flips go into slot 0, so one flip is corrected and two are an
+  // uncorrectable error of one sample.
   task automatic flip(input int port, input bit tx, input int bits);
     logic [2:0] write_ptr;
     logic [2:0] read_ptr;
     logic [1:0] index;
+    int         first;
     bit         found;
     found = 0;
     while (!found) begin
@@ -90,26 +91,27 @@ module tb_system_parity;
       if (tx) found = found && 3'(write_ptr - read_ptr) >= 2;
     end
     index = tx ? 2'(read_ptr + 1) : write_ptr[1:0];
+    first = $urandom_range(38);
     for (int b = 0; b < bits; b++) begin
       int bit_index;
-      bit_index = $urandom_range(32);
+      bit_index = b == 0 ? first : (first + 1 + $urandom_range(37)) % 39;
       case (port)
-        0: if (tx) dut.g_tdm[0].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-                       ~dut.g_tdm[0].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
-           else dut.g_tdm[0].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-                    ~dut.g_tdm[0].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
-        1: if (tx) dut.g_tdm[1].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-                       ~dut.g_tdm[1].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
-           else dut.g_tdm[1].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-                    ~dut.g_tdm[1].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
-        2: if (tx) dut.g_tdm[2].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-                       ~dut.g_tdm[2].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
-           else dut.g_tdm[2].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-                    ~dut.g_tdm[2].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
-        default: if (tx) dut.g_tdm[3].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-                             ~dut.g_tdm[3].u_tdm.u_tx_fifo.store_reg[{index, 4'(b)}][bit_index];
-                 else dut.g_tdm[3].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index] =
-                          ~dut.g_tdm[3].u_tdm.u_rx_fifo.store_reg[{index, 4'(b)}][bit_index];
+        0: if (tx) dut.g_tdm[0].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index] =
+                       ~dut.g_tdm[0].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index];
+           else dut.g_tdm[0].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index] =
+                    ~dut.g_tdm[0].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index];
+        1: if (tx) dut.g_tdm[1].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index] =
+                       ~dut.g_tdm[1].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index];
+           else dut.g_tdm[1].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index] =
+                    ~dut.g_tdm[1].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index];
+        2: if (tx) dut.g_tdm[2].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index] =
+                       ~dut.g_tdm[2].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index];
+           else dut.g_tdm[2].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index] =
+                    ~dut.g_tdm[2].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index];
+        default: if (tx) dut.g_tdm[3].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index] =
+                             ~dut.g_tdm[3].u_tdm.u_tx_fifo.store_reg[{index, 4'd0}][bit_index];
+                 else dut.g_tdm[3].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index] =
+                          ~dut.g_tdm[3].u_tdm.u_rx_fifo.store_reg[{index, 4'd0}][bit_index];
       endcase
     end
   endtask
@@ -126,14 +128,16 @@ module tb_system_parity;
     flip(port, tx, bits);
     wait_logs(16'h1 << source, 6 * FRAME_CYCLES, seen);
     check(seen, $sformatf("%s: never logged", what));
-    expect_log(source, 1, tx ? `RDN_TDM_SYND_TX_PAR : `RDN_TDM_SYND_RX_PAR, 0, 0, 1, 1);
+    if (bits == 1) expect_log(source, 0, tx ? `RDN_TDM_SYND_TX_CORR : `RDN_TDM_SYND_RX_CORR, 0, 0, 1, 1);
+    else expect_log(source, 1, tx ? `RDN_TDM_SYND_TX_PAR : `RDN_TDM_SYND_RX_PAR, 0, 0, 1, 1);
     read_valid(valid);
     check(valid == 16'h1 << source, $sformatf("%s: logs %04h valid", what, valid));
     apb_read(tdm_reg(port, `RDN_TDM_PAR_CNT), value);
     check(value == 1, $sformatf("%s: PAR_CNT %0d", what, value));
     apb_write(tdm_reg(port, `RDN_TDM_PAR_CNT), 32'hFFFF_FFFF);
     apb_read(tdm_reg(port, `RDN_TDM_STATUS), value);
-    check(value[tx ? `RDN_TDM_ST_TX_PAR : `RDN_TDM_ST_RX_PAR], $sformatf("%s: STATUS %08h", what, value));
+    if (bits == 1) check(value[`RDN_TDM_EVENTS] == 0, $sformatf("%s: STATUS %08h after a corrected frame", what, value));
+    else check(value[tx ? `RDN_TDM_ST_TX_PAR : `RDN_TDM_ST_RX_PAR], $sformatf("%s: STATUS %08h", what, value));
     apb_write(tdm_reg(port, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
     clear_errors();
     wait_cycles(3 * FRAME_CYCLES);

@@ -945,6 +945,7 @@ module tb_tdm_port;
     logic [31:0] value;
     int sync_cnt, ovf, unf, par;
     int mark;
+    int mark_corr;
 
     c_master = 1'b0;
     c_slots = 2;
@@ -1038,10 +1039,12 @@ module tb_tdm_port;
     end
     if (unf == 0 || unf != tx_silent - mark) begin errors++; $error("underflow count %0d, silent frames %0d", unf, tx_silent - mark); end
 
-    $display("%0t phase: RX parity", $time);
-    // RX parity: flip a stored bit of the frame behind the head while the sink waits
+    $display("%0t phase: RX single-bit errors", $time);
+    // RX single-bit errors: one flip in a data bit and one in a check bit of
+    // two samples of the frame behind the head; the frame is delivered as sent
     rx_ready_pct = 0;
     mark = err_uncorr_count;
+    mark_corr = err_count[`RDN_TDM_SYND_RX_CORR];
     codec_frames(3);
     do @(posedge clk); while (((gray_to_bin(dut.u_rx_fifo.wr_gray_rclk) - dut.u_rx_fifo.rd_bin_reg) & 7) < 2);
     begin
@@ -1050,16 +1053,45 @@ module tb_tdm_port;
       index = (int'(dut.u_rx_fifo.rd_bin_reg) + 1) % 4;
       pos = c_rx_map[0];
       dut.u_rx_fifo.store_reg[index*16+pos][7] = !dut.u_rx_fifo.store_reg[index*16+pos][7];
+      if (c_rx_ch - 1 != pos) begin
+        pos = c_rx_ch - 1;
+        dut.u_rx_fifo.store_reg[index*16+pos][35] = !dut.u_rx_fifo.store_reg[index*16+pos][35];
+      end
+    end
+    rx_ready_pct = 70;
+    codec_stream(4);
+    counters(sync_cnt, ovf, unf, par);
+    if (par != 1) begin errors++; $error("RX corrected frame not counted (%0d)", par); end
+    if (err_uncorr_count != mark || err_count[`RDN_TDM_SYND_RX_CORR] != mark_corr + 1) begin
+      errors++;
+      $error("RX corrected frame not logged once as correctable");
+    end
+
+    $display("%0t phase: RX uncorrectable", $time);
+    // RX double-bit error: two flips in one stored sample of the frame behind
+    // the head while the sink waits
+    rx_ready_pct = 0;
+    codec_frames(3);
+    do @(posedge clk); while (((gray_to_bin(dut.u_rx_fifo.wr_gray_rclk) - dut.u_rx_fifo.rd_bin_reg) & 7) < 2);
+    begin
+      int index;
+      int pos;
+      index = (int'(dut.u_rx_fifo.rd_bin_reg) + 1) % 4;
+      pos = c_rx_map[0];
+      dut.u_rx_fifo.store_reg[index*16+pos][7] = !dut.u_rx_fifo.store_reg[index*16+pos][7];
+      dut.u_rx_fifo.store_reg[index*16+pos][20] = !dut.u_rx_fifo.store_reg[index*16+pos][20];
     end
     rx_mute_pending = 1;
     rx_ready_pct = 70;
     codec_stream(4);
     counters(sync_cnt, ovf, unf, par);
-    if (rx_mute_pending != 0 || par != 1) begin errors++; $error("RX parity error not muted and counted (%0d)", par); end
-    if (err_uncorr_count != mark + 1) begin errors++; $error("RX parity error not logged as uncorrectable"); end
+    if (rx_mute_pending != 0 || par != 2) begin errors++; $error("RX double-bit error not muted and counted (%0d)", par); end
+    if (err_uncorr_count != mark + 1) begin errors++; $error("RX double-bit error not logged as uncorrectable"); end
 
-    $display("%0t phase: TX parity", $time);
-    // TX parity: flip a stored bit of a frame queued behind the head
+    $display("%0t phase: TX single-bit error", $time);
+    // TX single-bit error: one flip in a frame queued behind the head, which is
+    // sent as written
+    mark_corr = err_count[`RDN_TDM_SYND_TX_CORR];
     codec_frames(2);
     do @(posedge clk); while (((dut.u_tx_fifo.wr_bin_reg - dut.u_tx_fifo.rd_bin_reg) & 7) < 3);
     begin
@@ -1067,11 +1099,30 @@ module tb_tdm_port;
       index = (int'(dut.u_tx_fifo.rd_bin_reg) + 2) % 4;
       dut.u_tx_fifo.store_reg[index*16][3] = !dut.u_tx_fifo.store_reg[index*16][3];
     end
+    codec_stream(6);
+    counters(sync_cnt, ovf, unf, par);
+    if (par != 3) begin errors++; $error("TX corrected frame not counted (%0d)", par); end
+    if (err_uncorr_count != mark + 1 || err_count[`RDN_TDM_SYND_TX_CORR] != mark_corr + 1) begin
+      errors++;
+      $error("TX corrected frame not logged once as correctable");
+    end
+
+    $display("%0t phase: TX uncorrectable", $time);
+    // TX double-bit error: two flips in one sample of a frame queued behind
+    // the head
+    codec_frames(2);
+    do @(posedge clk); while (((dut.u_tx_fifo.wr_bin_reg - dut.u_tx_fifo.rd_bin_reg) & 7) < 3);
+    begin
+      int index;
+      index = (int'(dut.u_tx_fifo.rd_bin_reg) + 2) % 4;
+      dut.u_tx_fifo.store_reg[index*16][3] = !dut.u_tx_fifo.store_reg[index*16][3];
+      dut.u_tx_fifo.store_reg[index*16][33] = !dut.u_tx_fifo.store_reg[index*16][33];
+    end
     tx_mute_pending = 1;
     codec_stream(6);
     counters(sync_cnt, ovf, unf, par);
-    if (tx_mute_pending != 0 || par != 2) begin errors++; $error("TX parity error not muted and counted (%0d)", par); end
-    if (err_uncorr_count != mark + 2) begin errors++; $error("TX parity error not logged as uncorrectable"); end
+    if (tx_mute_pending != 0 || par != 4) begin errors++; $error("TX double-bit error not muted and counted (%0d)", par); end
+    if (err_uncorr_count != mark + 2) begin errors++; $error("TX double-bit error not logged as uncorrectable"); end
     reg_read(`RDN_TDM_STATUS, value);
     if (!value[`RDN_TDM_ST_RX_PAR] || !value[`RDN_TDM_ST_TX_PAR]) begin errors++; $error("parity status bits not set"); end
     if (irq_count == 0) begin errors++; $error("no interrupt raised"); end

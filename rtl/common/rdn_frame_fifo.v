@@ -7,14 +7,14 @@ module rdn_frame_fifo #(
     parameter FRAME_W = 2,
     parameter SLOTS   = 16,
     parameter SLOT_W  = 4,
-    parameter WIDTH   = 33
+    parameter DATA_W  = 32
 ) (
     // write side
     input  wire              wr_clk,
     input  wire              wr_rst_n,
     input  wire              wr_en,
     input  wire [SLOT_W-1:0] wr_slot,
-    input  wire [ WIDTH-1:0] wr_data,
+    input  wire [  DATA_W:0] wr_data,
     input  wire              wr_commit,
     output wire              wr_full,
 
@@ -22,20 +22,24 @@ module rdn_frame_fifo #(
     input  wire              rd_clk,
     input  wire              rd_rst_n,
     input  wire [SLOT_W-1:0] rd_slot,
-    output wire [ WIDTH-1:0] rd_data,
+    output wire [  DATA_W:0] rd_data,
     input  wire [ SLOTS-1:0] rd_check,
     output wire              rd_check_err,
+    output wire              rd_check_corr,
     output wire              rd_empty,
     input  wire              rd_release
 );
 
   localparam PTR_W = FRAME_W + 1;
   localparam ENTRIES = FRAMES * SLOTS;
+  localparam CHECK_W = 7;
+  localparam WORD_W = DATA_W + CHECK_W;
+  localparam SAMPLE_W = DATA_W + 1;
 
   // ===========================================================================
   // Storage
   // ===========================================================================
-  reg  [         WIDTH-1:0] store_reg                                     [0:ENTRIES-1];
+  reg  [        WORD_W-1:0] store_reg                                     [0:ENTRIES-1];
 
   reg  [         PTR_W-1:0] wr_bin_reg;
   reg  [         PTR_W-1:0] wr_gray_reg;
@@ -45,15 +49,27 @@ module rdn_frame_fifo #(
   wire [         PTR_W-1:0] wr_gray_rclk;
 
   wire [FRAME_W+SLOT_W-1:0] wr_index = {wr_bin_reg[FRAME_W-1:0], wr_slot};
-  wire [FRAME_W+SLOT_W-1:0] rd_index = {rd_bin_reg[FRAME_W-1:0], rd_slot};
+
+  // check bits of the sample written
+  wire [       CHECK_W-1:0] wr_check_calc;
+  wire                      wr_par_bad = ^wr_data;
+
+  rdn_secded7_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data (wr_data[DATA_W-1:0]),
+      .check(wr_check_calc)
+  );
+
+  // A sample that arrives with bad parity is stored with check bits 0 and 1
+  // inverted, so that it reads back as uncorrectable and its frame is muted.
+  wire [CHECK_W-1:0] wr_check = wr_check_calc ^ {{(CHECK_W - 2) {1'b0}}, wr_par_bad, wr_par_bad};
 
   always @(posedge wr_clk) begin
     if (wr_en && !wr_full) begin
-      store_reg[wr_index] <= wr_data;
+      store_reg[wr_index] <= {wr_check, wr_data[DATA_W-1:0]};
     end
   end
-
-  assign rd_data = store_reg[rd_index];
 
   // ===========================================================================
   // Write side frame counter
@@ -110,27 +126,45 @@ module rdn_frame_fifo #(
   assign rd_empty = (rd_gray_reg == wr_gray_rclk);
 
   // ===========================================================================
-  // Head frame parity
+  // Head frame check and correction
   // ===========================================================================
-  wire [SLOTS-1:0] slot_err;
+  // Every slot of the head frame is decoded at once, so the whole frame is
+  // judged before its first sample leaves, and a read only selects a slot.
+  wire [         SLOTS-1:0] slot_err;
+  wire [         SLOTS-1:0] slot_corr;
+  wire [SLOTS*SAMPLE_W-1:0] head_samples;
 
   genvar slot_index;
   generate
     for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin : g_check
       wire [FRAME_W+SLOT_W-1:0] check_index = {rd_bin_reg[FRAME_W-1:0], slot_index[SLOT_W-1:0]};
-      wire                      check_parity;
+      wire [        WORD_W-1:0] check_word = store_reg[check_index];
+      wire [        DATA_W-1:0] fixed_data;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [       CHECK_W-1:0] syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire                      err_single;
+      wire                      err_double;
 
-      rdn_parity #(
-          .WIDTH(WIDTH)
-      ) u_parity (
-          .data  (store_reg[check_index]),
-          .parity(check_parity)
+      rdn_secded7_dec #(
+          .DATA_W(DATA_W)
+      ) u_dec (
+          .data          (check_word[DATA_W-1:0]),
+          .check         (check_word[WORD_W-1:DATA_W]),
+          .data_corrected(fixed_data),
+          .syndrome      (syndrome),
+          .err_single    (err_single),
+          .err_double    (err_double)
       );
 
-      assign slot_err[slot_index] = rd_check[slot_index] & check_parity;
+      assign head_samples[slot_index*SAMPLE_W+:SAMPLE_W] = {^fixed_data, fixed_data};
+      assign slot_err[slot_index] = rd_check[slot_index] & err_double;
+      assign slot_corr[slot_index] = rd_check[slot_index] & err_single;
     end
   endgenerate
 
-  assign rd_check_err = |slot_err;
+  assign rd_data       = head_samples[rd_slot*SAMPLE_W+:SAMPLE_W];
+  assign rd_check_err  = |slot_err;
+  assign rd_check_corr = |slot_corr && !rd_check_err;
 
 endmodule

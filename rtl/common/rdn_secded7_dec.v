@@ -16,7 +16,7 @@ module rdn_secded7_dec #(
   localparam CHECK_W = 7;
 
   // same column order as the encoder
-  function [CHECK_W-1:0] hsiao_column;
+  function [CHECK_W-1:0] code_column;
     input integer index;
     integer value;
     integer found;
@@ -24,7 +24,7 @@ module rdn_secded7_dec #(
     integer ones;
     integer bit_index;
     begin
-      hsiao_column = {CHECK_W{1'b0}};
+      code_column = {CHECK_W{1'b0}};
       found        = 0;
       for (weight = 3; weight <= 5; weight = weight + 2) begin
         for (value = 0; value < 128; value = value + 1) begin
@@ -33,7 +33,7 @@ module rdn_secded7_dec #(
             ones = ones + ((value >> bit_index) & 1);
           end
           if (ones == weight) begin
-            if (found == index) hsiao_column = value[CHECK_W-1:0];
+            if (found == index) code_column = value[CHECK_W-1:0];
             found = found + 1;
           end
         end
@@ -59,7 +59,7 @@ module rdn_secded7_dec #(
   genvar column;
   generate
     for (column = 0; column < DATA_W; column = column + 1) begin : g_flip
-      localparam [CHECK_W-1:0] COLUMN = hsiao_column(column);
+      localparam [CHECK_W-1:0] COLUMN = code_column(column);
       assign flip[column] = (syndrome == COLUMN);
     end
   endgenerate

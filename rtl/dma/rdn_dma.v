@@ -200,6 +200,7 @@ module rdn_dma #(
   wire [7:0] mover_req_mask;
   wire mover_rsp_valid;
   wire data_err_event;
+  wire data_fix_event;
   wire [31:0] data_err_addr;
 
   rdn_dma_mover u_mover (
@@ -264,6 +265,7 @@ module rdn_dma #(
       .dma_b_id      (dma_b_id),
       .dma_b_resp    (dma_b_resp),
       .data_err_event(data_err_event),
+      .data_fix_event(data_fix_event),
       .data_err_addr (data_err_addr)
   );
 
@@ -584,6 +586,7 @@ module rdn_dma #(
   reg [3:0] refuse_chan_reg;
   wire axi_err_logged = ret_valid && ret_axi_err && !resetting_reg[ret_chan];
   wire data_err_logged = data_err_event && !(ret_valid && ret_axi_err);
+  wire data_fix_logged = data_fix_event && !(ret_valid && ret_axi_err);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -723,9 +726,15 @@ module rdn_dma #(
         err_synd   <= `RDN_DMA_SYND_DATA;
         err_addr   <= data_err_addr;
       end
+      if (data_fix_logged) begin
+        err_valid  <= 1'b1;
+        err_uncorr <= 1'b0;
+        err_synd   <= `RDN_DMA_SYND_CORR;
+        err_addr   <= data_err_addr;
+      end
 
       // a refused CH_CTRL write waits for a cycle with no other event
-      if (refuse_pend_reg && !axi_err_logged && !data_err_logged) begin
+      if (refuse_pend_reg && !axi_err_logged && !data_err_logged && !data_fix_logged) begin
         refuse_pend_reg <= 1'b0;
         err_valid       <= 1'b1;
         err_uncorr      <= 1'b0;

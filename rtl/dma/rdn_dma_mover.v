@@ -76,19 +76,22 @@ module rdn_dma_mover (
     input  wire [  1:0] dma_b_id,
     input  wire [  1:0] dma_b_resp,
 
-    // data error event
+    // data error and corrected frame events
     output reg        data_err_event,
+    output reg        data_fix_event,
     output reg [31:0] data_err_addr
 );
 
   localparam ENTRIES = 4;
   localparam SAMPLES = 16;
   localparam TAG_DEPTH = 8;
+  localparam CHECK_W = 7;
+  localparam WORD_W = 32 + CHECK_W;
 
   // ===========================================================================
   // Entries
   // ===========================================================================
-  reg  [       32:0] buf_reg                                         [0:ENTRIES*SAMPLES-1];
+  reg  [ WORD_W-1:0] buf_reg                                         [0:ENTRIES*SAMPLES-1];
   reg  [        3:0] chan_reg                                        [        0:ENTRIES-1];
   reg  [        1:0] src_reg                                         [        0:ENTRIES-1];
   reg  [        1:0] dst_reg                                         [        0:ENTRIES-1];
@@ -219,18 +222,53 @@ module rdn_dma_mover (
   wire w_wait_rest = drain_split && (w_beat_reg > drain_first_len[3:0]) &&
       !(aw_rest_reg && !dma_aw_valid);
 
-  // parity of the whole frame before its first sample leaves
-  reg [SAMPLES-1:0] drain_par;
-  integer sample_index;
+  // Every sample of the drain entry is decoded at once, so the whole frame is
+  // judged before its first sample leaves, and a read only selects a sample.
+  wire [SAMPLES-1:0] drain_uncorr;
+  wire [SAMPLES-1:0] drain_fixed;
+  wire [SAMPLES*33-1:0] drain_words;
+  reg [SAMPLES-1:0] drain_in_frame;
+  integer frame_index;
+
   always @(*) begin
-    for (sample_index = 0; sample_index < SAMPLES; sample_index = sample_index + 1) begin
-      drain_par[sample_index] = (sample_index <= count_reg[drain_entry]) &&
-          (^buf_reg[drain_entry*SAMPLES+sample_index]);
+    for (frame_index = 0; frame_index < SAMPLES; frame_index = frame_index + 1) begin
+      drain_in_frame[frame_index] = (frame_index <= count_reg[drain_entry]);
     end
   end
 
-  wire drain_par_err = |drain_par && !silent_reg[drain_entry];
-  wire [32:0] drain_sample = buf_reg[drain_entry*SAMPLES+drain_index_reg];
+  genvar sample_index;
+  generate
+    for (
+        sample_index = 0; sample_index < SAMPLES; sample_index = sample_index + 1
+    ) begin : g_drain_check
+      wire [ WORD_W-1:0] stored = buf_reg[drain_entry*SAMPLES+sample_index];
+      wire [       31:0] fixed_data;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CHECK_W-1:0] syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire               err_single;
+      wire               err_double;
+
+      rdn_secded7_dec #(
+          .DATA_W(32)
+      ) u_dec (
+          .data          (stored[31:0]),
+          .check         (stored[WORD_W-1:32]),
+          .data_corrected(fixed_data),
+          .syndrome      (syndrome),
+          .err_single    (err_single),
+          .err_double    (err_double)
+      );
+
+      assign drain_uncorr[sample_index] = drain_in_frame[sample_index] && err_double;
+      assign drain_fixed[sample_index] = drain_in_frame[sample_index] && err_single;
+      assign drain_words[sample_index*33+:33] = {^fixed_data, fixed_data};
+    end
+  endgenerate
+
+  wire drain_par_err = |drain_uncorr && !silent_reg[drain_entry];
+  wire drain_corr = |drain_fixed && !silent_reg[drain_entry];
+  wire [32:0] drain_sample = drain_words[drain_index_reg*33+:33];
   wire drain_zero = drain_mute_reg || silent_reg[drain_entry];
   wire [31:0] drain_value = drain_zero ? 32'd0 : drain_sample[31:0];
   wire drain_par_bit = drain_zero ? 1'b0 : drain_sample[32];
@@ -332,6 +370,45 @@ module rdn_dma_mover (
     end
   end
 
+  // ===========================================================================
+  // Frame buffer check bits
+  // ===========================================================================
+  wire [  CHECK_W-1:0] ep_check_calc;
+  wire [  CHECK_W-1:0] rsp_check;
+  wire [4*CHECK_W-1:0] r_check;
+  wire [         31:0] ep_word = s_ep_data[fill_ep*32+:32];
+  wire                 ep_par_bad = s_ep_par[fill_ep] ^ (^ep_word);
+
+  // An endpoint sample with bad parity is stored with check bits 0 and 1
+  // inverted, so that it reads back as uncorrectable and its frame is muted.
+  wire [  CHECK_W-1:0] ep_check = ep_check_calc ^ {{(CHECK_W - 2) {1'b0}}, ep_par_bad, ep_par_bad};
+
+  rdn_secded7_enc #(
+      .DATA_W(32)
+  ) u_ep_enc (
+      .data (ep_word),
+      .check(ep_check_calc)
+  );
+
+  rdn_secded7_enc #(
+      .DATA_W(32)
+  ) u_rsp_enc (
+      .data (rsp_word),
+      .check(rsp_check)
+  );
+
+  genvar r_index;
+  generate
+    for (r_index = 0; r_index < 4; r_index = r_index + 1) begin : g_r_enc
+      rdn_secded7_enc #(
+          .DATA_W(32)
+      ) u_enc (
+          .data (dma_r_data[r_index*32+:32]),
+          .check(r_check[r_index*CHECK_W+:CHECK_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_ptr_reg   <= 3'd0;
@@ -371,6 +448,7 @@ module rdn_dma_mover (
       ret_axi_err     <= 1'b0;
       ret_data_err    <= 1'b0;
       data_err_event  <= 1'b0;
+      data_fix_event  <= 1'b0;
       data_err_addr   <= 32'd0;
       for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
         r_beat_reg[entry_index] <= 4'd0;
@@ -384,6 +462,7 @@ module rdn_dma_mover (
     end else begin
       ret_valid      <= 1'b0;
       data_err_event <= 1'b0;
+      data_fix_event <= 1'b0;
 
       // allocate
       if (job_take) begin
@@ -407,9 +486,7 @@ module rdn_dma_mover (
       // fill from an endpoint, counting samples against the frame width
       if (fill_ep_take) begin
         if (!fill_flush_reg && (fill_index_reg <= count_reg[fill_entry])) begin
-          buf_reg[fill_entry*SAMPLES+fill_index_reg] <= {
-            s_ep_par[fill_ep], s_ep_data[fill_ep*32+:32]
-          };
+          buf_reg[fill_entry*SAMPLES+fill_index_reg] <= {ep_check, ep_word};
         end
         if ((fill_ep_last && (fill_index_reg != count_reg[fill_entry])) ||
             (!fill_ep_last && (fill_index_reg == count_reg[fill_entry]))) begin
@@ -460,7 +537,7 @@ module rdn_dma_mover (
       // DMEM read responses
       if (mem_rsp_valid) begin
         tag_rd_reg                           <= tag_rd_reg + 4'd1;
-        buf_reg[rsp_entry*SAMPLES+rsp_index] <= {^rsp_word, rsp_word};
+        buf_reg[rsp_entry*SAMPLES+rsp_index] <= {rsp_check, rsp_word};
         if (mem_rsp_err == `RDN_DMEM_ERR_UNCORR) data_err_reg[rsp_entry] <= 1'b1;
         if (rsp_index == count_reg[rsp_entry]) filled_reg[rsp_entry] <= 1'b1;
       end
@@ -472,7 +549,7 @@ module rdn_dma_mover (
             buf_reg[{
               dma_r_id, r_pick[lane][3:0]
             }] <= {
-              ^dma_r_data[lane*32+:32], dma_r_data[lane*32+:32]
+              r_check[lane*CHECK_W+:CHECK_W], dma_r_data[lane*32+:32]
             };
           end
         end
@@ -496,6 +573,9 @@ module rdn_dma_mover (
           data_err_reg[drain_entry] <= 1'b1;
           data_err_event            <= 1'b1;
           data_err_addr             <= dst_addr_reg[drain_entry];
+        end else if (drain_corr && !axi_err_reg[drain_entry]) begin
+          data_fix_event <= 1'b1;
+          data_err_addr  <= dst_addr_reg[drain_entry];
         end
       end
 
@@ -636,7 +716,7 @@ module rdn_dma_mover (
                          count_reg[drain_entry]);
       if (w_pick[4]) begin
         dma_w_data[w_lane*32+:32] = (drain_mute_reg || silent_reg[drain_entry]) ? 32'd0 :
-            buf_reg[{drain_entry, w_pick[3:0]}][31:0];
+            drain_words[w_pick[3:0]*33+:32];
         dma_w_strb[w_lane*4+:4] = out_kill_reg ? 4'h0 : 4'hF;
       end
     end

@@ -77,5 +77,6 @@
 `define RDN_DMA_SYND_DATA      8'h01
 `define RDN_DMA_SYND_AXI       8'h02
 `define RDN_DMA_SYND_EP        8'h03
+`define RDN_DMA_SYND_CORR      8'h04
 
 `endif

@@ -71,6 +71,8 @@
 // =============================================================================
 `define RDN_TDM_SYND_RX_PAR    8'h01
 `define RDN_TDM_SYND_TX_PAR    8'h02
+`define RDN_TDM_SYND_RX_CORR   8'h03
+`define RDN_TDM_SYND_TX_CORR   8'h04
 `define RDN_TDM_SYND_RX_OVF    8'h10
 `define RDN_TDM_SYND_TX_UNF    8'h11
 `define RDN_TDM_SYND_SYNC_ERR  8'h20

@@ -48,6 +48,7 @@ module rdn_tdm_core #(
     input  wire [32:0] rx_rd_data,
     output reg  [15:0] rx_rd_check,
     input  wire        rx_rd_err,
+    input  wire        rx_rd_corr,
     input  wire        rx_empty,
     output reg         rx_release,
 
@@ -78,6 +79,7 @@ module rdn_tdm_core #(
     input wire ev_rx_ovf,
     input wire ev_tx_unf,
     input wire ev_tx_par,
+    input wire ev_tx_corr,
     input wire serial_locked,
     input wire serial_alive,
 
@@ -297,6 +299,7 @@ module rdn_tdm_core #(
   wire       rx_keep = !rx_mute_reg && rx_rd_check[rx_pos_reg];
   wire       rx_start = !rx_send_reg && !rx_release && !rx_empty;
   reg        rx_par_event;
+  reg        rx_corr_event;
 
   assign rx_rd_slot = rx_pos_reg;
 
@@ -306,25 +309,28 @@ module rdn_tdm_core #(
 
   always @(posedge clk) begin
     if (!rx_rst_n) begin
-      rx_pos_reg   <= 4'd0;
-      rx_send_reg  <= 1'b0;
-      rx_mute_reg  <= 1'b0;
-      rx_release   <= 1'b0;
-      rx_par_event <= 1'b0;
-      m_rx_valid   <= 1'b0;
-      m_rx_data    <= 32'd0;
-      m_rx_par     <= 1'b0;
-      m_rx_last    <= 1'b0;
+      rx_pos_reg    <= 4'd0;
+      rx_send_reg   <= 1'b0;
+      rx_mute_reg   <= 1'b0;
+      rx_release    <= 1'b0;
+      rx_par_event  <= 1'b0;
+      rx_corr_event <= 1'b0;
+      m_rx_valid    <= 1'b0;
+      m_rx_data     <= 32'd0;
+      m_rx_par      <= 1'b0;
+      m_rx_last     <= 1'b0;
     end else begin
-      rx_release   <= 1'b0;
-      rx_par_event <= 1'b0;
+      rx_release    <= 1'b0;
+      rx_par_event  <= 1'b0;
+      rx_corr_event <= 1'b0;
 
       // check the whole head frame before its first sample leaves
       if (rx_start) begin
-        rx_send_reg  <= 1'b1;
-        rx_pos_reg   <= 4'd0;
-        rx_mute_reg  <= rx_rd_err;
-        rx_par_event <= rx_rd_err;
+        rx_send_reg   <= 1'b1;
+        rx_pos_reg    <= 4'd0;
+        rx_mute_reg   <= rx_rd_err;
+        rx_par_event  <= rx_rd_err;
+        rx_corr_event <= rx_rd_corr;
       end
 
       if (rx_load) begin
@@ -503,6 +509,9 @@ module rdn_tdm_core #(
     ev_sync_err
   };
 
+  // frames with a storage error, corrected or muted, in both directions
+  wire [1:0] store_events = {1'b0, rx_par_event || rx_corr_event} + {1'b0, ev_tx_par || ev_tx_corr};
+
   wire [7:0] sticky_clear = (write_ok && is_status) ? (rb_wdata[15:8] & wmask[15:8]) : 8'd0;
   wire cnt_clear = write_ok;
 
@@ -550,7 +559,7 @@ module rdn_tdm_core #(
       if (cnt_clear && is_par_cnt) begin
         par_cnt_reg <= 16'd0;
       end else begin
-        par_cnt_reg <= bump(par_cnt_reg, {1'b0, rx_par_event} + {1'b0, ev_tx_par});
+        par_cnt_reg <= bump(par_cnt_reg, store_events);
       end
       if (cnt_clear && is_rx_frames) begin
         rx_frames_reg <= 32'd0;
@@ -560,13 +569,17 @@ module rdn_tdm_core #(
 
       irq        <= |(events & irq_en_reg[`RDN_TDM_EVENTS]);
 
-      err_valid  <= |events;
+      err_valid  <= |events || rx_corr_event || ev_tx_corr;
       err_uncorr <= rx_par_event || ev_tx_par;
       err_addr   <= time_reg;
       if (rx_par_event) begin
         err_synd <= `RDN_TDM_SYND_RX_PAR;
       end else if (ev_tx_par) begin
         err_synd <= `RDN_TDM_SYND_TX_PAR;
+      end else if (rx_corr_event) begin
+        err_synd <= `RDN_TDM_SYND_RX_CORR;
+      end else if (ev_tx_corr) begin
+        err_synd <= `RDN_TDM_SYND_TX_CORR;
       end else if (ev_rx_ovf) begin
         err_synd <= `RDN_TDM_SYND_RX_OVF;
       end else if (ev_tx_unf) begin

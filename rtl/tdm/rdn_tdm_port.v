@@ -82,6 +82,7 @@ module rdn_tdm_port #(
   wire [32:0] rx_rd_data;
   wire [15:0] rx_rd_check;
   wire        rx_rd_err;
+  wire        rx_rd_corr;
   wire        rx_empty;
   wire        rx_release;
   wire        tx_wr_en;
@@ -95,6 +96,7 @@ module rdn_tdm_port #(
   wire        ev_rx_ovf;
   wire        ev_tx_unf;
   wire        ev_tx_par;
+  wire        ev_tx_corr;
   wire        serial_locked;
   wire        serial_alive;
   wire        core_frame_event;
@@ -133,6 +135,7 @@ module rdn_tdm_port #(
       .rx_rd_data      (rx_rd_data),
       .rx_rd_check     (rx_rd_check),
       .rx_rd_err       (rx_rd_err),
+      .rx_rd_corr      (rx_rd_corr),
       .rx_empty        (rx_empty),
       .rx_release      (rx_release),
       .tx_wr_en        (tx_wr_en),
@@ -155,6 +158,7 @@ module rdn_tdm_port #(
       .ev_rx_ovf       (ev_rx_ovf),
       .ev_tx_unf       (ev_tx_unf),
       .ev_tx_par       (ev_tx_par),
+      .ev_tx_corr      (ev_tx_corr),
       .serial_locked   (serial_locked),
       .serial_alive    (serial_alive),
       .frame_event     (core_frame_event),
@@ -292,6 +296,7 @@ module rdn_tdm_port #(
   wire [32:0] tx_rd_data;
   wire [15:0] tx_rd_check;
   wire        tx_rd_err;
+  wire        tx_rd_corr;
   wire        tx_empty;
   wire        tx_release;
   wire        frame_pulse;
@@ -299,6 +304,7 @@ module rdn_tdm_port #(
   wire        rx_ovf_pulse;
   wire        tx_unf_pulse;
   wire        tx_par_pulse;
+  wire        tx_corr_pulse;
   wire        locked;
   wire        alive_toggle;
   wire        fsync_out;
@@ -332,6 +338,7 @@ module rdn_tdm_port #(
       .tx_rd_data      (tx_rd_data),
       .tx_rd_check     (tx_rd_check),
       .tx_rd_err       (tx_rd_err),
+      .tx_rd_corr      (tx_rd_corr),
       .tx_empty        (tx_empty),
       .tx_release      (tx_release),
       .frame_pulse     (frame_pulse),
@@ -339,6 +346,7 @@ module rdn_tdm_port #(
       .rx_ovf_pulse    (rx_ovf_pulse),
       .tx_unf_pulse    (tx_unf_pulse),
       .tx_par_pulse    (tx_par_pulse),
+      .tx_corr_pulse   (tx_corr_pulse),
       .locked          (locked),
       .alive_toggle    (alive_toggle)
   );
@@ -361,23 +369,24 @@ module rdn_tdm_port #(
       .FRAME_W(FIFO_FW),
       .SLOTS  (16),
       .SLOT_W (4),
-      .WIDTH  (33)
+      .DATA_W (32)
   ) u_rx_fifo (
-      .wr_clk      (sclk),
-      .wr_rst_n    (srst_n),
-      .wr_en       (rx_wr_en),
-      .wr_slot     (rx_wr_slot),
-      .wr_data     (rx_wr_data),
-      .wr_commit   (rx_commit),
-      .wr_full     (rx_full),
-      .rd_clk      (clk),
-      .rd_rst_n    (fifo_rst_n),
-      .rd_slot     (rx_rd_slot),
-      .rd_data     (rx_rd_data),
-      .rd_check    (rx_rd_check),
-      .rd_check_err(rx_rd_err),
-      .rd_empty    (rx_empty),
-      .rd_release  (rx_release)
+      .wr_clk       (sclk),
+      .wr_rst_n     (srst_n),
+      .wr_en        (rx_wr_en),
+      .wr_slot      (rx_wr_slot),
+      .wr_data      (rx_wr_data),
+      .wr_commit    (rx_commit),
+      .wr_full      (rx_full),
+      .rd_clk       (clk),
+      .rd_rst_n     (fifo_rst_n),
+      .rd_slot      (rx_rd_slot),
+      .rd_data      (rx_rd_data),
+      .rd_check     (rx_rd_check),
+      .rd_check_err (rx_rd_err),
+      .rd_check_corr(rx_rd_corr),
+      .rd_empty     (rx_empty),
+      .rd_release   (rx_release)
   );
 
   rdn_frame_fifo #(
@@ -385,23 +394,24 @@ module rdn_tdm_port #(
       .FRAME_W(FIFO_FW),
       .SLOTS  (16),
       .SLOT_W (4),
-      .WIDTH  (33)
+      .DATA_W (32)
   ) u_tx_fifo (
-      .wr_clk      (clk),
-      .wr_rst_n    (fifo_rst_n),
-      .wr_en       (tx_wr_en),
-      .wr_slot     (tx_wr_slot),
-      .wr_data     (tx_wr_data),
-      .wr_commit   (tx_commit),
-      .wr_full     (tx_full),
-      .rd_clk      (sclk),
-      .rd_rst_n    (srst_n),
-      .rd_slot     (tx_rd_slot),
-      .rd_data     (tx_rd_data),
-      .rd_check    (tx_rd_check),
-      .rd_check_err(tx_rd_err),
-      .rd_empty    (tx_empty),
-      .rd_release  (tx_release)
+      .wr_clk       (clk),
+      .wr_rst_n     (fifo_rst_n),
+      .wr_en        (tx_wr_en),
+      .wr_slot      (tx_wr_slot),
+      .wr_data      (tx_wr_data),
+      .wr_commit    (tx_commit),
+      .wr_full      (tx_full),
+      .rd_clk       (sclk),
+      .rd_rst_n     (srst_n),
+      .rd_slot      (tx_rd_slot),
+      .rd_data      (tx_rd_data),
+      .rd_check     (tx_rd_check),
+      .rd_check_err (tx_rd_err),
+      .rd_check_corr(tx_rd_corr),
+      .rd_empty     (tx_empty),
+      .rd_release   (tx_release)
   );
 
   // ===========================================================================
@@ -450,6 +460,15 @@ module rdn_tdm_port #(
       .dst_clk  (clk),
       .dst_rst_n(rst_n),
       .dst_pulse(ev_tx_par)
+  );
+
+  rdn_pulse_sync u_corr_sync (
+      .src_clk  (sclk),
+      .src_rst_n(srst_n),
+      .src_pulse(tx_corr_pulse),
+      .dst_clk  (clk),
+      .dst_rst_n(rst_n),
+      .dst_pulse(ev_tx_corr)
   );
 
   rdn_sync #(

@@ -37,11 +37,12 @@ module rdn_tdm_serial (
     // TX FIFO read side
     output wire [ 3:0] tx_rd_slot,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the parity bit is checked over the whole frame through tx_rd_err
+    // the whole frame is checked through tx_rd_err and tx_rd_corr
     input  wire [32:0] tx_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [15:0] tx_rd_check,
     input  wire        tx_rd_err,
+    input  wire        tx_rd_corr,
     input  wire        tx_empty,
     output reg         tx_release,
 
@@ -51,6 +52,7 @@ module rdn_tdm_serial (
     output reg  rx_ovf_pulse,
     output reg  tx_unf_pulse,
     output reg  tx_par_pulse,
+    output reg  tx_corr_pulse,
     output wire locked,
     output reg  alive_toggle
 );
@@ -257,20 +259,23 @@ module rdn_tdm_serial (
       tx_held_reg  <= 1'b0;
       tx_word_reg  <= 32'd0;
       tx_oe_reg    <= 1'b0;
-      tx_release   <= 1'b0;
-      tx_unf_pulse <= 1'b0;
-      tx_par_pulse <= 1'b0;
+      tx_release    <= 1'b0;
+      tx_unf_pulse  <= 1'b0;
+      tx_par_pulse  <= 1'b0;
+      tx_corr_pulse <= 1'b0;
     end else begin
       tx_on_reg    <= tx_on_next;
       tx_live_reg  <= tx_live_next;
       tx_bad_reg   <= tx_bad_next;
-      tx_release   <= 1'b0;
-      tx_unf_pulse <= 1'b0;
-      tx_par_pulse <= 1'b0;
+      tx_release    <= 1'b0;
+      tx_unf_pulse  <= 1'b0;
+      tx_par_pulse  <= 1'b0;
+      tx_corr_pulse <= 1'b0;
 
       if (tx_frame_start) begin
-        tx_unf_pulse <= tx_enabled && passing_next && tx_empty;
-        tx_par_pulse <= passing_next && !tx_empty && tx_rd_err;
+        tx_unf_pulse  <= tx_enabled && passing_next && tx_empty;
+        tx_par_pulse  <= passing_next && !tx_empty && tx_rd_err;
+        tx_corr_pulse <= passing_next && !tx_empty && tx_rd_corr;
       end
 
       if (tx_slot_start) begin

@@ -386,6 +386,8 @@
 /* syndromes on RDN_ERR_TDM(port) */
 #define RDN_TDM_SYND_RX_PAR                 0x01u
 #define RDN_TDM_SYND_TX_PAR                 0x02u
+#define RDN_TDM_SYND_RX_CORR                0x03u
+#define RDN_TDM_SYND_TX_CORR                0x04u
 #define RDN_TDM_SYND_RX_OVF                 0x10u
 #define RDN_TDM_SYND_TX_UNF                 0x11u
 #define RDN_TDM_SYND_SYNC_ERR               0x20u
@@ -457,6 +459,7 @@
 #define RDN_DMA_SYND_DATA                   0x01u
 #define RDN_DMA_SYND_AXI                    0x02u
 #define RDN_DMA_SYND_EP                     0x03u
+#define RDN_DMA_SYND_CORR                   0x04u
 
 /* =============================================================================
  * Sample-rate converter window

@@ -19,7 +19,7 @@ smtbmc yices
 
 [script]
 read_rtlil rdn_step_delay.il
-read_slang -D FORMAL fifo_formal.sv rdn_sync_skew.sv rdn_frame_fifo.v rdn_parity.v
+read_slang -D FORMAL fifo_formal.sv rdn_sync_skew.sv rdn_frame_fifo.v rdn_secded7_enc.v rdn_secded7_dec.v
 prep -top fifo_formal
 
 [files]
@@ -27,4 +27,5 @@ rdn_step_delay.il
 fifo_formal.sv
 rdn_sync_skew.sv
 ../../../rtl/common/rdn_frame_fifo.v
-../../../rtl/common/rdn_parity.v
+../../../rtl/common/rdn_secded7_enc.v
+../../../rtl/common/rdn_secded7_dec.v

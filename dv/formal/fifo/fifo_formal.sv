@@ -13,7 +13,9 @@ module fifo_formal (
 
   localparam FRAMES = 4;
   localparam FRAME_W = 2;
-  localparam WIDTH = 4;
+  localparam DATA_W = 3;
+  localparam WIDTH = DATA_W + 1;
+  localparam WORD_W = DATA_W + 7;
 
   // ===========================================================================
   // Resets
@@ -75,6 +77,7 @@ module fifo_formal (
   wire       rd_empty;
   wire [WIDTH-1:0] rd_data;
   wire       rd_check_err;
+  wire       rd_check_corr;
   wire       rd_take = rd_go && !rd_empty;
   wire       rd_release = rd_take && rd_slot_reg;
   wire [2:0] rd_expected = rd_slot_reg ? ~rd_seq_reg : rd_seq_reg;
@@ -92,7 +95,8 @@ module fifo_formal (
   always @(posedge rd_clk) begin
     if (rd_rst_n && rd_take) begin
       read_in_order : assert (rd_data[2:0] == rd_expected);
-      read_parity : assert (!rd_check_err);
+      read_clean : assert (!rd_check_err && !rd_check_corr);
+      read_parity : assert (^rd_data == 1'b0);
     end
   end
 
@@ -127,13 +131,10 @@ module fifo_formal (
   wire [2:0] wr_seen1 = gray_to_bin(u_fifo.u_wr_sync.stage_reg[1]);
   wire [2:0] wr_before = gray_to_bin(u_fifo.u_wr_sync.d_before);
 
-  // frame contents expected in storage entry {frame, slot}
-  function automatic [WIDTH-1:0] sample(input [2:0] seq, input slot);
-    reg [2:0] value;
-    begin
-      value  = slot ? ~seq : seq;
-      sample = {^value, value};
-    end
+  // frame contents expected in storage entry {frame, slot}, with the check
+  // bits of the encoder
+  function automatic [DATA_W-1:0] value_of(input [2:0] seq, input slot);
+    value_of = slot ? ~seq : seq;
   endfunction
 
   genvar frame;
@@ -145,14 +146,32 @@ module fifo_formal (
       wire [2:0] seq = rd_bin + {1'b0, ahead};
       wire       committed = (seq - rd_bin) < written;
       wire       open_slot0 = wr_busy_reg && wr_slot_reg && (seq == wr_bin);
+      wire [6:0] check0;
+      wire [6:0] check1;
+      wire [WORD_W-1:0] word0 = {check0, value_of(seq, 1'b0)};
+      wire [WORD_W-1:0] word1 = {check1, value_of(seq, 1'b1)};
+
+      rdn_secded7_enc #(
+          .DATA_W(DATA_W)
+      ) u_expect0 (
+          .data (value_of(seq, 1'b0)),
+          .check(check0)
+      );
+
+      rdn_secded7_enc #(
+          .DATA_W(DATA_W)
+      ) u_expect1 (
+          .data (value_of(seq, 1'b1)),
+          .check(check1)
+      );
 
       always @(*) begin
         if (both_running) begin
           if (committed) begin
-            frame_slot0 : assert (u_fifo.store_reg[frame*2] == sample(seq, 1'b0));
-            frame_slot1 : assert (u_fifo.store_reg[frame*2+1] == sample(seq, 1'b1));
+            frame_slot0 : assert (u_fifo.store_reg[frame*2] == word0);
+            frame_slot1 : assert (u_fifo.store_reg[frame*2+1] == word1);
           end
-          if (open_slot0) open_slot0_kept : assert (u_fifo.store_reg[frame*2] == sample(seq, 1'b0));
+          if (open_slot0) open_slot0_kept : assert (u_fifo.store_reg[frame*2] == word0);
         end
       end
     end
@@ -234,23 +253,24 @@ module fifo_formal (
       .FRAME_W(FRAME_W),
       .SLOTS  (2),
       .SLOT_W (1),
-      .WIDTH  (WIDTH)
+      .DATA_W (DATA_W)
   ) u_fifo (
-      .wr_clk      (wr_clk),
-      .wr_rst_n    (wr_rst_n),
-      .wr_en       (wr_en),
-      .wr_slot     (wr_slot_reg),
-      .wr_data     ({^wr_value, wr_value}),
-      .wr_commit   (wr_commit),
-      .wr_full     (wr_full),
-      .rd_clk      (rd_clk),
-      .rd_rst_n    (rd_rst_n),
-      .rd_slot     (rd_slot_reg),
-      .rd_data     (rd_data),
-      .rd_check    (2'b11),
-      .rd_check_err(rd_check_err),
-      .rd_empty    (rd_empty),
-      .rd_release  (rd_release)
+      .wr_clk       (wr_clk),
+      .wr_rst_n     (wr_rst_n),
+      .wr_en        (wr_en),
+      .wr_slot      (wr_slot_reg),
+      .wr_data      ({^wr_value, wr_value}),
+      .wr_commit    (wr_commit),
+      .wr_full      (wr_full),
+      .rd_clk       (rd_clk),
+      .rd_rst_n     (rd_rst_n),
+      .rd_slot      (rd_slot_reg),
+      .rd_data      (rd_data),
+      .rd_check     (2'b11),
+      .rd_check_err (rd_check_err),
+      .rd_check_corr(rd_check_corr),
+      .rd_empty     (rd_empty),
+      .rd_release   (rd_release)
   );
 
 endmodule

@@ -6,22 +6,26 @@ module rdn_frame_fifo_props_sva #(
     parameter int FRAMES = 4,
     parameter int SLOTS  = 16,
     parameter int SLOT_W = 4,
-    parameter int WIDTH  = 33
+    parameter int DATA_W = 32
 ) (
     input logic              wr_clk,
     input logic              wr_rst_n,
     input logic              wr_en,
     input logic [SLOT_W-1:0] wr_slot,
-    input logic [ WIDTH-1:0] wr_data,
+    input logic [  DATA_W:0] wr_data,
     input logic              wr_commit,
     input logic              wr_full,
     input logic              rd_clk,
     input logic              rd_rst_n,
     input logic [SLOT_W-1:0] rd_slot,
-    input logic [ WIDTH-1:0] rd_data,
+    input logic [  DATA_W:0] rd_data,
+    input logic [ SLOTS-1:0] rd_check,
+    input logic              rd_check_err,
     input logic              rd_empty,
     input logic              rd_release
 );
+
+  localparam int WIDTH = DATA_W + 1;
 
   typedef struct packed {
     logic [SLOTS*WIDTH-1:0] data;
@@ -94,14 +98,14 @@ module rdn_frame_fifo_props_sva #(
   a_head_committed :
   assert property (@(posedge rd_clk) disable iff (!both_running) !rd_empty |-> head_valid);
 
-  // The head holds the oldest committed frame, so none is dropped. A stored
-  // sample differs from the one written only by an odd number of bits, which
-  // its parity reveals.
+  // The head holds the oldest committed frame, so none is dropped. A checked
+  // sample reads exactly as written, with a single flipped bit corrected,
+  // unless its frame is reported uncorrectable. A sample written with bad
+  // parity never reads as written, so its frame must be reported.
   a_head_data :
   assert property (@(posedge rd_clk) disable iff (!both_running)
-      !rd_empty && head_valid && head.written[rd_slot] |->
-      (rd_data == head.data[rd_slot*WIDTH+:WIDTH]) ||
-      (^(rd_data ^ head.data[rd_slot*WIDTH+:WIDTH]) == 1'b1));
+      !rd_empty && head_valid && head.written[rd_slot] && rd_check[rd_slot] |->
+      (rd_data == head.data[rd_slot*WIDTH+:WIDTH]) || rd_check_err);
 
   // committed frames never exceed the storage
   a_committed_frames :
@@ -113,19 +117,21 @@ bind rdn_frame_fifo rdn_frame_fifo_props_sva #(
     .FRAMES(FRAMES),
     .SLOTS (SLOTS),
     .SLOT_W(SLOT_W),
-    .WIDTH (WIDTH)
+    .DATA_W(DATA_W)
 ) u_props_sva (
-    .wr_clk    (wr_clk),
-    .wr_rst_n  (wr_rst_n),
-    .wr_en     (wr_en),
-    .wr_slot   (wr_slot),
-    .wr_data   (wr_data),
-    .wr_commit (wr_commit),
-    .wr_full   (wr_full),
-    .rd_clk    (rd_clk),
-    .rd_rst_n  (rd_rst_n),
-    .rd_slot   (rd_slot),
-    .rd_data   (rd_data),
-    .rd_empty  (rd_empty),
-    .rd_release(rd_release)
+    .wr_clk      (wr_clk),
+    .wr_rst_n    (wr_rst_n),
+    .wr_en       (wr_en),
+    .wr_slot     (wr_slot),
+    .wr_data     (wr_data),
+    .wr_commit   (wr_commit),
+    .wr_full     (wr_full),
+    .rd_clk      (rd_clk),
+    .rd_rst_n    (rd_rst_n),
+    .rd_slot     (rd_slot),
+    .rd_data     (rd_data),
+    .rd_check    (rd_check),
+    .rd_check_err(rd_check_err),
+    .rd_empty    (rd_empty),
+    .rd_release  (rd_release)
 );

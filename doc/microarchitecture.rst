@@ -63,8 +63,8 @@ every exception is precise. The stages are listed below.
 Stage  Work
 =====  ===============================================================
 F1     fetch address, BTB lookup, loop end prediction, L1 tag compare,
-       data and parity RAM read
-F2     way select, syllable parity check, tag check, fetch buffer write
+       data and check bit RAM read
+F2     way select, syllable check, tag check, fetch buffer write
 F3     bundle alignment across packets and lines, loop end rule
 D      decode, slot steering, bundle and syllable checks
 IS     register read, bypass, interlock, branch target add
@@ -94,8 +94,9 @@ in the aligner. A loop body of up to seven packets is pinned in the buffer
 and replayed with F1 idle, so its back edge costs nothing at any alignment.
 
 ``rdn_l1i`` holds 128 sets of two 64-byte ways in two 256 x 256 RAM macros,
-with one parity bit per syllable and 19-bit tags with SECDED in flops. One
-way per set can be locked. A parity error invalidates the line, refetches it
+with seven check bits per syllable, used for detection only, and 19-bit
+tags with SECDED in flops. One way per set can be locked. A syllable that
+fails its check invalidates the line, refetches it
 from L2 into the same way and replays the fetch, and a locked way keeps its
 tag and lock while it waits. Details are in the Redondo-DSP Fetch Unit and
 L1 Instruction Cache.
@@ -110,7 +111,7 @@ a hit returns its first 256-bit beat five cycles after it is accepted. Four
 MSHRs, one per AXI read ID, take misses from L1, the refetch of poisoned
 lines, the lock walker and the next-line prefetcher, and a request to a line
 already in flight joins its MSHR. Up to three ways per set can be locked or
-pinned. L2 is inclusive of L1, so an L1 parity repair never reaches AXI.
+pinned. L2 is inclusive of L1, so an L1 syllable repair never reaches AXI.
 Details are in the L2 Instruction Cache.
 
 AXI master

@@ -249,14 +249,18 @@ Program                 What it shows
                         store to the other half, and a halfword store behind
                         an older 64-bit store that hides the error (design
                         review SR-4)
-``inject_lock``         parity error on a locked L1 line whose L2 copy has a
-                        double-bit error (design review DR-5)
+``inject_lock``         check bit error on a locked L1 line whose L2 copy has
+                        a double-bit error (design review DR-5)
+``inject_l1_syllable``  two flips in one syllable of an L1 packet: the
+                        bundle is refetched from L2 and runs as written,
+                        with one correctable ``L1I_DATA`` event and no
+                        exception
 ``inject_straddle``     a loop end bundle that straddles into a line which is
                         missing (with next-line prefetch on, two SLVERR
                         answers, of which the prefetch and flushed fetches
                         may take both, so the bundle takes one bus error or
                         none), poisoned in L2
-                        behind an L1 parity error, and dropped from L1 by a
+                        behind an L1 check bit error, and dropped from L1 by a
                         double-bit tag error
 ``fir64``               64-tap FIR kernel, two outputs a pass, in a zero-overhead
                         loop; MAC issue rate measured with CYCLE and MACS against
@@ -358,8 +362,10 @@ Cover point               Hit by
 The points of the error sources are listed below. A single-bit error of a
 SECDED array is a correctable event and a double-bit error an uncorrectable
 one with a syndrome other than ``0x03``. An L1 double is two syllables, so
-two syndrome bits. A double-bit error of a parity array is one bit in each
-of two samples of a frame (``c_fifo_par_double``). ``tb_ctrl`` drives the
+two syndrome bits, or two flips in one syllable, which is one syndrome bit.
+A frame FIFO frame corrected for single-bit errors hits
+``c_fifo_par_single``, and one muted for an uncorrectable sample
+``c_fifo_par_double``. ``tb_ctrl`` drives the
 error inputs of the control unit directly, so a point of ``rdn_cover_err``
 is hit by an injected error only where another test is listed.
 
@@ -632,9 +638,9 @@ SECDED code).
 ================  ===================  ====================  =======================  ==========================================
 Array             Entry                Single                Double                   Expected outcome
 ================  ===================  ====================  =======================  ==========================================
-L1 data, parity   256-bit packet and   one bit of a          one bit in each of two   correctable ``L1I_DATA`` event, one
-                  8 parity bits, per   syllable, in data     syllables                syndrome bit per damaged syllable, packet
-                  way                  or parity                                      address; line repaired from L2
+L1 data, check    256-bit packet and   one bit of a          one bit in each of two   correctable ``L1I_DATA`` event, one
+bits              56 check bits, per   syllable, in data     syllables, or two bits   syndrome bit per damaged syllable, packet
+                  way                  or check bits         of one syllable          address; line repaired from L2
 L1 tags           19-bit tag and 8     one bit               two bits                 single: correctable ``L1I_TAG``, line
                   check bits, flops                                                   address; double: uncorrectable, set
                                                                                       index in bits 12:6, line fetched again
@@ -651,10 +657,12 @@ DMEM              72-bit word, every   one bit               two bits           
                                                                                       (cause 7) at the load or partial store
 ================  ===================  ====================  =======================  ==========================================
 
-The L1 parity bit of a syllable cannot see two flips in that syllable
-(Redondo-DSP Interface Specification, section Error window), so an L1
-double is always placed in two syllables of one packet and is logged as
-correctable.
+The seven check bits of an L1 syllable serve for detection only
+(Redondo-DSP Interface Specification, section Error window), so every L1
+double is repaired from L2 and logged as correctable. The testbench checks
+before each L1 injection that the stored check bits of every syllable of
+the packet are those of the code, so a change of the layout fails the
+injection.
 
 Marks
 -----
@@ -671,17 +679,19 @@ Kind  Name                 Injection
 ====  ===================  ====================================================
 0     random               chosen by the testbench (section `Random programs`_)
 1     ``INJ_L1_DATA``      one data bit of a random syllable of the packet
-2     ``INJ_L1_PARITY``    the parity bit of a random syllable
-3     ``INJ_L1_DOUBLE``    two syllables, one flip each in data or parity
+2     ``INJ_L1_PARITY``    one check bit of a random syllable
+3     ``INJ_L1_DOUBLE``    two syllables, one flip each in data or check bits
 4, 5  ``INJ_L1_TAG(2)``    one or two bits of the line's L1 tag entry
 6, 7  ``INJ_L2_DATA(2)``   one or two bits of one word of the line's L2 copy
 8, 9  ``INJ_L2_TAG(2)``    one or two bits of the line's L2 tag entry
 10    ``INJ_DMEM``         one bit of the DMEM word
 11    ``INJ_DMEM2``        two bits of the DMEM word
-12    ``INJ_LOCKED_PAIR``  parity bit in the L1 packet and two bits of the
+12    ``INJ_LOCKED_PAIR``  check bit in the L1 packet and two bits of the
                            L2 copy of its line
 13    ``INJ_LOCK_CHECK``   no injection; the line of the last pair must be
                            valid and locked in the L1 way it was locked in
+14    ``INJ_L1_SYLLABLE2`` two bits of one syllable, two data bits or a data
+                           bit and a check bit (directed marks only)
 ====  ===================  ====================================================
 
 Option 2 of ``INJ_L2_DATA2`` marks a line that only a flushed fetch will

@@ -22,8 +22,8 @@ three stages.
 Stage  Work
 =====  ======================================================================
 F1     fetch address, BTB lookup, loop end prediction, L1 tag compare, data
-       and parity RAM read
-F2     way select, syllable parity check, tag check, fetch buffer write
+       and check bit RAM read
+F2     way select, syllable check, tag check, fetch buffer write
 F3     bundle alignment from the buffer, loop end rule, ``fd_*`` outputs
 =====  ======================================================================
 
@@ -41,7 +41,7 @@ Module                 Contents
 ``rdn_fetch_btb``      branch target buffer
 ``rdn_fetch_align``    fetch buffer, aligner, speculative loop state, loop
                        replay
-``rdn_l1i``            tags, valid and lock bits, data and parity RAMs, fills,
+``rdn_l1i``            tags, valid and lock bits, data and check bit RAMs, fills,
                        repairs, cache commands, error events
 =====================  ==========================================================
 
@@ -71,7 +71,7 @@ The error events carry the values below.
 ======================  ===========  ========================  ===================================
 Event                   Uncorr       Syndrome                  Address
 ======================  ===========  ========================  ===================================
-syllable parity         0            one bit per syllable of   packet byte address
+syllable check          0            one bit per syllable of   packet byte address
                                      the packet that failed
 tag single-bit error    0            tag SECDED syndrome       line byte address
 tag double-bit error    1            tag SECDED syndrome       set index in bits 12:6, rest zero
@@ -207,7 +207,8 @@ Item                  Value
 size                  16 KiB, 128 sets of two ways, 64-byte lines
 data                  two ``rdn_ram_sp`` of 256 x 256 bits, one per way,
                       addressed by set and packet
-parity                one even parity bit per syllable, two 256 x 8 arrays
+check bits            seven per syllable, two ``rdn_ram_1r1w`` of 256 x 56
+                      bits, each mapped to two 128 x 64 register-file tiles
 tags                  19 bits with 8 SECDED check bits, in flops
 valid, lock, LRU      flops, so that invalidate-all takes one cycle
 fills                 one request outstanding, two 256-bit beats
@@ -215,9 +216,22 @@ fills                 one request outstanding, two 256-bit beats
 
 A hit is found in F1 by comparing the raw tags. In F2 the tags read in F1 are
 checked, except for a way whose tag was written in between, and a hit packet
-has its parity checked. The data RAMs are read only on a hit, while the
-parity arrays have a read port of their own and are read at the F1 address
-on every lookup, so that their read does not wait for the tag compare.
+has its syllables checked. The data RAMs are read only on a hit, while the
+check bit arrays have a read port of their own and are read at the F1
+address on every lookup, so that their read does not wait for the tag
+compare.
+
+The requirements ask for a parity bit per syllable with a refetch on an
+error. Each syllable carries the seven check bits of the SECDED code of
+Redondo-DSP Interface, section Storage code, in place of that bit, and they
+are used for detection only, so the refetch rule is kept. F2 computes the
+check bits of each syllable from the data read and compares them with the
+stored ones, and any difference fails the syllable. Every error of up to
+three bits in one syllable is found, two flips in one syllable included,
+which parity let through. Each check bit covers at most 15 data bits, so a
+syllable flag is four levels of two-input XOR and three of two-input OR
+after the way select, against six XOR levels for the 33-bit parity it
+replaces.
 
 Misses and fills
 ----------------
@@ -268,7 +282,7 @@ section Errors).
 Errors and repair
 -----------------
 
-A parity error in F2 makes the way invalid (a locked way keeps its tag and
+A failed syllable in F2 makes the way invalid (a locked way keeps its tag and
 lock and waits for a refetch), requests the line again into the same way
 (kind refetch) and sends F1 back to the failing packet. The packet behind it
 is dropped. With the L2 returning the first beat six cycles after the request
@@ -347,16 +361,19 @@ BTB                    branch loops of one to four bundles at all 8 offsets; no
                        cycles when warm
 loop flushes           a mispredicted branch and a WB redirect at every position
                        of one- to four-bundle bodies
-repair                 parity repair cost at most 40 cycles, plain and locked;
-                       locked line with a poisoned refetch faults and is back in
-                       its locked way afterwards
+repair                 repair cost at most 40 cycles, plain and locked, after one
+                       flip and after two flips in one syllable, with the
+                       syllable named in the syndrome; locked line with a
+                       poisoned refetch faults and is back in its locked way
+                       afterwards
 tag, bus error         single and double tag errors reported and survived; bus
                        error reaches the bundle
 commands               lock, invalidate (plain and forced), unlock while running;
                        invalidates of a line 4 to 10 cycles after its request,
                        so that they meet its fill in every cycle
 random                 random programs, stalls, latency, redirects, injected
-                       parity, data and tag errors, poisoned lines, racing
+                       check bit, data and tag errors and two flips in one
+                       syllable, poisoned lines, racing
                        commands and stale BTB entries
 resets                 soft reset and ``rst_n`` in mid-traffic, a command in the
                        first cycle after reset
@@ -369,7 +386,7 @@ loop end rule of the instruction set says. It passes.
 ``dv/fetch/tb_l1_race`` drives ``rdn_l1i`` alone, with the lock checker
 ``rdn_l1i_props_sva.sv`` bound in and an L2 model that answers six cycles
 after each request. Line X is locked in way 0 of set 5, and line Y is filled
-into way 1 with one parity bit of its first packet flipped. A lock preload of
+into way 1 with one check bit of its first packet flipped. A lock preload of
 line Z of the same set is then sent, and Y is looked up 0 to 5 cycles after
 the command. Every case checks that Y, Z and X read back their own packets,
 that X stays locked in way 0, that the error is reported at most once, and
@@ -383,7 +400,7 @@ at least one case.
 The cases and their results are listed below.
 
 ======  ===============================  ======================================
-Offset  Parity error found in F2         Y back in F2 after the error
+Offset  Check error found in F2          Y back in F2 after the error
 ======  ===============================  ======================================
 0       before the preload request       13 cycles, repaired in way 1
 1       in the preload request cycle     24 cycles, fetched again after a miss
@@ -422,8 +439,8 @@ Known limitations
 * A predicted branch loop whose packets outnumber its bundles, such as a
   one-bundle loop that straddles two packets and ends in a branch, loses
   cycles, because F1 reads one packet a cycle.
-* The tag arrays are flops with two read ports (F1 and commands) and the
-  parity arrays are flops as well, which makes the unit large. Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
+* The tag arrays are flops with two read ports (F1 and commands), which
+  makes the unit large. Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
 * The EX1 redirect, with the loop end rule applied to it, reaches the F1
   address and the loop state in the same cycle, so the issue unit must drive
   ``ex_redirect_*`` early in EX1.

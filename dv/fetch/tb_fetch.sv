@@ -56,12 +56,17 @@ module tb_fetch;
     ready_pct = 100;
     region = region + 32'h0010_0000;
 
-    // parity repair, plain and locked, then a poisoned refetch of a locked line
-    test_repair(region, 0, 0);
+    // syllable repair, plain and locked, then a poisoned refetch of a locked
+    // line, then two flips in one syllable
+    test_repair(region, 0, 0, 1);
     region = region + 32'h0010_0000;
-    test_repair(region, 1, 0);
+    test_repair(region, 1, 0, 1);
     region = region + 32'h0010_0000;
-    test_repair(region, 1, 1);
+    test_repair(region, 1, 1, 1);
+    region = region + 32'h0010_0000;
+    test_repair(region, 0, 0, 2);
+    region = region + 32'h0010_0000;
+    test_repair(region, 1, 0, 2);
     region = region + 32'h0010_0000;
 
     test_tag(region);
@@ -92,7 +97,7 @@ module tb_fetch;
     repeat (100) @(posedge clk);
     send_cmd(`RDN_L1_CMD_UNLOCK_ALL, 0, 0);
     $display("random: %0d background commands", background_cmds);
-    $display("random: %0d injected errors, %0d parity and %0d tag reports", injections,
+    $display("random: %0d injected errors, %0d syllable and %0d tag reports", injections,
              parity_events, tag_single_events);
 
     test_resets(region);

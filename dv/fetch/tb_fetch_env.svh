@@ -574,6 +574,7 @@ int                       parity_events = 0;
 int unsigned              watch_packet = 0;
 bit                       watch_armed = 0;
 int                       watch_detect = -1;
+logic [               7:0] watch_synd = 8'd0;
 int                       watch_leave = -1;
 
 function automatic bit line_faulted(input int unsigned pc, input int count);
@@ -758,7 +759,10 @@ always @(posedge clk) begin
     if (err_valid[0]) parity_events++;
 
     // repair detection time
-    if (watch_armed && err_valid[0] && (watch_detect < 0)) watch_detect = cycle - 2;
+    if (watch_armed && err_valid[0] && (watch_detect < 0)) begin
+      watch_detect = cycle - 2;
+      watch_synd   = err_synd[7:0];
+    end
 
     // WB: commit, or flush for a fault or a chosen point
     wb_flush = 0;
@@ -869,11 +873,21 @@ task automatic flip_data(input int way, input int unsigned packet, input int bit
   else dut.u_l1i.g_way[1].u_data.flip_bit(addr, bit_index);
 endtask
 
-task automatic flip_parity(input int way, input int unsigned packet, input int bit_index);
+// check bits of syllable s at bits 7s + 6 to 7s of a packet row
+task automatic flip_check(input int way, input int unsigned packet, input int bit_index);
   int addr;
   addr = packet & 255;
-  if (way == 0) dut.u_l1i.g_way[0].u_parity.flip_bit(addr, bit_index);
-  else dut.u_l1i.g_way[1].u_parity.flip_bit(addr, bit_index);
+  if (way == 0) dut.u_l1i.g_way[0].u_check.flip_bit(addr, bit_index);
+  else dut.u_l1i.g_way[1].u_check.flip_bit(addr, bit_index);
+endtask
+
+// two flips in one syllable: two data bits, or a data bit and a check bit
+task automatic flip_syllable_twice(input int way, input int unsigned packet, input int syllable);
+  int first;
+  first = $urandom_range(0, 31);
+  flip_data(way, packet, 32 * syllable + first);
+  if ($urandom_range(0, 1) == 0) flip_data(way, packet, 32 * syllable + (first + 1 + $urandom_range(0, 30)) % 32);
+  else flip_check(way, packet, 7 * syllable + $urandom_range(0, 6));
 endtask
 
 task automatic flip_tag(input int way, input int unsigned line, input int bit_index);
@@ -886,8 +900,8 @@ endtask
 // ===========================================================================
 // Random error injection
 // ===========================================================================
-// Single-bit flips land in the data, parity or tag arrays of valid ways.
-// Every one must be repaired without a visible effect.
+// Flips land in the data, check bit or tag arrays of valid ways, one or two
+// in one syllable. Every one must be repaired without a visible effect.
 bit inject_on = 0;
 int injections = 0;
 bit injected[int unsigned];
@@ -903,16 +917,17 @@ always @(posedge clk) begin
       ) == 0)) begin
     pc   = tr_pc[commit_index];
     way  = find_way(pc >> 6);
-    kind = $urandom_range(0, 9);
+    kind = $urandom_range(0, 11);
 
-    // One flip per packet, since two in one syllable would cancel in its
-    // parity bit. Tags take one flip per line for the same reason.
+    // One injection per packet and line, and one flip per tag, because a
+    // double-bit tag error drops the line instead of repairing it.
     if ((way >= 0) && !injected.exists(pc >> 5) && !injected.exists(pc >> 6 | 32'h8000_0000)) begin
       injected[pc>>5] = 1;
       injected[pc>>6|32'h8000_0000] = 1;
       injections++;
       if (kind < 6) flip_data(way, pc >> 5, $urandom_range(0, 255));
-      else if (kind < 9) flip_parity(way, pc >> 5, $urandom_range(0, 7));
+      else if (kind < 9) flip_check(way, pc >> 5, $urandom_range(0, 55));
+      else if (kind < 11) flip_syllable_twice(way, pc >> 5, $urandom_range(0, 7));
       else flip_tag(way, pc >> 6, $urandom_range(0, 26));
     end
   end
@@ -1238,8 +1253,9 @@ task automatic wait_commit(input int index);
   while ((commit_index <= index) && model_on) @(posedge clk);
 endtask
 
-// parity repair cost with the L2 answering at its hit latency
-task automatic test_repair(input int unsigned base, input bit lock_it, input bit poison);
+// repair cost with the L2 answering at its hit latency, after one flip or
+// two flips in one syllable
+task automatic test_repair(input int unsigned base, input bit lock_it, input bit poison, input int flips);
   int unsigned head;
   int unsigned packet;
   int unsigned line;
@@ -1247,6 +1263,7 @@ task automatic test_repair(input int unsigned base, input bit lock_it, input bit
   int          target;
   int          limit;
   int          requests_before;
+  int          syllable;
   begin
     build_repair_program(base, head);
     build_trace(base, 100000);
@@ -1274,15 +1291,19 @@ task automatic test_repair(input int unsigned base, input bit lock_it, input bit
       watch_leave = -1;
       watch_armed = 1;
       requests_before = l2_requests;
-      flip_data(way, packet, $urandom_range(0, 255));
+      syllable = $urandom_range(0, 7);
+      if (flips == 2) flip_syllable_twice(way, packet, syllable);
+      else flip_data(way, packet, 32 * syllable + $urandom_range(0, 31));
       limit = cycle + 2000;
       while (((watch_detect < 0) || (watch_leave < 0)) && (cycle < limit)) @(posedge clk);
-      if (watch_detect < 0) fail("repair: parity error not reported");
+      if (watch_detect < 0) fail($sformatf("repair: %0d flips in syllable %0d not reported", flips, syllable));
+      else if (watch_synd != 8'(1 << syllable))
+        fail($sformatf("repair: syndrome %02h for syllable %0d", watch_synd, syllable));
       else if (watch_leave < 0) fail("repair: bundle never left fetch");
       else begin
         $display(
-            "repair (lock %0d, poisoned refetch %0d): %0d cycles from detection to the bundle leaving fetch",
-            lock_it, poison, watch_leave - watch_detect);
+            "repair (lock %0d, poisoned refetch %0d, %0d flips): %0d cycles from detection to the bundle leaving fetch",
+            lock_it, poison, flips, watch_leave - watch_detect);
         if (!poison && (watch_leave - watch_detect > REPAIR_LIMIT))
           fail("repair took more than 40 cycles");
       end

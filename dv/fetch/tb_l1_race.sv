@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_l1_race.sv : L1 parity repair meeting a lock preload
+// tb_l1_race.sv : L1 syllable repair meeting a lock preload
 // =============================================================================
 
 `include "rdn_defs.vh"
@@ -145,7 +145,7 @@ module tb_l1_race;
 
   always @(posedge clk) begin
     if (rst_n && err_valid[0]) parity_events = parity_events + 1;
-    if (rst_n && dut.f2_par_err && dut.issue && !dut.issue_repair &&
+    if (rst_n && dut.f2_check_err && dut.issue && !dut.issue_repair &&
         (dut.issue_set == dut.f2_set_reg) && (dut.issue_way == dut.f2_way_reg))
       race_hits = race_hits + 1;
   end
@@ -237,7 +237,7 @@ module tb_l1_race;
   // ===========================================================================
   // Race cases
   // ===========================================================================
-  // X locked in way 0, Y in way 1 with one bad parity bit
+  // X locked in way 0, Y in way 1 with one bad check bit
   task automatic prepare_set();
     begin
       reset_dut();
@@ -249,7 +249,7 @@ module tb_l1_race;
         fail("set 5 not holding X locked in way 0 and Y in way 1");
       repeat (4) @(negedge clk);
 
-      dut.g_way[1].u_parity.flip_bit({7'd5, 1'b0}, 0);
+      dut.g_way[1].u_check.flip_bit({7'd5, 1'b0}, 0);
     end
   endtask
 
@@ -286,9 +286,9 @@ module tb_l1_race;
       if (data !== packet_of(LINE_Y, 1'b0))
         fail($sformatf("offset %0d: Y read back as line %h", offset, data[29:4]));
       if (events > 1)
-        fail($sformatf("offset %0d: %0d parity events for one error", offset, events));
+        fail($sformatf("offset %0d: %0d check events for one error", offset, events));
       if ((events == 1) && (rewind_cycle < 0))
-        fail($sformatf("offset %0d: parity error without a rewind", offset));
+        fail($sformatf("offset %0d: check error without a rewind", offset));
       if (rewind_cycle >= 0) begin
         if (done_cycle - rewind_cycle > L1_REPAIR_LIMIT)
           fail($sformatf(
@@ -346,7 +346,7 @@ module tb_l1_race;
     for (int offset = 0; offset < OFFSETS; offset++) run_leave_case(offset);
 
     // the sweep must have produced the race at least once
-    if (race_hits == 0) fail("no offset put the parity error on the preload request");
+    if (race_hits == 0) fail("no offset put the check error on the preload request");
     $display("race reached %0d times, %0d L2 requests", race_hits, l2_requests);
     if (errors == 0) $display("TEST PASSED");
     $finish;

@@ -40,7 +40,8 @@
   localparam int KIND_DMEM2        = 11;
   localparam int KIND_LOCKED_PAIR  = 12;
   localparam int KIND_LOCK_CHECK   = 13;
-  localparam int KINDS             = 14;
+  localparam int KIND_L1_SYLLABLE2 = 14;
+  localparam int KINDS             = 15;
 
   // arrays and classes of the report
   localparam int ARRAY_L1_DATA   = 0;
@@ -215,6 +216,22 @@
     return check;
   endfunction
 
+  // seven check bits of an L1 syllable, from the weight-3 columns of seven
+  // bits in ascending order
+  function automatic logic [6:0] syllable_check(input logic [31:0] data);
+    logic [6:0] check;
+    int         count;
+    check = 7'h00;
+    count = 0;
+    for (int value = 0; value < 128 && count < 32; value++) begin
+      if ($countones(value) == 3) begin
+        if (data[count]) check ^= 7'(value);
+        count++;
+      end
+    end
+    return check;
+  endfunction
+
   // a stored entry of width data_bits + 8, data in the low bits
   function automatic logic [7:0] entry_column(input int bit_index, input int data_bits);
     return bit_index < data_bits ? hsiao_column(bit_index) : hsiao_column(64 + bit_index - data_bits);
@@ -349,8 +366,10 @@
     int          way;
     int          row;
     int          syllable;
+    int          first;
     int          second;
     logic [7:0]  synd;
+    logic [55:0] stored;
     logic [31:0] packet;
     packet = {addr[31:5], 5'b0};
     way    = l1_way_of(packet);
@@ -359,25 +378,42 @@
     row      = {packet[12:6], packet[5]};
     syllable = option != 0 ? (option - 1) % 8 : inj_random(8);
     synd     = 8'(1 << syllable);
+    // the check bits of every syllable of the packet sit where the layout says
+    stored   = inj_l1_check_read(way, row);
+    for (int syl = 0; syl < 8; syl++) begin
+      if (stored[7*syl+:7] !== syllable_check(code_word(packet + 4 * syl))) begin
+        layout_error("L1 check bits", packet + 4 * syl);
+        ok = 0;
+        return;
+      end
+    end
     case (kind)
       KIND_L1_DATA: begin
         new_record(kind, ARRAY_L1_DATA, CLASS_SINGLE, packet, 0);
         inj_l1_data_flip(way, row, 32 * syllable + inj_random(32));
       end
       KIND_L1_PARITY: begin
+        // one of the seven check bits of the syllable
         new_record(kind, ARRAY_L1_PARITY, CLASS_SINGLE, packet, 0);
-        inj_l1_parity_flip(way, row, syllable);
+        inj_l1_check_flip(way, row, 7 * syllable + inj_random(7));
+      end
+      KIND_L1_SYLLABLE2: begin
+        // two data bits, or a data bit and a check bit, of one syllable
+        first = inj_random(32);
+        new_record(kind, ARRAY_L1_DATA, CLASS_DOUBLE, packet, 0);
+        inj_l1_data_flip(way, row, 32 * syllable + first);
+        if (inj_random(2) == 0) inj_l1_data_flip(way, row, 32 * syllable + (first + 1 + inj_random(31)) % 32);
+        else inj_l1_check_flip(way, row, 7 * syllable + inj_random(7));
       end
       default: begin
-        // two flips in one syllable keep its parity, so a double goes into
-        // two syllables, each in its data or its parity bit
+        // one flip in each of two syllables, in its data or its check bits
         second = (syllable + 1 + inj_random(7)) % 8;
         synd |= 8'(1 << second);
         new_record(kind, ARRAY_L1_DATA, CLASS_DOUBLE, packet, 0);
         if (inj_random(2) == 0) inj_l1_data_flip(way, row, 32 * syllable + inj_random(32));
-        else inj_l1_parity_flip(way, row, syllable);
+        else inj_l1_check_flip(way, row, 7 * syllable + inj_random(7));
         if (inj_random(2) == 0) inj_l1_data_flip(way, row, 32 * second + inj_random(32));
-        else inj_l1_parity_flip(way, row, second);
+        else inj_l1_check_flip(way, row, 7 * second + inj_random(7));
       end
     endcase
     expect_event(`RDN_ERR_L1I_DATA, 0, synd, 1, packet, 32'hFFFF_FFFF);
@@ -528,7 +564,7 @@
 
   task automatic inject_kind(input int kind, input logic [31:0] addr, input int option, output bit ok);
     case (kind)
-      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE: inject_l1_packet(kind, addr, option, ok);
+      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_SYLLABLE2: inject_l1_packet(kind, addr, option, ok);
       KIND_L1_TAG, KIND_L1_TAG2:                    inject_l1_tag(kind, addr, ok);
       KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2: inject_l2(kind, addr, 0, ok);
       KIND_DMEM, KIND_DMEM2:                        inject_dmem(kind, addr, ok);
@@ -576,7 +612,8 @@
 
   function automatic int group_of(input int kind);
     case (kind)
-      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_TAG, KIND_L1_TAG2: return GROUP_L1_PACKET;
+      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_TAG, KIND_L1_TAG2, KIND_L1_SYLLABLE2:
+        return GROUP_L1_PACKET;
       KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2: return GROUP_L2_LINE;
       default: return inj_random(2) == 0 ? GROUP_LOAD_WORD : GROUP_STORE_WORD;
     endcase
@@ -965,7 +1002,7 @@
 
   function automatic int source_of(input int kind);
     case (kind)
-      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE: return `RDN_ERR_L1I_DATA;
+      KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_SYLLABLE2: return `RDN_ERR_L1I_DATA;
       KIND_L1_TAG, KIND_L1_TAG2:                    return `RDN_ERR_L1I_TAG;
       KIND_L2_DATA, KIND_L2_DATA2:                  return `RDN_ERR_L2_DATA;
       KIND_L2_TAG, KIND_L2_TAG2:                    return `RDN_ERR_L2_TAG;
@@ -990,7 +1027,7 @@
   // so the two are never outstanding together.
   function automatic bit kind_allowed(input int kind);
     bit l1_kind;
-    l1_kind = kind <= KIND_L1_TAG2;
+    l1_kind = kind <= KIND_L1_TAG2 || kind == KIND_L1_SYLLABLE2;
     foreach (inj_expected[i]) if (inj_expected[i].source == source_of(kind)) return 0;
     for (int i = inj_records.size() - 2; i < inj_records.size(); i++) begin
       if (i < 0 || inj_records[i].events_left == 0) continue;

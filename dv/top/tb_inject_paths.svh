@@ -12,8 +12,9 @@
 `define INJ_TILE(ram, row, col) ram.g_macros.g_tile_row[row].g_tile[col].g_m.u_macro.u_array.mem
 
 // ===========================================================================
-// L1 instruction cache: data (256 x 256 per way), parity (256 x 8 flops),
-// tags (27-bit flops per set and way)
+// L1 instruction cache: data (256 x 256 per way), check bits (256 x 56 per
+// way, two 128 x 64 tiles, syllable s in bits 7s + 6 to 7s), tags (27-bit
+// flops per set and way)
 // ===========================================================================
 function automatic logic [255:0] inj_l1_data_read(input int way, input int row);
   if (way == 0) return `INJ_TILE(`INJ_L1I.g_way[0].u_data, 0, 0)[row];
@@ -25,14 +26,18 @@ task automatic inj_l1_data_flip(input int way, input int row, input int bit_inde
   else `INJ_L1I.g_way[1].u_data.flip_bit(row, bit_index);
 endtask
 
-function automatic logic [7:0] inj_l1_parity_read(input int way, input int row);
-  if (way == 0) return `INJ_L1I.g_way[0].u_parity.g_flops.mem[row];
-  return `INJ_L1I.g_way[1].u_parity.g_flops.mem[row];
+function automatic logic [55:0] inj_l1_check_read(input int way, input int row);
+  logic [63:0] word;
+  if (way == 0 && row < 128) word = `INJ_TILE(`INJ_L1I.g_way[0].u_check, 0, 0)[row];
+  else if (way == 0) word = `INJ_TILE(`INJ_L1I.g_way[0].u_check, 1, 0)[row-128];
+  else if (row < 128) word = `INJ_TILE(`INJ_L1I.g_way[1].u_check, 0, 0)[row];
+  else word = `INJ_TILE(`INJ_L1I.g_way[1].u_check, 1, 0)[row-128];
+  return word[55:0];
 endfunction
 
-task automatic inj_l1_parity_flip(input int way, input int row, input int bit_index);
-  if (way == 0) `INJ_L1I.g_way[0].u_parity.flip_bit(row, bit_index);
-  else `INJ_L1I.g_way[1].u_parity.flip_bit(row, bit_index);
+task automatic inj_l1_check_flip(input int way, input int row, input int bit_index);
+  if (way == 0) `INJ_L1I.g_way[0].u_check.flip_bit(row, bit_index);
+  else `INJ_L1I.g_way[1].u_check.flip_bit(row, bit_index);
 endtask
 
 function automatic logic [26:0] inj_l1_tag_read(input int way, input int set);

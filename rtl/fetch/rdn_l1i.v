@@ -40,7 +40,7 @@ module rdn_l1i #(
     input  [25:0] l1_cmd_addr,
     output        l1_cmd_done,
 
-    // error events, index 0 data parity, index 1 tag
+    // error events, index 0 syllable check, index 1 tag
     output [ 1:0] err_valid,
     output [ 1:0] err_uncorr,
     output [15:0] err_synd,
@@ -59,6 +59,8 @@ module rdn_l1i #(
   localparam PKT_W = 256;
   localparam SYL_W = 32;
   localparam SYL_N = 8;
+  localparam SYL_CHECK_W = 7;
+  localparam PKT_CHECK_W = SYL_N * SYL_CHECK_W;
   localparam RAM_DEPTH = 2 * SETS;
   localparam RAM_ADDR_W = SET_W + 1;
 
@@ -117,7 +119,7 @@ module rdn_l1i #(
   reg [   LINE_W-1:0] failed_line_reg;
   reg [          1:0] failed_status_reg;
 
-  // parity repair waiting for the request port
+  // syllable repair waiting for the request port
   reg                 repair_valid_reg;
   reg                 repair_way_reg;
   reg [   LINE_W-1:0] repair_line_reg;
@@ -208,24 +210,24 @@ module rdn_l1i #(
   assign lk_fault = (!lk_hit && fault_match) ? failed_status_reg : `RDN_FILL_GOOD;
 
   // ===========================================================================
-  // Data and parity arrays
+  // Data and check bit arrays
   // ===========================================================================
-  wire [   PKT_W-1:0] ram_rdata   [0:WAYS-1];
-  wire [   SYL_N-1:0] par_rdata   [0:WAYS-1];
-  wire [   SYL_N-1:0] beat_parity;
-  wire [RAM_ADDR_W-1:0] ram_addr;
+  wire [      PKT_W-1:0] ram_rdata  [0:WAYS-1];
+  wire [PKT_CHECK_W-1:0] check_rdata[0:WAYS-1];
+  wire [PKT_CHECK_W-1:0] beat_check;
+  wire [ RAM_ADDR_W-1:0] ram_addr;
 
   assign ram_addr = ram_read ? {lk_set, lk_half} : {fill_set_reg, beat_index};
 
   genvar way;
   genvar syl;
   generate
-    for (syl = 0; syl < SYL_N; syl = syl + 1) begin : g_fill_par
-      rdn_parity #(
-          .WIDTH(SYL_W)
-      ) u_par (
-          .data  (beat_data[syl*SYL_W+:SYL_W]),
-          .parity(beat_parity[syl])
+    for (syl = 0; syl < SYL_N; syl = syl + 1) begin : g_fill_check
+      rdn_secded7_enc #(
+          .DATA_W(SYL_W)
+      ) u_enc (
+          .data (beat_data[syl*SYL_W+:SYL_W]),
+          .check(beat_check[syl*SYL_CHECK_W+:SYL_CHECK_W])
       );
     end
 
@@ -249,48 +251,54 @@ module rdn_l1i #(
           .rdata(ram_rdata[way])
       );
 
-      // The parity array is read on every lookup at the F1 address, so its
+      // The check bit array is read on every lookup at the F1 address, so its
       // read does not wait for the hit. A beat written in the same cycle is
-      // never one whose parity is used, because beats are written only in
-      // cycles without a hit.
+      // never one whose check bits are used, because beats are written only
+      // in cycles without a hit.
       rdn_ram_1r1w #(
           .DEPTH (RAM_DEPTH),
-          .WIDTH (SYL_N),
+          .WIDTH (PKT_CHECK_W),
           .ADDR_W(RAM_ADDR_W)
-      ) u_parity (
+      ) u_check (
           .clk    (clk),
           .rd_en  (lk_fire),
           .rd_addr({lk_set, lk_half}),
-          .rd_data(par_rdata[way]),
+          .rd_data(check_rdata[way]),
           .wr_en  (ram_we),
           .wr_addr({fill_set_reg, beat_index}),
-          .wr_data(beat_parity)
+          .wr_data(beat_check)
       );
     end
   endgenerate
 
   // ===========================================================================
-  // F2 way select and parity check
+  // F2 way select and syllable check
   // ===========================================================================
-  wire [SYL_N-1:0] f2_par_calc;
-  wire [SYL_N-1:0] f2_par_bad;
-  wire             f2_par_err;
+  // The check bits serve for detection only. Any nonzero syndrome fails the
+  // syllable, which is then refetched, so no correction is made.
+  wire [PKT_CHECK_W-1:0] f2_check_stored;
+  wire [PKT_CHECK_W-1:0] f2_check_calc;
+  wire [      SYL_N-1:0] f2_check_bad;
+  wire                   f2_check_err;
 
   assign f2_data = f2_way_reg ? ram_rdata[1] : ram_rdata[0];
+  assign f2_check_stored = f2_way_reg ? check_rdata[1] : check_rdata[0];
 
   generate
-    for (syl = 0; syl < SYL_N; syl = syl + 1) begin : g_check_par
-      rdn_parity #(
-          .WIDTH(SYL_W)
-      ) u_par (
-          .data  (f2_data[syl*SYL_W+:SYL_W]),
-          .parity(f2_par_calc[syl])
+    for (syl = 0; syl < SYL_N; syl = syl + 1) begin : g_check_syl
+      rdn_secded7_enc #(
+          .DATA_W(SYL_W)
+      ) u_enc (
+          .data (f2_data[syl*SYL_W+:SYL_W]),
+          .check(f2_check_calc[syl*SYL_CHECK_W+:SYL_CHECK_W])
       );
+
+      assign f2_check_bad[syl] = (f2_check_calc[syl*SYL_CHECK_W+:SYL_CHECK_W] !=
+                                  f2_check_stored[syl*SYL_CHECK_W+:SYL_CHECK_W]);
     end
   endgenerate
 
-  assign f2_par_bad = f2_par_calc ^ (f2_way_reg ? par_rdata[1] : par_rdata[0]);
-  assign f2_par_err = f2_valid_reg && f2_hit_reg && (f2_par_bad != {SYL_N{1'b0}});
+  assign f2_check_err = f2_valid_reg && f2_hit_reg && (f2_check_bad != {SYL_N{1'b0}});
 
   // ===========================================================================
   // F2 tag check
@@ -341,7 +349,7 @@ module rdn_l1i #(
       .check(f2_fix_check)
   );
 
-  assign f2_rewind = f2_valid_reg && f2_hit_reg && (f2_tag_err || f2_par_err);
+  assign f2_rewind = f2_valid_reg && f2_hit_reg && (f2_tag_err || f2_check_err);
 
   // ===========================================================================
   // Way claim state
@@ -569,7 +577,7 @@ module rdn_l1i #(
           if (f2_bad_way) tag1_reg[f2_set_reg] <= {f2_fix_check, f2_fix_tag};
           else tag0_reg[f2_set_reg] <= {f2_fix_check, f2_fix_tag};
         end
-      end else if (f2_par_err) begin
+      end else if (f2_check_err) begin
         // a locked way keeps its tag and lock and waits for the refetch
         valid_reg[f2_way_reg][f2_set_reg] <= 1'b0;
       end
@@ -710,9 +718,9 @@ module rdn_l1i #(
                              `RDN_FILL_BUS_ERROR : `RDN_FILL_POISONED;
       end
 
-      // parity repair into the same way
+      // syllable repair into the same way
       if (issue_repair) repair_valid_reg <= 1'b0;
-      if (f2_par_err && !f2_tag_err && !repair_valid_reg && !repair_way_taken) begin
+      if (f2_check_err && !f2_tag_err && !repair_valid_reg && !repair_way_taken) begin
         repair_valid_reg <= 1'b1;
         repair_way_reg   <= f2_way_reg;
         repair_line_reg  <= f2_addr_reg[26:1];
@@ -783,11 +791,11 @@ module rdn_l1i #(
       err_synd_reg   <= 16'd0;
       err_addr_reg   <= 64'd0;
     end else begin
-      err_valid_reg[0] <= f2_par_err && !f2_tag_err;
+      err_valid_reg[0] <= f2_check_err && !f2_tag_err;
       err_valid_reg[1] <= f2_tag_err;
       err_uncorr_reg   <= {f2_tag_err && f2_double[f2_bad_way], 1'b0};
-      if (f2_par_err && !f2_tag_err) begin
-        err_synd_reg[7:0]  <= f2_par_bad;
+      if (f2_check_err && !f2_tag_err) begin
+        err_synd_reg[7:0]  <= f2_check_bad;
         err_addr_reg[31:0] <= {f2_addr_reg, 5'd0};
       end
       if (f2_tag_err) begin

@@ -16,7 +16,7 @@ module rdn_ram_1r1w #(
     input  [ WIDTH-1:0] wr_data
 );
 
-  // Any value may come back, so the parity arrays give every parity result.
+  // Any value may come back, so the check bit arrays give every check result.
   (* anyseq *) reg [WIDTH-1:0] free_data;
 
   assign rd_data = free_data;

@@ -109,13 +109,17 @@ Direction  When not enabled
 RX         No frame is written to the RX FIFO. The RX endpoint is never
            valid, ``RX_FRAMES`` stays zero, and ``RX_OVF`` and ``RX_PAR`` are
            never reported.
-TX         The TX endpoint is never ready, so the FIFO stays empty, and
-           SDOUT is never driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME``
-           are never reported.
+TX         The TX endpoint is ready whenever ``CTRL.IN_RESET`` reads 0 and
+           discards every sample it takes. No frame enters the TX FIFO, no
+           frame length is checked, no counter steps, and SDOUT is never
+           driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME`` are never
+           reported.
 =========  ==================================================================
 
-The serial side decodes both enables from the static configuration, and
-the core side holds the TX enable in a register that follows it.
+A DMA channel that sends to a port without TX therefore never waits on
+it, and runs through its descriptors at the rate of the DMA. The serial
+side decodes both enables from the static configuration, and the core side
+holds the TX enable in a register that follows it.
 
 Frame FIFOs
 -----------
@@ -279,6 +283,19 @@ interface (Audio DMA, section Stream endpoints). An RX frame has ``RX_CH`` +
 ``last`` flag comes early or late is dropped with a ``TX_FRAME`` event, and
 the sink starts a new frame after the next ``last``.
 
+A port reset request closes both endpoints before ``CTRL.IN_RESET`` first
+reads 1. The RX endpoint drops ``valid`` at once, also in the middle of a
+frame or with a sample offered and not taken, and the rest of that frame is
+lost with the RX FIFO. The DMA takes it as a cut frame. After the reset the
+RX endpoint offers whole frames again from the first frame delivered. The
+TX endpoint drops ``ready``, so a DMA frame in progress waits at the sink
+for as long as the port is held in reset. The sink forgets the samples of
+that frame that it has taken. When the reset ends, the sink takes the rest
+of the frame as a new frame. With TX enabled, a rest that lacks samples has
+its ``last`` flag early and is dropped with a ``TX_FRAME`` event, and a
+frame of which no sample was taken before the reset is sent whole. Without
+TX, the rest is discarded with no event.
+
 Registers
 ---------
 
@@ -358,9 +375,17 @@ one slot late, and one extra BCLK edge in slot 3, and checks every frame
 delivered against the frame numbering rule above and the slot map. In
 each role, in TDM and in I2S, it runs a port with only RX enabled and one
 with only TX enabled for 40 frames each, with the other endpoint left
-unserved. The enabled direction is checked frame by frame, and the error,
-interrupt and counter outputs must stay quiet, the disabled endpoint must
-never offer or take a sample, and SDOUT must stay undriven without TX. It
+unserved, except that the TX source offers frames in the runs without TX.
+The enabled direction is checked frame by frame, and the error, interrupt
+and counter outputs must stay quiet. Without RX the endpoint must never
+offer a sample. Without TX the sink must be ready in every cycle the port
+runs, every frame offered must be taken, nothing may enter the TX FIFO and
+SDOUT must stay undriven. In master mode it resets the port while the TX
+source, which keeps its offer through the reset as the DMA does, is in the
+middle of a frame, and brings the port back once without TX and once with
+it. The rest of the frame and four more must be taken within 5,000 core
+cycles. Without TX nothing may be reported, and with TX the rest must be
+dropped with one ``TX_FRAME`` event and the frames after it sent. It
 stalls the RX endpoint and starves the TX endpoint and compares the missing
 and silent frames with the counters, flips a stored bit in each FIFO and
 checks the muted frame and its log entry, stops BCLK in mid-frame and checks

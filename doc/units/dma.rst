@@ -230,9 +230,7 @@ channel and descriptor status, raises the channel interrupt and is logged on
 ``RDN_ERR_DMA`` as uncorrectable with syndrome 0x01 and the destination
 address. A frame that is not muted and held single-bit errors only is
 written or sent corrected and logged as correctable with syndrome 0x04 and
-the destination address, without a status bit or an interrupt. It yields
-the log to an AXI error or a data error of the same cycle, and a held
-refused ``CH_CTRL`` write waits for a cycle without any of them.
+the destination address, without a status bit or an interrupt.
 
 An AXI error response on a burst of the channel stops the channel. A frame
 read with an error response is delivered muted. ``CH_STATUS.AXI_ERR`` is
@@ -250,8 +248,11 @@ order listed below.
    and is logged in the next cycle that logs no AXI error, ahead of any
    later data error. While the queue is full the drain of the next frame
    does not start, so a data error never finds the queue full.
-3. A refused ``CH_CTRL`` write is held in one register and logged in the
-   first cycle that logs neither an AXI error nor a data error. A refusal
+3. A corrected frame is logged in the cycle its frame is checked when
+   neither an AXI error nor a data error is logged in that cycle, and is
+   not logged otherwise.
+4. A refused ``CH_CTRL`` write is held in one register and logged in the
+   first cycle that logs none of the above. A refusal
    that comes while another is still held replaces it, so the two are logged
    as one event, with the channel number of the later write. A refusal that
    comes in the cycle the held one is logged is held in turn and logged as

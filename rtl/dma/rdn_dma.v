@@ -204,6 +204,7 @@ module rdn_dma #(
   wire [7:0] mover_req_mask;
   wire mover_rsp_valid;
   wire data_err_event;
+  wire data_fix_event;
   wire [31:0] data_err_addr;
 
   rdn_dma_mover u_mover (
@@ -272,6 +273,7 @@ module rdn_dma #(
       .dma_b_id      (dma_b_id),
       .dma_b_resp    (dma_b_resp),
       .data_err_event(data_err_event),
+      .data_fix_event(data_fix_event),
       .data_err_addr (data_err_addr)
   );
 
@@ -598,6 +600,7 @@ module rdn_dma #(
   reg [31:0] pend_addr_reg;
   wire axi_err_logged = ret_valid && ret_axi_err && !resetting_reg[ret_chan];
   wire data_err_logged = !axi_err_logged && (data_pend_reg || data_err_event);
+  wire data_fix_logged = data_fix_event && !axi_err_logged && !data_err_logged;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -755,9 +758,15 @@ module rdn_dma #(
       end else if (data_err_logged) begin
         data_pend_reg <= 1'b0;
       end
+      if (data_fix_logged) begin
+        err_valid  <= 1'b1;
+        err_uncorr <= 1'b0;
+        err_synd   <= `RDN_DMA_SYND_CORR;
+        err_addr   <= data_err_addr;
+      end
 
       // a refused CH_CTRL write waits for a cycle with no other event
-      if (refuse_pend_reg && !axi_err_logged && !data_err_logged) begin
+      if (refuse_pend_reg && !axi_err_logged && !data_err_logged && !data_fix_logged) begin
         refuse_pend_reg <= 1'b0;
         err_valid       <= 1'b1;
         err_uncorr      <= 1'b0;

@@ -21,8 +21,8 @@ has three parts:
 * a scheduler, which serves ready channels round robin and issues one frame
   job a cycle, with at most one job in flight per channel;
 * the mover (``rdn_dma_mover``), which holds four frame entries of sixteen
-  33-bit words and runs them through fill, drain and retire stages in
-  allocation order.
+  39-bit words (a sample and seven check bits) and runs them through fill,
+  drain and retire stages in allocation order.
 
 The scheduler picks a channel one cycle ahead and issues its job in the
 next cycle if the channel still wants one. The scan of that cycle leaves the
@@ -38,9 +38,10 @@ through a two-entry skid buffer whose main stage drives the pins. The drain
 pushes a sample while the spare stage is empty, and the spare stage takes
 the sample pushed in a cycle where the sink stalls. The scheduler sees the
 source offers and sink readiness one cycle late, which keeps the endpoint
-pins off its path. A source holds ``valid`` until its frame is taken, so a
-late offer is never stale, and a TX job issued on a ``ready`` that has since
-dropped waits in the mover until the sink takes the frame.
+pins off its path. A source holds ``valid`` until its frame is taken or
+the source is reset, so a late offer is stale only after a reset, and its
+fill then ends as a cut frame. A TX job issued on a ``ready`` that has since
+dropped waits in the mover until the sink takes the frame or closes.
 
 A job names a source and a destination, each one of none, endpoint, DMEM or
 AXI. The fill stage reads the source into the entry and the drain stage
@@ -56,26 +57,43 @@ A stream endpoint carries frames of 32-bit samples, one sample per
 transfer, with the valid/ready rule of the unit interfaces. The signals of
 one endpoint are listed below, seen from its source.
 
-===========  =====  ========================================================
-Signal       Width  Meaning
-===========  =====  ========================================================
-valid        1      a sample is offered
-ready        1      the sink takes it
-data         32     sample, left-aligned
-par          1      even parity of data
-last         1      last sample of the frame
-===========  =====  ========================================================
+===========  =====  =========  ==============================================
+Signal       Width  Driven by  Meaning
+===========  =====  =========  ==============================================
+valid        1      source     a sample is offered
+ready        1      sink       the sink takes it
+closed       1      sink       the sink is in reset and takes nothing
+data         32     source     sample, left-aligned
+par          1      source     even parity of data
+last         1      source     last sample of the frame
+===========  =====  =========  ==============================================
 
 A frame is the samples up to and including ``last``. Samples of a frame
 follow each other in position order, and a source offers the first sample of
 a frame only when the whole frame is available, so a sink that starts a
 frame is never starved in its middle. A sink raises ``ready`` only when it
 can take a whole frame. An endpoint whose logic is in reset holds ``valid``
-and ``ready`` low. Parity travels with the sample from end to end and is
-checked wherever the sample is stored.
+and ``ready`` low. Parity travels with the sample on every endpoint. Where
+a sample is stored in a frame FIFO or a frame buffer, its parity is checked
+as it is written and it is kept with seven check bits instead, as given in
+Redondo-DSP Interface, section Storage code.
+
+A reset of the logic behind a source is the one exception to the handshake
+rule. The source drops ``valid`` at once, also with a sample offered and not
+taken and in the middle of a frame, and offers nothing until the reset
+ends. Its next offer starts a new frame. The DMA therefore takes ``valid``
+low in a cycle in which its own ``ready`` for that source is high as the end
+of the frame (a cut frame, see section Channel operation). A sink raises
+``closed`` while its logic is in reset, and never together with ``ready``.
+``closed`` is the one exception to the handshake rule on the sink side. The
+DMA withdraws its offer to a closed sink, also in the middle of a frame, and
+sends nothing more of that frame, so a sink leaves reset at a frame
+boundary. A sink with no reset of its own holds ``closed`` low.
 
 The DMA has eight source and eight sink endpoints, packed as vectors
 (``s_ep_*`` and ``m_ep_*``, endpoint e in bit e or bits 32e + 31 to 32e).
+The TDM ports drive ``closed`` of sinks 0 to 3 from their port reset, and
+``closed`` of sinks 4 to 7 is held low at the top level.
 The sink payload (``data``, ``par`` and ``last``) is the same on every sink,
 and only ``m_ep_valid`` selects the sink that is offered a sample, so a sink
 must not read the payload while its ``valid`` is low. At most one sink is
@@ -145,6 +163,41 @@ channel interrupt and polls the ring once. The first frame after a poll that
 finds the descriptor owned goes to that descriptor, so the channel resumes at
 a frame boundary.
 
+A frame that its source cuts before its ``last`` sample is taken, or that
+its source withdraws before the first sample is taken, ends the fill at
+once. The channel takes no further sample for it, and its next job starts
+with the source's next frame. The cut frame is muted: for a channel with an
+owned descriptor, ``WIDTH`` + 1 zeros are written in its place at its
+buffer position, so the frames after it keep their positions. A cut frame
+is counted in ``SUBST`` (not in ``CH_FRAMES``), sets the ``SLIP`` status
+bit in ``CH_STATUS`` and in the descriptor and raises the channel
+interrupt, like an overrun. A cut frame of a channel without an owned
+descriptor is counted once, as the overrun it already is. A cut frame is
+not a data error. It sets no ``DATA_ERR`` and is not logged, and the check
+of its parity and ``last`` flag is skipped, because its missing samples were
+never written.
+
+The DMA sees a withdrawn offer only if the fill reaches the job while the
+source still offers nothing. A source that offers its next frame before
+that gives the job a whole frame, and the withdrawn frame is lost with no
+report from the DMA. A TDM port offers no frame for at least two frame
+periods after its reset, so on its endpoints this needs a fill stage held
+that long by the memory buses.
+
+While a job waits to fill from a source, a new offer of that source starts
+no job. A channel that takes over an endpoint therefore never gets a job
+for the frame that the job of the old channel takes.
+
+A TX frame whose sink closes before it takes the ``last`` sample is
+dropped: the offer is withdrawn and the rest of the entry is discarded. A
+frame that reaches the drain while its sink is closed is dropped whole. A
+dropped TX frame is counted in ``SUBST`` (not in ``CH_FRAMES``), sets
+``SLIP`` and raises the channel interrupt, like a cut RX frame, and is not
+logged. A dropped frame of a channel without an owned descriptor is counted
+once, as the underrun it already is. No TX job is issued to a closed sink,
+because it is not ready, so the channel waits between frames until the sink
+opens, and no other channel waits on it.
+
 Each endpoint is served by at most one channel. An enabled RX channel
 serves source endpoint ``EP`` and an enabled TX channel sink endpoint
 ``EP``. An RX and a TX channel may therefore use one endpoint number, and a
@@ -176,12 +229,21 @@ boundary.
 Errors and channel reset
 ------------------------
 
-A frame is checked as a whole before its drain starts. A parity error in the
-entry, a DMEM read with an uncorrectable error or a frame whose ``last`` flag
-disagrees with the descriptor width mutes the frame (zeros are written or
-sent), sets ``DATA_ERR`` in the channel and descriptor status, raises the
-channel interrupt and is logged on ``RDN_ERR_DMA`` as uncorrectable with
-syndrome 0x01 and the destination address.
+Every sample written into an entry gets the check bits of the storage code.
+Samples from an endpoint have their parity checked first, and one whose
+parity fails is stored with check bits 0 and 1 inverted, so that it reads
+back as uncorrectable. Every sample of the drain entry has a decoder of its
+own, so a frame is checked as a whole before its drain starts, and the
+drain and the AXI write lanes only select corrected samples.
+
+An uncorrectable sample in the entry, a DMEM read with an uncorrectable
+error or a frame whose ``last`` flag disagrees with the descriptor width
+mutes the frame (zeros are written or sent), sets ``DATA_ERR`` in the
+channel and descriptor status, raises the channel interrupt and is logged on
+``RDN_ERR_DMA`` as uncorrectable with syndrome 0x01 and the destination
+address. A frame that is not muted and held single-bit errors only is
+written or sent corrected and logged as correctable with syndrome 0x04 and
+the destination address, without a status bit or an interrupt.
 
 An AXI error response on a burst of the channel stops the channel. A frame
 read with an error response is delivered muted. ``CH_STATUS.AXI_ERR`` is
@@ -190,9 +252,30 @@ set, the current descriptor is written back with ``AXI_ERR`` and without
 syndrome 0x02 and the channel number. The channel stays stopped until it is
 reset.
 
-The DMA logs one event a cycle. When an AXI error and a data error meet in
-one cycle, only the AXI error is logged. A refused ``CH_CTRL`` write is held
-and logged in the first cycle in which neither is logged.
+Every AXI error and every data error is logged, one event a cycle, in the
+order listed below.
+
+1. An AXI error is logged in the cycle its frame retires.
+2. A data error is logged in the cycle its frame is checked when no AXI
+   error is logged in that cycle. Otherwise it waits in a one-entry queue
+   and is logged in the next cycle that logs no AXI error, ahead of any
+   later data error. While the queue is full the drain of the next frame
+   does not start, so a data error never finds the queue full.
+3. A corrected frame is logged in the cycle its frame is checked when
+   neither an AXI error nor a data error is logged in that cycle, and is
+   not logged otherwise.
+4. A refused ``CH_CTRL`` write is held in one register and logged in the
+   first cycle that logs none of the above. A refusal
+   that comes while another is still held replaces it, so the two are logged
+   as one event, with the channel number of the later write. A refusal that
+   comes in the cycle the held one is logged is held in turn and logged as
+   its own event.
+
+Each event keeps its own syndrome, class and address. A frame that has met
+an AXI error on its read is logged as an AXI error only, because that error
+is known when the frame is checked. A write burst answers after the check,
+so a frame can log a data error when it is checked and an AXI error of its
+write when it retires.
 
 Writing ``CH_CTRL.RESET`` clears ``ENABLE`` and aborts the channel. An entry
 of the channel finishes every bus transfer it has started, so an AXI burst
@@ -263,12 +346,29 @@ channel number), accepts an RX channel on the same endpoint number, a reset
 with the refused fields, and the second channel once the first is
 disabled, after which the first is refused, flips a
 stored bit in a filled mover entry and checks the muted frame, and poisons
-DMEM words under TX frames. The test
+DMEM words under TX frames. Its sources cut an RX frame after its second
+sample, withdraw an offer that a job already waits for, and cut a frame and
+then stay silent, and the test checks that each cut frame lies in the ring
+as zeros in its own place, that ``SUBST``, ``SLIP`` and the interrupt count
+it, that nothing is logged, and that a copy channel completes within 5,000
+cycles while the source stays silent. It makes a frame muted by an AXI
+read error retire in the cycle in which a poisoned frame is checked, up to
+eight attempts until they meet, and requires both events, the AXI error
+first. It closes a sink while the DMA offers the second sample of a TX
+frame and holds it closed for 7,000 cycles. The offer must be withdrawn in
+the next cycle, a copy channel must complete within 5,000 cycles, exactly
+one frame must be missing at the sink, and the descriptor must count it in
+``SUBST`` with ``SLIP`` and an interrupt and no error event. Over the whole
+run every data error found by the mover and every AXI error of a channel
+not in reset must be logged. The test
 passes in Verilator and in the four-state simulator, from reset and from a
 random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
-channels for valid held and payload stable, beat-aligned bursts inside 4
-KiB, and the job handshake. In the mover they check that the registered
+channels for valid held and payload stable (on a sink unless it is
+closed), an offer to a closed sink withdrawn in the next cycle, beat-aligned
+bursts inside 4 KiB, and the job handshake. They check that a data error never finds the
+error queue full and that every AXI error, and every data error that meets
+none, is logged in the next cycle. In the mover they check that the registered
 source ``ready`` matches the entry being filled in every cycle, that at most
 one sink is offered a sample, that the spare stage is never full while the
 main stage is empty, and that the drain of a frame ends with its ``last``

@@ -109,25 +109,44 @@ Direction  When not enabled
 RX         No frame is written to the RX FIFO. The RX endpoint is never
            valid, ``RX_FRAMES`` stays zero, and ``RX_OVF`` and ``RX_PAR`` are
            never reported.
-TX         The TX endpoint is never ready, so the FIFO stays empty, and
-           SDOUT is never driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME``
-           are never reported.
+TX         The TX endpoint takes frames and discards them, at the pace at
+           which the TX FIFO would free them. No frame enters the TX FIFO,
+           no frame length is checked, no counter steps, and SDOUT is never
+           driven. ``TX_UNF``, ``TX_PAR`` and ``TX_FRAME`` are never
+           reported.
 =========  ==================================================================
 
-The serial side decodes both enables from the static configuration, and
-the core side holds the TX enable in a register that follows it.
+Without TX the sink keeps a count of frames it may take. The count is
+four when the port leaves reset, steps up by one at every frame event up to
+four, and steps down by one at the first sample of every frame taken. The
+sink is ready while the count is not zero, and from the first sample of a
+frame until its ``last`` sample in any case. A DMA channel that sends to a
+port without TX therefore runs at the frame rate, as it would with TX, and
+never waits in the middle of a frame. The serial side decodes both enables
+from the static configuration, and the core side holds the TX enable in a
+register that follows it.
 
 Frame FIFOs
 -----------
 
-``rdn_frame_fifo`` stores ``FRAMES`` x 16 words of 33 bits (sample and even
-parity), addressed by frame index and position. Only a Gray-coded frame
-counter of log2(``FRAMES``) + 1 bits crosses the clock boundary, and it
-steps once for each frame committed or released. The reader therefore sees
-whole frames only, and a slip moves whole frames. The port uses four frames
-in each direction. A sample is written with its parity and checked on read.
-A frame is checked as a whole before its first sample leaves, so an error
-mutes the complete frame.
+``rdn_frame_fifo`` stores ``FRAMES`` x 16 words of 39 bits, a 32-bit
+sample and seven check bits, addressed by frame index and position. The
+check bits are those of the storage code of Redondo-DSP Interface, section
+Storage code. Only a Gray-coded frame counter of log2(``FRAMES``) + 1 bits
+crosses the clock boundary, and it steps once for each frame committed or
+released. The reader therefore sees whole frames only, and a slip moves
+whole frames. The port uses four frames in each direction.
+
+A sample enters the FIFO with its even parity. The parity is checked and
+the check bits are computed as the sample is written, and a sample whose
+parity fails is stored with check bits 0 and 1 inverted, so that it reads
+back as uncorrectable. Every slot of the head frame has a decoder of its
+own, so the whole frame is judged before its first sample leaves and a
+read only selects the corrected sample of a slot, with its parity. The
+FIFO reports an uncorrectable error (``rd_check_err``) when a position
+named in ``rd_check`` holds one, and otherwise a corrected frame
+(``rd_check_corr``) when such a position held a single-bit error. An
+uncorrectable error mutes the complete frame.
 
 The rules at the FIFO ends of an enabled direction are listed below.
 
@@ -138,10 +157,14 @@ RX frame while FIFO full     frame dropped whole, ``OVF_CNT`` + 1,
                              ``RX_OVF`` event
 TX frame start, FIFO empty   silent frame sent in the enabled slots,
                              ``UNF_CNT`` + 1, ``TX_UNF`` event
-RX parity error              frame delivered as zeros, ``PAR_CNT`` + 1,
+RX uncorrectable sample      frame delivered as zeros, ``PAR_CNT`` + 1,
                              ``RX_PAR`` event, logged uncorrectable
-TX parity error              frame sent as zeros, ``PAR_CNT`` + 1,
+TX uncorrectable sample      frame sent as zeros, ``PAR_CNT`` + 1,
                              ``TX_PAR`` event, logged uncorrectable
+RX single-bit errors only    frame delivered corrected, ``PAR_CNT`` + 1,
+                             logged correctable as ``RX_CORR``
+TX single-bit errors only    frame sent corrected, ``PAR_CNT`` + 1,
+                             logged correctable as ``TX_CORR``
 ===========================  ============================================
 
 The RX space check is made on bit 2 of slot 0, after the commit of the
@@ -265,6 +288,20 @@ interface (Audio DMA, section Stream endpoints). An RX frame has ``RX_CH`` +
 ``last`` flag comes early or late is dropped with a ``TX_FRAME`` event, and
 the sink starts a new frame after the next ``last``.
 
+A port reset request closes both endpoints before ``CTRL.IN_RESET`` first
+reads 1. The RX endpoint drops ``valid`` at once, also in the middle of a
+frame or with a sample offered and not taken, and the rest of that frame is
+lost with the RX FIFO. The DMA takes it as a cut frame. After the reset the
+RX endpoint offers whole frames again from the first frame delivered. The
+TX endpoint drops ``ready`` and raises ``closed`` (``s_tx_closed``) while
+``CTRL.IN_RESET`` reads 1, so the DMA withdraws a frame in progress and
+drops the rest of it, and the sink forgets the samples of that frame that
+it has taken. The sink therefore starts at a frame boundary after the
+reset. A source that keeps its offer through the reset (which the DMA does
+not) has the rest of its frame taken as a new frame, dropped with a
+``TX_FRAME`` event when TX is enabled and samples were taken before the
+reset, and discarded with no event without TX.
+
 Registers
 ---------
 
@@ -295,7 +332,8 @@ Offset  Name        Access  Fields
                             a write clears
 0x048   OVF_CNT     RW      RX overflows
 0x04C   UNF_CNT     RW      TX underflows
-0x050   PAR_CNT     RW      parity errors, RX and TX
+0x050   PAR_CNT     RW      frames with a storage error, corrected or
+                            muted, RX and TX
 0x054   PERIOD      RO      core cycles between the last two frame events
 0x058   RX_FRAMES   RW      frames delivered on the RX endpoint
 ======  ==========  ======  ==============================================
@@ -306,7 +344,9 @@ Errors and interrupts
 ---------------------
 
 Each ``STATUS`` event is also logged on the port error source
-``RDN_ERR_TDM0`` + p, with the syndromes below. When events meet in one
+``RDN_ERR_TDM0`` + p, with the syndromes below. A corrected frame is logged
+as ``RX_CORR`` or ``TX_CORR`` as well, but it sets no ``STATUS`` bit and does
+not pulse the port interrupt. When events meet in one
 cycle, the first in the table is logged, and every event is still counted.
 ``err_addr`` carries the core cycle counter.
 
@@ -315,6 +355,8 @@ Syndrome    Event      Class
 ==========  =========  =============
 0x01        RX_PAR     uncorrectable
 0x02        TX_PAR     uncorrectable
+0x03        RX_CORR    correctable
+0x04        TX_CORR    correctable
 0x10        RX_OVF     correctable
 0x11        TX_UNF     correctable
 0x20        SYNC_ERR   correctable
@@ -339,9 +381,21 @@ one slot late, and one extra BCLK edge in slot 3, and checks every frame
 delivered against the frame numbering rule above and the slot map. In
 each role, in TDM and in I2S, it runs a port with only RX enabled and one
 with only TX enabled for 40 frames each, with the other endpoint left
-unserved. The enabled direction is checked frame by frame, and the error,
-interrupt and counter outputs must stay quiet, the disabled endpoint must
-never offer or take a sample, and SDOUT must stay undriven without TX. It
+unserved, except that the TX source offers frames in the runs without TX.
+The enabled direction is checked frame by frame, and the error, interrupt
+and counter outputs must stay quiet. Without RX the endpoint must never
+offer a sample. Without TX, nothing may enter the TX FIFO and SDOUT must
+stay undriven, and in every cycle of every run the sink's ``ready`` must
+equal that of a model of the frame count above. ``s_tx_closed`` must equal
+the inverse of the run flag in every cycle, and ``ready`` must never be high
+with it. In master mode it resets the port while the TX source is in the
+middle of a frame, with a source that keeps its offer through the reset and
+with one that drops the rest of its frame when the sink closes, as the DMA
+does, and brings the port back once without TX and once with it. Four
+frames must be taken within 2,000 core cycles. Without TX nothing may be
+reported. With TX a rest of a frame must be dropped with one ``TX_FRAME``
+event, no event may come when the source dropped the rest, and the frames
+after it must be sent. It
 stalls the RX endpoint and starves the TX endpoint and compares the missing
 and silent frames with the counters, flips a stored bit in each FIFO and
 checks the muted frame and its log entry, stops BCLK in mid-frame and checks
@@ -362,14 +416,19 @@ that ``tdm_sdout_oe`` is low whenever the core side is held. The
 checkers of each serial and FIFO clock domain start at the first reset seen
 in that domain, because a random start state holds until the reset reaches
 its clock. A check that compares with the previous edge also needs that edge
-out of reset.
+out of reset. A reference queue of committed frames
+(``rdn_frame_fifo_props_sva``) checks every sample read at a position named
+in ``rd_check`` against the sample written, which it must equal, with any
+single flipped bit corrected, unless the FIFO reports the frame
+uncorrectable.
 
-Two SymbiYosys proofs are in ``dv/formal/fifo``. ``fifo.sby`` proves with
-``abc pdr``, unbounded, that a four-frame FIFO of two slots delivers every
-frame once, in order and with good parity, and never holds more than four
-frames, with both clocks free. Its synchronizer model lets every bit that
-changed since the previous edge resolve to its old value, each bit on its
-own, and each frame counter steps at most once between two edges of the
+Two SymbiYosys proofs are in ``dv/formal/fifo``. ``fifo.sby`` proves by
+k-induction at depth 8, unbounded, that a four-frame FIFO of two slots of
+three data bits stores every sample with the check bits of the encoder and
+delivers every frame once, in order, clean and with good parity, and never
+holds more than four frames, with both clocks free. Its synchronizer model
+lets every bit that changed since the previous edge resolve to its old
+value, each bit on its own, and each frame counter steps at most once between two edges of the
 other clock. Both sides leave reset only after each has been clocked in
 reset with the other side settled, as the port reset handshake ensures.
 Under this model a FIFO that passes binary frame counters fails at step 53,

@@ -38,6 +38,7 @@ module tb_tdm_port;
   logic        m_rx_last;
   logic        s_tx_valid = 1'b0;
   logic        s_tx_ready;
+  logic        s_tx_closed;
   logic [31:0] s_tx_data = '0;
   logic        s_tx_par = 1'b0;
   logic        s_tx_last = 1'b0;
@@ -82,6 +83,7 @@ module tb_tdm_port;
       .m_rx_last      (m_rx_last),
       .s_tx_valid     (s_tx_valid),
       .s_tx_ready     (s_tx_ready),
+      .s_tx_closed    (s_tx_closed),
       .s_tx_data      (s_tx_data),
       .s_tx_par       (s_tx_par),
       .s_tx_last      (s_tx_last),
@@ -273,6 +275,12 @@ module tb_tdm_port;
   bit tx_silent_ok = 1'b0;
   int tx_mute_pending = 0;
   bit tx_hold = 1'b0;
+  bit tx_keep_offer = 1'b0;
+  bit tx_drop_on_close = 1'b0;
+  int tx_closed_drops = 0;
+  bit tx_cut_arm = 1'b0;
+  bit tx_cut_paused = 1'b0;
+  int tx_src_frames = 0;
   bit tx_inject_bad = 1'b0;
   int tx_gap_ok = 0;
   bit tx_check_on = 1'b0;
@@ -376,7 +384,17 @@ module tb_tdm_port;
     epoch = 0;
     forever begin
       @(posedge clk);
-      if (epoch != port_epoch) begin
+      // a source that keeps its offer through a port reset, or one that drops
+      // the rest of its frame when the sink closes, as the DMA does
+      if (tx_keep_offer) epoch = port_epoch;
+      if (tx_drop_on_close && s_tx_closed) begin
+        if (s_tx_valid || pos != 0) begin
+          tx_closed_drops++;
+          tx_gid++;
+        end
+        pos = 0;
+        s_tx_valid <= 1'b0;
+      end else if (epoch != port_epoch) begin
         epoch = port_epoch;
         if (pos != 0) tx_gid++;
         pos = 0;
@@ -386,12 +404,17 @@ module tb_tdm_port;
         if (pos == c_tx_ch - 1 || s_tx_last) begin
           pos = 0;
           tx_gid++;
+          tx_src_frames++;
         end else begin
           pos++;
+          if (tx_cut_arm) begin
+            tx_cut_arm = 1'b0;
+            tx_cut_paused = 1'b1;
+          end
         end
       end
-      if (!(s_tx_valid && !s_tx_ready) && epoch == port_epoch && !tx_hold && c_tx_ch > 0 &&
-          rnd(1, 100) <= tx_valid_pct) begin
+      if (!(s_tx_valid && !s_tx_ready) && epoch == port_epoch && !tx_hold && !tx_cut_paused &&
+          !(tx_drop_on_close && s_tx_closed) && c_tx_ch > 0 && rnd(1, 100) <= tx_valid_pct) begin
         if (pos == 0) begin
           for (int p = 0; p < 16; p++)
             tx_sent[tx_gid%256][p] = {8'(tx_gid), 4'(p), 1'b1, 19'($urandom)};
@@ -715,8 +738,8 @@ module tb_tdm_port;
   // ===========================================================================
   // Quiet monitor for one-direction runs
   // ===========================================================================
-  // A direction that is not enabled must report no event and must never offer
-  // or accept a sample or drive SDOUT.
+  // A direction that is not enabled must report no event, never offer an RX
+  // sample or drive SDOUT, and take and drop every TX sample while running.
   bit quiet_on = 1'b0;
   bit quiet_rx_off = 1'b0;
   bit quiet_tx_off = 1'b0;
@@ -731,7 +754,45 @@ module tb_tdm_port;
                                         err_valid, err_synd, irq);
       end
       if (quiet_rx_off && m_rx_valid) quiet_endpoint++;
-      if (quiet_tx_off && (s_tx_ready || tdm_sdout_oe)) quiet_endpoint++;
+      if (quiet_tx_off && (tdm_sdout_oe || dut.u_core.tx_wr_en || dut.u_core.tx_commit))
+        quiet_endpoint++;
+    end
+  end
+
+  // ===========================================================================
+  // TX sink without TX, and the closed flag
+  // ===========================================================================
+  // Without TX the sink takes four frames after the reset and one more at
+  // each frame event, holding up to four, and takes a started frame to its
+  // end. The closed flag is set exactly while the core side is held.
+  int drop_credit = 4;
+  bit drop_in_frame = 1'b0;
+  int drop_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_tx_closed !== !dut.u_core.running_reg) begin
+        errors++;
+        $error("s_tx_closed %0b with running %0b", s_tx_closed, dut.u_core.running_reg);
+      end
+      if (s_tx_closed && s_tx_ready) begin errors++; $error("TX sink ready while closed"); end
+      if (!dut.u_core.running_reg) begin
+        drop_credit = 4;
+        drop_in_frame = 1'b0;
+      end else if (!dut.u_core.tx_enabled_reg) begin
+        if (s_tx_ready !== (drop_in_frame || drop_credit > 0)) begin
+          errors++;
+          drop_errors++;
+          if (drop_errors <= 3)
+            $error("TX sink without TX: ready %0b with %0d frames allowed, in frame %0b", s_tx_ready,
+                   drop_credit, drop_in_frame);
+        end
+        if (s_tx_valid && s_tx_ready) begin
+          if (!drop_in_frame) drop_credit--;
+          drop_in_frame = !s_tx_last;
+        end
+        if (dut.u_core.ev_frame && drop_credit < 4) drop_credit++;
+      end
     end
   end
 
@@ -899,11 +960,12 @@ module tb_tdm_port;
     int sync_cnt, ovf, unf, par;
     int rx_before = rx_frames;
     int tx_before = tx_frames;
+    int taken_before = tx_src_frames;
     logic [31:0] value;
     if (rx_side) c_tx_en = '0;
     else c_rx_en = '0;
     rx_ready_pct = rx_side ? 70 : 0;
-    tx_hold = rx_side;
+    tx_hold = 1'b0;
     quiet_rx_off = !rx_side;
     quiet_tx_off = rx_side;
     quiet_events = 0;
@@ -933,9 +995,97 @@ module tb_tdm_port;
       begin errors++; $error("TX only: %0d RX frames delivered", value); end
     if (!rx_side && tx_frames - tx_before < frames - 4)
       begin errors++; $error("TX only: %0d frames in a run of %0d", tx_frames - tx_before, frames); end
+    if (rx_side && tx_src_frames - taken_before < frames - 4)
+      begin errors++; $error("RX only: %0d TX frames taken and dropped in a run of %0d", tx_src_frames - taken_before,
+                             frames); end
     if (!c_master) codec_drain();
     rx_ready_pct = 70;
     tx_hold = 1'b0;
+  endtask
+
+  // A port reset lands while the source is in the middle of a TX frame. The
+  // source either keeps its offer through the reset, or drops the rest of its
+  // frame when the sink closes, as the DMA does. The port comes back with or
+  // without TX, and the source must go on within a bound of core cycles.
+  task automatic run_reset_on_offer(bit tx_after, bit dma_like = 1'b0);
+    logic [31:0] value;
+    int taken_mark;
+    int frame_mark;
+    int checked_mark;
+    int waited;
+    int target;
+    do random_frame(1'b1, 1'b0, rnd(2, 6), 32); while (c_tx_ch < 2);
+    start_port();
+    target = codec_fid + 4;
+    wait (codec_fid >= target);
+
+    // stop after a sample inside the frame, then reset with the rest on offer
+    tx_keep_offer = !dma_like;
+    tx_drop_on_close = dma_like;
+    tx_cut_arm = 1'b1;
+    waited = 0;
+    while (!tx_cut_paused && waited < 10000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!tx_cut_paused) begin errors++; $error("TX source never stopped inside a frame"); end
+    reg_write(`RDN_TDM_CTRL, 32'h1);
+    port_epoch++;
+    tx_check_on = 1'b0;
+    slave_on = 1'b0;
+    tx_cut_paused = 1'b0;
+    do reg_read(`RDN_TDM_CTRL, value); while (value[`RDN_TDM_CTRL_SERIAL_RESET] !== 1'b1);
+    if (s_tx_valid === dma_like) begin errors++; $error("TX offer %0s during the port reset", dma_like ? "kept" : "lost"); end
+    if (dma_like && tx_closed_drops == 0) begin errors++; $error("TX source saw no closed sink"); end
+    slave_synced = 1'b0;
+    slave_fs_prev = 1'b1;
+    slave_fs_len = 0;
+    slave_pos = 0;
+    if (!tx_after) c_tx_en = '0;
+    port_configure();
+    frame_mark = err_count[`RDN_TDM_SYND_TX_FRAME];
+    taken_mark = tx_src_frames;
+    quiet_rx_off = 1'b0;
+    quiet_tx_off = !tx_after;
+    quiet_events = 0;
+    quiet_endpoint = 0;
+    port_reset_leave();
+    quiet_on = !tx_after;
+    slave_on = 1'b1;
+    tx_check_on = 1'b1;
+    checked_mark = tx_frames;
+
+    // cycle watchdog of the phase: four frames, the first of them the rest of
+    // the cut frame when the source kept its offer
+    waited = 0;
+    while (tx_src_frames < taken_mark + 4 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (tx_src_frames < taken_mark + 4)
+      begin errors++; $error("TX %0s after the reset: %0d of 4 frames taken in %0d core cycles", tx_after ? "on" : "off",
+                             tx_src_frames - taken_mark, waited); end
+    target = codec_fid + 8;
+    wait (codec_fid >= target);
+    quiet_on = 1'b0;
+    reg_read(`RDN_TDM_STATUS, value);
+    if (tx_after) begin
+      if (err_count[`RDN_TDM_SYND_TX_FRAME] != frame_mark + (dma_like ? 0 : 1) ||
+          value[`RDN_TDM_ST_TX_FRAME] == dma_like)
+        begin errors++; $error("rest of the cut TX frame: %0d TX_FRAME events, status 0x%08h",
+                               err_count[`RDN_TDM_SYND_TX_FRAME] - frame_mark, value); end
+      if (tx_frames - checked_mark < 4)
+        begin errors++; $error("only %0d TX frames checked after the reset", tx_frames - checked_mark); end
+    end else begin
+      if (quiet_events != 0 || quiet_endpoint != 0 || value[15:8] != 0)
+        begin errors++; $error("TX off after the reset: %0d events, %0d cycles of TX activity, status 0x%08h",
+                               quiet_events, quiet_endpoint, value); end
+      if (tx_src_frames - taken_mark < 8)
+        begin errors++; $error("TX off after the reset: only %0d frames dropped", tx_src_frames - taken_mark); end
+    end
+    tx_keep_offer = 1'b0;
+    tx_drop_on_close = 1'b0;
+    quiet_tx_off = 1'b0;
   endtask
 
   // ===========================================================================
@@ -945,6 +1095,7 @@ module tb_tdm_port;
     logic [31:0] value;
     int sync_cnt, ovf, unf, par;
     int mark;
+    int mark_corr;
 
     c_master = 1'b0;
     c_slots = 2;
@@ -990,6 +1141,13 @@ module tb_tdm_port;
         end
       end
     end
+
+    $display("%0t phase: port reset with a TX frame on offer", $time);
+    run_reset_on_offer(1'b0);
+    run_reset_on_offer(1'b1);
+    run_reset_on_offer(1'b0, 1'b1);
+    run_reset_on_offer(1'b1, 1'b1);
+    if (drop_errors != 0) begin errors++; $error("%0d cycles of the TX sink without TX off its pace", drop_errors); end
 
     // frame sync faults in slave mode
     for (int kind = DIS_LATE; kind <= DIS_SLOT_LATE; kind++) begin
@@ -1038,10 +1196,12 @@ module tb_tdm_port;
     end
     if (unf == 0 || unf != tx_silent - mark) begin errors++; $error("underflow count %0d, silent frames %0d", unf, tx_silent - mark); end
 
-    $display("%0t phase: RX parity", $time);
-    // RX parity: flip a stored bit of the frame behind the head while the sink waits
+    $display("%0t phase: RX single-bit errors", $time);
+    // RX single-bit errors: one flip in a data bit and one in a check bit of
+    // two samples of the frame behind the head; the frame is delivered as sent
     rx_ready_pct = 0;
     mark = err_uncorr_count;
+    mark_corr = err_count[`RDN_TDM_SYND_RX_CORR];
     codec_frames(3);
     do @(posedge clk); while (((gray_to_bin(dut.u_rx_fifo.wr_gray_rclk) - dut.u_rx_fifo.rd_bin_reg) & 7) < 2);
     begin
@@ -1050,16 +1210,45 @@ module tb_tdm_port;
       index = (int'(dut.u_rx_fifo.rd_bin_reg) + 1) % 4;
       pos = c_rx_map[0];
       dut.u_rx_fifo.store_reg[index*16+pos][7] = !dut.u_rx_fifo.store_reg[index*16+pos][7];
+      if (c_rx_ch - 1 != pos) begin
+        pos = c_rx_ch - 1;
+        dut.u_rx_fifo.store_reg[index*16+pos][35] = !dut.u_rx_fifo.store_reg[index*16+pos][35];
+      end
+    end
+    rx_ready_pct = 70;
+    codec_stream(4);
+    counters(sync_cnt, ovf, unf, par);
+    if (par != 1) begin errors++; $error("RX corrected frame not counted (%0d)", par); end
+    if (err_uncorr_count != mark || err_count[`RDN_TDM_SYND_RX_CORR] != mark_corr + 1) begin
+      errors++;
+      $error("RX corrected frame not logged once as correctable");
+    end
+
+    $display("%0t phase: RX uncorrectable", $time);
+    // RX double-bit error: two flips in one stored sample of the frame behind
+    // the head while the sink waits
+    rx_ready_pct = 0;
+    codec_frames(3);
+    do @(posedge clk); while (((gray_to_bin(dut.u_rx_fifo.wr_gray_rclk) - dut.u_rx_fifo.rd_bin_reg) & 7) < 2);
+    begin
+      int index;
+      int pos;
+      index = (int'(dut.u_rx_fifo.rd_bin_reg) + 1) % 4;
+      pos = c_rx_map[0];
+      dut.u_rx_fifo.store_reg[index*16+pos][7] = !dut.u_rx_fifo.store_reg[index*16+pos][7];
+      dut.u_rx_fifo.store_reg[index*16+pos][20] = !dut.u_rx_fifo.store_reg[index*16+pos][20];
     end
     rx_mute_pending = 1;
     rx_ready_pct = 70;
     codec_stream(4);
     counters(sync_cnt, ovf, unf, par);
-    if (rx_mute_pending != 0 || par != 1) begin errors++; $error("RX parity error not muted and counted (%0d)", par); end
-    if (err_uncorr_count != mark + 1) begin errors++; $error("RX parity error not logged as uncorrectable"); end
+    if (rx_mute_pending != 0 || par != 2) begin errors++; $error("RX double-bit error not muted and counted (%0d)", par); end
+    if (err_uncorr_count != mark + 1) begin errors++; $error("RX double-bit error not logged as uncorrectable"); end
 
-    $display("%0t phase: TX parity", $time);
-    // TX parity: flip a stored bit of a frame queued behind the head
+    $display("%0t phase: TX single-bit error", $time);
+    // TX single-bit error: one flip in a frame queued behind the head, which is
+    // sent as written
+    mark_corr = err_count[`RDN_TDM_SYND_TX_CORR];
     codec_frames(2);
     do @(posedge clk); while (((dut.u_tx_fifo.wr_bin_reg - dut.u_tx_fifo.rd_bin_reg) & 7) < 3);
     begin
@@ -1067,11 +1256,30 @@ module tb_tdm_port;
       index = (int'(dut.u_tx_fifo.rd_bin_reg) + 2) % 4;
       dut.u_tx_fifo.store_reg[index*16][3] = !dut.u_tx_fifo.store_reg[index*16][3];
     end
+    codec_stream(6);
+    counters(sync_cnt, ovf, unf, par);
+    if (par != 3) begin errors++; $error("TX corrected frame not counted (%0d)", par); end
+    if (err_uncorr_count != mark + 1 || err_count[`RDN_TDM_SYND_TX_CORR] != mark_corr + 1) begin
+      errors++;
+      $error("TX corrected frame not logged once as correctable");
+    end
+
+    $display("%0t phase: TX uncorrectable", $time);
+    // TX double-bit error: two flips in one sample of a frame queued behind
+    // the head
+    codec_frames(2);
+    do @(posedge clk); while (((dut.u_tx_fifo.wr_bin_reg - dut.u_tx_fifo.rd_bin_reg) & 7) < 3);
+    begin
+      int index;
+      index = (int'(dut.u_tx_fifo.rd_bin_reg) + 2) % 4;
+      dut.u_tx_fifo.store_reg[index*16][3] = !dut.u_tx_fifo.store_reg[index*16][3];
+      dut.u_tx_fifo.store_reg[index*16][33] = !dut.u_tx_fifo.store_reg[index*16][33];
+    end
     tx_mute_pending = 1;
     codec_stream(6);
     counters(sync_cnt, ovf, unf, par);
-    if (tx_mute_pending != 0 || par != 2) begin errors++; $error("TX parity error not muted and counted (%0d)", par); end
-    if (err_uncorr_count != mark + 2) begin errors++; $error("TX parity error not logged as uncorrectable"); end
+    if (tx_mute_pending != 0 || par != 4) begin errors++; $error("TX double-bit error not muted and counted (%0d)", par); end
+    if (err_uncorr_count != mark + 2) begin errors++; $error("TX double-bit error not logged as uncorrectable"); end
     reg_read(`RDN_TDM_STATUS, value);
     if (!value[`RDN_TDM_ST_RX_PAR] || !value[`RDN_TDM_ST_TX_PAR]) begin errors++; $error("parity status bits not set"); end
     if (irq_count == 0) begin errors++; $error("no interrupt raised"); end

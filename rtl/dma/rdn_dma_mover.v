@@ -24,7 +24,12 @@ module rdn_dma_mover (
     output reg  [ 3:0] ret_chan,
     output reg         ret_axi_err,
     output reg         ret_data_err,
+    output reg         ret_cut,
     input  wire [15:0] chan_kill,
+
+    // sources with a frame still to fill, and a hold on frame checks
+    output reg  [7:0] src_pending,
+    input  wire       check_hold,
 
     // stream endpoints
     input  wire [  7:0] s_ep_valid,
@@ -34,6 +39,7 @@ module rdn_dma_mover (
     input  wire [  7:0] s_ep_last,
     output reg  [  7:0] m_ep_valid,
     input  wire [  7:0] m_ep_ready,
+    input  wire [  7:0] m_ep_closed,
     output reg  [255:0] m_ep_data,
     output reg  [  7:0] m_ep_par,
     output reg  [  7:0] m_ep_last,
@@ -76,19 +82,22 @@ module rdn_dma_mover (
     input  wire [  1:0] dma_b_id,
     input  wire [  1:0] dma_b_resp,
 
-    // data error event
+    // data error and corrected frame events
     output reg        data_err_event,
+    output reg        data_fix_event,
     output reg [31:0] data_err_addr
 );
 
   localparam ENTRIES = 4;
   localparam SAMPLES = 16;
   localparam TAG_DEPTH = 8;
+  localparam CHECK_W = 7;
+  localparam WORD_W = 32 + CHECK_W;
 
   // ===========================================================================
   // Entries
   // ===========================================================================
-  reg  [       32:0] buf_reg                                         [0:ENTRIES*SAMPLES-1];
+  reg  [ WORD_W-1:0] buf_reg                                         [0:ENTRIES*SAMPLES-1];
   reg  [        3:0] chan_reg                                        [        0:ENTRIES-1];
   reg  [        1:0] src_reg                                         [        0:ENTRIES-1];
   reg  [        1:0] dst_reg                                         [        0:ENTRIES-1];
@@ -101,6 +110,7 @@ module rdn_dma_mover (
   reg  [ENTRIES-1:0] data_err_reg;
   reg  [ENTRIES-1:0] filled_reg;
   reg  [ENTRIES-1:0] drained_reg;
+  reg  [ENTRIES-1:0] cut_reg;
   reg  [        1:0] b_open_reg                                      [        0:ENTRIES-1];
   reg  [ENTRIES-1:0] r_split_reg;
 
@@ -181,6 +191,11 @@ module rdn_dma_mover (
   wire [2:0] fill_ep = ep_reg[fill_entry];
   wire       fill_ep_take = fill_busy && (fill_src == `RDN_DMA_END_EP) && s_ep_valid[fill_ep] &&
       s_ep_ready[fill_ep];
+
+  // A source drops valid under a fill only when it is reset, so the frame
+  // ends there and its entry is written out as zeros.
+  wire fill_ep_cut = fill_busy && (fill_src == `RDN_DMA_END_EP) && !s_ep_valid[fill_ep] &&
+      s_ep_ready[fill_ep];
   wire fill_ep_last = s_ep_last[fill_ep];
   wire fill_dmem = fill_busy && (fill_src == `RDN_DMA_END_DMEM);
   wire fill_axi = fill_busy && (fill_src == `RDN_DMA_END_AXI) && !fill_kill;
@@ -208,7 +223,7 @@ module rdn_dma_mover (
   reg [3:0] w_beat_reg;
   wire [1:0] drain_dst = dst_reg[drain_entry];
   wire [2:0] drain_ep = ep_reg[drain_entry];
-  wire drain_ready = drain_busy && filled_reg[drain_entry];
+  wire drain_ready = drain_busy && filled_reg[drain_entry] && !check_hold;
   wire [7:0] drain_len = burst_len(dst_addr_reg[drain_entry][3:2], count_reg[drain_entry]);
   wire [8:0] drain_end = page_end(dst_addr_reg[drain_entry][11:4], drain_len);
   wire drain_split = drain_end[8];
@@ -219,18 +234,53 @@ module rdn_dma_mover (
   wire w_wait_rest = drain_split && (w_beat_reg > drain_first_len[3:0]) &&
       !(aw_rest_reg && !dma_aw_valid);
 
-  // parity of the whole frame before its first sample leaves
-  reg [SAMPLES-1:0] drain_par;
-  integer sample_index;
+  // Every sample of the drain entry is decoded at once, so the whole frame is
+  // judged before its first sample leaves, and a read only selects a sample.
+  wire [SAMPLES-1:0] drain_uncorr;
+  wire [SAMPLES-1:0] drain_fixed;
+  wire [SAMPLES*33-1:0] drain_words;
+  reg [SAMPLES-1:0] drain_in_frame;
+  integer frame_index;
+
   always @(*) begin
-    for (sample_index = 0; sample_index < SAMPLES; sample_index = sample_index + 1) begin
-      drain_par[sample_index] = (sample_index <= count_reg[drain_entry]) &&
-          (^buf_reg[drain_entry*SAMPLES+sample_index]);
+    for (frame_index = 0; frame_index < SAMPLES; frame_index = frame_index + 1) begin
+      drain_in_frame[frame_index] = (frame_index <= count_reg[drain_entry]);
     end
   end
 
-  wire drain_par_err = |drain_par && !silent_reg[drain_entry];
-  wire [32:0] drain_sample = buf_reg[drain_entry*SAMPLES+drain_index_reg];
+  genvar sample_index;
+  generate
+    for (
+        sample_index = 0; sample_index < SAMPLES; sample_index = sample_index + 1
+    ) begin : g_drain_check
+      wire [ WORD_W-1:0] stored = buf_reg[drain_entry*SAMPLES+sample_index];
+      wire [       31:0] fixed_data;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CHECK_W-1:0] syndrome;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire               err_single;
+      wire               err_double;
+
+      rdn_secded7_dec #(
+          .DATA_W(32)
+      ) u_dec (
+          .data          (stored[31:0]),
+          .check         (stored[WORD_W-1:32]),
+          .data_corrected(fixed_data),
+          .syndrome      (syndrome),
+          .err_single    (err_single),
+          .err_double    (err_double)
+      );
+
+      assign drain_uncorr[sample_index] = drain_in_frame[sample_index] && err_double;
+      assign drain_fixed[sample_index] = drain_in_frame[sample_index] && err_single;
+      assign drain_words[sample_index*33+:33] = {^fixed_data, fixed_data};
+    end
+  endgenerate
+
+  wire drain_par_err = |drain_uncorr && !silent_reg[drain_entry];
+  wire drain_corr = |drain_fixed && !silent_reg[drain_entry];
+  wire [32:0] drain_sample = drain_words[drain_index_reg*33+:33];
   wire drain_zero = drain_mute_reg || silent_reg[drain_entry];
   wire [31:0] drain_value = drain_zero ? 32'd0 : drain_sample[31:0];
   wire drain_par_bit = drain_zero ? 1'b0 : drain_sample[32];
@@ -265,8 +315,13 @@ module rdn_dma_mover (
   // completed with zeros.
   wire drain_ep_drop = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg &&
       drain_kill && (drain_index_reg == 4'd0);
+
+  // A sink that closes takes no more of its frame, so the offer is withdrawn
+  // and the rest of the entry is dropped.
+  wire drain_ep_closed = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg &&
+      m_ep_closed[drain_ep];
   wire        drain_done = drain_ep_done || drain_dmem_done || drain_axi_done || drain_none_done ||
-      drain_ep_skip || drain_ep_drop;
+      drain_ep_skip || drain_ep_drop || drain_ep_closed;
 
   // ===========================================================================
   // DMEM requests: drain writes ahead of fill reads
@@ -316,7 +371,7 @@ module rdn_dma_mover (
       (ar_rest_reg || !fill_split);
   wire       fill_skip = fill_busy && !ar_rest_reg && ((fill_src == `RDN_DMA_END_NONE) ||
       (fill_kill && (fill_src == `RDN_DMA_END_AXI) && !dma_ar_valid));
-  wire fill_done = fill_ep_done || fill_dmem_done || fill_axi_done || fill_skip;
+  wire fill_done = fill_ep_done || fill_ep_cut || fill_dmem_done || fill_axi_done || fill_skip;
 
   integer entry_index;
   integer lane;
@@ -331,6 +386,45 @@ module rdn_dma_mover (
                                  count_reg[dma_r_id]);
     end
   end
+
+  // ===========================================================================
+  // Frame buffer check bits
+  // ===========================================================================
+  wire [  CHECK_W-1:0] ep_check_calc;
+  wire [  CHECK_W-1:0] rsp_check;
+  wire [4*CHECK_W-1:0] r_check;
+  wire [         31:0] ep_word = s_ep_data[fill_ep*32+:32];
+  wire                 ep_par_bad = s_ep_par[fill_ep] ^ (^ep_word);
+
+  // An endpoint sample with bad parity is stored with check bits 0 and 1
+  // inverted, so that it reads back as uncorrectable and its frame is muted.
+  wire [  CHECK_W-1:0] ep_check = ep_check_calc ^ {{(CHECK_W - 2) {1'b0}}, ep_par_bad, ep_par_bad};
+
+  rdn_secded7_enc #(
+      .DATA_W(32)
+  ) u_ep_enc (
+      .data (ep_word),
+      .check(ep_check_calc)
+  );
+
+  rdn_secded7_enc #(
+      .DATA_W(32)
+  ) u_rsp_enc (
+      .data (rsp_word),
+      .check(rsp_check)
+  );
+
+  genvar r_index;
+  generate
+    for (r_index = 0; r_index < 4; r_index = r_index + 1) begin : g_r_enc
+      rdn_secded7_enc #(
+          .DATA_W(32)
+      ) u_enc (
+          .data (dma_r_data[r_index*32+:32]),
+          .check(r_check[r_index*CHECK_W+:CHECK_W])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -370,7 +464,10 @@ module rdn_dma_mover (
       ret_chan        <= 4'd0;
       ret_axi_err     <= 1'b0;
       ret_data_err    <= 1'b0;
+      ret_cut         <= 1'b0;
+      cut_reg         <= {ENTRIES{1'b0}};
       data_err_event  <= 1'b0;
+      data_fix_event  <= 1'b0;
       data_err_addr   <= 32'd0;
       for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin
         r_beat_reg[entry_index] <= 4'd0;
@@ -384,6 +481,7 @@ module rdn_dma_mover (
     end else begin
       ret_valid      <= 1'b0;
       data_err_event <= 1'b0;
+      data_fix_event <= 1'b0;
 
       // allocate
       if (job_take) begin
@@ -400,6 +498,7 @@ module rdn_dma_mover (
         data_err_reg[alloc_entry] <= 1'b0;
         filled_reg[alloc_entry]   <= 1'b0;
         drained_reg[alloc_entry]  <= 1'b0;
+        cut_reg[alloc_entry]      <= 1'b0;
         r_split_reg[alloc_entry]  <= 1'b0;
         r_beat_reg[alloc_entry]   <= 4'd0;
       end
@@ -407,9 +506,7 @@ module rdn_dma_mover (
       // fill from an endpoint, counting samples against the frame width
       if (fill_ep_take) begin
         if (!fill_flush_reg && (fill_index_reg <= count_reg[fill_entry])) begin
-          buf_reg[fill_entry*SAMPLES+fill_index_reg] <= {
-            s_ep_par[fill_ep], s_ep_data[fill_ep*32+:32]
-          };
+          buf_reg[fill_entry*SAMPLES+fill_index_reg] <= {ep_check, ep_word};
         end
         if ((fill_ep_last && (fill_index_reg != count_reg[fill_entry])) ||
             (!fill_ep_last && (fill_index_reg == count_reg[fill_entry]))) begin
@@ -455,12 +552,17 @@ module rdn_dma_mover (
           filled_reg[fill_entry] <= 1'b1;
           if (fill_skip) silent_reg[fill_entry] <= 1'b1;
         end
+        if (fill_ep_cut) begin
+          cut_reg[fill_entry]      <= 1'b1;
+          silent_reg[fill_entry]   <= 1'b1;
+          data_err_reg[fill_entry] <= 1'b0;
+        end
       end
 
       // DMEM read responses
       if (mem_rsp_valid) begin
         tag_rd_reg                           <= tag_rd_reg + 4'd1;
-        buf_reg[rsp_entry*SAMPLES+rsp_index] <= {^rsp_word, rsp_word};
+        buf_reg[rsp_entry*SAMPLES+rsp_index] <= {rsp_check, rsp_word};
         if (mem_rsp_err == `RDN_DMEM_ERR_UNCORR) data_err_reg[rsp_entry] <= 1'b1;
         if (rsp_index == count_reg[rsp_entry]) filled_reg[rsp_entry] <= 1'b1;
       end
@@ -472,7 +574,7 @@ module rdn_dma_mover (
             buf_reg[{
               dma_r_id, r_pick[lane][3:0]
             }] <= {
-              ^dma_r_data[lane*32+:32], dma_r_data[lane*32+:32]
+              r_check[lane*CHECK_W+:CHECK_W], dma_r_data[lane*32+:32]
             };
           end
         end
@@ -496,6 +598,9 @@ module rdn_dma_mover (
           data_err_reg[drain_entry] <= 1'b1;
           data_err_event            <= 1'b1;
           data_err_addr             <= dst_addr_reg[drain_entry];
+        end else if (drain_corr && !axi_err_reg[drain_entry]) begin
+          data_fix_event <= 1'b1;
+          data_err_addr  <= dst_addr_reg[drain_entry];
         end
       end
 
@@ -535,6 +640,9 @@ module rdn_dma_mover (
         w_beat_reg <= w_beat_reg + 4'd1;
       end
 
+      if (drain_ep_closed) begin
+        cut_reg[drain_entry] <= 1'b1;
+      end
       if (drain_done) begin
         drain_go_reg             <= 1'b0;
         drain_ptr_reg            <= drain_ptr_reg + 3'd1;
@@ -559,6 +667,7 @@ module rdn_dma_mover (
         ret_chan       <= chan_reg[retire_entry];
         ret_axi_err    <= axi_err_reg[retire_entry];
         ret_data_err   <= data_err_reg[retire_entry];
+        ret_cut        <= cut_reg[retire_entry];
       end
     end
   end
@@ -567,7 +676,7 @@ module rdn_dma_mover (
   // Endpoint handshakes
   // ===========================================================================
   assign drain_to_ep = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && !drain_skip_reg &&
-      !drain_ep_drop;
+      !drain_ep_drop && !drain_ep_closed;
   assign out_held = dma_w_valid && !dma_w_ready;
 
   // source ready for the entry that fills in the next cycle
@@ -587,6 +696,21 @@ module rdn_dma_mover (
     end
   end
 
+  // sources of the entries that have not finished their fill
+  wire    [2:0] fill_queued = alloc_ptr_reg - fill_ptr_reg;
+  reg     [1:0] pend_offset;
+  integer       pend_index;
+
+  always @(*) begin
+    src_pending = 8'd0;
+    for (pend_index = 0; pend_index < ENTRIES; pend_index = pend_index + 1) begin
+      pend_offset = pend_index[1:0] - fill_entry;
+      if (({1'b0, pend_offset} < fill_queued) && (src_reg[pend_index] == `RDN_DMA_END_EP)) begin
+        src_pending[ep_reg[pend_index]] = 1'b1;
+      end
+    end
+  end
+
   // sample {last, parity, data} from the drain entry
   assign ep_push = drain_to_ep && !drain_sent_reg && !ep_spare_valid_reg;
   assign ep_push_sample = {(drain_index_reg == count_reg[drain_entry]), drain_par_bit, drain_value};
@@ -602,6 +726,9 @@ module rdn_dma_mover (
       ep_main_reg        <= 34'd0;
       ep_spare_valid_reg <= 1'b0;
       ep_spare_reg       <= 34'd0;
+    end else if (drain_ep_closed) begin
+      m_ep_valid         <= 8'd0;
+      ep_spare_valid_reg <= 1'b0;
     end else if (ep_main_load) begin
       m_ep_valid <= 8'd0;
       if (ep_spare_valid_reg || ep_push) begin
@@ -636,7 +763,7 @@ module rdn_dma_mover (
                          count_reg[drain_entry]);
       if (w_pick[4]) begin
         dma_w_data[w_lane*32+:32] = (drain_mute_reg || silent_reg[drain_entry]) ? 32'd0 :
-            buf_reg[{drain_entry, w_pick[3:0]}][31:0];
+            drain_words[w_pick[3:0]*33+:32];
         dma_w_strb[w_lane*4+:4] = out_kill_reg ? 4'h0 : 4'hF;
       end
     end

@@ -48,6 +48,7 @@ module rdn_tdm_core #(
     input  wire [32:0] rx_rd_data,
     output reg  [15:0] rx_rd_check,
     input  wire        rx_rd_err,
+    input  wire        rx_rd_corr,
     input  wire        rx_empty,
     output reg         rx_release,
 
@@ -68,6 +69,7 @@ module rdn_tdm_core #(
     // TX stream sink
     input  wire        s_tx_valid,
     output wire        s_tx_ready,
+    output wire        s_tx_closed,
     input  wire [31:0] s_tx_data,
     input  wire        s_tx_par,
     input  wire        s_tx_last,
@@ -78,6 +80,7 @@ module rdn_tdm_core #(
     input wire ev_rx_ovf,
     input wire ev_tx_unf,
     input wire ev_tx_par,
+    input wire ev_tx_corr,
     input wire serial_locked,
     input wire serial_alive,
 
@@ -297,6 +300,7 @@ module rdn_tdm_core #(
   wire       rx_keep = !rx_mute_reg && rx_rd_check[rx_pos_reg];
   wire       rx_start = !rx_send_reg && !rx_release && !rx_empty;
   reg        rx_par_event;
+  reg        rx_corr_event;
 
   assign rx_rd_slot = rx_pos_reg;
 
@@ -306,25 +310,28 @@ module rdn_tdm_core #(
 
   always @(posedge clk) begin
     if (!rx_rst_n) begin
-      rx_pos_reg   <= 4'd0;
-      rx_send_reg  <= 1'b0;
-      rx_mute_reg  <= 1'b0;
-      rx_release   <= 1'b0;
-      rx_par_event <= 1'b0;
-      m_rx_valid   <= 1'b0;
-      m_rx_data    <= 32'd0;
-      m_rx_par     <= 1'b0;
-      m_rx_last    <= 1'b0;
+      rx_pos_reg    <= 4'd0;
+      rx_send_reg   <= 1'b0;
+      rx_mute_reg   <= 1'b0;
+      rx_release    <= 1'b0;
+      rx_par_event  <= 1'b0;
+      rx_corr_event <= 1'b0;
+      m_rx_valid    <= 1'b0;
+      m_rx_data     <= 32'd0;
+      m_rx_par      <= 1'b0;
+      m_rx_last     <= 1'b0;
     end else begin
-      rx_release   <= 1'b0;
-      rx_par_event <= 1'b0;
+      rx_release    <= 1'b0;
+      rx_par_event  <= 1'b0;
+      rx_corr_event <= 1'b0;
 
       // check the whole head frame before its first sample leaves
       if (rx_start) begin
-        rx_send_reg  <= 1'b1;
-        rx_pos_reg   <= 4'd0;
-        rx_mute_reg  <= rx_rd_err;
-        rx_par_event <= rx_rd_err;
+        rx_send_reg   <= 1'b1;
+        rx_pos_reg    <= 4'd0;
+        rx_mute_reg   <= rx_rd_err;
+        rx_par_event  <= rx_rd_err;
+        rx_corr_event <= rx_rd_corr;
       end
 
       if (rx_load) begin
@@ -371,8 +378,37 @@ module rdn_tdm_core #(
     end
   end
 
+  // Without TX the sink drops frames at the pace the TX FIFO would free
+  // them: four after the reset and one more at each frame event. A frame
+  // once started is taken to its end, so the DMA never waits inside it.
+  localparam [2:0] DROP_AHEAD = 3'd4;
+
+  reg  [2:0] drop_credit_reg;
+  reg        drop_frame_reg;
+  wire       drop_take = tx_take && !tx_enabled_reg;
+  wire       drop_start = drop_take && !drop_frame_reg;
+  wire       drop_open = drop_frame_reg || (drop_credit_reg != 3'd0);
+
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      drop_credit_reg <= DROP_AHEAD;
+      drop_frame_reg  <= 1'b0;
+    end else begin
+      if (drop_take) begin
+        drop_frame_reg <= !s_tx_last;
+      end
+      if (ev_frame && !drop_start && (drop_credit_reg != DROP_AHEAD)) begin
+        drop_credit_reg <= drop_credit_reg + 3'd1;
+      end else if (drop_start && !ev_frame) begin
+        drop_credit_reg <= drop_credit_reg - 3'd1;
+      end
+    end
+  end
+
   // Hold off for one cycle after a commit, until the full flag has seen it.
-  assign s_tx_ready = running_reg && tx_enabled_reg && !tx_full && !tx_commit;
+  assign s_tx_ready  = running_reg && (tx_enabled_reg ? (!tx_full && !tx_commit) : drop_open);
+  assign s_tx_closed = !running_reg;
+  wire tx_keep = tx_take && tx_enabled_reg;
 
   // A frame whose last flag disagrees with the configured channel count is
   // dropped, and the sink realigns on the sample after the next last flag.
@@ -389,7 +425,7 @@ module rdn_tdm_core #(
       tx_wr_en       <= 1'b0;
       tx_commit      <= 1'b0;
       tx_frame_event <= 1'b0;
-      if (tx_take) begin
+      if (tx_keep) begin
         tx_wr_en   <= !tx_skip_reg;
         tx_wr_slot <= tx_pos_reg;
         tx_wr_data <= {s_tx_par, s_tx_data};
@@ -503,6 +539,9 @@ module rdn_tdm_core #(
     ev_sync_err
   };
 
+  // frames with a storage error, corrected or muted, in both directions
+  wire [1:0] store_events = {1'b0, rx_par_event || rx_corr_event} + {1'b0, ev_tx_par || ev_tx_corr};
+
   wire [7:0] sticky_clear = (write_ok && is_status) ? (rb_wdata[15:8] & wmask[15:8]) : 8'd0;
   wire cnt_clear = write_ok;
 
@@ -550,7 +589,7 @@ module rdn_tdm_core #(
       if (cnt_clear && is_par_cnt) begin
         par_cnt_reg <= 16'd0;
       end else begin
-        par_cnt_reg <= bump(par_cnt_reg, {1'b0, rx_par_event} + {1'b0, ev_tx_par});
+        par_cnt_reg <= bump(par_cnt_reg, store_events);
       end
       if (cnt_clear && is_rx_frames) begin
         rx_frames_reg <= 32'd0;
@@ -560,13 +599,17 @@ module rdn_tdm_core #(
 
       irq        <= |(events & irq_en_reg[`RDN_TDM_EVENTS]);
 
-      err_valid  <= |events;
+      err_valid  <= |events || rx_corr_event || ev_tx_corr;
       err_uncorr <= rx_par_event || ev_tx_par;
       err_addr   <= time_reg;
       if (rx_par_event) begin
         err_synd <= `RDN_TDM_SYND_RX_PAR;
       end else if (ev_tx_par) begin
         err_synd <= `RDN_TDM_SYND_TX_PAR;
+      end else if (rx_corr_event) begin
+        err_synd <= `RDN_TDM_SYND_RX_CORR;
+      end else if (ev_tx_corr) begin
+        err_synd <= `RDN_TDM_SYND_TX_CORR;
       end else if (ev_rx_ovf) begin
         err_synd <= `RDN_TDM_SYND_RX_OVF;
       end else if (ev_tx_unf) begin

@@ -600,7 +600,10 @@ used for detection only. A syllable whose check bits disagree with its data
 exactly as for a parity error, and the event is logged as correctable on
 ``L1I_DATA`` with one syndrome bit per failing syllable, so flips in two
 syllables of a packet set two bits. The refetch rule is kept, and two flips
-in one syllable are caught as well. Every error of one, two or three bits in
+in one syllable are caught as well. A double-bit error in an L1 syllable is
+repaired from L2, because L2 holds a clean copy of every L1 line, so it is
+logged as correctable and raises no machine check. The machine check of a
+double-bit error applies to arrays that hold no clean copy. Every error of one, two or three bits in
 one syllable is detected, because the code has a minimum distance of four.
 
 Storage code
@@ -626,9 +629,10 @@ any other nonzero value    uncorrectable   none, the frame is muted
 A sample enters a frame FIFO or a frame buffer with one even parity bit, as
 it travels on the endpoints. The parity is checked as the sample is
 written, and the seven check bits are computed from the data. A sample
-whose parity fails is stored with check bits 0 and 1 inverted, so that it
-reads back as uncorrectable. A sample read out leaves with the even parity
-of the word delivered.
+whose parity fails is stored with all seven check bits inverted (mask
+``0x7F``). The mask has odd weight, as every column has, so the sample reads
+back as uncorrectable, also after one more flip. A sample read out leaves
+with the even parity of the word delivered.
 
 Every stored frame is checked as a whole before its first sample leaves,
 over the samples that it delivers. A frame with an uncorrectable sample is
@@ -638,6 +642,15 @@ with every sample corrected, and logged as correctable once. A frame counts
 as one event whatever number of its samples are in error. Neither the FIFO
 nor the frame buffer is written back, so an error in a sample stays until
 the frame is released.
+
+Every sample is decoded again as it is read. A sample that reads as
+uncorrectable after its frame was judged leaves on an endpoint with
+inverted parity, so that the store it enters marks it and mutes its frame
+there. The TX serial side sends such a sample and the rest of its frame as
+zeros and logs ``TX_PAR``. A memory write of the DMA writes it as zero, and
+the frame sets ``DATA_ERR`` and is logged once as a data error. A single
+flip that arises after the judgement is corrected on read but is not
+logged.
 
 Cache control window
 --------------------
@@ -885,8 +898,10 @@ every sample corrected, and is logged as correctable with syndrome ``0x04``
 and the destination address. It sets no ``CH_STATUS`` bit and raises no
 channel interrupt. A frame that is muted for another reason, or that carries
 no data (a substituted frame), logs no correctable event. A corrected frame
-is logged in the cycle it is checked, and not at all when an AXI error or a
-data error is logged in that cycle.
+is logged in the cycle it is checked when no AXI error or data error is
+logged in that cycle. Otherwise it waits in a one-entry queue and is logged
+in the next cycle that logs neither, and no further frame is checked while
+it waits.
 
 Converter window
 ----------------

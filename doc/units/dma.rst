@@ -218,10 +218,13 @@ Errors and channel reset
 
 Every sample written into an entry gets the check bits of the storage code.
 Samples from an endpoint have their parity checked first, and one whose
-parity fails is stored with check bits 0 and 1 inverted, so that it reads
-back as uncorrectable. Every sample of the drain entry has a decoder of its
-own, so a frame is checked as a whole before its drain starts, and the
-drain and the AXI write lanes only select corrected samples.
+parity fails is stored with all seven check bits inverted, so that it reads
+back as uncorrectable, also after one more flip. Every sample of the drain
+entry has a decoder of its own, so a frame is checked as a whole before its
+drain starts, and the drain and the AXI write lanes only select corrected
+samples. A sample that becomes uncorrectable after the judgement goes to a
+sink with inverted parity, and to memory as zero, in which case the frame
+sets ``DATA_ERR`` and a data error is logged once.
 
 An uncorrectable sample in the entry, a DMEM read with an uncorrectable
 error or a frame whose ``last`` flag disagrees with the descriptor width
@@ -249,8 +252,10 @@ order listed below.
    later data error. While the queue is full the drain of the next frame
    does not start, so a data error never finds the queue full.
 3. A corrected frame is logged in the cycle its frame is checked when
-   neither an AXI error nor a data error is logged in that cycle, and is
-   not logged otherwise.
+   neither an AXI error nor a data error is logged in that cycle. Otherwise
+   it waits in a one-entry queue of its own and is logged in the next cycle
+   that logs neither, and the drain of the next frame does not start while
+   it waits.
 4. A refused ``CH_CTRL`` write is held in one register and logged in the
    first cycle that logs none of the above. A refusal
    that comes while another is still held replaces it, so the two are logged

@@ -134,14 +134,17 @@ whole frames. The port uses four frames in each direction.
 
 A sample enters the FIFO with its even parity. The parity is checked and
 the check bits are computed as the sample is written, and a sample whose
-parity fails is stored with check bits 0 and 1 inverted, so that it reads
-back as uncorrectable. Every slot of the head frame has a decoder of its
+parity fails is stored with all seven check bits inverted, so that it reads
+back as uncorrectable, also after one more flip. Every slot of the head frame has a decoder of its
 own, so the whole frame is judged before its first sample leaves and a
 read only selects the corrected sample of a slot, with its parity. The
 FIFO reports an uncorrectable error (``rd_check_err``) when a position
 named in ``rd_check`` holds one, and otherwise a corrected frame
 (``rd_check_corr``) when such a position held a single-bit error. An
-uncorrectable error mutes the complete frame.
+uncorrectable error mutes the complete frame. A sample that becomes
+uncorrectable after the judgement is read with inverted parity. On the RX
+side it leaves so, and the store it enters mutes it. The TX serial side
+sends it and the rest of the frame as zeros and pulses ``TX_PAR``.
 
 The rules at the FIFO ends of an enabled direction are listed below.
 

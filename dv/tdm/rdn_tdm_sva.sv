@@ -147,6 +147,10 @@ module rdn_tdm_core_sva (
     input logic [31:0] m_rx_data,
     input logic        m_rx_par,
     input logic        m_rx_last,
+    input logic        rx_load,
+    input logic        rx_send_reg,
+    input logic        rx_keep,
+    input logic [32:0] rx_rd_data,
     input logic        s_tx_ready
 );
 
@@ -189,8 +193,17 @@ module rdn_tdm_core_sva (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1 || running_reg !== 1'b1)
       m_rx_valid && !m_rx_ready |=> m_rx_valid && $stable({m_rx_data, m_rx_par, m_rx_last}));
 
+  // A sample leaves with good parity unless the FIFO read it with bad parity,
+  // which marks a sample that became uncorrectable after its frame was judged.
+  logic rx_from_bad = 1'b0;
+
+  always @(posedge clk) begin
+    if (rx_load && rx_send_reg) rx_from_bad <= rx_keep && (^rx_rd_data);
+  end
+
   a_rx_parity :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_rx_valid |-> !(^{m_rx_par, m_rx_data}));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_rx_valid |-> !(^{m_rx_par, m_rx_data}) || rx_from_bad);
 
 endmodule
 
@@ -211,6 +224,10 @@ bind rdn_tdm_core rdn_tdm_core_sva u_sva (
     .m_rx_data        (m_rx_data),
     .m_rx_par         (m_rx_par),
     .m_rx_last        (m_rx_last),
+    .rx_load          (rx_load),
+    .rx_send_reg      (rx_send_reg),
+    .rx_keep          (rx_keep),
+    .rx_rd_data       (rx_rd_data),
     .s_tx_ready       (s_tx_ready)
 );
 

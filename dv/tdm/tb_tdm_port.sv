@@ -272,6 +272,16 @@ module tb_tdm_port;
   int tx_silent = 0;
   bit tx_silent_ok = 1'b0;
   int tx_mute_pending = 0;
+  // samples that become uncorrectable after their frame was judged: an RX
+  // sample that leaves with bad parity, a TX frame cut to zeros from a slot on
+  int rx_late_pending = 0;
+  int rx_late_seen = 0;
+  int rx_late_pos = -1;
+  int tx_late_pending = 0;
+  int tx_late_seen = 0;
+  // the next TX frame carries a sample with bad parity at position 0
+  bit tx_bad_par_next = 1'b0;
+  int tx_bad_par_gid = -1;
   bit tx_hold = 1'b0;
   bit tx_keep_offer = 1'b0;
   bit tx_cut_arm = 1'b0;
@@ -335,6 +345,7 @@ module tb_tdm_port;
     for (int p = 0; p < c_rx_ch; p++) begin
       int s = rx_slot_for(p);
       logic [31:0] expected = (s >= 0) ? (rx_sent[fid%256][s] & width_mask()) : 32'd0;
+      if (p == rx_late_pos) continue;
       if (rx_frame[p] !== expected)
         begin errors++; $error("RX frame %0d position %0d: 0x%08h, expected 0x%08h", fid, p, rx_frame[p], expected); end
     end
@@ -350,6 +361,7 @@ module tb_tdm_port;
       end
     end
     rx_expect = fid + 1;
+    rx_late_pos = -1;
   endtask
 
   always @(posedge clk) begin
@@ -358,7 +370,16 @@ module tb_tdm_port;
       rx_pos = 0;
     end
     if (m_rx_valid && m_rx_ready) begin
-      if (^{m_rx_par, m_rx_data} !== 1'b0) begin errors++; $error("RX sample parity wrong"); end
+      if (^{m_rx_par, m_rx_data} !== 1'b0) begin
+        if (rx_late_pending > 0) begin
+          rx_late_pending--;
+          rx_late_seen++;
+          rx_late_pos = rx_pos;
+        end else begin
+          errors++;
+          $error("RX sample parity wrong");
+        end
+      end
       if (rx_pos < 16) rx_frame[rx_pos] = m_rx_data;
       if (m_rx_last !== (rx_pos == c_rx_ch - 1)) begin errors++; $error("RX last flag at position %0d", rx_pos); end
       rx_pos++;
@@ -411,6 +432,11 @@ module tb_tdm_port;
         s_tx_valid <= 1'b1;
         s_tx_data  <= word;
         s_tx_par   <= ^word;
+        if (pos == 0 && tx_bad_par_next) begin
+          s_tx_par <= !(^word);
+          tx_bad_par_next = 1'b0;
+          tx_bad_par_gid = tx_gid;
+        end
         s_tx_last  <= (pos == c_tx_ch - 1);
         // one frame cut short, which the port must drop
         if (pos == 0 && tx_inject_bad && c_tx_ch > 1) begin
@@ -479,6 +505,25 @@ module tb_tdm_port;
       return;
     end
     gid = resolve_id(int'(txc_word[first][31:24]), tx_gid);
+    // a frame cut to zeros from some slot on, after a late uncorrectable sample
+    if (tx_late_pending > 0) begin
+      bit cut = 1'b0;
+      bit cut_ok = 1'b1;
+      for (int s = 0; s < e_slots; s++) begin
+        if (c_tx_en[s] && c_tx_map[s] < c_tx_ch) begin
+          logic [31:0] expected = tx_sent[gid%256][c_tx_map[s]] & width_mask();
+          if (txc_word[s] !== expected) cut = 1'b1;
+          if (cut && txc_word[s] !== 32'd0) cut_ok = 1'b0;
+        end
+      end
+      if (cut) begin
+        tx_late_pending--;
+        tx_late_seen++;
+        if (!cut_ok) begin errors++; $error("TX frame %0d: not zero after its late uncorrectable sample", fid); end
+        tx_expect = gid + 1;
+        return;
+      end
+    end
     for (int s = 0; s < e_slots; s++) begin
       if (c_tx_en[s]) begin
         logic [31:0] expected = (c_tx_map[s] < c_tx_ch) ? (tx_sent[gid%256][c_tx_map[s]] & width_mask()) : 32'd0;
@@ -1043,6 +1088,7 @@ module tb_tdm_port;
     int sync_cnt, ovf, unf, par;
     int mark;
     int mark_corr;
+    int late_pos;
 
     c_master = 1'b0;
     c_slots = 2;
@@ -1224,6 +1270,81 @@ module tb_tdm_port;
     counters(sync_cnt, ovf, unf, par);
     if (tx_mute_pending != 0 || par != 4) begin errors++; $error("TX double-bit error not muted and counted (%0d)", par); end
     if (err_uncorr_count != mark + 2) begin errors++; $error("TX double-bit error not logged as uncorrectable"); end
+    $display("%0t phase: TX sample with bad parity and one more flip", $time);
+    // A sample that arrives with bad parity is marked, and one more flip of a
+    // check bit must not make it read as correctable.
+    tx_bad_par_gid = -1;
+    tx_bad_par_next = 1'b1;
+    codec_frames(3);
+    begin
+      int index;
+      int waited;
+      index = -1;
+      waited = 0;
+      while (index < 0 && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+        if (tx_bad_par_gid >= 0 && ((dut.u_tx_fifo.wr_bin_reg - dut.u_tx_fifo.rd_bin_reg) & 7) >= 2) begin
+          for (int f = 1; f < 4; f++) begin
+            int e = (int'(dut.u_tx_fifo.rd_bin_reg) + f) % 4;
+            if (dut.u_tx_fifo.store_reg[e*16][31:0] == tx_sent[tx_bad_par_gid%256][0]) index = e;
+          end
+        end
+        if (index < 0 && cell_q.size() < 2 * frame_bits()) codec_frames(1);
+      end
+      if (index < 0) begin errors++; $error("marked TX sample never found queued"); end
+      else dut.u_tx_fifo.store_reg[index*16][32] = !dut.u_tx_fifo.store_reg[index*16][32];
+    end
+    tx_mute_pending = 1;
+    codec_stream(6);
+    counters(sync_cnt, ovf, unf, par);
+    if (tx_mute_pending != 0 || par != 5) begin errors++; $error("marked TX sample with a flipped check bit not muted (%0d)", par); end
+    if (err_uncorr_count != mark + 3) begin errors++; $error("marked TX sample not logged as uncorrectable"); end
+
+    $display("%0t phase: RX sample uncorrectable after the judgement", $time);
+    // Two flips in a later sample of the head frame once its first sample is
+    // on offer: that sample leaves with bad parity.
+    if (c_rx_ch > 1) begin
+      rx_ready_pct = 0;
+      codec_frames(3);
+      do @(posedge clk); while (!(m_rx_valid && dut.u_core.rx_send_reg));
+      begin
+        int index;
+        int pos;
+        index = int'(dut.u_rx_fifo.rd_bin_reg) % 4;
+        pos = c_rx_ch - 1;
+        dut.u_rx_fifo.store_reg[index*16+pos][4] = !dut.u_rx_fifo.store_reg[index*16+pos][4];
+        dut.u_rx_fifo.store_reg[index*16+pos][9] = !dut.u_rx_fifo.store_reg[index*16+pos][9];
+      end
+      rx_late_pending = 1;
+      rx_ready_pct = 70;
+      codec_stream(4);
+      if (rx_late_pending != 0 || rx_late_seen != 1) begin errors++; $error("RX sample uncorrectable after the judgement left with good parity"); end
+    end
+
+    $display("%0t phase: TX sample uncorrectable after the judgement", $time);
+    // Two flips in the last position of the head frame once its slot 1 is on
+    // the wire: the rest of the frame goes out as zeros, logged as TX_PAR.
+    late_pos = -1;
+    for (int s = 3; s < e_slots; s++) if (late_pos < 0 && c_tx_en[s] && c_tx_map[s] < c_tx_ch) late_pos = c_tx_map[s];
+    if (late_pos >= 0) begin
+      codec_frames(2);
+      do @(posedge clk); while (!(dut.u_serial.tx_held_reg && dut.u_serial.slot_reg == 4'd1));
+      begin
+        int index;
+        int pos;
+        index = int'(dut.u_tx_fifo.rd_bin_reg) % 4;
+        pos = late_pos;
+        dut.u_tx_fifo.store_reg[index*16+pos][4] = !dut.u_tx_fifo.store_reg[index*16+pos][4];
+        dut.u_tx_fifo.store_reg[index*16+pos][9] = !dut.u_tx_fifo.store_reg[index*16+pos][9];
+      end
+      tx_late_pending = 1;
+      codec_stream(6);
+      $display("TX late sample at position %0d: %0d frame cut", late_pos, tx_late_seen);
+      if (tx_late_pending != 0 || tx_late_seen != 1) begin errors++; $error("TX sample uncorrectable after the judgement was sent"); end
+      if (err_uncorr_count != mark + 4) begin errors++; $error("late TX uncorrectable sample not logged"); end
+    end
+
     reg_read(`RDN_TDM_STATUS, value);
     if (!value[`RDN_TDM_ST_RX_PAR] || !value[`RDN_TDM_ST_TX_PAR]) begin errors++; $error("parity status bits not set"); end
     if (irq_count == 0) begin errors++; $error("no interrupt raised"); end

@@ -61,9 +61,11 @@ module rdn_frame_fifo #(
       .check(wr_check_calc)
   );
 
-  // A sample that arrives with bad parity is stored with check bits 0 and 1
+  // A sample that arrives with bad parity is stored with all seven check bits
   // inverted, so that it reads back as uncorrectable and its frame is muted.
-  wire [CHECK_W-1:0] wr_check = wr_check_calc ^ {{(CHECK_W - 2) {1'b0}}, wr_par_bad, wr_par_bad};
+  // The mask has odd weight like every column, so one more flip still leaves
+  // a syndrome of even weight, which never reads as correctable.
+  wire [CHECK_W-1:0] wr_check = wr_check_calc ^ {CHECK_W{wr_par_bad}};
 
   always @(posedge wr_clk) begin
     if (wr_en && !wr_full) begin
@@ -130,6 +132,8 @@ module rdn_frame_fifo #(
   // ===========================================================================
   // Every slot of the head frame is decoded at once, so the whole frame is
   // judged before its first sample leaves, and a read only selects a slot.
+  // A sample that has become uncorrectable since the judgement leaves with
+  // inverted parity, so that the next store or the serial side mutes it.
   wire [         SLOTS-1:0] slot_err;
   wire [         SLOTS-1:0] slot_corr;
   wire [SLOTS*SAMPLE_W-1:0] head_samples;
@@ -157,7 +161,7 @@ module rdn_frame_fifo #(
           .err_double    (err_double)
       );
 
-      assign head_samples[slot_index*SAMPLE_W+:SAMPLE_W] = {^fixed_data, fixed_data};
+      assign head_samples[slot_index*SAMPLE_W+:SAMPLE_W] = {^fixed_data ^ err_double, fixed_data};
       assign slot_err[slot_index] = rd_check[slot_index] & err_double;
       assign slot_corr[slot_index] = rd_check[slot_index] & err_single;
     end

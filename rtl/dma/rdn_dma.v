@@ -195,6 +195,7 @@ module rdn_dma #(
   wire ret_cut;
   wire [7:0] src_pending;
   reg data_pend_reg;
+  reg fix_pend_reg;
   wire mover_req_valid;
   wire mover_req_ready;
   wire mover_req_write;
@@ -225,7 +226,7 @@ module rdn_dma #(
       .ret_cut       (ret_cut),
       .chan_kill     (resetting_reg),
       .src_pending   (src_pending),
-      .check_hold    (data_pend_reg),
+      .check_hold    (data_pend_reg || fix_pend_reg),
       .s_ep_valid    (s_ep_valid),
       .s_ep_ready    (s_ep_ready),
       .s_ep_data     (s_ep_data),
@@ -598,7 +599,8 @@ module rdn_dma #(
   reg [31:0] pend_addr_reg;
   wire axi_err_logged = ret_valid && ret_axi_err && !resetting_reg[ret_chan];
   wire data_err_logged = !axi_err_logged && (data_pend_reg || data_err_event);
-  wire data_fix_logged = data_fix_event && !axi_err_logged && !data_err_logged;
+  wire data_fix_logged = !axi_err_logged && !data_err_logged && (fix_pend_reg || data_fix_event);
+  reg [31:0] fix_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -630,7 +632,9 @@ module rdn_dma #(
       refuse_pend_reg  <= 1'b0;
       refuse_chan_reg  <= 4'd0;
       data_pend_reg    <= 1'b0;
+      fix_pend_reg     <= 1'b0;
       pend_addr_reg    <= 32'd0;
+      fix_addr_reg     <= 32'd0;
       for (c = 0; c < CH; c = c + 1) begin
         ctrl_reg[c]        <= {`RDN_DMA_CTRL_W{1'b0}};
         ring_reg[c]        <= 14'd0;
@@ -755,11 +759,20 @@ module rdn_dma #(
       end else if (data_err_logged) begin
         data_pend_reg <= 1'b0;
       end
+
+      // A corrected frame waits one entry deep behind AXI and data errors,
+      // and the mover checks no further frame until it is logged.
       if (data_fix_logged) begin
         err_valid  <= 1'b1;
         err_uncorr <= 1'b0;
         err_synd   <= `RDN_DMA_SYND_CORR;
-        err_addr   <= data_err_addr;
+        err_addr   <= fix_pend_reg ? fix_addr_reg : data_err_addr;
+      end
+      if (data_fix_event && (axi_err_logged || data_err_logged || fix_pend_reg)) begin
+        fix_pend_reg <= 1'b1;
+        fix_addr_reg <= data_err_addr;
+      end else if (data_fix_logged) begin
+        fix_pend_reg <= 1'b0;
       end
 
       // a refused CH_CTRL write waits for a cycle with no other event

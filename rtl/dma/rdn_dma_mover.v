@@ -235,6 +235,9 @@ module rdn_dma_mover (
 
   // Every sample of the drain entry is decoded at once, so the whole frame is
   // judged before its first sample leaves, and a read only selects a sample.
+  // A sample that has become uncorrectable since the judgement goes to a sink
+  // with inverted parity, so that the sink's store marks it, and to memory as
+  // zero, with a data error.
   wire [SAMPLES-1:0] drain_uncorr;
   wire [SAMPLES-1:0] drain_fixed;
   wire [SAMPLES*33-1:0] drain_words;
@@ -273,7 +276,7 @@ module rdn_dma_mover (
 
       assign drain_uncorr[sample_index] = drain_in_frame[sample_index] && err_double;
       assign drain_fixed[sample_index] = drain_in_frame[sample_index] && err_single;
-      assign drain_words[sample_index*33+:33] = {^fixed_data, fixed_data};
+      assign drain_words[sample_index*33+:33] = {^fixed_data ^ err_double, fixed_data};
     end
   endgenerate
 
@@ -281,7 +284,11 @@ module rdn_dma_mover (
   wire drain_corr = |drain_fixed && !silent_reg[drain_entry];
   wire [32:0] drain_sample = drain_words[drain_index_reg*33+:33];
   wire drain_zero = drain_mute_reg || silent_reg[drain_entry];
-  wire [31:0] drain_value = drain_zero ? 32'd0 : drain_sample[31:0];
+  wire drain_to_mem = (drain_dst == `RDN_DMA_END_DMEM) || (drain_dst == `RDN_DMA_END_AXI);
+  wire drain_late_bad = drain_go_reg && !drain_zero && drain_to_mem && |drain_uncorr &&
+      !data_err_reg[drain_entry] && !axi_err_reg[drain_entry];
+  wire drain_mem_zero = drain_zero || (drain_to_mem && drain_uncorr[drain_index_reg]);
+  wire [31:0] drain_value = drain_mem_zero ? 32'd0 : drain_sample[31:0];
   wire drain_par_bit = drain_zero ? 1'b0 : drain_sample[32];
   wire [17:2] drain_byte_addr = dst_addr_reg[drain_entry][17:2] + {12'd0, drain_index_reg};
 
@@ -390,9 +397,10 @@ module rdn_dma_mover (
   wire [         31:0] ep_word = s_ep_data[fill_ep*32+:32];
   wire                 ep_par_bad = s_ep_par[fill_ep] ^ (^ep_word);
 
-  // An endpoint sample with bad parity is stored with check bits 0 and 1
-  // inverted, so that it reads back as uncorrectable and its frame is muted.
-  wire [  CHECK_W-1:0] ep_check = ep_check_calc ^ {{(CHECK_W - 2) {1'b0}}, ep_par_bad, ep_par_bad};
+  // An endpoint sample with bad parity is stored with all seven check bits
+  // inverted, so that it reads back as uncorrectable and its frame is muted,
+  // also after one more flip.
+  wire [  CHECK_W-1:0] ep_check = ep_check_calc ^ {CHECK_W{ep_par_bad}};
 
   rdn_secded7_enc #(
       .DATA_W(32)
@@ -598,6 +606,13 @@ module rdn_dma_mover (
         end
       end
 
+      // an error that arises in a memory drain after the judgement
+      if (drain_late_bad) begin
+        data_err_reg[drain_entry] <= 1'b1;
+        data_err_event            <= 1'b1;
+        data_err_addr             <= dst_addr_reg[drain_entry];
+      end
+
       if (drain_dmem_step) begin
         drain_index_reg <= drain_index_reg + 4'd1;
       end
@@ -750,7 +765,7 @@ module rdn_dma_mover (
       w_pick = lane_pick(w_beat_reg, w_lane[1:0], dst_addr_reg[drain_entry][3:2],
                          count_reg[drain_entry]);
       if (w_pick[4]) begin
-        dma_w_data[w_lane*32+:32] = (drain_mute_reg || silent_reg[drain_entry]) ? 32'd0 :
+        dma_w_data[w_lane*32+:32] = (drain_zero || drain_uncorr[w_pick[3:0]]) ? 32'd0 :
             drain_words[w_pick[3:0]*33+:32];
         dma_w_strb[w_lane*4+:4] = out_kill_reg ? 4'h0 : 4'hF;
       end

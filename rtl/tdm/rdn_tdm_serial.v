@@ -36,10 +36,7 @@ module rdn_tdm_serial (
 
     // TX FIFO read side
     output wire [ 3:0] tx_rd_slot,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the whole frame is checked through tx_rd_err and tx_rd_corr
     input  wire [32:0] tx_rd_data,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [15:0] tx_rd_check,
     input  wire        tx_rd_err,
     input  wire        tx_rd_corr,
@@ -251,6 +248,10 @@ module rdn_tdm_serial (
 
   wire tx_slot_used = cfg_tx_en[slot_next] && cfg_tx_valid_pos[tx_rd_slot];
 
+  // A sample that has become uncorrectable since the frame was judged reads
+  // with bad parity. It and the rest of the frame are sent as zeros.
+  wire tx_late_bad = tx_slot_start && tx_live_next && !tx_bad_next && tx_slot_used && (^tx_rd_data);
+
   always @(posedge sclk) begin
     if (!srst_n) begin
       tx_on_reg    <= 1'b0;
@@ -266,7 +267,7 @@ module rdn_tdm_serial (
     end else begin
       tx_on_reg    <= tx_on_next;
       tx_live_reg  <= tx_live_next;
-      tx_bad_reg   <= tx_bad_next;
+      tx_bad_reg   <= tx_bad_next || tx_late_bad;
       tx_release    <= 1'b0;
       tx_unf_pulse  <= 1'b0;
       tx_par_pulse  <= 1'b0;
@@ -277,10 +278,11 @@ module rdn_tdm_serial (
         tx_par_pulse  <= passing_next && !tx_empty && tx_rd_err;
         tx_corr_pulse <= passing_next && !tx_empty && tx_rd_corr;
       end
+      if (tx_late_bad) tx_par_pulse <= 1'b1;
 
       if (tx_slot_start) begin
         tx_oe_reg <= tx_on_next && cfg_tx_en[slot_next];
-        if (tx_live_next && !tx_bad_next && tx_slot_used) begin
+        if (tx_live_next && !tx_bad_next && tx_slot_used && !tx_late_bad) begin
           tx_word_reg <= tx_rd_data[31:0];
         end else begin
           tx_word_reg <= 32'd0;

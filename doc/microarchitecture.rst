@@ -94,12 +94,12 @@ in the aligner. A loop body of up to seven packets is pinned in the buffer
 and replayed with F1 idle, so its back edge costs nothing at any alignment.
 
 ``rdn_l1i`` holds 128 sets of two 64-byte ways in two 256 x 256 RAM macros,
-with seven check bits per syllable, used for detection only, and 19-bit
-tags with SECDED in flops. One way per set can be locked. A syllable that
-fails its check invalidates the line, refetches it
-from L2 into the same way and replays the fetch, and a locked way keeps its
-tag and lock while it waits. Details are in the Redondo-DSP Fetch Unit and
-L1 Instruction Cache.
+with seven check bits per syllable, used for detection only, in four
+128 x 64 register files, and 19-bit tags with SECDED in flops. One way per
+set can be locked. A syllable that fails its check invalidates the line,
+refetches it from L2 into the same way and replays the fetch, and a locked
+way keeps its tag and lock while it waits. Details are in the Redondo-DSP
+Fetch Unit and L1 Instruction Cache.
 
 L2 instruction cache
 --------------------
@@ -253,6 +253,7 @@ as given in Redondo-DSP Synthesis. No placement and routing has been run.
        measured.
      - ``tb_l2`` with ``rdn_axi_sva``
    * - RAM macros
-     - L1 data 2 x 256x256, L2 data 16 x 2048x39, DMEM 32 x 2048x39
+     - L1 data 2 x 256x256, L1 check bits 4 register files of 128x64,
+       L2 data 16 x 2048x39, DMEM 32 x 2048x39
      - as budgeted, chosen by the RAM wrapper rule
      - ``tb_ram`` (tilings)

@@ -132,14 +132,14 @@ crosses the clock boundary, and it steps once for each frame committed or
 released. The reader therefore sees whole frames only, and a slip moves
 whole frames. The port uses four frames in each direction.
 
-A sample enters the FIFO with its even parity. The parity is checked and
-the check bits are computed as the sample is written, and a sample whose
-parity fails is stored with all seven check bits inverted, so that it reads
-back as uncorrectable, also after one more flip. Every slot of the head frame has a decoder of its
-own, so the whole frame is judged before its first sample leaves and a
-read only selects the corrected sample of a slot, with its parity. The
-FIFO reports an uncorrectable error (``rd_check_err``) when a position
-named in ``rd_check`` holds one, and otherwise a corrected frame
+A sample enters the FIFO with its even parity. The parity is checked and the
+check bits are computed as the sample is written, and a sample whose parity
+fails is stored with all seven check bits inverted, so that it reads back as
+uncorrectable, also after one more flip. Every slot of the head frame has a
+decoder of its own, so the whole frame is judged before its first sample
+leaves and a read only selects the corrected sample of a slot, with its
+parity. The FIFO reports an uncorrectable error (``rd_check_err``) when a
+position named in ``rd_check`` holds one, and otherwise a corrected frame
 (``rd_check_corr``) when such a position held a single-bit error. An
 uncorrectable error mutes the complete frame. A sample that becomes
 uncorrectable after the judgement is read with inverted parity. On the RX
@@ -373,32 +373,36 @@ section, as bit clock master for a slave port and as slave for a master
 port. It sweeps both roles over every slot count from 1 to 16 and every slot
 width, and I2S at each width, with random FSYNC delay, width, polarity, BCLK
 edge, slot maps, divider and bit clock periods of 40 to 100 ns with 5 %
-jitter. In slave mode it injects an FSYNC that is late, early, missing,
-one slot late, and one extra BCLK edge in slot 3, and checks every frame
-delivered against the frame numbering rule above and the slot map. In
-each role, in TDM and in I2S, it runs a port with only RX enabled and one
-with only TX enabled for 40 frames each, with the other endpoint left
-unserved, except that the TX source offers frames in the runs without TX.
-The enabled direction is checked frame by frame, and the error, interrupt
-and counter outputs must stay quiet. Without RX the endpoint must never
-offer a sample. Without TX the sink must be ready in every cycle the port
-runs, every frame offered must be taken, nothing may enter the TX FIFO and
-SDOUT must stay undriven. In master mode it resets the port while the TX
-source, which keeps its offer through the reset as the DMA does, is in the
-middle of a frame, and brings the port back once without TX and once with
-it. The rest of the frame and four more must be taken within 5,000 core
-cycles. Without TX nothing may be reported, and with TX the rest must be
-dropped with one ``TX_FRAME`` event and the frames after it sent. It
-stalls the RX endpoint and starves the TX endpoint and compares the missing
-and silent frames with the counters, flips a stored bit in each FIFO and
-checks the muted frame and its log entry, stops BCLK in mid-frame and checks
-that sync loss comes before clock loss, and then resets the port with BCLK
-stopped, configures it as master and reads ``STATUS`` in the first cycle
-after the reset ends. The test passes in Verilator and in the four-state
-simulator, from reset and from a random initial state. The top-level
-testbench ``dv/gate/tb_gate_reset`` starts the design with every register
-unknown and checks that the three pin enables of every port are known in
-every core cycle after the release of ``rst_n``.
+jitter. In slave mode it injects an FSYNC that is late, early, missing, one
+slot late, and one extra BCLK edge in slot 3, and checks every frame
+delivered against the frame numbering rule above and the slot map. In each
+role, in TDM and in I2S, it runs a port with only RX enabled and one with
+only TX enabled for 40 frames each, with the other endpoint left unserved,
+except that the TX source offers frames in the runs without TX. The enabled
+direction is checked frame by frame, and the error, interrupt and counter
+outputs must stay quiet. Without RX the endpoint must never offer a sample.
+Without TX the sink must be ready in every cycle the port runs, every frame
+offered must be taken, nothing may enter the TX FIFO and SDOUT must stay
+undriven. In master mode it resets the port while the TX source, which keeps
+its offer through the reset as the DMA does, is in the middle of a frame,
+and brings the port back once without TX and once with it. The rest of the
+frame and four more must be taken within 5,000 core cycles. Without TX
+nothing may be reported, and with TX the rest must be dropped with one
+``TX_FRAME`` event and the frames after it sent. It stalls the RX endpoint
+and starves the TX endpoint and compares the missing and silent frames with
+the counters, flips one and then two stored bits of a sample in each FIFO
+and checks the corrected and the muted frame with their log entries, marks a
+TX sample with bad parity and flips one of its check bits, flips two bits of
+a sample after its frame was judged in each direction and checks the bad
+parity on the RX endpoint and the TX frame sent as zeros from that sample
+on, stops BCLK in mid-frame and checks that sync loss comes before clock
+loss, and then resets the port with BCLK stopped, configures it as master
+and reads ``STATUS`` in the first cycle after the reset ends. The test
+passes in Verilator and in the four-state simulator, from reset and from a
+random initial state. The top-level testbench ``dv/gate/tb_gate_reset``
+starts the design with every register unknown and checks that the three pin
+enables of every port are known in every core cycle after the release of
+``rst_n``.
 
 Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
 or commit when full or release when empty, that each counter steps by one

@@ -1274,6 +1274,7 @@ module tb_tdm_port;
     // A sample that arrives with bad parity is marked, and one more flip of a
     // check bit must not make it read as correctable.
     tx_bad_par_gid = -1;
+    tx_mute_pending = 1;
     tx_bad_par_next = 1'b1;
     codec_frames(3);
     begin
@@ -1284,8 +1285,8 @@ module tb_tdm_port;
       while (index < 0 && waited < 200000) begin
         @(posedge clk);
         waited++;
-        if (tx_bad_par_gid >= 0 && ((dut.u_tx_fifo.wr_bin_reg - dut.u_tx_fifo.rd_bin_reg) & 7) >= 2) begin
-          for (int f = 1; f < 4; f++) begin
+        if (tx_bad_par_gid >= 0) begin
+          for (int f = 0; f < int'((dut.u_tx_fifo.wr_bin_reg - dut.u_tx_fifo.rd_bin_reg) & 7); f++) begin
             int e = (int'(dut.u_tx_fifo.rd_bin_reg) + f) % 4;
             if (dut.u_tx_fifo.store_reg[e*16][31:0] == tx_sent[tx_bad_par_gid%256][0]) index = e;
           end
@@ -1295,7 +1296,6 @@ module tb_tdm_port;
       if (index < 0) begin errors++; $error("marked TX sample never found queued"); end
       else dut.u_tx_fifo.store_reg[index*16][32] = !dut.u_tx_fifo.store_reg[index*16][32];
     end
-    tx_mute_pending = 1;
     codec_stream(6);
     counters(sync_cnt, ovf, unf, par);
     if (tx_mute_pending != 0 || par != 5) begin errors++; $error("marked TX sample with a flipped check bit not muted (%0d)", par); end

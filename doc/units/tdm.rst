@@ -137,16 +137,19 @@ crosses the clock boundary, and it steps once for each frame committed or
 released. The reader therefore sees whole frames only, and a slip moves
 whole frames. The port uses four frames in each direction.
 
-A sample enters the FIFO with its even parity. The parity is checked and
-the check bits are computed as the sample is written, and a sample whose
-parity fails is stored with check bits 0 and 1 inverted, so that it reads
-back as uncorrectable. Every slot of the head frame has a decoder of its
-own, so the whole frame is judged before its first sample leaves and a
-read only selects the corrected sample of a slot, with its parity. The
-FIFO reports an uncorrectable error (``rd_check_err``) when a position
-named in ``rd_check`` holds one, and otherwise a corrected frame
+A sample enters the FIFO with its even parity. The parity is checked and the
+check bits are computed as the sample is written, and a sample whose parity
+fails is stored with all seven check bits inverted, so that it reads back as
+uncorrectable, also after one more flip. Every slot of the head frame has a
+decoder of its own, so the whole frame is judged before its first sample
+leaves and a read only selects the corrected sample of a slot, with its
+parity. The FIFO reports an uncorrectable error (``rd_check_err``) when a
+position named in ``rd_check`` holds one, and otherwise a corrected frame
 (``rd_check_corr``) when such a position held a single-bit error. An
-uncorrectable error mutes the complete frame.
+uncorrectable error mutes the complete frame. A sample that becomes
+uncorrectable after the judgement is read with inverted parity. On the RX
+side it leaves so, and the store it enters mutes it. The TX serial side
+sends it and the rest of the frame as zeros and pulses ``TX_PAR``.
 
 The rules at the FIFO ends of an enabled direction are listed below.
 
@@ -397,9 +400,13 @@ reported. With TX a rest of a frame must be dropped with one ``TX_FRAME``
 event, no event may come when the source dropped the rest, and the frames
 after it must be sent. It
 stalls the RX endpoint and starves the TX endpoint and compares the missing
-and silent frames with the counters, flips a stored bit in each FIFO and
-checks the muted frame and its log entry, stops BCLK in mid-frame and checks
-that sync loss comes before clock loss, and then resets the port with BCLK
+and silent frames with the counters, flips one and then two stored bits of
+a sample in each FIFO and checks the corrected and the muted frame with
+their log entries, marks a TX sample with bad parity and flips one of its
+check bits, flips two bits of a sample after its frame was judged in each
+direction and checks the bad parity on the RX endpoint and the TX frame sent
+as zeros from that sample on, stops BCLK in mid-frame and checks that sync
+loss comes before clock loss, and then resets the port with BCLK
 stopped, configures it as master and reads ``STATUS`` in the first cycle
 after the reset ends. The test passes in Verilator and in the four-state
 simulator, from reset and from a random initial state. The top-level

@@ -674,25 +674,25 @@ word and a target address to the mailbox words at ``0x3FF80`` and
 in the commit record and injects at the next falling clock edge. The kinds
 are listed below.
 
-====  ===================  ====================================================
-Kind  Name                 Injection
-====  ===================  ====================================================
-0     random               chosen by the testbench (section `Random programs`_)
-1     ``INJ_L1_DATA``      one data bit of a random syllable of the packet
-2     ``INJ_L1_PARITY``    one check bit of a random syllable
-3     ``INJ_L1_DOUBLE``    two syllables, one flip each in data or check bits
-4, 5  ``INJ_L1_TAG(2)``    one or two bits of the line's L1 tag entry
-6, 7  ``INJ_L2_DATA(2)``   one or two bits of one word of the line's L2 copy
-8, 9  ``INJ_L2_TAG(2)``    one or two bits of the line's L2 tag entry
-10    ``INJ_DMEM``         one bit of the DMEM word
-11    ``INJ_DMEM2``        two bits of the DMEM word
-12    ``INJ_LOCKED_PAIR``  check bit in the L1 packet and two bits of the
-                           L2 copy of its line
-13    ``INJ_LOCK_CHECK``   no injection; the line of the last pair must be
-                           valid and locked in the L1 way it was locked in
-14    ``INJ_L1_SYLLABLE2`` two bits of one syllable, two data bits or a data
-                           bit and a check bit (directed marks only)
-====  ===================  ====================================================
+====  ====================  ====================================================
+Kind  Name                  Injection
+====  ====================  ====================================================
+0     random                chosen by the testbench (section `Random programs`_)
+1     ``INJ_L1_DATA``       one data bit of a random syllable of the packet
+2     ``INJ_L1_PARITY``     one check bit of a random syllable
+3     ``INJ_L1_DOUBLE``     two syllables, one flip each in data or check bits
+4, 5  ``INJ_L1_TAG(2)``     one or two bits of the line's L1 tag entry
+6, 7  ``INJ_L2_DATA(2)``    one or two bits of one word of the line's L2 copy
+8, 9  ``INJ_L2_TAG(2)``     one or two bits of the line's L2 tag entry
+10    ``INJ_DMEM``          one bit of the DMEM word
+11    ``INJ_DMEM2``         two bits of the DMEM word
+12    ``INJ_LOCKED_PAIR``   check bit in the L1 packet and two bits of the
+                            L2 copy of its line
+13    ``INJ_LOCK_CHECK``    no injection; the line of the last pair must be
+                            valid and locked in the L1 way it was locked in
+14    ``INJ_L1_SYLLABLE2``  two bits of one syllable, two data bits or a data
+                            bit and a check bit (directed marks only)
+====  ====================  ====================================================
 
 Option 2 of ``INJ_L2_DATA2`` marks a line that only a flushed fetch will
 read. The testbench then tells the ISS of no machine check, expects the

@@ -269,10 +269,12 @@
   longint      cycle;
   bit          test_failed;
   int unsigned checks;
+  int unsigned fail_count;
 
   function automatic void fail(input string text);
     $error("%s", text);
     test_failed = 1;
+    fail_count++;
   endfunction
 
   function automatic void check(input bit condition, input string text);

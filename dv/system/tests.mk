@@ -19,3 +19,7 @@ endif
 
 # frame FIFO parity on every port, for the error source cover points
 TESTS         += system/tb_system_parity
+
+# port resets on the DMA endpoints, DMA error events that meet, stored-sample
+# errors corrected or muted
+TESTS         += system/tb_system_hang system/tb_system_cut system/tb_system_errmeet system/tb_system_secded

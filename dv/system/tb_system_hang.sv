@@ -1,0 +1,300 @@
+// =============================================================================
+// tb_system_hang.sv : port reset on an offered TX sample, port left without TX
+// =============================================================================
+`timescale 1ps / 1ps
+`include "rdn_defs.vh"
+`include "rdn_ctrl_regs.vh"
+`include "rdn_tdm_regs.vh"
+`include "rdn_dma_regs.vh"
+`include "rdn_dmem_regs.vh"
+
+module tb_system_hang;
+
+  `include "tb_system_env.svh"
+
+  int seed;
+
+  // ===========================================================================
+  // Copy channel that runs beside the audio channels
+  // ===========================================================================
+  localparam int          COPY_CH    = 4;
+  localparam int          COPY_WORDS = 4;
+  localparam int          COPY_JOBS  = 16;
+  localparam logic [31:0] COPY_RING  = 32'h0000_1200;
+  localparam logic [31:0] COPY_SRC   = 32'h0000_9000;
+  localparam logic [31:0] COPY_DST   = 32'h2000_0000;
+
+  int unsigned copy_rounds;
+  bit          copy_done;
+  bit          copy_on;
+
+  function automatic logic [31:0] copy_word(input int index);
+    return 32'h3C00_0000 | 32'(index);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && dma_req_valid === 1'b1 && dma_req_ready === 1'b1 && dma_req_write === 1'b1 &&
+        {14'h0, dma_req_addr, 3'b000} == COPY_RING && dma_req_mask[7:4] != 0 &&
+        !dma_req_wdata[32+`RDN_DMA_DESC_OWN]) begin
+      copy_done = 1;
+    end
+  end
+
+  // One descriptor without WRAP, started afresh every round, because the
+  // ring then ends at an empty descriptor and the channel waits there.
+  task automatic run_copy();
+    logic [31:0] ctrl;
+    int          tries;
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h1 << `RDN_DMA_CTRL_RESET);
+    tries = 0;
+    do begin
+      apb_read(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), ctrl);
+      tries++;
+    end while (ctrl[`RDN_DMA_CTRL_RESET] && tries < 400);
+    check(!ctrl[`RDN_DMA_CTRL_RESET], "copy channel reset never completed");
+    dmem_write(COPY_RING, COPY_SRC);
+    dmem_write(COPY_RING + 8, COPY_DST);
+    dmem_write(COPY_RING + 12, 32'h0);
+    dmem_write(COPY_RING + 4, 32'(COPY_JOBS) | (32'(COPY_WORDS - 1) << 16) | (32'h1 << `RDN_DMA_DESC_OWN));
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_RING), COPY_RING);
+    apb_write(dma_reg(COPY_CH, `RDN_DMA_CH_CTRL), 32'h1 | (32'(`RDN_DMA_KIND_M2M) << 2) | (32'(COPY_WORDS - 1) << 8));
+  endtask
+
+  // every round: the copy lands whole, then the destination is cleared
+  task automatic copy_software();
+    forever begin
+      @(posedge clk);
+      if (copy_on && copy_done) begin
+        copy_done = 0;
+        for (int i = 0; i < COPY_WORDS * COPY_JOBS; i++) begin
+          check(u_memory.read_word(COPY_DST + 4 * i) == copy_word(i),
+                $sformatf("copy round %0d word %0d: %08h, expected %08h", copy_rounds, i,
+                          u_memory.read_word(COPY_DST + 4 * i), copy_word(i)));
+          u_memory.write_word(COPY_DST + 4 * i, 32'h0);
+        end
+        copy_rounds++;
+        run_copy();
+      end
+    end
+  endtask
+
+  task automatic start_copy();
+    for (int i = 0; i < COPY_WORDS * COPY_JOBS; i++) dmem_write(COPY_SRC + 4 * i, copy_word(i));
+    for (int w = 4; w < 8; w++) dmem_write(COPY_RING + 4 * w, 32'h0);
+    run_copy();
+    copy_on = 1;
+    fork
+      copy_software();
+    join_none
+  endtask
+
+  // ===========================================================================
+  // Progress watchdog of the RX channel
+  // ===========================================================================
+  // The RX channel stores one frame a frame period. A port reset holds
+  // every channel for its own length only, far below four frames.
+  localparam int STALL_LIMIT = 6 * FRAME_CYCLES;
+
+  bit          progress_watch;
+  longint      last_store_cycle;
+  int unsigned last_store_count;
+
+  always @(posedge clk) begin
+    if (rx_dma_frames != last_store_count || !progress_watch) begin
+      last_store_count = rx_dma_frames;
+      last_store_cycle = cycle;
+    end else if (cycle > last_store_cycle + STALL_LIMIT) begin
+      fail($sformatf("watchdog: no RX frame stored by the DMA for %0d cycles, the DMA stopped", STALL_LIMIT));
+      $display("tb_system_hang: stalled at cycle %0d, TX sink valid %b ready %b", cycle, ep_tx_valid, ep_tx_ready);
+      $finish;
+    end
+  end
+
+  // ===========================================================================
+  // TX sink offers while the port is held
+  // ===========================================================================
+  int  tx_taken;
+  bit  watch_held;
+  bit  held_seen;
+  int  held_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_taken = 0;
+    end else begin
+      if (watch_held && ep_tx_valid === 1'b1 && ep_tx_ready !== 1'b1 && !held_seen) begin
+        held_seen  = 1;
+        held_taken = tx_taken;
+      end
+      if (ep_tx_valid === 1'b1 && ep_tx_ready === 1'b1) begin
+        if (dut.u_dma.m_ep_last[TX_PORT] === 1'b1) tx_taken = 0;
+        else tx_taken++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // One trial
+  // ===========================================================================
+  localparam int WINDOW_FRAMES = 8;
+
+  int unsigned trials;
+  int unsigned held_at_start;
+  int unsigned held_mid_frame;
+
+  task automatic wait_frames(input int frames, input string what);
+    int unsigned rx_before;
+    int          waited;
+    rx_before = rx_dma_frames;
+    waited    = 0;
+    while (rx_dma_frames < rx_before + frames && waited < 4 * frames * FRAME_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(rx_dma_frames >= rx_before + frames, $sformatf("%s: %0d RX frames stored, %0d expected", what,
+                                                         rx_dma_frames - rx_before, frames));
+  endtask
+
+  task automatic wait_tx_flowing(input string what);
+    int unsigned tx_before;
+    int          waited;
+    tx_before = tx_frames_checked;
+    waited    = 0;
+    while (tx_frames_checked < tx_before + 6 && waited < 40 * FRAME_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(tx_frames_checked >= tx_before + 6, $sformatf("%s: TX frames did not flow", what));
+  endtask
+
+  task automatic reset_tx_channel();
+    logic [31:0] ctrl;
+    int          tries;
+    apb_write(dma_reg(TX_CH, `RDN_DMA_CH_CTRL), 32'h1 << `RDN_DMA_CTRL_RESET);
+    tries = 0;
+    do begin
+      apb_read(dma_reg(TX_CH, `RDN_DMA_CH_CTRL), ctrl);
+      tries++;
+    end while (ctrl[`RDN_DMA_CTRL_RESET] && tries < 400);
+    check(!ctrl[`RDN_DMA_CTRL_RESET], "TX channel reset never completed");
+  endtask
+
+  // The request is aimed offset cycles after the TX push of the next frame
+  // period, with the channel one frame period into a steady stream.
+  task automatic trial(input int offset);
+    logic [31:0] value;
+    logic [31:0] ovf_before;
+    logic [31:0] subst_before;
+    int unsigned dropped_before;
+    int unsigned rounds_before;
+    longint      push_cycle;
+
+    wait_tx_flowing("before the trial");
+    apb_read(tdm_reg(RX_PORT, `RDN_TDM_OVF_CNT), ovf_before);
+    apb_read(dma_reg(RX_CH, `RDN_DMA_CH_SUBST), subst_before);
+    dropped_before = rx_dma_dropped;
+    rounds_before  = copy_rounds;
+
+    // aim at the push of the next frame period
+    do @(posedge clk);
+    while (!(ep_tx_valid === 1'b1 && tx_taken == 0));
+    push_cycle = cycle;
+    while (cycle < push_cycle + FRAME_CYCLES + offset) @(posedge clk);
+    held_seen  = 0;
+    held_taken = 0;
+    tx_stream_on = 0;
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_CTRL), 32'h1);
+    watch_held = 1;
+
+    // port left without TX slots; the TX channel keeps its ring
+    hold_tx = 1;
+    wait_serial_reset(TX_PORT);
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_CFG), PORT_FORMAT | 32'h1);
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_RX_EN), 32'h0);
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_TX_EN), 32'h0);
+    watch_held = 0;
+    leave_port_reset(TX_PORT);
+    if (held_seen && held_taken == 0) held_at_start++;
+    if (held_seen && held_taken != 0) held_mid_frame++;
+    $display("tb_system_hang: trial %0d at offset %0d: %s", trials, offset,
+             !held_seen ? "no TX sample offered while held" :
+             held_taken == 0 ? "first TX sample of a frame held" :
+             $sformatf("TX sample held after %0d of the frame taken", held_taken));
+
+    // every other channel goes on: no RX frame lost, copies land
+    wait_frames(WINDOW_FRAMES, $sformatf("offset %0d, port without TX", offset));
+    check(ep_tx_valid !== 1'b1 || ep_tx_ready === 1'b1, "TX sample still offered to a port without TX");
+    apb_read(tdm_reg(RX_PORT, `RDN_TDM_OVF_CNT), value);
+    check(value == ovf_before, $sformatf("offset %0d: RX port overflowed %0d times", offset, value - ovf_before));
+    apb_read(dma_reg(RX_CH, `RDN_DMA_CH_SUBST), value);
+    check(value == subst_before, $sformatf("offset %0d: RX channel dropped %0d frames", offset,
+                                           value - subst_before));
+    check(rx_dma_dropped == dropped_before, $sformatf("offset %0d: %0d RX frames missing in memory", offset,
+                                                      rx_dma_dropped - dropped_before));
+    check(copy_rounds > rounds_before, $sformatf("offset %0d: no copy completed", offset));
+
+    // the port without TX reports nothing for the frame it discarded
+    apb_read(tdm_reg(TX_PORT, `RDN_TDM_STATUS), value);
+    check(value[`RDN_TDM_EVENTS] == 0, $sformatf("offset %0d: port without TX STATUS %08h", offset, value));
+    apb_read(tdm_reg(TX_PORT, `RDN_TDM_UNF_CNT), value);
+    check(value == 0, $sformatf("offset %0d: port without TX UNF_CNT %0d", offset, value));
+
+    // back to TX: fresh ring on a fresh port
+    reset_tx_channel();
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_CTRL), 32'h1);
+    wait_serial_reset(TX_PORT);
+    configure_port(TX_PORT, 1'b1);
+    restart_models(0, 1);
+    hold_tx = 0;
+    for (int d = 0; d < DESCS; d++) fill_tx(d);
+    start_channel(TX_CH);
+    leave_port_reset(TX_PORT);
+    wait_tx_flowing($sformatf("offset %0d, TX back", offset));
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_UNF_CNT), 32'h0);
+    apb_write(dma_reg(TX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+    trials++;
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    logic [15:0] valid;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    fork
+      begin
+        wait (cycle > 3_000_000);
+        fail("watchdog: test still running after 3,000,000 cycles");
+        $finish;
+      end
+    join_none
+
+    start_audio();
+    start_copy();
+    wait_frames(6, "at start");
+    clear_errors();
+    progress_watch = 1;
+
+    // fine steps across the push, coarse steps over the rest of the frame
+    for (int offset = -30; offset < -13; offset += 4) trial(offset);
+    for (int offset = -13; offset <= 6; offset++) trial(offset);
+    for (int step = 1; step < 6; step++) trial(step * FRAME_CYCLES / 6);
+
+    progress_watch = 0;
+    check(held_at_start + held_mid_frame > 0, "no trial held a TX sample at the port reset");
+    read_valid(valid);
+    check((valid & ~(16'h1 << (`RDN_ERR_TDM0 + TX_PORT))) == 0, $sformatf("logs %04h valid after the trials", valid));
+    check(rx_samples_checked > 0 && tx_samples_checked > 0, "no sample was checked");
+    $display("tb_system_hang: %0d trials, TX sample held at the reset in %0d (first sample) and %0d (mid-frame)",
+             trials, held_at_start, held_mid_frame);
+    $display("tb_system_hang: RX: %0d frames stored, %0d samples checked; %0d copies of %0d words checked",
+             rx_dma_frames, rx_samples_checked, copy_rounds, COPY_WORDS * COPY_JOBS);
+    $display("tb_system_hang: %0d checks, %0d cycles", checks, cycle);
+    if (!test_failed) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,445 @@
+// =============================================================================
+// tb_system_secded.sv : stored-sample errors corrected or muted at the top
+// =============================================================================
+`timescale 1ps / 1ps
+`include "rdn_defs.vh"
+`include "rdn_ctrl_regs.vh"
+`include "rdn_tdm_regs.vh"
+`include "rdn_dma_regs.vh"
+`include "rdn_dmem_regs.vh"
+
+// storage of a TDM frame FIFO (frame index and position) and of the DMA
+// frame buffer (entry x 16 + position), each word a sample with its check
+// bits above it
+`define SECDED_RX_FIFO dut.g_tdm[RX_PORT].u_tdm.u_rx_fifo
+`define SECDED_TX_FIFO dut.g_tdm[TX_PORT].u_tdm.u_tx_fifo
+`define SECDED_BUFFER  dut.u_dma.u_mover.buf_reg
+
+module tb_system_secded;
+
+  `include "tb_system_env.svh"
+
+  int seed;
+
+  // ===========================================================================
+  // Storage code and its events
+  // ===========================================================================
+  localparam int         CHECK_LSB    = 32;
+  localparam int         CHECK_BITS   = 7;
+  localparam logic [7:0] SYND_RX_CORR = 8'h03;
+  localparam logic [7:0] SYND_TX_CORR = 8'h04;
+  localparam logic [7:0] SYND_CORR    = 8'h04;
+
+  // Each case is a list of flips: a sample position and a bit, where bits
+  // 32 and up are check bits. Two flips in one sample are uncorrectable.
+  typedef enum int {
+    DATA_BIT,
+    CHECK_BIT,
+    TWO_SAMPLES,
+    TWO_DATA_BITS,
+    DATA_AND_CHECK
+  } case_t;
+
+  localparam int CASES = 5;
+
+  string case_name[CASES] = '{"one data bit", "one check bit", "one bit in each of two samples",
+                              "two data bits of one sample", "a data bit and a check bit of one sample"};
+
+  function automatic bit uncorrectable(input case_t kind);
+    return kind == TWO_DATA_BITS || kind == DATA_AND_CHECK;
+  endfunction
+
+  // positions and bits of the flips of one case
+  function automatic void pick(input case_t kind, output int position[2], output int bit_index[2],
+                               output int flips);
+    int first;
+    first = $urandom_range(31);
+    position = '{0, 0};
+    flips    = 2;
+    case (kind)
+      DATA_BIT: begin
+        bit_index = '{first, 0};
+        flips     = 1;
+      end
+      CHECK_BIT: begin
+        bit_index = '{CHECK_LSB + $urandom_range(CHECK_BITS - 1), 0};
+        flips     = 1;
+      end
+      TWO_SAMPLES: begin
+        bit_index = '{first, $urandom_range(31)};
+        position  = '{0, 1};
+      end
+      TWO_DATA_BITS: bit_index = '{first, (first + 1 + $urandom_range(30)) % 32};
+      default: bit_index = '{first, CHECK_LSB + $urandom_range(CHECK_BITS - 1)};
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  localparam int ARRAYS     = 4;
+  localparam int A_RX_FIFO  = 0;
+  localparam int A_TX_FIFO  = 1;
+  localparam int A_BUF_RX   = 2;
+  localparam int A_BUF_TX   = 3;
+
+  string       array_name[ARRAYS] = '{"TDM RX FIFO", "TDM TX FIFO", "DMA buffer, RX", "DMA buffer, TX"};
+  int unsigned injected[ARRAYS][CASES];
+  int unsigned passed[ARRAYS][CASES];
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  task automatic read_and_clear(input logic [19:0] addr, output logic [31:0] value);
+    apb_read(addr, value);
+    apb_write(addr, 32'hFFFF_FFFF);
+  endtask
+
+  task automatic expect_valid(input logic [15:0] mask, input string what);
+    logic [15:0] valid;
+    read_valid(valid);
+    if (valid !== mask) dump_logs();
+    check(valid === mask, $sformatf("%s: logs %04h valid, expected %04h", what, valid, mask));
+  endtask
+
+  task automatic expect_fault_pins(input bit corr, input bit uncorr, input string what);
+    check(fault_correctable === corr && fault_uncorrectable === uncorr,
+          $sformatf("%s: fault pins %b%b, expected %b%b", what, fault_correctable, fault_uncorrectable, corr,
+                    uncorr));
+  endtask
+
+  task automatic expect_pending(input logic [31:0] set_mask, input logic [31:0] clear_mask, input string what);
+    logic [31:0] value;
+    apb_read(ctrl_reg(`RDN_CTRL_IRQ_PENDING), value);
+    check((value & set_mask) === set_mask && (value & clear_mask) === 32'h0,
+          $sformatf("%s: IRQ_PENDING %08h, expected %08h set and %08h clear", what, value, set_mask, clear_mask));
+  endtask
+
+  task automatic quiet_check(input string what);
+    logic [15:0] valid;
+    wait_cycles(2 * FRAME_CYCLES);
+    read_valid(valid);
+    if (valid != 0) dump_logs();
+    check(valid == 0, $sformatf("%s: logs %04h valid in the quiet frames after it", what, valid));
+    expect_fault_pins(0, 0, what);
+  endtask
+
+  // ===========================================================================
+  // TDM RX FIFO: flips in the frame being written
+  // ===========================================================================
+  task automatic inject_rx_fifo(input case_t kind);
+    int unsigned frame;
+    logic [1:0]  index;
+    int          position[2];
+    int          bit_index[2];
+    int          flips;
+    bit          seen;
+    bit          bad;
+    logic [31:0] value;
+    string       what;
+    int unsigned failed_before;
+
+    what = $sformatf("RX FIFO, %s", case_name[kind]);
+    failed_before = fail_count;
+    pick(kind, position, bit_index, flips);
+    while (!(u_codec.bit_count >= 70 && u_codec.bit_count < 90)) @(negedge clk);
+    frame = u_codec.frames;
+    index = `SECDED_RX_FIFO.wr_bin_reg[1:0];
+    for (int f = 0; f < flips; f++) begin
+      `SECDED_RX_FIFO.store_reg[{index, 4'(position[f])}][bit_index[f]] =
+          ~`SECDED_RX_FIFO.store_reg[{index, 4'(position[f])}][bit_index[f]];
+    end
+    bad = uncorrectable(kind);
+    if (bad) rx_mute[frame] = 1;
+    injected[A_RX_FIFO][kind]++;
+
+    wait_logs(16'h1 << `RDN_ERR_TDM0, 6 * FRAME_CYCLES, seen);
+    check(seen, $sformatf("%s: frame %0d never logged", what, frame));
+    wait_cycles(FRAME_CYCLES);
+    check(rx_next > frame, $sformatf("%s: frame %0d never delivered", what, frame));
+    check(!rx_mute.exists(frame), $sformatf("%s: frame %0d not muted", what, frame));
+    expect_log(`RDN_ERR_TDM0, bad, bad ? `RDN_TDM_SYND_RX_PAR : SYND_RX_CORR, 0, 0, 1, 1);
+    expect_valid(16'h1 << `RDN_ERR_TDM0, what);
+    expect_fault_pins(!bad, bad, what);
+    if (bad) expect_pending((32'h1 << (`RDN_IRQ_TDM_LO + RX_PORT)) | (32'h1 << `RDN_IRQ_ERR_UNCORR), 0, what);
+    else expect_pending(32'h1 << `RDN_IRQ_ERR_CORR, 32'h1 << (`RDN_IRQ_TDM_LO + RX_PORT), what);
+    read_and_clear(tdm_reg(RX_PORT, `RDN_TDM_PAR_CNT), value);
+    check(value == 1, $sformatf("%s: PAR_CNT %0d", what, value));
+    read_and_clear(tdm_reg(RX_PORT, `RDN_TDM_STATUS), value);
+    check(value[`RDN_TDM_EVENTS] == (bad ? 8'h1 << (`RDN_TDM_ST_RX_PAR - 8) : 8'h0),
+          $sformatf("%s: STATUS %08h", what, value));
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) passed[A_RX_FIFO][kind]++;
+  endtask
+
+  // ===========================================================================
+  // TDM TX FIFO: flips in the frame queued behind the one on the wire
+  // ===========================================================================
+  task automatic inject_tx_fifo(input case_t kind);
+    logic [2:0]  write_ptr;
+    logic [2:0]  read_ptr;
+    logic [1:0]  index;
+    logic [31:0] sample0;
+    int unsigned serial;
+    int unsigned checked;
+    int          position[2];
+    int          bit_index[2];
+    int          flips;
+    bit          found;
+    bit          seen;
+    bit          bad;
+    logic [31:0] value;
+    string       what;
+    int unsigned failed_before;
+
+    what = $sformatf("TX FIFO, %s", case_name[kind]);
+    failed_before = fail_count;
+    pick(kind, position, bit_index, flips);
+    found = 0;
+    while (!found) begin
+      while (!(u_sink.bit_position >= 40 && u_sink.bit_position < 90)) @(negedge clk);
+      write_ptr = `SECDED_TX_FIFO.wr_bin_reg;
+      read_ptr  = `SECDED_TX_FIFO.rd_bin_reg;
+      if (3'(write_ptr - read_ptr) >= 2) found = 1;
+      else wait_cycles(FRAME_CYCLES);
+    end
+    index   = 2'(read_ptr + 1);
+    sample0 = `SECDED_TX_FIFO.store_reg[{index, 4'd0}][31:0];
+    found   = 0;
+    foreach (tx_expected[i]) begin
+      if (!found && tx_expected[i].samples[0] == sample0) begin
+        serial = tx_expected[i].serial;
+        found  = 1;
+      end
+    end
+    check(found, $sformatf("%s: FIFO frame holds %08h, not a frame handed over", what, sample0));
+    if (!found) return;
+    for (int f = 0; f < flips; f++) begin
+      `SECDED_TX_FIFO.store_reg[{index, 4'(position[f])}][bit_index[f]] =
+          ~`SECDED_TX_FIFO.store_reg[{index, 4'(position[f])}][bit_index[f]];
+    end
+    bad = uncorrectable(kind);
+    if (bad) tx_mute[serial] = 1;
+    checked = tx_frames_checked;
+    injected[A_TX_FIFO][kind]++;
+
+    wait_logs(16'h1 << (`RDN_ERR_TDM0 + TX_PORT), 6 * FRAME_CYCLES, seen);
+    check(seen, $sformatf("%s: frame %0d never logged", what, serial));
+    wait_cycles(2 * FRAME_CYCLES);
+    check(!tx_mute.exists(serial), $sformatf("%s: frame %0d never came out muted", what, serial));
+    if (!bad) check(tx_frames_checked > checked + 1, $sformatf("%s: frame %0d not checked on the wire", what, serial));
+    expect_log(`RDN_ERR_TDM0 + TX_PORT, bad, bad ? `RDN_TDM_SYND_TX_PAR : SYND_TX_CORR, 0, 0, 1, 1);
+    expect_valid(16'h1 << (`RDN_ERR_TDM0 + TX_PORT), what);
+    expect_fault_pins(!bad, bad, what);
+    if (bad) expect_pending((32'h1 << (`RDN_IRQ_TDM_LO + TX_PORT)) | (32'h1 << `RDN_IRQ_ERR_UNCORR), 0, what);
+    else expect_pending(32'h1 << `RDN_IRQ_ERR_CORR, 32'h1 << (`RDN_IRQ_TDM_LO + TX_PORT), what);
+    read_and_clear(tdm_reg(TX_PORT, `RDN_TDM_PAR_CNT), value);
+    check(value == 1, $sformatf("%s: PAR_CNT %0d", what, value));
+    read_and_clear(tdm_reg(TX_PORT, `RDN_TDM_STATUS), value);
+    check(value[`RDN_TDM_EVENTS] == (bad ? 8'h1 << (`RDN_TDM_ST_TX_PAR - 8) : 8'h0),
+          $sformatf("%s: STATUS %08h", what, value));
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) passed[A_TX_FIFO][kind]++;
+  endtask
+
+  // ===========================================================================
+  // DMA frame buffer: flips in an entry while it fills
+  // ===========================================================================
+  // The entry is found by the sample it holds, after a cycle in which a
+  // source handed the DMA a sample or the data memory returned one.
+  localparam int BUFFER_WORDS = `RDN_DMA_ENTRIES * 16;
+
+  bit buffer_filling;
+
+  always @(posedge clk) begin
+    buffer_filling <= (ep_rx_valid === 1'b1 && ep_rx_ready === 1'b1) || dut.u_dma.dma_rsp_valid === 1'b1;
+  end
+
+  task automatic flip_buffer(input logic [31:0] samples[WIDTH], input case_t kind, output bit done);
+    int entry;
+    int waited;
+    int position[2];
+    int bit_index[2];
+    int flips;
+    pick(kind, position, bit_index, flips);
+    entry  = -1;
+    waited = 0;
+    done   = 0;
+    while (entry < 0 && waited < 40 * FRAME_CYCLES) begin
+      @(negedge clk);
+      waited++;
+      if (!buffer_filling) continue;
+      for (int i = 0; i + WIDTH <= BUFFER_WORDS; i++) begin
+        if (i % 16 == 0 && `SECDED_BUFFER[i][31:0] == samples[0] &&
+            `SECDED_BUFFER[i+WIDTH-1][31:0] != samples[WIDTH-1]) begin
+          entry = i;
+        end
+      end
+    end
+    if (entry < 0) return;
+    for (int f = 0; f < flips; f++) begin
+      // a flip in sample 1 waits until that sample has landed
+      waited = 0;
+      while (`SECDED_BUFFER[entry+position[f]][31:0] != samples[position[f]] && waited < 8) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 8) return;
+      `SECDED_BUFFER[entry+position[f]][bit_index[f]] = ~`SECDED_BUFFER[entry+position[f]][bit_index[f]];
+    end
+    done = 1;
+  endtask
+
+  // byte address of the buffer frame that holds frame, or all ones
+  function automatic logic [31:0] stored_at(input int unsigned frame);
+    for (int slot = 0; slot < DESCS * DESC_LEN; slot++) begin
+      logic [31:0] addr;
+      addr = RX_BUF + slot / DESC_LEN * BUF_STRIDE + (slot % DESC_LEN) * WIDTH * 4;
+      if (rx_buffer_words.exists(addr) && rx_buffer_words[addr] == rx_sample(frame, 0)) return addr;
+    end
+    return 32'hFFFF_FFFF;
+  endfunction
+
+  task automatic inject_buffer_rx(input case_t kind);
+    int unsigned frame;
+    int unsigned stored_before;
+    logic [31:0] samples[WIDTH];
+    logic [31:0] status;
+    logic [31:0] addr;
+    bit          done;
+    bit          seen;
+    bit          bad;
+    string       what;
+    int unsigned failed_before;
+
+    what = $sformatf("DMA buffer RX, %s", case_name[kind]);
+    failed_before = fail_count;
+    bad   = uncorrectable(kind);
+    frame = u_codec.frames + 2;
+    for (int s = 0; s < WIDTH; s++) samples[s] = rx_sample(frame, s);
+    if (bad) rx_dma_mute[frame] = 1;
+    rx_muted_slot_seen = 0;
+    stored_before = rx_dma_frames;
+    flip_buffer(samples, kind, done);
+    check(done, $sformatf("%s: frame %0d never seen filling a buffer entry", what, frame));
+    if (!done) return;
+    injected[A_BUF_RX][kind]++;
+
+    wait_logs(16'h1 << `RDN_ERR_DMA, 4 * FRAME_CYCLES, seen);
+    check(seen, $sformatf("%s: frame %0d never logged", what, frame));
+    wait_cycles(FRAME_CYCLES);
+    if (bad) begin
+      check(!rx_dma_mute.exists(frame) && rx_muted_slot_seen, $sformatf("%s: frame %0d never stored muted", what,
+                                                                         frame));
+      addr = RX_BUF + rx_muted_slot / DESC_LEN * BUF_STRIDE + (rx_muted_slot % DESC_LEN) * WIDTH * 4;
+    end else begin
+      check(!rx_muted_slot_seen, $sformatf("%s: corrected frame %0d stored muted", what, frame));
+      addr = stored_at(frame);
+      check(addr != 32'hFFFF_FFFF, $sformatf("%s: frame %0d not found in memory", what, frame));
+    end
+    expect_log(`RDN_ERR_DMA, bad, bad ? `RDN_DMA_SYND_DATA : SYND_CORR, 1, addr, 1, 1);
+    expect_valid(16'h1 << `RDN_ERR_DMA, what);
+    expect_fault_pins(!bad, bad, what);
+    expect_pending(32'h1 << (bad ? `RDN_IRQ_ERR_UNCORR : `RDN_IRQ_ERR_CORR), 0, what);
+    apb_read(dma_reg(RX_CH, `RDN_DMA_CH_STATUS), status);
+    check(status[`RDN_DMA_ST_DATA_ERR] == bad, $sformatf("%s: CH_STATUS %08h", what, status));
+    apb_write(dma_reg(RX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) passed[A_BUF_RX][kind]++;
+  endtask
+
+  task automatic inject_buffer_tx(input case_t kind);
+    int unsigned serial;
+    int unsigned checked;
+    logic [31:0] status;
+    bit          done;
+    bit          seen;
+    bit          bad;
+    string       what;
+    int unsigned failed_before;
+
+    what = $sformatf("DMA buffer TX, %s", case_name[kind]);
+    failed_before = fail_count;
+    bad    = uncorrectable(kind);
+    serial = tx_expected[8].serial;
+    if (bad) tx_mute[serial] = 1;
+    checked = tx_frames_checked;
+    flip_buffer(tx_expected[8].samples, kind, done);
+    check(done, $sformatf("%s: frame %0d never seen filling a buffer entry", what, serial));
+    if (!done) return;
+    injected[A_BUF_TX][kind]++;
+
+    wait_logs(16'h1 << `RDN_ERR_DMA, 4 * FRAME_CYCLES, seen);
+    check(seen, $sformatf("%s: frame %0d never logged", what, serial));
+    wait_cycles(8 * FRAME_CYCLES);
+    check(!tx_mute.exists(serial), $sformatf("%s: frame %0d never came out muted", what, serial));
+    check(tx_frames_checked > checked + 8, $sformatf("%s: TX frames not checked after frame %0d", what, serial));
+    expect_log(`RDN_ERR_DMA, bad, bad ? `RDN_DMA_SYND_DATA : SYND_CORR, 0, 0, 1, 1);
+    expect_valid(16'h1 << `RDN_ERR_DMA, what);
+    expect_fault_pins(!bad, bad, what);
+    expect_pending(32'h1 << (bad ? `RDN_IRQ_ERR_UNCORR : `RDN_IRQ_ERR_CORR), 0, what);
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_STATUS), status);
+    check(status[`RDN_DMA_ST_DATA_ERR] == bad, $sformatf("%s: CH_STATUS %08h", what, status));
+    apb_write(dma_reg(TX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) passed[A_BUF_TX][kind]++;
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    int waited;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    fork
+      begin
+        wait (cycle > 3_000_000);
+        fail("watchdog: test still running after 3,000,000 cycles");
+        $finish;
+      end
+    join_none
+
+    start_audio();
+    waited = 0;
+    while ((tx_frames_checked < 4 || rx_dma_frames < 4) && waited < 40 * FRAME_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(tx_frames_checked >= 4 && rx_dma_frames >= 4, "audio never flowed");
+    wait_cycles(2 * FRAME_CYCLES);
+    clear_errors();
+    apb_write(tdm_reg(RX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
+    quiet_check("steady audio");
+
+    for (int k = 0; k < CASES; k++) begin
+      $display("tb_system_secded: %s from cycle %0d", case_name[k], cycle);
+      inject_rx_fifo(case_t'(k));
+      inject_tx_fifo(case_t'(k));
+      inject_buffer_rx(case_t'(k));
+      inject_buffer_tx(case_t'(k));
+    end
+
+    check(rx_mute.size() == 0 && rx_dma_mute.size() == 0 && tx_mute.size() == 0, "a muted frame never came out");
+    check(rx_samples_checked > 0 && tx_samples_checked > 0, "no sample was checked");
+    for (int a = 0; a < ARRAYS; a++) begin
+      for (int k = 0; k < CASES; k++) begin
+        $display("tb_system_secded: %s, %s: %0d injected, %0d as specified", array_name[a], case_name[k],
+                 injected[a][k], passed[a][k]);
+        check(injected[a][k] > 0, $sformatf("%s, %s: never injected", array_name[a], case_name[k]));
+      end
+    end
+    $display("tb_system_secded: RX: %0d frames at the endpoint, %0d samples checked; TX: %0d frames, %0d samples checked",
+             rx_frames_seen, rx_samples_checked, tx_frames_checked, tx_samples_checked);
+    $display("tb_system_secded: %0d checks, %0d cycles", checks, cycle);
+    if (!test_failed) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

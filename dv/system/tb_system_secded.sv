@@ -282,7 +282,7 @@ module tb_system_secded;
     for (int f = 0; f < flips; f++) begin
       // a flip in sample 1 waits until that sample has landed
       waited = 0;
-      while (`SECDED_BUFFER[entry+position[f]][31:0] != samples[position[f]] && waited < 8) begin
+      while (position[f] != 0 && `SECDED_BUFFER[entry+position[f]][31:0] != samples[position[f]] && waited < 8) begin
         @(negedge clk);
         waited++;
       end
@@ -418,12 +418,15 @@ module tb_system_secded;
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
     quiet_check("steady audio");
 
-    for (int k = 0; k < CASES; k++) begin
-      $display("tb_system_secded: %s from cycle %0d", case_name[k], cycle);
-      inject_rx_fifo(case_t'(k));
-      inject_tx_fifo(case_t'(k));
-      inject_buffer_rx(case_t'(k));
-      inject_buffer_tx(case_t'(k));
+    // every case twice, on other bits
+    for (int round = 0; round < 2; round++) begin
+      for (int k = 0; k < CASES; k++) begin
+        $display("tb_system_secded: %s from cycle %0d", case_name[k], cycle);
+        inject_rx_fifo(case_t'(k));
+        inject_tx_fifo(case_t'(k));
+        inject_buffer_rx(case_t'(k));
+        inject_buffer_tx(case_t'(k));
+      end
     end
 
     check(rx_mute.size() == 0 && rx_dma_mute.size() == 0 && tx_mute.size() == 0, "a muted frame never came out");
@@ -432,7 +435,8 @@ module tb_system_secded;
       for (int k = 0; k < CASES; k++) begin
         $display("tb_system_secded: %s, %s: %0d injected, %0d as specified", array_name[a], case_name[k],
                  injected[a][k], passed[a][k]);
-        check(injected[a][k] > 0, $sformatf("%s, %s: never injected", array_name[a], case_name[k]));
+        check(injected[a][k] == 2, $sformatf("%s, %s: injected %0d times of 2", array_name[a], case_name[k],
+                                             injected[a][k]));
       end
     end
     $display("tb_system_secded: RX: %0d frames at the endpoint, %0d samples checked; TX: %0d frames, %0d samples checked",

@@ -185,6 +185,8 @@ module tb_system_hang;
     logic [31:0] value;
     logic [31:0] ovf_before;
     logic [31:0] subst_before;
+    logic [31:0] tx_moved_before;
+    logic [31:0] tx_moved;
     int unsigned dropped_before;
     int unsigned rounds_before;
     longint      push_cycle;
@@ -213,6 +215,9 @@ module tb_system_hang;
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_RX_EN), 32'h0);
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_TX_EN), 32'h0);
     watch_held = 0;
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_FRAMES), tx_moved_before);
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), value);
+    tx_moved_before += value;
     leave_port_reset(TX_PORT);
     if (held_seen && held_taken == 0) held_at_start++;
     if (held_seen && held_taken != 0) held_mid_frame++;
@@ -232,6 +237,14 @@ module tb_system_hang;
     check(rx_dma_dropped == dropped_before, $sformatf("offset %0d: %0d RX frames missing in memory", offset,
                                                       rx_dma_dropped - dropped_before));
     check(copy_rounds > rounds_before, $sformatf("offset %0d: no copy completed", offset));
+
+    // the TX channel never waits on the port without TX
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_FRAMES), tx_moved);
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), value);
+    tx_moved += value;
+    check(tx_moved > tx_moved_before + WINDOW_FRAMES,
+          $sformatf("offset %0d: TX channel moved %0d frames to the port without TX in %0d frame periods", offset,
+                    tx_moved - tx_moved_before, WINDOW_FRAMES));
 
     // the port without TX reports nothing for the frame it discarded
     apb_read(tdm_reg(TX_PORT, `RDN_TDM_STATUS), value);

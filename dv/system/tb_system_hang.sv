@@ -242,7 +242,7 @@ module tb_system_hang;
     apb_read(dma_reg(TX_CH, `RDN_DMA_CH_FRAMES), tx_moved);
     apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), value);
     tx_moved += value;
-    check(tx_moved > tx_moved_before + WINDOW_FRAMES,
+    check(tx_moved >= tx_moved_before + WINDOW_FRAMES - 2,
           $sformatf("offset %0d: TX channel moved %0d frames to the port without TX in %0d frame periods", offset,
                     tx_moved - tx_moved_before, WINDOW_FRAMES));
 

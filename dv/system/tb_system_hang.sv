@@ -91,8 +91,8 @@ module tb_system_hang;
   // ===========================================================================
   // Progress watchdog of the RX channel
   // ===========================================================================
-  // The RX channel stores one frame a frame period. A port reset holds
-  // every channel for its own length only, far below four frames.
+  // The RX channel stores one frame a frame period, also while the TX port
+  // is held in reset.
   localparam int STALL_LIMIT = 6 * FRAME_CYCLES;
 
   bit          progress_watch;
@@ -113,22 +113,31 @@ module tb_system_hang;
   // ===========================================================================
   // TX sink offers while the port is held
   // ===========================================================================
+  // A frame withdrawn from the closed sink starts the count afresh.
   int  tx_taken;
+  bit  tx_offered;
   bit  watch_held;
   bit  held_seen;
   int  held_taken;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tx_taken = 0;
+      tx_taken   = 0;
+      tx_offered = 0;
     end else begin
       if (watch_held && ep_tx_valid === 1'b1 && ep_tx_ready !== 1'b1 && !held_seen) begin
         held_seen  = 1;
         held_taken = tx_taken;
       end
+      if (tx_offered && ep_tx_valid !== 1'b1) tx_taken = 0;
+      tx_offered = ep_tx_valid === 1'b1;
       if (ep_tx_valid === 1'b1 && ep_tx_ready === 1'b1) begin
-        if (dut.u_dma.m_ep_last[TX_PORT] === 1'b1) tx_taken = 0;
-        else tx_taken++;
+        if (dut.u_dma.m_ep_last[TX_PORT] === 1'b1) begin
+          tx_taken   = 0;
+          tx_offered = 0;
+        end else begin
+          tx_taken++;
+        end
       end
     end
   end
@@ -180,11 +189,13 @@ module tb_system_hang;
   endtask
 
   // The request is aimed offset cycles after the TX push of the next frame
-  // period, with the channel one frame period into a steady stream.
-  task automatic trial(input int offset);
+  // period, with the channel one frame period into a steady stream. The
+  // port is then held in reset for hold frame periods.
+  task automatic trial(input int offset, input int hold);
     logic [31:0] value;
     logic [31:0] ovf_before;
     logic [31:0] subst_before;
+    logic [31:0] tx_subst_before;
     logic [31:0] tx_moved_before;
     logic [31:0] tx_moved;
     int unsigned dropped_before;
@@ -194,6 +205,7 @@ module tb_system_hang;
     wait_tx_flowing("before the trial");
     apb_read(tdm_reg(RX_PORT, `RDN_TDM_OVF_CNT), ovf_before);
     apb_read(dma_reg(RX_CH, `RDN_DMA_CH_SUBST), subst_before);
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), tx_subst_before);
     dropped_before = rx_dma_dropped;
     rounds_before  = copy_rounds;
 
@@ -202,11 +214,11 @@ module tb_system_hang;
     while (!(ep_tx_valid === 1'b1 && tx_taken == 0));
     push_cycle = cycle;
     while (cycle < push_cycle + FRAME_CYCLES + offset) @(posedge clk);
-    held_seen  = 0;
-    held_taken = 0;
+    held_seen    = 0;
+    held_taken   = 0;
     tx_stream_on = 0;
+    watch_held   = 1;
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_CTRL), 32'h1);
-    watch_held = 1;
 
     // port left without TX slots; the TX channel keeps its ring
     hold_tx = 1;
@@ -214,17 +226,24 @@ module tb_system_hang;
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_CFG), PORT_FORMAT | 32'h1);
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_RX_EN), 32'h0);
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_TX_EN), 32'h0);
+    wait_cycles(hold * FRAME_CYCLES);
     watch_held = 0;
+
+    // a frame offered to the closed sink is dropped and counted, and no
+    // other frame of the channel moves while the sink is closed
     apb_read(dma_reg(TX_CH, `RDN_DMA_CH_FRAMES), tx_moved_before);
     apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), value);
+    check(held_seen ? value == tx_subst_before + 1 : value - tx_subst_before <= 1,
+          $sformatf("offset %0d: TX channel SUBST went from %0d to %0d over the port reset", offset, tx_subst_before,
+                    value));
     tx_moved_before += value;
     leave_port_reset(TX_PORT);
     if (held_seen && held_taken == 0) held_at_start++;
     if (held_seen && held_taken != 0) held_mid_frame++;
-    $display("tb_system_hang: trial %0d at offset %0d: %s", trials, offset,
-             !held_seen ? "no TX sample offered while held" :
-             held_taken == 0 ? "first TX sample of a frame held" :
-             $sformatf("TX sample held after %0d of the frame taken", held_taken));
+    $display("tb_system_hang: trial %0d at offset %0d, held %0d frames: %s", trials, offset, hold,
+             !held_seen ? "no TX sample offered at the reset" :
+             held_taken == 0 ? "first TX sample of a frame offered at the reset" :
+             $sformatf("TX sample offered at the reset after %0d of the frame taken", held_taken));
 
     // every other channel goes on: no RX frame lost, copies land
     wait_frames(WINDOW_FRAMES, $sformatf("offset %0d, port without TX", offset));
@@ -292,9 +311,11 @@ module tb_system_hang;
     progress_watch = 1;
 
     // fine steps across the push, coarse steps over the rest of the frame
-    for (int offset = -30; offset < -13; offset += 4) trial(offset);
-    for (int offset = -13; offset <= 6; offset++) trial(offset);
-    for (int step = 1; step < 6; step++) trial(step * FRAME_CYCLES / 6);
+    // every third trial holds the port in reset for longer than the RX
+    // port can buffer
+    for (int offset = -30; offset < -13; offset += 4) trial(offset, 0);
+    for (int offset = -13; offset <= 6; offset++) trial(offset, offset % 3 == 0 ? 6 : 0);
+    for (int step = 1; step < 6; step++) trial(step * FRAME_CYCLES / 6, 6);
 
     progress_watch = 0;
     check(held_at_start + held_mid_frame > 0, "no trial held a TX sample at the port reset");

@@ -289,6 +289,58 @@ module tb_system_hang;
   endtask
 
   // ===========================================================================
+  // One trial with TX kept: the stream resumes at a frame boundary
+  // ===========================================================================
+  // The dropped frame and the frames flushed with the TX FIFO are passed
+  // over by the TX model; every frame on the wire must still be whole.
+  int unsigned trials_tx_on;
+  int unsigned held_tx_on;
+
+  task automatic trial_with_tx(input int offset);
+    logic [31:0] value;
+    logic [31:0] tx_subst_before;
+    longint      push_cycle;
+
+    wait_tx_flowing("before the trial with TX kept");
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_UNF_CNT), 32'h0);
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), tx_subst_before);
+
+    do @(posedge clk);
+    while (!(ep_tx_valid === 1'b1 && tx_taken == 0));
+    push_cycle = cycle;
+    while (cycle < push_cycle + FRAME_CYCLES + offset) @(posedge clk);
+    held_seen    = 0;
+    held_taken   = 0;
+    tx_stream_on = 0;
+    tx_skip_ok   = 1;
+    watch_held   = 1;
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_CTRL), 32'h1);
+    wait_serial_reset(TX_PORT);
+    watch_held = 0;
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), value);
+    check(held_seen ? value == tx_subst_before + 1 : value - tx_subst_before <= 1,
+          $sformatf("offset %0d, TX kept: TX channel SUBST went from %0d to %0d over the port reset", offset,
+                    tx_subst_before, value));
+    leave_port_reset(TX_PORT);
+    if (held_seen) held_tx_on++;
+    $display("tb_system_hang: trial with TX kept at offset %0d: %s", offset,
+             !held_seen ? "no TX sample offered at the reset" :
+             $sformatf("TX sample offered at the reset after %0d of the frame taken", held_taken));
+
+    // no rest of a frame reaches the port after the reset
+    wait_tx_flowing($sformatf("offset %0d, TX kept", offset));
+    apb_read(tdm_reg(TX_PORT, `RDN_TDM_STATUS), value);
+    check(!value[`RDN_TDM_ST_TX_FRAME], $sformatf("offset %0d, TX kept: STATUS %08h after the port reset", offset,
+                                                  value));
+    tx_skip_ok = 0;
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_UNF_CNT), 32'h0);
+    apb_write(dma_reg(TX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+    trials_tx_on++;
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
@@ -316,14 +368,18 @@ module tb_system_hang;
     for (int offset = -30; offset < -13; offset += 4) trial(offset, 0);
     for (int offset = -13; offset <= 6; offset++) trial(offset, offset % 3 == 0 ? 6 : 0);
     for (int step = 1; step < 6; step++) trial(step * FRAME_CYCLES / 6, 6);
+    for (int offset = -13; offset <= 6; offset++) trial_with_tx(offset);
 
     progress_watch = 0;
     check(held_at_start + held_mid_frame > 0, "no trial held a TX sample at the port reset");
+    check(held_tx_on > 0, "no trial with TX kept held a TX sample at the port reset");
     read_valid(valid);
     check((valid & ~(16'h1 << (`RDN_ERR_TDM0 + TX_PORT))) == 0, $sformatf("logs %04h valid after the trials", valid));
     check(rx_samples_checked > 0 && tx_samples_checked > 0, "no sample was checked");
     $display("tb_system_hang: %0d trials, TX sample held at the reset in %0d (first sample) and %0d (mid-frame)",
              trials, held_at_start, held_mid_frame);
+    $display("tb_system_hang: %0d trials with TX kept, TX sample held at the reset in %0d", trials_tx_on,
+             held_tx_on);
     $display("tb_system_hang: RX: %0d frames stored, %0d samples checked; %0d copies of %0d words checked",
              rx_dma_frames, rx_samples_checked, copy_rounds, COPY_WORDS * COPY_JOBS);
     $display("tb_system_hang: %0d checks, %0d cycles", checks, cycle);

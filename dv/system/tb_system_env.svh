@@ -453,6 +453,7 @@
   int unsigned rx_window_hi;
   bit          rx_mute[int unsigned];
   bit          rx_drop[int unsigned];
+  bit          rx_damaged[int unsigned];
   bit          rx_started;
   bit          rx_gaps_ok;
   int unsigned rx_gap_dropped;
@@ -525,11 +526,16 @@
     end
     check(!rx_drop.exists(frame), $sformatf("RX frame %0d delivered, it should be dropped", frame));
     check(!rx_mute.exists(frame), $sformatf("RX frame %0d delivered with data, it should be muted", frame));
-    for (int s = 0; s < WIDTH; s++) begin
-      check(samples[s] === rx_sample(frame, s),
-            $sformatf("RX frame %0d sample %0d: expected %08h, seen %08h", frame, s, rx_sample(frame, s),
-                      samples[s]));
-      rx_samples_checked++;
+    // a frame in rx_damaged carries a sample spoiled after its judgement
+    if (rx_damaged.exists(frame)) begin
+      rx_damaged.delete(frame);
+    end else begin
+      for (int s = 0; s < WIDTH; s++) begin
+        check(samples[s] === rx_sample(frame, s),
+              $sformatf("RX frame %0d sample %0d: expected %08h, seen %08h", frame, s, rx_sample(frame, s),
+                        samples[s]));
+        rx_samples_checked++;
+      end
     end
     entry.frame = frame;
     rx_next     = frame + 1;

@@ -390,6 +390,99 @@ module tb_system_secded;
   endtask
 
   // ===========================================================================
+  // Two flips in the last sample of a frame after its judgement
+  // ===========================================================================
+  // RX: the sample leaves the port with bad parity, the DMA buffer marks it
+  // and the frame reaches memory muted, logged by the DMA only.
+  int unsigned late_injected[2];
+  int unsigned late_passed[2];
+
+  task automatic late_rx_fifo();
+    int unsigned frame;
+    logic [1:0]  index;
+    int          first;
+    int          second;
+    bit          seen;
+    string       what;
+    int unsigned failed_before;
+
+    what          = "RX FIFO, two bits of the last sample after the judgement";
+    failed_before = fail_count;
+    first         = $urandom_range(31);
+    second        = (first + 1 + $urandom_range(30)) % 32;
+    do @(posedge clk);
+    while (!(ep_rx_valid === 1'b1 && ep_rx_ready === 1'b1 && ep_rx_data[15:8] == 8'd0));
+    frame = rx_next + 32'(8'(ep_rx_data[23:16] - 8'(rx_next)));
+    index = `SECDED_RX_FIFO.rd_bin_reg[1:0];
+    @(negedge clk);
+    `SECDED_RX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][first] =
+        ~`SECDED_RX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][first];
+    `SECDED_RX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][second] =
+        ~`SECDED_RX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][second];
+    rx_damaged[frame]  = 1;
+    rx_dma_mute[frame] = 1;
+    rx_muted_slot_seen = 0;
+    late_injected[0]++;
+
+    wait_logs(16'h1 << `RDN_ERR_DMA, 4 * FRAME_CYCLES, seen);
+    check(seen, $sformatf("%s: frame %0d never logged", what, frame));
+    wait_cycles(FRAME_CYCLES);
+    check(!rx_dma_mute.exists(frame) && rx_muted_slot_seen, $sformatf("%s: frame %0d never stored muted", what,
+                                                                       frame));
+    expect_log(`RDN_ERR_DMA, 1, `RDN_DMA_SYND_DATA, 1,
+               RX_BUF + rx_muted_slot / DESC_LEN * BUF_STRIDE + (rx_muted_slot % DESC_LEN) * WIDTH * 4, 1, 1);
+    expect_valid(16'h1 << `RDN_ERR_DMA, what);
+    expect_fault_pins(0, 1, what);
+    apb_write(dma_reg(RX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+    apb_write(tdm_reg(RX_PORT, `RDN_TDM_PAR_CNT), 32'hFFFF_FFFF);
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) late_passed[0]++;
+  endtask
+
+  // TX: the serial side sends the sample and the rest of the frame as zeros
+  // and reports TX_PAR.
+  task automatic late_tx_fifo();
+    logic [1:0]  index;
+    int          first;
+    int          second;
+    int unsigned partial_before;
+    bit          seen;
+    logic [31:0] value;
+    string       what;
+    int unsigned failed_before;
+
+    what           = "TX FIFO, two bits of the last sample after the judgement";
+    failed_before  = fail_count;
+    first          = $urandom_range(31);
+    second         = (first + 1 + $urandom_range(30)) % 32;
+    partial_before = tx_partial;
+    while (!(u_sink.bit_position >= 40 && u_sink.bit_position < 60)) @(negedge clk);
+    index = `SECDED_TX_FIFO.rd_bin_reg[1:0];
+    `SECDED_TX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][first] =
+        ~`SECDED_TX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][first];
+    `SECDED_TX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][second] =
+        ~`SECDED_TX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][second];
+    tx_partial_ok = 1;
+    late_injected[1]++;
+
+    wait_logs(16'h1 << (`RDN_ERR_TDM0 + TX_PORT), 4 * FRAME_CYCLES, seen);
+    check(seen, $sformatf("%s: never logged", what));
+    wait_cycles(2 * FRAME_CYCLES);
+    check(tx_partial == partial_before + 1, $sformatf("%s: frame not sent with its last sample as zero", what));
+    tx_partial_ok = 0;
+    expect_log(`RDN_ERR_TDM0 + TX_PORT, 1, `RDN_TDM_SYND_TX_PAR, 0, 0, 1, 1);
+    expect_valid(16'h1 << (`RDN_ERR_TDM0 + TX_PORT), what);
+    expect_fault_pins(0, 1, what);
+    read_and_clear(tdm_reg(TX_PORT, `RDN_TDM_STATUS), value);
+    check(value[`RDN_TDM_ST_TX_PAR], $sformatf("%s: STATUS %08h", what, value));
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_PAR_CNT), 32'hFFFF_FFFF);
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) late_passed[1]++;
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
@@ -429,6 +522,13 @@ module tb_system_secded;
       end
     end
 
+    // flips after the judgement
+    for (int round = 0; round < 2; round++) begin
+      $display("tb_system_secded: flips after the judgement from cycle %0d", cycle);
+      late_rx_fifo();
+      late_tx_fifo();
+    end
+
     check(rx_mute.size() == 0 && rx_dma_mute.size() == 0 && tx_mute.size() == 0, "a muted frame never came out");
     check(rx_samples_checked > 0 && tx_samples_checked > 0, "no sample was checked");
     for (int a = 0; a < ARRAYS; a++) begin
@@ -439,6 +539,8 @@ module tb_system_secded;
                                              injected[a][k]));
       end
     end
+    $display("tb_system_secded: after the judgement: RX FIFO %0d injected, %0d as specified; TX FIFO %0d, %0d",
+             late_injected[0], late_passed[0], late_injected[1], late_passed[1]);
     $display("tb_system_secded: RX: %0d frames at the endpoint, %0d samples checked; TX: %0d frames, %0d samples checked",
              rx_frames_seen, rx_samples_checked, tx_frames_checked, tx_samples_checked);
     $display("tb_system_secded: %0d checks, %0d cycles", checks, cycle);

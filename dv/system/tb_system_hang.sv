@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_system_hang.sv : port reset on an offered TX sample, port left without TX
+// tb_system_hang.sv : TDM port resets with a TX sample on offer
 // =============================================================================
 `timescale 1ps / 1ps
 `include "rdn_defs.vh"

@@ -135,10 +135,14 @@ The effect of each reset, applied alone, is listed below.
    * - converter channel reset
      - The channel stops processing events, its queued events are dropped,
        and both of its sample FIFOs are emptied. Its input positions of the
-       group endpoint discard their samples and its output positions carry
-       zero. When ``CH_CTRL.RESET`` is cleared, the channel clears its 64
-       sample buffer entries (64 cycles) and its counts, and enters WAIT if
-       it is enabled. ``CH_CTRL.RESET`` reads 1 until the clearing ends. The
+       group endpoint discard their samples and its output positions not
+       yet on offer carry zero. A position already on offer keeps its
+       payload until the DMA takes it. When ``CH_CTRL.RESET`` is cleared,
+       the channel clears its 64 sample buffer entries (at least 64 cycles)
+       and its counts, and enters WAIT if it is enabled. ``CH_CTRL.RESET``
+       reads 1 until the clearing ends, and the FIFOs and endpoint
+       positions of the channel stay as in reset until then. The channel
+       takes input samples from the cycle after the clearing ends. The
        configuration (``IN_SRC``, ``OUT_SRC``, ``ENABLE``) is kept. Other
        channels are not touched.
 

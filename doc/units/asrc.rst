@@ -49,21 +49,22 @@ Constants and formats
 
 The fixed design constants are listed below.
 
-==============  =============  ======================================================
-Name            Value          Meaning
-==============  =============  ======================================================
-``TAPS``        8              taps per polynomial branch
-``DEGREE``      5              polynomial degree, six branches ``m`` = 0 to 5
-``DELAY``       5              delay of the direct form, in input samples
-``LAG``         10             emission lag of the transposed form, in output samples
-``DEPTH``       64             sample buffer entries per channel
-``FIFO``        4              entries of each input and output sample FIFO
-``S_MIN``       2^30           smallest step (a ratio of 1/4)
-``S_MAX``       0x1_0147_AE14  largest step of the transposed form, floor(1.005 x 2^32)
-``S_MAX_DIR``   0x1_FFFF_FFFF  largest step of the direct form, 2^33 - 1
-``EDGE``        18,000         core cycles in one period of 20 kHz at 360 MHz
-``UNITY``       32768          gain of one
-==============  =============  ======================================================
+===============  =============  ======================================================
+Name             Value          Meaning
+===============  =============  ======================================================
+``TAPS``         8              taps per polynomial branch
+``DEGREE``       5              polynomial degree, six branches ``m`` = 0 to 5
+``DELAY``        5              delay of the direct form, in input samples
+``LAG``          10             emission lag of the transposed form, in output samples
+``DEPTH``        64             sample buffer entries per channel
+``FIFO``         4              entries of each input and output sample FIFO
+``S_MIN``        2^30           smallest step (a ratio of 1/4)
+``S_MAX``        0x1_0147_AE14  largest step of the transposed form, floor(1.005 x 2^32)
+``S_MAX_DIR``    0x1_FFFF_FFFF  largest step of the direct form, 2^33 - 1
+``EDGE``         18,000         core cycles in one period of 20 kHz at 360 MHz
+``EDGE_LOCKED``  18,432         core cycles in one period of 19.53 kHz at 360 MHz
+``UNITY``        32768          gain of one
+===============  =============  ======================================================
 
 The number formats are listed below.
 
@@ -129,10 +130,13 @@ The step ``S`` is the reference samples per driving sample. It lies
 between 1/4 and 1 in the transposed form, and between 1/4 and 2 in the
 direct form, while the ratio is inside the rated range.
 
-The form is chosen only while a channel is muted for acquisition, and a
-locked channel keeps it through the band of its form listed below, so a
-ratio that drifts across the form threshold never switches the form of a
-playing channel.
+The form is chosen while a channel is muted for acquisition and checked
+again by the same rule when the channel locks, so a period measured over a
+lost event cannot leave the channel locked in the wrong form. A locked
+channel keeps its form while its step stays inside the band of its form
+listed below, so a playing channel never switches form. A locked channel
+in the direct form is also muted when its ratio passes the form threshold
+by more than the hysteresis given in section `Lock detection`_.
 
 ==========  =====================================  ===========================
 Form        Band of the step ``S``                 Ratio ``f_out / f_in``
@@ -168,7 +172,12 @@ Code  State    Behaviour
 A disabled channel, or one in reset, processes no event. Enabling a channel,
 and leaving channel reset while enabled, clears its sample buffer entries,
 its counts ``in_cnt`` and ``out_cnt``, its FIFOs and its gain, and enters
-WAIT. Every entry into WAIT clears the channel's 64 sample buffer entries
+WAIT. This register clearing takes at least 64 cycles, and
+``CH_CTRL.RESET`` reads 1 until it ends. The channel's FIFOs are empty from
+the cycle in which the write is acknowledged to the end of the clearing.
+The channel is active at the group endpoints from the cycle after the
+clearing ends (section `Sample FIFOs and group endpoints`_), so its
+position of an input frame accepted before that cycle is discarded. Every entry into WAIT clears the channel's 64 sample buffer entries
 to zero with good parity, sets ``gain`` to zero, and forgets the events seen
 so far for period measurement. An event of a channel whose clearing has not
 finished waits for it.
@@ -218,8 +227,9 @@ of the channel has taken, counting every sample that the group endpoint
 accepted in or before the event's arrival cycle. An input event that finds
 no such sample takes none, even if a sample arrives before the event is
 processed. The first input event of a channel that leaves reset while its
-group runs follows the same rule, so it finds its FIFO empty exactly when
-no sample of the channel was accepted in or before its arrival cycle.
+group runs follows the same rule. An input event that reaches the
+converter before the channel's register clearing has ended finds no
+sample, because the channel is not active at the endpoint until then.
 
 An event that finds the queue full is dropped, takes no sample and sets
 ``EVT_OVF``. The next event of the channel that is queued after a drop is
@@ -332,10 +342,28 @@ magnitude of ``e``:
 * in ACQ, a step outside the band of the form (``S_MIN`` to ``S_MAX_DIR``
   in the direct form, ``S_MIN`` to ``S_MAX`` in the transposed form) sets
   ``RANGE`` and returns to WAIT; otherwise ``|e| < 2^(32 - LOCK_SH)`` adds
-  one to the lock count and any other error clears it, and the count
-  reaching ``LOCK_COUNT`` enters LOCKED and sets ``LOCK``;
-* in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)`` or a step outside the band of
-  the form enters MUTE, sets ``UNLOCK`` and counts an unlock.
+  one to the lock count and any other error clears it;
+* in ACQ, when the count reaches ``LOCK_COUNT``, the form rule of section
+  `Acquisition`_ is evaluated on ``Tin = in_t1 - in_t0`` and ``Tout =
+  out_t1 - out_t0``, the periods as they stand after this event's timestamp
+  was shifted in. If the rule gives the channel's ``FORM``, the channel
+  enters LOCKED and sets ``LOCK``. Otherwise the channel sets ``RANGE`` and
+  returns to WAIT exactly as for a step outside the band, keeping its
+  ``FORM`` until the next choice. Only the form given by the rule is used
+  here, not its ``S0`` or its range check;
+* in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)``, a step outside the band of
+  the form, or, in the direct form, a step past the locked threshold enters
+  MUTE, sets ``UNLOCK`` and counts an unlock.
+
+The step is past the locked threshold when ``S > 2^32`` and ``(2^33 - S) x
+EDGE_LOCKED < Tout x 2^33``, with ``Tout = out_t1 - out_t0`` after this
+event's timestamp was shifted in. This is the condition ``f_out - f_in / 2
+>= 20 kHz`` of section `Filter forms`_ written on the step, with the edge
+lowered to one period of ``EDGE_LOCKED`` cycles. The difference between
+``EDGE`` and ``EDGE_LOCKED`` is the hysteresis that keeps the period jitter
+of a channel acquired just above the threshold from muting it. At 48 kHz
+input, a locked direct-form channel is muted once its output falls below
+about 43.5 kHz.
 
 A ``LOCK_COUNT`` of zero stands for 256 consecutive driving events.
 
@@ -410,25 +438,35 @@ Sample FIFOs and group endpoints
 Channels are served by the DMA in groups of four. Group ``g`` (0 to 3) holds
 channels ``4g`` to ``4g + 3`` and is DMA endpoint ``4 + g`` in both
 directions. A group frame has four samples, channel ``4g + i`` at position
-``i``, with ``last`` on the fourth. A channel is active when it is enabled
-and not in reset.
+``i``, with ``last`` on the fourth.
+
+A channel is active when it is enabled, not in reset and not in the
+register clearing that follows enabling it or leaving reset (section
+`Channel states`_), so exactly in the cycles in which ``CH_CTRL`` reads
+``ENABLE`` = 1 and ``RESET`` = 0.
 
 * Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when the
   group has an active channel and every active channel of the group has a
   free entry in its input FIFO. Each sample is pushed with its parity into
   the FIFO of an active channel and is discarded for any other channel, so
-  a channel in reset accepts no sample.
+  a channel that is not active accepts no sample. The input positions are
+  taken one a cycle, and each is pushed or discarded by the activity of
+  its channel in the cycle in which the endpoint accepts it.
 * Output (DMA source ``4 + g``): a frame is offered when the group has an
   active channel and every active channel of the group has a sample in its
-  output FIFO. Each active channel pops one sample. Positions of channels
-  that are not active carry zero. A popped entry that fails parity is sent
+  output FIFO. The positions are put on offer one at a time, and each
+  active channel pops one sample when the DMA takes its position. A
+  position whose channel is not active when the position is put on offer
+  carries zero. A popped entry that fails parity is sent
   as zero with good parity, and a parity error is logged.
 
 A write of ``CH_CTRL`` takes effect in the cycle in which the converter
 acknowledges it. Disabling a channel or putting it in reset empties its
-FIFOs, and from that cycle the channel offers no sample: its position in
-the group's output frame carries zero with good parity, also when the
-position is already on offer, and no parity error is logged for it.
+FIFOs, and from that cycle its positions not yet on offer carry zero with
+good parity. A position already on offer keeps the payload offered
+(``data``, ``par`` and ``last``) until the DMA takes it, as the handshake
+of every unit interface requires. Its sample is then not popped again, and
+no parity error is logged for it.
 
 Errors and interrupt
 --------------------
@@ -617,6 +655,8 @@ shift, update       2        ``e >>> ki`` and ``e >>> kp`` registered, then
                              the step and position sums
 range, lock         2        range and threshold compares registered, then
                              the lock state change
+confirm             0 or     lock decision only: the form choice on the
+                    3 to 42  latest periods, then LOCKED or WAIT
 sample, job         1 to 3   gain step, job issue or direct push of zero
 count, choose       3 to 42  WAIT only: one division, or below one a
                              division, the threshold product in five
@@ -694,8 +734,11 @@ The sample FIFOs are flip-flops, four entries per channel and direction.
 An input entry holds the 32-bit endpoint word and its parity, and an output
 entry the 24-bit sample and its parity. An output group offers the head of
 each channel's FIFO from a register and pops it when the DMA takes the
-sample. The offered word is masked with the channel's activity, so a
-channel put in reset sends zero from the acknowledge cycle.
+sample. The register is loaded with zero for a channel that is not active,
+and it is never changed while it is on offer. The endpoints and the FIFOs
+see a channel as active only after its register clearing has ended, while
+the event queues and the processor see it as active from the acknowledge
+cycle, so that events arriving during the clearing wait for it.
 
 Choices left open by the arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

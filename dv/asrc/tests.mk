@@ -5,6 +5,7 @@
 TESTS         += asrc/tb_asrc asrc/tb_asrc_ratios asrc/tb_asrc_random asrc/tb_asrc_full
 TESTS         += asrc/tb_asrc_switch asrc/tb_asrc_band asrc/tb_asrc_gen
 TESTS         += asrc/tb_asrc_smoke asrc/tb_asrc_form asrc/tb_asrc_edge asrc/tb_asrc_lock asrc/tb_asrc_evt
+TESTS         += asrc/tb_asrc_rules
 
 # testbenches run against the model, and the measurement ones
 ASRC_MODEL_TB  = tb_asrc tb_asrc_ratios tb_asrc_random tb_asrc_full tb_asrc_switch \

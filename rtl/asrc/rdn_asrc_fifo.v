@@ -288,14 +288,18 @@ module rdn_asrc_fifo #(
           end else if (out_take) begin
             out_valid_reg <= 1'b0;
             out_pos_reg   <= 2'd0;
+          end else if (!active[out_pos_reg]) begin
+            // the offer stays, but no longer belongs to the emptied FIFO
+            out_live_reg <= 1'b0;
+            out_bad_reg  <= 1'b0;
           end
         end
       end
 
+      // a channel put in reset while on offer still sends the sample offered
       assign m_out_valid[group] = out_valid_reg;
-      // a channel put in reset while on offer sends zero
-      assign m_out_data[group*32+:32] = active[out_pos_reg] ? {out_data_reg, 8'h00} : 32'd0;
-      assign m_out_par[group] = active[out_pos_reg] && out_par_reg;
+      assign m_out_data[group*32+:32] = {out_data_reg, 8'h00};
+      assign m_out_par[group] = out_par_reg;
       assign m_out_last[group] = out_pos_reg == 2'd3;
     end
   endgenerate

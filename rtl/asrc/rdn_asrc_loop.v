@@ -68,6 +68,9 @@ module rdn_asrc_loop (
   localparam integer GAIN_W = 16;
   localparam [16:0] UNITY = {1'b0, `RDN_ASRC_UNITY};
   localparam [STEP_W-1:0] S_MAX_DIR = 34'h1_FFFF_FFFF;
+  localparam [STEP_W-1:0] S_ONE = 34'h1_0000_0000;
+  localparam integer PAST_W = 58;
+  localparam [PAST_W-1:0] PAST_LIMIT = {1'b0, ~(57'd9 << 33)};
   localparam integer COUNT_W = 16;
   localparam [COUNT_W-1:0] TARGET_OFFSET = 16'd1 + `RDN_ASRC_DELAY;
 
@@ -184,7 +187,47 @@ module rdn_asrc_loop (
   wire error_small = (error_abs_reg >> lock_shift) == {POS_W{1'b0}};
   wire error_large = (error_abs_reg >> unlock_shift) != {POS_W{1'b0}};
   wire [STEP_W-1:0] step_max = form ? `RDN_ASRC_S_MAX : S_MAX_DIR;
-  wire step_outside = (step < `RDN_ASRC_S_MIN) || (step > step_max);
+  wire step_past;
+  wire step_outside = (step < `RDN_ASRC_S_MIN) || (step > step_max) || step_past;
+
+  // ===========================================================================
+  // Locked threshold of the direct form
+  // ===========================================================================
+  // (2^33 - S) x EDGE_LOCKED < Tout x 2^33, with EDGE_LOCKED = 9 x 2^11, is
+  // 9S + Tout x 2^22 > 9 x 2^33. The four terms, the limit complemented, go
+  // through two carry-save levels, and the top bit of the sum is the answer.
+  wire [PAST_W-1:0] past_eight = {{(PAST_W - STEP_W - 3) {1'b0}}, step, 3'd0};
+  wire [PAST_W-1:0] past_one = {{(PAST_W - STEP_W) {1'b0}}, step};
+  wire [PAST_W-1:0] past_period = {{(PAST_W - TIME_W - 22) {1'b0}}, out_period, 22'd0};
+  wire [PAST_W-1:0] past_sum1 = past_eight ^ past_one ^ past_period;
+  wire [PAST_W-1:0] past_carry1 = {
+    (past_eight[PAST_W-2:0] & past_one[PAST_W-2:0]) |
+        (past_eight[PAST_W-2:0] & past_period[PAST_W-2:0]) |
+        (past_one[PAST_W-2:0] & past_period[PAST_W-2:0]),
+    1'b0
+  };
+  wire [PAST_W-1:0] past_sum2 = past_sum1 ^ past_carry1 ^ PAST_LIMIT;
+  wire [PAST_W-1:0] past_carry2 = {
+    (past_sum1[PAST_W-2:0] & past_carry1[PAST_W-2:0]) |
+        (past_sum1[PAST_W-2:0] & PAST_LIMIT[PAST_W-2:0]) |
+        (past_carry1[PAST_W-2:0] & PAST_LIMIT[PAST_W-2:0]),
+    1'b0
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the top bit of the sum is used
+  wire [PAST_W-1:0] past_total;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rdn_asrc_add #(
+      .WIDTH(PAST_W)
+  ) u_past (
+      .a       (past_sum2),
+      .b       (past_carry2),
+      .carry_in(1'b0),
+      .sum     (past_total)
+  );
+
+  assign step_past = is_locked && !form && (step > S_ONE) && past_total[PAST_W-1];
 
   // ===========================================================================
   // Gain ramp

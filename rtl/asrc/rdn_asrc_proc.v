@@ -119,6 +119,8 @@ module rdn_asrc_proc #(
   localparam [4:0] P_SHIFT = 5'd21;
   localparam [4:0] P_RANGE = 5'd22;
   localparam [4:0] P_ACQUIRE = 5'd23;
+  localparam [4:0] P_CONFIRM = 5'd24;
+  localparam [4:0] P_CONFIRM_WAIT = 5'd25;
 
   // ===========================================================================
   // Channel state
@@ -216,7 +218,7 @@ module rdn_asrc_proc #(
       .take_error      (pstate_reg == P_ERROR),
       .take_shift      (pstate_reg == P_SHIFT),
       .take_range      (pstate_reg == P_RANGE),
-      .take_periods    (pstate_reg == P_COUNT),
+      .take_periods    ((pstate_reg == P_COUNT) || (pstate_reg == P_LOCK)),
       .cfg_lock_sh     (cfg_lock_sh),
       .cfg_unlock_sh   (cfg_unlock_sh),
       .cfg_kp_acq      (cfg_kp_acq),
@@ -299,7 +301,7 @@ module rdn_asrc_proc #(
   ) u_acq (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       ((pstate_reg == P_CHOOSE) && both_seen),
+      .start       (((pstate_reg == P_CHOOSE) && both_seen) || (pstate_reg == P_CONFIRM)),
       .in_period   (in_period),
       .out_period  (out_period),
       .done        (acq_done),
@@ -598,6 +600,7 @@ module rdn_asrc_proc #(
 
         // lock detection
         P_LOCK: begin
+          pstate_reg <= output_reg ? P_SAMPLE : P_JOB;
           if (is_acq) begin
             if (step_outside) begin
               state_reg                       <= `RDN_ASRC_WAIT;
@@ -609,8 +612,7 @@ module rdn_asrc_proc #(
             end else if (error_small) begin
               lock_cnt_reg <= lock_next;
               if (lock_next == cfg_lock_count) begin
-                state_reg                      <= `RDN_ASRC_LOCKED;
-                status_bits[`RDN_ASRC_EV_LOCK] <= 1'b1;
+                pstate_reg <= P_CONFIRM;
               end
             end else begin
               lock_cnt_reg <= 8'd0;
@@ -619,7 +621,28 @@ module rdn_asrc_proc #(
             state_reg                        <= `RDN_ASRC_MUTE;
             status_bits[`RDN_ASRC_EV_UNLOCK] <= 1'b1;
           end
-          pstate_reg <= output_reg ? P_SAMPLE : P_JOB;
+        end
+
+        // form rule again on the latest periods before the lock
+        P_CONFIRM: begin
+          pstate_reg <= P_CONFIRM_WAIT;
+        end
+
+        P_CONFIRM_WAIT: begin
+          if (acq_done) begin
+            if (acq_form == form_reg) begin
+              state_reg                      <= `RDN_ASRC_LOCKED;
+              status_bits[`RDN_ASRC_EV_LOCK] <= 1'b1;
+            end else begin
+              state_reg                       <= `RDN_ASRC_WAIT;
+              gain_reg                        <= {GAIN_W{1'b0}};
+              in_seen_reg                     <= 2'd0;
+              out_seen_reg                    <= 2'd0;
+              clear_after_reg                 <= 1'b1;
+              status_bits[`RDN_ASRC_EV_RANGE] <= 1'b1;
+            end
+            pstate_reg <= output_reg ? P_SAMPLE : P_JOB;
+          end
         end
 
         // gain step and the output sample

@@ -1,0 +1,4 @@
++incdir+rtl/include
+-f rtl/asrc/asrc.f
+dv/asrc/rdn_asrc_sva.sv
+dv/asrc/tb_asrc_rules.sv

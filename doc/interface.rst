@@ -140,9 +140,10 @@ The effect of each reset, applied alone, is listed below.
        payload until the DMA takes it. When ``CH_CTRL.RESET`` is cleared,
        the channel clears its 64 sample buffer entries (at least 64 cycles)
        and its counts, and enters WAIT if it is enabled. ``CH_CTRL.RESET``
-       reads 1 until the clearing ends, and the FIFOs and endpoint
-       positions of the channel stay as in reset until then. The channel
-       takes input samples from the cycle after the clearing ends. The
+       reads 1 until the clearing ends. The FIFOs are empty in the cycle in
+       which that write is acknowledged, and the channel takes the input
+       samples that its group endpoint accepts from that cycle on, also
+       while it clears. The
        configuration (``IN_SRC``, ``OUT_SRC``, ``ENABLE``) is kept. Other
        channels are not touched.
 

@@ -1697,6 +1697,16 @@ Test                  What it shows
 ``tb_asrc_form``      a channel at 1,100-cycle periods in the direct form
                       and one at 9,100 cycles in the transposed form, each
                       drifting through a ratio of one, keep their form
+``tb_asrc_rules``     directed cases of the form check at the lock decision
+                      (an input event lost in WAIT at 1,100 to 1,980 cycles:
+                      ``RANGE``, then a lock in the transposed form only), of
+                      the locked threshold (a direct-form channel drifting
+                      from 1,950 to 1,963 cycles stays locked, on to 1,980
+                      cycles it unlocks once and locks transposed), of a
+                      channel reset while its sample is on offer (payload
+                      kept until taken) and of an input frame accepted while
+                      a channel clears after its reset (FIFOs empty in the
+                      acknowledge cycle, the position pushed)
 ``tb_asrc_smoke``     smoke test kept with the design
 ====================  =========================================================
 

@@ -173,11 +173,13 @@ A disabled channel, or one in reset, processes no event. Enabling a channel,
 and leaving channel reset while enabled, clears its sample buffer entries,
 its counts ``in_cnt`` and ``out_cnt``, its FIFOs and its gain, and enters
 WAIT. This register clearing takes at least 64 cycles, and
-``CH_CTRL.RESET`` reads 1 until it ends. The channel's FIFOs are empty from
-the cycle in which the write is acknowledged to the end of the clearing.
-The channel is active at the group endpoints from the cycle after the
-clearing ends (section `Sample FIFOs and group endpoints`_), so its
-position of an input frame accepted before that cycle is discarded. Every entry into WAIT clears the channel's 64 sample buffer entries
+``CH_CTRL.RESET`` reads 1 until it ends. The channel's FIFOs are empty in
+the cycle in which the write is acknowledged, and the channel is active at
+the group endpoints from that cycle on (section `Sample FIFOs and group
+endpoints`_). It therefore takes every sample of an input frame that the
+endpoint accepts from that cycle, also while it clears, and its position
+of a frame accepted before that cycle is discarded. Events that reach the
+channel while it clears are queued and wait for the clearing. Every entry into WAIT clears the channel's 64 sample buffer entries
 to zero with good parity, sets ``gain`` to zero, and forgets the events seen
 so far for period measurement. An event of a channel whose clearing has not
 finished waits for it.
@@ -227,9 +229,9 @@ of the channel has taken, counting every sample that the group endpoint
 accepted in or before the event's arrival cycle. An input event that finds
 no such sample takes none, even if a sample arrives before the event is
 processed. The first input event of a channel that leaves reset while its
-group runs follows the same rule. An input event that reaches the
-converter before the channel's register clearing has ended finds no
-sample, because the channel is not active at the endpoint until then.
+group runs follows the same rule, so it finds its FIFO empty exactly when
+no sample of the channel was accepted from the acknowledge cycle of the
+write up to its own arrival cycle.
 
 An event that finds the queue full is dropped, takes no sample and sets
 ``EVT_OVF``. The next event of the channel that is queued after a drop is
@@ -440,10 +442,10 @@ channels ``4g`` to ``4g + 3`` and is DMA endpoint ``4 + g`` in both
 directions. A group frame has four samples, channel ``4g + i`` at position
 ``i``, with ``last`` on the fourth.
 
-A channel is active when it is enabled, not in reset and not in the
-register clearing that follows enabling it or leaving reset (section
-`Channel states`_), so exactly in the cycles in which ``CH_CTRL`` reads
-``ENABLE`` = 1 and ``RESET`` = 0.
+A channel is active when it is enabled and not in reset, from the cycle
+in which the write of ``CH_CTRL`` that enables it or releases its reset is
+acknowledged, including the register clearing that follows (section
+`Channel states`_).
 
 * Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when the
   group has an active channel and every active channel of the group has a
@@ -624,6 +626,12 @@ processor or the form choice and gives 26 quotient bits in thirteen
 cycles, of which the lowest is dropped. The form choice multiplies
 ``R0 - 2^23`` by ``EDGE`` / 16 = 1,125 as five shifted additions and
 compares the result, shifted right by 20, with ``Tin``.
+At the lock decision the processor starts the form choice once more, on
+the periods of the current event, and waits for its answer before it
+stores the new state. The locked threshold of the direct form is
+evaluated in the range step as ``9 x S + Tout x 2^22 > 9 x 2^33`` (because
+``EDGE_LOCKED`` is 9 x 2^11), with the four terms reduced by two carry-save
+levels and one prefix carry chain.
 
 An entry into WAIT marks the channel's buffer for clearing. The processor
 clears the 64 entries at once when an input event finds the output events
@@ -735,10 +743,7 @@ An input entry holds the 32-bit endpoint word and its parity, and an output
 entry the 24-bit sample and its parity. An output group offers the head of
 each channel's FIFO from a register and pops it when the DMA takes the
 sample. The register is loaded with zero for a channel that is not active,
-and it is never changed while it is on offer. The endpoints and the FIFOs
-see a channel as active only after its register clearing has ended, while
-the event queues and the processor see it as active from the acknowledge
-cycle, so that events arriving during the clearing wait for it.
+and it is never changed while it is on offer.
 
 Choices left open by the arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

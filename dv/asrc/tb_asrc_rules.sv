@@ -297,28 +297,33 @@ module tb_asrc_rules;
   end
 
   logic watch_clearing = 1'b0;
-  int   cleared_accepts = 0;
-  int   pushes_after = 0;
+  int   accepts_in_reset = 0;
+  int   accepts_clearing = 0;
   logic began = 1'b0;
-  logic ended = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && watch_clearing) begin
-      if (dut.ch_clear_req[1] || dut.ch_clearing[1]) begin
+      if (dut.ch_clear_req[1] && !began) begin
         began <= 1'b1;
-        if (in_valid0 && s_in_ready[0] && (in_pos[0] == 2'd1)) cleared_accepts++;
-        if (dut.u_fifo.in_push[1] || dut.u_fifo.in_count_reg[1] != 3'd0) begin
-          errors++;
-          $display("ERROR: channel 1 took an input sample while clearing, cycle %0d", cycles);
-        end
-      end else if (began && !ended) begin
-        ended <= 1'b1;
         if (dut.u_fifo.in_count_reg[1] != 3'd0 || dut.u_fifo.out_count_reg[1] != 3'd0) begin
           errors++;
-          $display("ERROR: channel 1 FIFOs not empty when its clearing ended");
+          $display("ERROR: channel 1 FIFOs not empty in the acknowledge cycle");
         end
-      end else if (ended && dut.u_fifo.in_push[1]) begin
-        pushes_after++;
+      end
+      if (s_in_valid[0] && s_in_ready[0] && (in_pos[0] == 2'd1)) begin
+        if (!dut.ch_active[1]) begin
+          accepts_in_reset++;
+          if (dut.u_fifo.in_push[1]) begin
+            errors++;
+            $display("ERROR: channel 1 in reset took an input sample, cycle %0d", cycles);
+          end
+        end else if (dut.ch_clear_req[1] || dut.ch_clearing[1]) begin
+          accepts_clearing++;
+          if (!dut.u_fifo.in_push[1]) begin
+            errors++;
+            $display("ERROR: channel 1 discarded an input sample while clearing, cycle %0d", cycles);
+          end
+        end
       end
     end
   end
@@ -442,13 +447,18 @@ module tb_asrc_rules;
     end
 
     // -------------------------------------------------------------------------
-    // Channel 1 leaves reset while group 0 runs, with an input frame accepted
-    // during its clearing: that position is discarded, both FIFOs are empty
-    // when the clearing ends, and later frames reach the channel.
+    // Channel 1 leaves reset while group 0 runs, with input frames accepted
+    // just before the write and during its clearing: its FIFOs are empty in
+    // the acknowledge cycle, the position is discarded before it and pushed
+    // from it on.
     // -------------------------------------------------------------------------
     in_valid0 <= 1'b0;
     repeat (4000) @(posedge clk);
     watch_clearing <= 1'b1;
+    in_valid0 <= 1'b1;
+    repeat (3) @(posedge clk);
+    in_valid0 <= 1'b0;
+    repeat (2000) @(posedge clk);
     wr(ch_reg(1, `RDN_ASRC_CH_CTRL), CH_RUN_GENS);
     in_valid0 <= 1'b1;
     rd(ch_reg(1, `RDN_ASRC_CH_CTRL), value);
@@ -456,16 +466,12 @@ module tb_asrc_rules;
       errors++;
       $display("ERROR: leaving reset: CH_CTRL.RESET reads 0 during the clearing");
     end
-    start = cycles;
-    while (pushes_after == 0 && cycles - start < 20_000) @(posedge clk);
+    wait_cleared(1);
     watch_clearing <= 1'b0;
-    if (cleared_accepts == 0) begin
+    if (accepts_in_reset == 0 || accepts_clearing == 0) begin
       errors++;
-      $display("ERROR: leaving reset: no input frame accepted during the clearing, case not arranged");
-    end
-    if (!ended || pushes_after == 0) begin
-      errors++;
-      $display("ERROR: leaving reset: channel 1 took no input sample after its clearing");
+      $display("ERROR: leaving reset: %0d frames accepted in reset, %0d while clearing, case not arranged",
+               accepts_in_reset, accepts_clearing);
     end
     wait_locked(1, 1'b0, 3_000_000, "leaving reset");
 

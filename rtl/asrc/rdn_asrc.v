@@ -63,7 +63,6 @@ module rdn_asrc #(
   wire [           4:0] cfg_ki_trk;
   wire [          16:0] cfg_step;
   wire [  CHANNELS-1:0] ch_active;
-  wire [  CHANNELS-1:0] ch_open;
   wire [  CHANNELS-1:0] ch_clear_req;
   wire [  CHANNELS-1:0] ch_clearing;
   wire [CHANNELS*3-1:0] ch_in_src;
@@ -109,7 +108,6 @@ module rdn_asrc #(
       .cfg_ki_trk         (cfg_ki_trk),
       .cfg_step           (cfg_step),
       .ch_active          (ch_active),
-      .ch_open            (ch_open),
       .ch_clear_req       (ch_clear_req),
       .ch_in_src          (ch_in_src),
       .ch_out_src         (ch_out_src),
@@ -191,7 +189,7 @@ module rdn_asrc #(
   ) u_fifo (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ch_active         (ch_open),
+      .ch_active         (ch_active),
       .s_in_valid        (s_in_valid),
       .s_in_ready        (s_in_ready),
       .s_in_data         (s_in_data),

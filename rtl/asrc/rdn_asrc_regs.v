@@ -34,7 +34,6 @@ module rdn_asrc_regs #(
 
     // channel control
     output wire [  CHANNELS-1:0] ch_active,
-    output wire [  CHANNELS-1:0] ch_open,
     output reg  [  CHANNELS-1:0] ch_clear_req,
     output wire [CHANNELS*3-1:0] ch_in_src,
     output wire [CHANNELS*3-1:0] ch_out_src,
@@ -378,7 +377,6 @@ module rdn_asrc_regs #(
   generate
     for (view = 0; view < CHANNELS; view = view + 1) begin : g_view
       assign ch_active[view] = enable_reg[view] && !reset_reg[view];
-      assign ch_open[view] = ch_active[view] && !ch_clear_req[view] && !ch_clearing[view];
       assign ch_in_src[view*3+:3] = in_src_reg[view];
       assign ch_out_src[view*3+:3] = out_src_reg[view];
     end

@@ -1701,7 +1701,7 @@ Test                  What it shows
                       (an input event lost in WAIT at 1,100 to 1,980 cycles:
                       ``RANGE``, then a lock in the transposed form only), of
                       the locked threshold (a direct-form channel drifting
-                      from 1,950 to 1,963 cycles stays locked, on to 1,980
+                      from 1,950 to 1,968 cycles stays locked, on to 1,990
                       cycles it unlocks once and locks transposed), of a
                       channel reset while its sample is on offer (payload
                       kept until taken) and of an input frame accepted while

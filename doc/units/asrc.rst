@@ -62,7 +62,7 @@ Name             Value          Meaning
 ``S_MAX``        0x1_0147_AE14  largest step of the transposed form, floor(1.005 x 2^32)
 ``S_MAX_DIR``    0x1_FFFF_FFFF  largest step of the direct form, 2^33 - 1
 ``EDGE``         18,000         core cycles in one period of 20 kHz at 360 MHz
-``EDGE_LOCKED``  18,432         core cycles in one period of 19.53 kHz at 360 MHz
+``H_LOCK``       2^26           hysteresis of a locked direct-form channel, a step of 1/64
 ``UNITY``        32768          gain of one
 ===============  =============  ======================================================
 
@@ -357,15 +357,19 @@ magnitude of ``e``:
   the form, or, in the direct form, a step past the locked threshold enters
   MUTE, sets ``UNLOCK`` and counts an unlock.
 
-The step is past the locked threshold when ``S > 2^32`` and ``(2^33 - S) x
-EDGE_LOCKED < Tout x 2^33``, with ``Tout = out_t1 - out_t0`` after this
-event's timestamp was shifted in. This is the condition ``f_out - f_in / 2
->= 20 kHz`` of section `Filter forms`_ written on the step, with the edge
-lowered to one period of ``EDGE_LOCKED`` cycles. The difference between
-``EDGE`` and ``EDGE_LOCKED`` is the hysteresis that keeps the period jitter
-of a channel acquired just above the threshold from muting it. At 48 kHz
-input, a locked direct-form channel is muted once its output falls below
-about 43.5 kHz.
+The step is past the locked threshold when the form rule, written on the
+step reduced by ``H_LOCK``, no longer chooses the direct form. With ``S' =
+S - H_LOCK`` and ``Tout = out_t1 - out_t0`` after this event's timestamp
+was shifted in, that is when ``S' > 2^32`` and ``(2^33 - S') x EDGE < Tout
+x 2^33``. Because the step of the direct form is ``Tout / Tin``, this is
+the condition ``f_out >= f_in`` or ``f_out - f_in / 2 >= 20 kHz`` of
+section `Filter forms`_ for a ratio 1/64 lower. The hysteresis keeps the
+period jitter of a channel acquired just above the threshold from muting
+it, and it keeps a pair of nominally equal rates at 32 kHz, where the
+threshold is a ratio of one, locked while its ratio drifts across one. At
+a 48 kHz input a locked direct-form channel is muted once its output falls
+below about 43.66 kHz, and at a ratio of one once its step passes
+``2^32 + H_LOCK``.
 
 A ``LOCK_COUNT`` of zero stands for 256 consecutive driving events.
 
@@ -629,9 +633,10 @@ compares the result, shifted right by 20, with ``Tin``.
 At the lock decision the processor starts the form choice once more, on
 the periods of the current event, and waits for its answer before it
 stores the new state. The locked threshold of the direct form is
-evaluated in the range step as ``9 x S + Tout x 2^22 > 9 x 2^33`` (because
-``EDGE_LOCKED`` is 9 x 2^11), with the four terms reduced by two carry-save
-levels and one prefix carry chain.
+evaluated in the range step as ``1125 x S + Tout x 2^29 > 1125 x (2^33 +
+H_LOCK)``, with the seven terms reduced by four carry-save levels and one
+prefix carry chain, and ``Tout`` is taken from a register loaded two steps
+earlier.
 
 An entry into WAIT marks the channel's buffer for clearing. The processor
 clears the 64 entries at once when an input event finds the output events

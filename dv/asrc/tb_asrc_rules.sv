@@ -380,7 +380,7 @@ module tb_asrc_rules;
     // -------------------------------------------------------------------------
     // Direct form locked at 1,100 to 1,950 cycles, with the acquisition gains
     // for tracking so that it follows a drift. Past the acquisition edge
-    // (1,960.6 cycles) it stays locked, past the locked edge (1,965.4) it is
+    // (1,960.4 cycles) it stays locked, past the locked edge (1,975.7) it is
     // muted with one unlock and acquires the transposed form.
     // -------------------------------------------------------------------------
     wr(`RDN_ASRC_GAIN_CFG, 32'h0602_0602);
@@ -395,10 +395,10 @@ module tb_asrc_rules;
     repeat (100_000) @(posedge clk);
     wr(ch_reg(0, `RDN_ASRC_CH_STATUS), 32'hFF00);
     wr(ch_reg(0, `RDN_ASRC_CH_COUNT), 32'h0);
-    drift(32'd1950 << 8, 32'd1963 << 8, 32'd64);
+    drift(32'd1950 << 8, 32'd1968 << 8, 32'd64);
     repeat (100_000) @(posedge clk);
     expect_status(0, ST_LOCK_FORM_UNLOCK, 32'h1 << `RDN_ASRC_ST_LOCKED, "inside the hysteresis");
-    drift(32'd1963 << 8, 32'd1980 << 8, 32'd64);
+    drift(32'd1968 << 8, 32'd1990 << 8, 32'd64);
     wait_locked(0, 1'b1, 3_000_000, "past the locked threshold");
     expect_status(0, ST_LOCK_FORM_UNLOCK, ST_LOCK_FORM_UNLOCK, "past the locked threshold");
     rd(ch_reg(0, `RDN_ASRC_CH_COUNT), value);

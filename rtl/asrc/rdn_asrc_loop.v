@@ -68,9 +68,11 @@ module rdn_asrc_loop (
   localparam integer GAIN_W = 16;
   localparam [16:0] UNITY = {1'b0, `RDN_ASRC_UNITY};
   localparam [STEP_W-1:0] S_MAX_DIR = 34'h1_FFFF_FFFF;
-  localparam [STEP_W-1:0] S_ONE = 34'h1_0000_0000;
-  localparam integer PAST_W = 58;
-  localparam [PAST_W-1:0] PAST_LIMIT = {1'b0, ~(57'd9 << 33)};
+  localparam [STEP_W-1:0] H_LOCK = 34'h0_0400_0000;
+  localparam [STEP_W-1:0] S_PAST = 34'h1_0000_0000 + H_LOCK;
+  localparam integer PAST_W = 63;
+  localparam [PAST_W-2:0] PAST_K = 62'd1125 * (62'h2_0000_0000 + {28'd0, H_LOCK});
+  localparam [PAST_W-1:0] PAST_LIMIT = {1'b0, ~PAST_K};
   localparam integer COUNT_W = 16;
   localparam [COUNT_W-1:0] TARGET_OFFSET = 16'd1 + `RDN_ASRC_DELAY;
 
@@ -89,6 +91,16 @@ module rdn_asrc_loop (
   wire [  POS_W-1:0] error_abs;
   wire [ TIME_W-1:0] in_period;
   wire [ TIME_W-1:0] out_period;
+
+  // carry row of a carry-save adder
+  function [62:0] carry_of;
+    input [62:0] a;
+    input [62:0] b;
+    input [62:0] c;
+    begin
+      carry_of = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
 
   wire is_locked = state == `RDN_ASRC_LOCKED;
   wire is_mute = state == `RDN_ASRC_MUTE;
@@ -193,26 +205,26 @@ module rdn_asrc_loop (
   // ===========================================================================
   // Locked threshold of the direct form
   // ===========================================================================
-  // (2^33 - S) x EDGE_LOCKED < Tout x 2^33, with EDGE_LOCKED = 9 x 2^11, is
-  // 9S + Tout x 2^22 > 9 x 2^33. The four terms, the limit complemented, go
-  // through two carry-save levels, and the top bit of the sum is the answer.
-  wire [PAST_W-1:0] past_eight = {{(PAST_W - STEP_W - 3) {1'b0}}, step, 3'd0};
-  wire [PAST_W-1:0] past_one = {{(PAST_W - STEP_W) {1'b0}}, step};
-  wire [PAST_W-1:0] past_period = {{(PAST_W - TIME_W - 22) {1'b0}}, out_period, 22'd0};
-  wire [PAST_W-1:0] past_sum1 = past_eight ^ past_one ^ past_period;
-  wire [PAST_W-1:0] past_carry1 = {
-    (past_eight[PAST_W-2:0] & past_one[PAST_W-2:0]) |
-        (past_eight[PAST_W-2:0] & past_period[PAST_W-2:0]) |
-        (past_one[PAST_W-2:0] & past_period[PAST_W-2:0]),
-    1'b0
-  };
-  wire [PAST_W-1:0] past_sum2 = past_sum1 ^ past_carry1 ^ PAST_LIMIT;
-  wire [PAST_W-1:0] past_carry2 = {
-    (past_sum1[PAST_W-2:0] & past_carry1[PAST_W-2:0]) |
-        (past_sum1[PAST_W-2:0] & PAST_LIMIT[PAST_W-2:0]) |
-        (past_carry1[PAST_W-2:0] & PAST_LIMIT[PAST_W-2:0]),
-    1'b0
-  };
+  // The form rule on S - H_LOCK, (2^33 - S + H_LOCK) x 1125 < Tout x 2^29,
+  // is 1125 x S + Tout x 2^29 > 1125 x (2^33 + H_LOCK). The seven terms, the
+  // limit complemented, go through four carry-save levels, and the top bit
+  // of the sum is the answer.
+  wire [PAST_W-1:0] past_s10 = {{(PAST_W - STEP_W - 10) {1'b0}}, step, 10'd0};
+  wire [PAST_W-1:0] past_s6 = {{(PAST_W - STEP_W - 6) {1'b0}}, step, 6'd0};
+  wire [PAST_W-1:0] past_s5 = {{(PAST_W - STEP_W - 5) {1'b0}}, step, 5'd0};
+  wire [PAST_W-1:0] past_s2 = {{(PAST_W - STEP_W - 2) {1'b0}}, step, 2'd0};
+  wire [PAST_W-1:0] past_s0 = {{(PAST_W - STEP_W) {1'b0}}, step};
+  wire [PAST_W-1:0] past_period = {{(PAST_W - TIME_W - 29) {1'b0}}, out_period_reg, 29'd0};
+  wire [PAST_W-1:0] past_sum1 = past_s10 ^ past_s6 ^ past_s5;
+  wire [PAST_W-1:0] past_carry1 = carry_of(past_s10, past_s6, past_s5);
+  wire [PAST_W-1:0] past_sum2 = past_s2 ^ past_s0 ^ PAST_LIMIT;
+  wire [PAST_W-1:0] past_carry2 = carry_of(past_s2, past_s0, PAST_LIMIT);
+  wire [PAST_W-1:0] past_sum3 = past_sum1 ^ past_carry1 ^ past_sum2;
+  wire [PAST_W-1:0] past_carry3 = carry_of(past_sum1, past_carry1, past_sum2);
+  wire [PAST_W-1:0] past_sum4 = past_sum3 ^ past_carry3 ^ past_carry2;
+  wire [PAST_W-1:0] past_carry4 = carry_of(past_sum3, past_carry3, past_carry2);
+  wire [PAST_W-1:0] past_sum5 = past_sum4 ^ past_carry4 ^ past_period;
+  wire [PAST_W-1:0] past_carry5 = carry_of(past_sum4, past_carry4, past_period);
   /* verilator lint_off UNUSEDSIGNAL */
   // only the top bit of the sum is used
   wire [PAST_W-1:0] past_total;
@@ -221,13 +233,13 @@ module rdn_asrc_loop (
   rdn_asrc_add #(
       .WIDTH(PAST_W)
   ) u_past (
-      .a       (past_sum2),
-      .b       (past_carry2),
+      .a       (past_sum5),
+      .b       (past_carry5),
       .carry_in(1'b0),
       .sum     (past_total)
   );
 
-  assign step_past = is_locked && !form && (step > S_ONE) && past_total[PAST_W-1];
+  assign step_past = is_locked && !form && (step > S_PAST) && past_total[PAST_W-1];
 
   // ===========================================================================
   // Gain ramp

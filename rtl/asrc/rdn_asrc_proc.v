@@ -218,7 +218,7 @@ module rdn_asrc_proc #(
       .take_error      (pstate_reg == P_ERROR),
       .take_shift      (pstate_reg == P_SHIFT),
       .take_range      (pstate_reg == P_RANGE),
-      .take_periods    ((pstate_reg == P_COUNT) || (pstate_reg == P_LOCK)),
+      .take_periods    (pstate_reg == P_CHECK),
       .cfg_lock_sh     (cfg_lock_sh),
       .cfg_unlock_sh   (cfg_unlock_sh),
       .cfg_kp_acq      (cfg_kp_acq),

@@ -225,8 +225,7 @@ module tb_asrc_rules;
         !dut.ch_form[0]) begin
       direct_lock_seen <= 1'b1;
       errors++;
-      $display("ERROR: channel 0 locked in the direct form at a step of 0x%09x", dut.u_proc.u_store
-                   .record_reg[0][212+:34]);
+      $display("ERROR: channel 0 locked in the direct form, CH_RATIO 0x%08x", dut.ch_ratio[31:0]);
     end
   end
 

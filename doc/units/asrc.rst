@@ -178,9 +178,8 @@ the cycle in which the write is acknowledged, and the channel is active at
 the group endpoints from that cycle on (section `Sample FIFOs and group
 endpoints`_). It therefore takes every sample of an input frame that the
 endpoint accepts from that cycle, also while it clears, and its position
-of a frame accepted before that cycle is discarded. Events that reach the
-channel while it clears are queued and wait for the clearing. Every entry into WAIT clears the channel's 64 sample buffer entries
-to zero with good parity, sets ``gain`` to zero, and forgets the events seen
+of a frame accepted before that cycle is discarded. Every entry into WAIT
+clears the channel's 64 sample buffer entries to zero with good parity, sets ``gain`` to zero, and forgets the events seen
 so far for period measurement. An event of a channel whose clearing has not
 finished waits for it.
 
@@ -357,19 +356,19 @@ magnitude of ``e``:
   the form, or, in the direct form, a step past the locked threshold enters
   MUTE, sets ``UNLOCK`` and counts an unlock.
 
-The step is past the locked threshold when the form rule, written on the
-step reduced by ``H_LOCK``, no longer chooses the direct form. With ``S' =
-S - H_LOCK`` and ``Tout = out_t1 - out_t0`` after this event's timestamp
-was shifted in, that is when ``S' > 2^32`` and ``(2^33 - S') x EDGE < Tout
-x 2^33``. Because the step of the direct form is ``Tout / Tin``, this is
-the condition ``f_out >= f_in`` or ``f_out - f_in / 2 >= 20 kHz`` of
-section `Filter forms`_ for a ratio 1/64 lower. The hysteresis keeps the
-period jitter of a channel acquired just above the threshold from muting
-it, and it keeps a pair of nominally equal rates at 32 kHz, where the
-threshold is a ratio of one, locked while its ratio drifts across one. At
-a 48 kHz input a locked direct-form channel is muted once its output falls
-below about 43.66 kHz, and at a ratio of one once its step passes
-``2^32 + H_LOCK``.
+The step is past the locked threshold when the form rule, applied to the
+step less ``H_LOCK``, would choose the transposed form. With ``S' = S -
+H_LOCK`` and ``Tout = out_t1 - out_t0`` after this event's timestamp was
+shifted in, that is when ``S' > 2^32`` and ``(2^33 - S') x EDGE < Tout x
+2^33``. Because the step of the direct form is ``Tout / Tin``, these are the
+conditions ``f_out >= f_in`` and ``f_out - f_in / 2 >= 20 kHz`` of section
+`Filter forms`_ both failing for a step of ``S'``. The hysteresis keeps the
+period jitter of a channel acquired just above the threshold from muting it,
+and it keeps a pair of nominally equal rates at 40 kHz or below, where the
+threshold is a ratio of one, locked while its ratio drifts across one. At a
+48 kHz input a locked direct-form channel is muted once its output falls
+below about 43.66 kHz, and at an output of 40 kHz or below once its step
+passes ``2^32 + H_LOCK``.
 
 A ``LOCK_COUNT`` of zero stands for 256 consecutive driving events.
 
@@ -471,8 +470,8 @@ acknowledges it. Disabling a channel or putting it in reset empties its
 FIFOs, and from that cycle its positions not yet on offer carry zero with
 good parity. A position already on offer keeps the payload offered
 (``data``, ``par`` and ``last``) until the DMA takes it, as the handshake
-of every unit interface requires. Its sample is then not popped again, and
-no parity error is logged for it.
+of every unit interface requires. Taking it pops nothing, because the FIFO
+was emptied, and no parity error is logged for it.
 
 Errors and interrupt
 --------------------
@@ -635,8 +634,8 @@ the periods of the current event, and waits for its answer before it
 stores the new state. The locked threshold of the direct form is
 evaluated in the range step as ``1125 x S + Tout x 2^29 > 1125 x (2^33 +
 H_LOCK)``, with the seven terms reduced by four carry-save levels and one
-prefix carry chain, and ``Tout`` is taken from a register loaded two steps
-earlier.
+prefix carry chain. ``Tout`` comes from the period register that the
+check step loads at every event.
 
 An entry into WAIT marks the channel's buffer for clearing. The processor
 clears the 64 entries at once when an input event finds the output events

@@ -137,7 +137,8 @@ The effect of each reset, applied alone, is listed below.
        and both of its sample FIFOs are emptied. Its input positions of the
        group endpoint discard their samples and its output positions not
        yet on offer carry zero. A position already on offer keeps its
-       payload until the DMA takes it. When ``CH_CTRL.RESET`` is cleared,
+       payload until the DMA takes it, and that take pops nothing. When
+       ``CH_CTRL.RESET`` is cleared,
        the channel clears its 64 sample buffer entries (at least 64 cycles)
        and its counts, and enters WAIT if it is enabled. ``CH_CTRL.RESET``
        reads 1 until the clearing ends. The FIFOs are empty in the cycle in

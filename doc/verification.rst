@@ -1697,16 +1697,20 @@ Test                  What it shows
 ``tb_asrc_form``      a channel at 1,100-cycle periods in the direct form
                       and one at 9,100 cycles in the transposed form, each
                       drifting through a ratio of one, keep their form
-``tb_asrc_rules``     directed cases of the form check at the lock decision
-                      (an input event lost in WAIT at 1,100 to 1,980 cycles:
-                      ``RANGE``, then a lock in the transposed form only), of
-                      the locked threshold (a direct-form channel drifting
-                      from 1,950 to 1,968 cycles stays locked, on to 1,990
-                      cycles it unlocks once and locks transposed), of a
-                      channel reset while its sample is on offer (payload
-                      kept until taken) and of an input frame accepted while
-                      a channel clears after its reset (FIFOs empty in the
-                      acknowledge cycle, the position pushed)
+``tb_asrc_rules``     directed cases: an 88.2 kHz input losing an event in
+                      WAIT against a 48 kHz output (``RANGE`` at the lock
+                      decision, then a lock in the transposed form only); a
+                      direct-form channel drifting from 1,950 to 1,968
+                      cycles against 1,100 (stays locked) and on to 1,990
+                      (one unlock, then transposed); a channel reset and
+                      released while its sample is on offer (payload kept,
+                      the take pops nothing); a channel enabled inside a
+                      held output frame (its position zero, no pop); input
+                      frames accepted just before and during a channel's
+                      clearing (discarded, then pushed, FIFOs empty in the
+                      acknowledge cycle); 32 kHz direct-form channels at
+                      ratios 1 and 0.875 staying locked; a group without an
+                      active channel taking input frames
 ``tb_asrc_smoke``     smoke test kept with the design
 ====================  =========================================================
 

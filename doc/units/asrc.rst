@@ -130,13 +130,17 @@ The step ``S`` is the reference samples per driving sample. It lies
 between 1/4 and 1 in the transposed form, and between 1/4 and 2 in the
 direct form, while the ratio is inside the rated range.
 
-The form is chosen while a channel is muted for acquisition and checked
-again by the same rule when the channel locks, so a period measured over a
-lost event cannot leave the channel locked in the wrong form. A locked
+The form is chosen while a channel is muted for acquisition. A locked
 channel keeps its form while its step stays inside the band of its form
-listed below, so a playing channel never switches form. A locked channel
-in the direct form is also muted when its ratio passes the form threshold
-by more than the hysteresis given in section `Lock detection`_.
+listed below, so a playing channel never switches form. A channel in the
+direct form must also keep its step below the locked threshold of section
+`Lock detection`_, which is the form threshold moved by a hysteresis. It
+does not lock past that threshold, and it is muted when it drifts past it
+while locked. A period measured over a lost event can therefore choose the
+direct form for a ratio of the transposed form only until the loop has
+settled on the true ratio. The transposed form is kept at every step of its
+band, because its cutoff follows the output rate and no alias lands in the
+audio band.
 
 ==========  =====================================  ===========================
 Form        Band of the step ``S``                 Ratio ``f_out / f_in``
@@ -343,15 +347,10 @@ magnitude of ``e``:
 * in ACQ, a step outside the band of the form (``S_MIN`` to ``S_MAX_DIR``
   in the direct form, ``S_MIN`` to ``S_MAX`` in the transposed form) sets
   ``RANGE`` and returns to WAIT; otherwise ``|e| < 2^(32 - LOCK_SH)`` adds
-  one to the lock count and any other error clears it;
-* in ACQ, when the count reaches ``LOCK_COUNT``, the form rule of section
-  `Acquisition`_ is evaluated on ``Tin = in_t1 - in_t0`` and ``Tout =
-  out_t1 - out_t0``, the periods as they stand after this event's timestamp
-  was shifted in. If the rule gives the channel's ``FORM``, the channel
-  enters LOCKED and sets ``LOCK``. Otherwise the channel sets ``RANGE`` and
-  returns to WAIT exactly as for a step outside the band, keeping its
-  ``FORM`` until the next choice. Only the form given by the rule is used
-  here, not its ``S0`` or its range check;
+  one to the lock count and any other error clears it, and the count
+  reaching ``LOCK_COUNT`` enters LOCKED and sets ``LOCK``, except in the
+  direct form with a step past the locked threshold, where the channel
+  sets ``RANGE`` and returns to WAIT exactly as for a step outside the band;
 * in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)``, a step outside the band of
   the form, or, in the direct form, a step past the locked threshold enters
   MUTE, sets ``UNLOCK`` and counts an unlock.
@@ -450,28 +449,34 @@ in which the write of ``CH_CTRL`` that enables it or releases its reset is
 acknowledged, including the register clearing that follows (section
 `Channel states`_).
 
-* Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when the
-  group has an active channel and every active channel of the group has a
-  free entry in its input FIFO. Each sample is pushed with its parity into
+* Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when
+  every active channel of the group has a free entry in its input FIFO. A
+  group without an active channel is therefore ready and discards whole
+  frames, so a DMA channel that feeds it never waits on it. Each sample is
+  pushed with its parity into
   the FIFO of an active channel and is discarded for any other channel, so
   a channel that is not active accepts no sample. The input positions are
   taken one a cycle, and each is pushed or discarded by the activity of
   its channel in the cycle in which the endpoint accepts it.
 * Output (DMA source ``4 + g``): a frame is offered when the group has an
   active channel and every active channel of the group has a sample in its
-  output FIFO. The positions are put on offer one at a time, and each
-  active channel pops one sample when the DMA takes its position. A
-  position whose channel is not active when the position is put on offer
-  carries zero. A popped entry that fails parity is sent
-  as zero with good parity, and a parity error is logged.
+  output FIFO. The channels active in that cycle are the channels that the
+  frame carries. The positions are put on offer one at a time, and a
+  channel that the frame carries and that has stayed active since the
+  frame was offered has its head sample put on offer and popped when the
+  DMA takes the position. Every other position carries zero with good
+  parity and pops nothing, also for a channel enabled while the frame is
+  in progress. A popped entry that fails parity is sent as zero with good
+  parity, and a parity error is logged.
 
 A write of ``CH_CTRL`` takes effect in the cycle in which the converter
 acknowledges it. Disabling a channel or putting it in reset empties its
 FIFOs, and from that cycle its positions not yet on offer carry zero with
 good parity. A position already on offer keeps the payload offered
 (``data``, ``par`` and ``last``) until the DMA takes it, as the handshake
-of every unit interface requires. Taking it pops nothing, because the FIFO
-was emptied, and no parity error is logged for it.
+of every unit interface requires. Taking it pops nothing and logs no
+parity error, also when the channel has been released from reset or
+enabled again by then.
 
 Errors and interrupt
 --------------------
@@ -629,13 +634,13 @@ processor or the form choice and gives 26 quotient bits in thirteen
 cycles, of which the lowest is dropped. The form choice multiplies
 ``R0 - 2^23`` by ``EDGE`` / 16 = 1,125 as five shifted additions and
 compares the result, shifted right by 20, with ``Tin``.
-At the lock decision the processor starts the form choice once more, on
-the periods of the current event, and waits for its answer before it
-stores the new state. The locked threshold of the direct form is
-evaluated in the range step as ``1125 x S + Tout x 2^29 > 1125 x (2^33 +
-H_LOCK)``, with the seven terms reduced by four carry-save levels and one
-prefix carry chain. ``Tout`` comes from the period register that the
-check step loads at every event.
+The locked threshold of the direct form is evaluated in the range step as
+two terms, ``S > 2^32 + H_LOCK`` and ``1125 x S + Tout x 2^29 > 1125 x
+(2^33 + H_LOCK)``, and the step is past it when both hold. The product
+compare is made with its seven terms reduced by four carry-save levels and
+one prefix carry chain, and ``Tout`` comes from the period register that
+the check step loads at every event. The result is registered with the
+range compare, so the lock decision adds no cycle.
 
 An entry into WAIT marks the channel's buffer for clearing. The processor
 clears the 64 entries at once when an input event finds the output events
@@ -667,8 +672,6 @@ shift, update       2        ``e >>> ki`` and ``e >>> kp`` registered, then
                              the step and position sums
 range, lock         2        range and threshold compares registered, then
                              the lock state change
-confirm             0 or     lock decision only: the form choice on the
-                    3 to 42  latest periods, then LOCKED or WAIT
 sample, job         1 to 3   gain step, job issue or direct push of zero
 count, choose       3 to 42  WAIT only: one division, or below one a
                              division, the threshold product in five

@@ -209,6 +209,21 @@ module tb_asrc_rules;
     end
   end
 
+  // a position must not pop while armed
+  logic [3:0] no_pop = 4'd0;
+  always @(posedge clk) begin
+    if (rst_n && ((dut.u_fifo.out_pop[3:0] & no_pop) != 4'd0)) begin
+      errors++;
+      $display("ERROR: output FIFO popped at a position that carries no sample, cycle %0d", cycles);
+    end
+  end
+
+  // group 1 has no active channel and must take whole frames
+  int group1_taken = 0;
+  always @(posedge clk) begin
+    if (rst_n && s_in_valid[1] && s_in_ready[1]) group1_taken++;
+  end
+
   int err_count = 0;
   always @(posedge clk) begin
     if (rst_n && err_valid) err_count++;
@@ -346,24 +361,24 @@ module tb_asrc_rules;
     repeat (5) @(posedge clk);
 
     // -------------------------------------------------------------------------
-    // Input of 1,100 cycles and output of 1,980 cycles, where f_out - f_in / 2
-    // is below the edge, lose the second input event while in WAIT. The
-    // doubled input period picks the direct form, and the loop settles at a
-    // step of 1.8. The form rule at the lock decision must send the channel
-    // back to WAIT with RANGE, and it must lock in the transposed form.
+    // An 88.2 kHz input (4,082 cycles) and a 48 kHz output lose the second
+    // input event while in WAIT. The doubled input period picks the direct
+    // form, and the loop settles at a step of 1.84, past the locked
+    // threshold. The lock decision must send the channel back to WAIT with
+    // RANGE, and it must lock in the transposed form.
     // -------------------------------------------------------------------------
     wr(ch_reg(0, `RDN_ASRC_CH_CTRL), CH_RUN_PORTS);
     wait_cleared(0);
     repeat (200) @(posedge clk);
-    in_period  = 1100;
-    out_period = 1980;
+    in_period  = 4082;
+    out_period = 7500;
     out_next   = cycles + 10;
     in_next    = cycles + 20;
     in_index   = 0;
     skip_index = 1;
     no_direct_lock = 1'b1;
     ports_run  = 1'b1;
-    repeat (3000) @(posedge clk);
+    repeat (10_000) @(posedge clk);
     if (dut.ch_state[2:0] != `RDN_ASRC_ACQ || dut.ch_form[0] != 1'b0) begin
       errors++;
       $display("ERROR: lost input event: expected ACQ in the direct form, state %0d form %0d",
@@ -407,8 +422,10 @@ module tb_asrc_rules;
     end
 
     // -------------------------------------------------------------------------
-    // Channel 1 put in reset while its sample is on offer at group 0: the
-    // payload stays until taken, and the next frames carry zero for it.
+    // Channel 1 put in reset while its sample is on offer at group 0, and
+    // released before the DMA takes it: the payload stays until taken, the
+    // take pops nothing, and the frames after it carry zero for channel 1
+    // until its first sample.
     // -------------------------------------------------------------------------
     wr(`RDN_ASRC_GEN_PERIOD + 12'h4, 32'd1100 << 8);
     wait_locked(1, 1'b0, 3_000_000, "reset on offer");
@@ -427,13 +444,27 @@ module tb_asrc_rules;
     end
     wr(ch_reg(1, `RDN_ASRC_CH_CTRL), CH_RUN_GENS | 32'h2);
     repeat (50) @(posedge clk);
+    if (m_out_data[31:0] !== offer_data) begin
+      errors++;
+      $display("ERROR: reset on offer: payload 0x%08x in reset", m_out_data[31:0]);
+    end
+    wr(ch_reg(1, `RDN_ASRC_CH_CTRL), CH_RUN_GENS);
+    repeat (10) @(posedge clk);
+    no_pop <= 4'b0010;
     watch_offer <= 1'b0;
     hold_one <= 1'b0;
     while (out_pos == 2'd1) @(posedge clk);
+    @(posedge clk);
+    no_pop <= 4'b0000;
     if (taken[1] != offer_data[31:8]) begin
       errors++;
       $display("ERROR: reset on offer: 0x%06x taken, 0x%06x offered", taken[1], offer_data[31:8]);
     end
+    if (dut.u_fifo.out_count_reg[1] > 3'd4) begin
+      errors++;
+      $display("ERROR: reset on offer: channel 1 output count %0d", dut.u_fifo.out_count_reg[1]);
+    end
+    wr(ch_reg(1, `RDN_ASRC_CH_CTRL), CH_RUN_GENS | 32'h2);
     start = frames_out;
     while (frames_out - start < 2) @(posedge clk);
     if (taken[1] != 24'd0) begin
@@ -444,6 +475,31 @@ module tb_asrc_rules;
       errors++;
       $display("ERROR: reset on offer: %0d errors logged", err_count);
     end
+
+    // -------------------------------------------------------------------------
+    // Channel 2 enabled while a frame of group 0 waits at position 1, and
+    // held there until channel 2 has pushed its first sample: the frame does
+    // not carry channel 2, so position 2 is zero and pops nothing.
+    // -------------------------------------------------------------------------
+    hold_one <= 1'b1;
+    while (!(m_out_valid[0] && out_pos == 2'd1)) @(posedge clk);
+    wr(ch_reg(2, `RDN_ASRC_CH_CTRL), CH_RUN_GENS);
+    start = cycles;
+    while (dut.u_fifo.out_count_reg[2] == 3'd0 && cycles - start < 20_000) @(posedge clk);
+    if (dut.u_fifo.out_count_reg[2] == 3'd0) begin
+      errors++;
+      $display("ERROR: enable inside a frame: channel 2 pushed no sample, case not arranged");
+    end
+    no_pop <= 4'b0100;
+    hold_one <= 1'b0;
+    while (out_pos != 2'd3) @(posedge clk);
+    @(posedge clk);
+    no_pop <= 4'b0000;
+    if (taken[2] != 24'd0) begin
+      errors++;
+      $display("ERROR: enable inside a frame: position 2 carries 0x%06x", taken[2]);
+    end
+    wr(ch_reg(2, `RDN_ASRC_CH_CTRL), 32'h0);
 
     // -------------------------------------------------------------------------
     // Channel 1 leaves reset while group 0 runs, with input frames accepted
@@ -473,6 +529,33 @@ module tb_asrc_rules;
                accepts_in_reset, accepts_clearing);
     end
     wait_locked(1, 1'b0, 3_000_000, "leaving reset");
+
+    // -------------------------------------------------------------------------
+    // Direct-form channels at a 32 kHz output, one at a ratio of one and one
+    // from 28 kHz, lock and stay locked: the locked threshold needs a step
+    // above 2^32 + H_LOCK.
+    // -------------------------------------------------------------------------
+    wr(`RDN_ASRC_GAIN_CFG, `RDN_ASRC_GAIN_CFG_RESET);
+    wr(`RDN_ASRC_GEN_PERIOD + 12'h8, 32'd11250 << 8);
+    wr(`RDN_ASRC_GEN_PERIOD + 12'hC, 32'd3291429);
+    wr(ch_reg(8, `RDN_ASRC_CH_CTRL), (32'd6 << 8) | (32'd6 << 4) | 32'h1);
+    wr(ch_reg(9, `RDN_ASRC_CH_CTRL), (32'd6 << 8) | (32'd7 << 4) | 32'h1);
+    wr(`RDN_ASRC_CTRL, 32'hF);
+    wait_cleared(9);
+    wait_locked(8, 1'b0, 6_000_000, "32 kHz at a ratio of one");
+    wait_locked(9, 1'b0, 6_000_000, "28 to 32 kHz");
+    wr(ch_reg(8, `RDN_ASRC_CH_STATUS), 32'hFF00);
+    wr(ch_reg(9, `RDN_ASRC_CH_STATUS), 32'hFF00);
+    repeat (11250 * 100) @(posedge clk);
+    expect_status(8, ST_LOCK_FORM_UNLOCK | (32'h1 << `RDN_ASRC_ST_RANGE),
+                  32'h1 << `RDN_ASRC_ST_LOCKED, "32 kHz at a ratio of one");
+    expect_status(9, ST_LOCK_FORM_UNLOCK | (32'h1 << `RDN_ASRC_ST_RANGE),
+                  32'h1 << `RDN_ASRC_ST_LOCKED, "28 to 32 kHz");
+
+    if (group1_taken < 64) begin
+      errors++;
+      $display("ERROR: group 1 without an active channel took %0d input samples", group1_taken);
+    end
 
     $display("errors %0d, cycles %0d", errors, cycles);
     if (errors == 0) $display("TEST PASSED");

@@ -192,7 +192,8 @@ module rdn_asrc_fifo #(
       reg [1:0] in_pos_reg;
       reg in_ready_reg;
       wire [PER_GROUP-1:0] in_room;
-      wire in_start = (|active) && (&(~active | in_room));
+      // a group without an active channel stays ready and discards
+      wire in_start = &(~active | in_room);
       wire in_take = in_ready_reg && s_in_valid[group];
       wire in_end = s_in_last[group] || (in_pos_reg == 2'd3);
 
@@ -242,7 +243,10 @@ module rdn_asrc_fifo #(
       wire out_load = out_load_first || out_load_next;
       wire [1:0] load_pos = out_load_first ? 2'd0 : out_pos_reg + 2'd1;
       wire [3:0] load_channel = FIRST[3:0] + {2'd0, load_pos};
-      wire load_live = active[load_pos] && out_ready[load_pos];
+      // the channels a frame carries are fixed when it is offered
+      reg  [PER_GROUP-1:0] out_set_reg;
+      wire [PER_GROUP-1:0] out_set = out_load_first ? active : out_set_reg & active;
+      wire load_live = out_set[load_pos] && out_ready[load_pos];
       wire [OUT_W-1:0] load_entry = out_heads[load_channel*OUT_W+:OUT_W];
       wire load_bad = load_live && (^load_entry);
 
@@ -258,6 +262,7 @@ module rdn_asrc_fifo #(
       always @(posedge clk) begin
         if (!rst_n) begin
           out_pos_reg          <= 2'd0;
+          out_set_reg          <= {PER_GROUP{1'b0}};
           out_valid_reg        <= 1'b0;
           out_data_reg         <= {SAMPLE_W{1'b0}};
           out_par_reg          <= 1'b0;
@@ -268,6 +273,7 @@ module rdn_asrc_fifo #(
           err_entry_reg[group] <= 8'd0;
         end else begin
           err_mask_reg[group] <= err_mask_reg[group] & ~err_clear[group*4+:4];
+          out_set_reg         <= out_set;
           if (out_take && out_bad_reg && active[out_pos_reg]) begin
             err_mask_reg[group][out_pos_reg] <= 1'b1;
             err_entry_reg[group][out_pos_reg*2+:2] <= out_entry_reg;

@@ -52,6 +52,7 @@ module rdn_asrc_loop (
     output wire [47:0] pos_next,
     output wire [33:0] step_next,
     output reg         step_outside_reg,
+    output reg         step_past_reg,
     output reg         error_small_reg,
     output reg         error_large_reg,
     output reg  [15:0] gain_stepped,
@@ -200,7 +201,7 @@ module rdn_asrc_loop (
   wire error_large = (error_abs_reg >> unlock_shift) != {POS_W{1'b0}};
   wire [STEP_W-1:0] step_max = form ? `RDN_ASRC_S_MAX : S_MAX_DIR;
   wire step_past;
-  wire step_outside = (step < `RDN_ASRC_S_MIN) || (step > step_max) || step_past;
+  wire step_outside = (step < `RDN_ASRC_S_MIN) || (step > step_max) || (is_locked && step_past);
 
   // ===========================================================================
   // Locked threshold of the direct form
@@ -239,7 +240,7 @@ module rdn_asrc_loop (
       .sum     (past_total)
   );
 
-  assign step_past = is_locked && !form && (step > S_PAST) && past_total[PAST_W-1];
+  assign step_past = !form && (step > S_PAST) && past_total[PAST_W-1];
 
   // ===========================================================================
   // Gain ramp
@@ -293,6 +294,7 @@ module rdn_asrc_loop (
       error_kp_reg     <= {POS_W{1'b0}};
       error_abs_reg    <= {POS_W{1'b0}};
       step_outside_reg <= 1'b0;
+      step_past_reg    <= 1'b0;
       error_small_reg  <= 1'b0;
       error_large_reg  <= 1'b0;
       in_period_reg    <= {TIME_W{1'b0}};
@@ -326,6 +328,7 @@ module rdn_asrc_loop (
       end
       if (take_range) begin
         step_outside_reg <= step_outside;
+        step_past_reg    <= step_past;
         error_small_reg  <= error_small;
         error_large_reg  <= error_large;
       end

@@ -119,8 +119,6 @@ module rdn_asrc_proc #(
   localparam [4:0] P_SHIFT = 5'd21;
   localparam [4:0] P_RANGE = 5'd22;
   localparam [4:0] P_ACQUIRE = 5'd23;
-  localparam [4:0] P_CONFIRM = 5'd24;
-  localparam [4:0] P_CONFIRM_WAIT = 5'd25;
 
   // ===========================================================================
   // Channel state
@@ -200,6 +198,7 @@ module rdn_asrc_proc #(
   wire [  POS_W-1:0] pos_next;
   wire [ STEP_W-1:0] step_next;
   wire               step_outside;
+  wire               step_past;
   wire               error_small;
   wire               error_large;
   wire [ GAIN_W-1:0] gain_stepped;
@@ -247,6 +246,7 @@ module rdn_asrc_proc #(
       .pos_next        (pos_next),
       .step_next       (step_next),
       .step_outside_reg(step_outside),
+      .step_past_reg   (step_past),
       .error_small_reg (error_small),
       .error_large_reg (error_large),
       .gain_stepped    (gain_stepped),
@@ -301,7 +301,7 @@ module rdn_asrc_proc #(
   ) u_acq (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (((pstate_reg == P_CHOOSE) && both_seen) || (pstate_reg == P_CONFIRM)),
+      .start       ((pstate_reg == P_CHOOSE) && both_seen),
       .in_period   (in_period),
       .out_period  (out_period),
       .done        (acq_done),
@@ -598,11 +598,11 @@ module rdn_asrc_proc #(
           pstate_reg <= P_LOCK;
         end
 
-        // lock detection
+        // lock detection, where a direct form past its locked threshold
+        // counts as a step outside the band
         P_LOCK: begin
-          pstate_reg <= output_reg ? P_SAMPLE : P_JOB;
           if (is_acq) begin
-            if (step_outside) begin
+            if (step_outside || (step_past && (lock_next == cfg_lock_count) && error_small)) begin
               state_reg                       <= `RDN_ASRC_WAIT;
               gain_reg                        <= {GAIN_W{1'b0}};
               in_seen_reg                     <= 2'd0;
@@ -612,7 +612,8 @@ module rdn_asrc_proc #(
             end else if (error_small) begin
               lock_cnt_reg <= lock_next;
               if (lock_next == cfg_lock_count) begin
-                pstate_reg <= P_CONFIRM;
+                state_reg                      <= `RDN_ASRC_LOCKED;
+                status_bits[`RDN_ASRC_EV_LOCK] <= 1'b1;
               end
             end else begin
               lock_cnt_reg <= 8'd0;
@@ -621,28 +622,7 @@ module rdn_asrc_proc #(
             state_reg                        <= `RDN_ASRC_MUTE;
             status_bits[`RDN_ASRC_EV_UNLOCK] <= 1'b1;
           end
-        end
-
-        // form rule again on the latest periods before the lock
-        P_CONFIRM: begin
-          pstate_reg <= P_CONFIRM_WAIT;
-        end
-
-        P_CONFIRM_WAIT: begin
-          if (acq_done) begin
-            if (acq_form == form_reg) begin
-              state_reg                      <= `RDN_ASRC_LOCKED;
-              status_bits[`RDN_ASRC_EV_LOCK] <= 1'b1;
-            end else begin
-              state_reg                       <= `RDN_ASRC_WAIT;
-              gain_reg                        <= {GAIN_W{1'b0}};
-              in_seen_reg                     <= 2'd0;
-              out_seen_reg                    <= 2'd0;
-              clear_after_reg                 <= 1'b1;
-              status_bits[`RDN_ASRC_EV_RANGE] <= 1'b1;
-            end
-            pstate_reg <= output_reg ? P_SAMPLE : P_JOB;
-          end
+          pstate_reg <= output_reg ? P_SAMPLE : P_JOB;
         end
 
         // gain step and the output sample

@@ -136,11 +136,12 @@ listed below, so a playing channel never switches form. A channel in the
 direct form must also keep its step below the locked threshold of section
 `Lock detection`_, which is the form threshold moved by a hysteresis. It
 does not lock past that threshold, and it is muted when it drifts past it
-while locked. A period measured over a lost event can therefore choose the
-direct form for a ratio of the transposed form only until the loop has
-settled on the true ratio. The transposed form is kept at every step of its
-band, because its cutoff follows the output rate and no alias lands in the
-audio band.
+while locked. A direct form chosen on a period measured over a lost event
+therefore holds only until the loop has settled on the true ratio, unless
+that ratio lies within the hysteresis, where a locked channel keeps the
+direct form as well. The transposed form is kept at every step of its band,
+because its cutoff follows the output rate and no alias lands in the audio
+band.
 
 ==========  =====================================  ===========================
 Form        Band of the step ``S``                 Ratio ``f_out / f_in``
@@ -176,16 +177,16 @@ Code  State    Behaviour
 A disabled channel, or one in reset, processes no event. Enabling a channel,
 and leaving channel reset while enabled, clears its sample buffer entries,
 its counts ``in_cnt`` and ``out_cnt``, its FIFOs and its gain, and enters
-WAIT. This register clearing takes at least 64 cycles, and
-``CH_CTRL.RESET`` reads 1 until it ends. The channel's FIFOs are empty in
-the cycle in which the write is acknowledged, and the channel is active at
-the group endpoints from that cycle on (section `Sample FIFOs and group
-endpoints`_). It therefore takes every sample of an input frame that the
-endpoint accepts from that cycle, also while it clears, and its position
-of a frame accepted before that cycle is discarded. Every entry into WAIT
-clears the channel's 64 sample buffer entries to zero with good parity, sets ``gain`` to zero, and forgets the events seen
-so far for period measurement. An event of a channel whose clearing has not
-finished waits for it.
+WAIT. This register clearing takes at least 64 cycles, and ``CH_CTRL.RESET``
+reads 1 until it ends. The channel's FIFOs are empty in the cycle in which
+the write is acknowledged, and the channel is active at the group endpoints
+from that cycle on (section `Sample FIFOs and group endpoints`_). It
+therefore takes every sample of an input frame that the endpoint accepts
+from that cycle, also while it clears, and its position of a frame accepted
+before that cycle is discarded. Every entry into WAIT clears the channel's
+64 sample buffer entries to zero with good parity, sets ``gain`` to zero,
+and forgets the events seen so far for period measurement. An event of a
+channel whose clearing has not finished waits for it.
 
 Events
 ------
@@ -749,8 +750,9 @@ The sample FIFOs are flip-flops, four entries per channel and direction.
 An input entry holds the 32-bit endpoint word and its parity, and an output
 entry the 24-bit sample and its parity. An output group offers the head of
 each channel's FIFO from a register and pops it when the DMA takes the
-sample. The register is loaded with zero for a channel that is not active,
-and it is never changed while it is on offer.
+sample. The register is loaded with zero for a position that carries no
+sample, and it is never changed while it is on offer. A four-bit register
+per group holds the channels that the frame in progress carries.
 
 Choices left open by the arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -797,9 +797,8 @@ direct form at 96 kHz on both sides, all driven by the same two rate
 generators, so that their events arrive in the same cycle. The THD+N
 figures were computed from the samples that the converter delivered in the
 THD+N testbench of ``make asrc-measure``, which also compares every sample
-with the bit-exact model. That run was stopped before its end, with no
-mismatch reported up to the stop, so the 48 to 44.1 kHz record was taken
-over the last 16,384 of 17,964 samples instead of from sample 2,048.
+with the bit-exact model. The run was completed, with every sample equal
+to the model.
 
 ==============================================  ============  =====================================
 Figure                                          Value         Measured by
@@ -814,7 +813,7 @@ period 1,100 to 1,320 cycles, output period     samples
 to ``LOCK``
 THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,        -131.8 dB     ``make asrc-measure``
 20 Hz to 20 kHz
-THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz         -132.5 dB     ``make asrc-measure``
+THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz         -132.6 dB     ``make asrc-measure``
 (direct form), 20 Hz to 20 kHz
 THD+N, 10 kHz at -1 dBFS, 44.1 to 48 kHz        -51.7 dB      ``make asrc-measure``
 THD+N, 19 kHz at -1 dBFS, 44.1 to 48 kHz        -26.5 dB      ``make asrc-measure``

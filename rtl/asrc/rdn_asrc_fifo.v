@@ -244,7 +244,7 @@ module rdn_asrc_fifo #(
       wire [1:0] load_pos = out_load_first ? 2'd0 : out_pos_reg + 2'd1;
       wire [3:0] load_channel = FIRST[3:0] + {2'd0, load_pos};
       // the channels a frame carries are fixed when it is offered
-      reg  [PER_GROUP-1:0] out_set_reg;
+      reg [PER_GROUP-1:0] out_set_reg;
       wire [PER_GROUP-1:0] out_set = out_load_first ? active : out_set_reg & active;
       wire load_live = out_set[load_pos] && out_ready[load_pos];
       wire [OUT_W-1:0] load_entry = out_heads[load_channel*OUT_W+:OUT_W];

@@ -142,10 +142,16 @@ The effect of each reset, applied alone, is listed below.
    * - converter channel reset
      - The channel stops processing events, its queued events are dropped,
        and both of its sample FIFOs are emptied. Its input positions of the
-       group endpoint discard their samples and its output positions carry
-       zero. When ``CH_CTRL.RESET`` is cleared, the channel clears its 64
-       sample buffer entries (64 cycles) and its counts, and enters WAIT if
-       it is enabled. ``CH_CTRL.RESET`` reads 1 until the clearing ends. The
+       group endpoint discard their samples and its output positions not
+       yet on offer carry zero. A position already on offer keeps its
+       payload until the DMA takes it, and that take pops nothing. When
+       ``CH_CTRL.RESET`` is cleared,
+       the channel clears its 64 sample buffer entries (at least 64 cycles)
+       and its counts, and enters WAIT if it is enabled. ``CH_CTRL.RESET``
+       reads 1 until the clearing ends. The FIFOs are empty in the cycle in
+       which that write is acknowledged, and the channel takes the input
+       samples that its group endpoint accepts from that cycle on, also
+       while it clears. The
        configuration (``IN_SRC``, ``OUT_SRC``, ``ENABLE``) is kept. Other
        channels are not touched.
 

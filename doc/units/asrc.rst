@@ -49,21 +49,22 @@ Constants and formats
 
 The fixed design constants are listed below.
 
-==============  =============  ======================================================
-Name            Value          Meaning
-==============  =============  ======================================================
-``TAPS``        8              taps per polynomial branch
-``DEGREE``      5              polynomial degree, six branches ``m`` = 0 to 5
-``DELAY``       5              delay of the direct form, in input samples
-``LAG``         10             emission lag of the transposed form, in output samples
-``DEPTH``       64             sample buffer entries per channel
-``FIFO``        4              entries of each input and output sample FIFO
-``S_MIN``       2^30           smallest step (a ratio of 1/4)
-``S_MAX``       0x1_0147_AE14  largest step of the transposed form, floor(1.005 x 2^32)
-``S_MAX_DIR``   0x1_FFFF_FFFF  largest step of the direct form, 2^33 - 1
-``EDGE``        18,000         core cycles in one period of 20 kHz at 360 MHz
-``UNITY``       32768          gain of one
-==============  =============  ======================================================
+===============  =============  ======================================================
+Name             Value          Meaning
+===============  =============  ======================================================
+``TAPS``         8              taps per polynomial branch
+``DEGREE``       5              polynomial degree, six branches ``m`` = 0 to 5
+``DELAY``        5              delay of the direct form, in input samples
+``LAG``          10             emission lag of the transposed form, in output samples
+``DEPTH``        64             sample buffer entries per channel
+``FIFO``         4              entries of each input and output sample FIFO
+``S_MIN``        2^30           smallest step (a ratio of 1/4)
+``S_MAX``        0x1_0147_AE14  largest step of the transposed form, floor(1.005 x 2^32)
+``S_MAX_DIR``    0x1_FFFF_FFFF  largest step of the direct form, 2^33 - 1
+``EDGE``         18,000         core cycles in one period of 20 kHz at 360 MHz
+``H_LOCK``       2^26           hysteresis of a locked direct-form channel, a step of 1/64
+``UNITY``        32768          gain of one
+===============  =============  ======================================================
 
 The number formats are listed below.
 
@@ -129,10 +130,18 @@ The step ``S`` is the reference samples per driving sample. It lies
 between 1/4 and 1 in the transposed form, and between 1/4 and 2 in the
 direct form, while the ratio is inside the rated range.
 
-The form is chosen only while a channel is muted for acquisition, and a
-locked channel keeps it through the band of its form listed below, so a
-ratio that drifts across the form threshold never switches the form of a
-playing channel.
+The form is chosen while a channel is muted for acquisition. A locked
+channel keeps its form while its step stays inside the band of its form
+listed below, so a playing channel never switches form. A channel in the
+direct form must also keep its step below the locked threshold of section
+`Lock detection`_, which is the form threshold moved by a hysteresis. It
+does not lock past that threshold, and it is muted when it drifts past it
+while locked. A direct form chosen on a period measured over a lost event
+therefore holds only until the loop has settled on the true ratio, unless
+that ratio lies within the hysteresis, where a locked channel keeps the
+direct form as well. The transposed form is kept at every step of its band,
+because its cutoff follows the output rate and no alias lands in the audio
+band.
 
 ==========  =====================================  ===========================
 Form        Band of the step ``S``                 Ratio ``f_out / f_in``
@@ -168,10 +177,16 @@ Code  State    Behaviour
 A disabled channel, or one in reset, processes no event. Enabling a channel,
 and leaving channel reset while enabled, clears its sample buffer entries,
 its counts ``in_cnt`` and ``out_cnt``, its FIFOs and its gain, and enters
-WAIT. Every entry into WAIT clears the channel's 64 sample buffer entries
-to zero with good parity, sets ``gain`` to zero, and forgets the events seen
-so far for period measurement. An event of a channel whose clearing has not
-finished waits for it.
+WAIT. This register clearing takes at least 64 cycles, and ``CH_CTRL.RESET``
+reads 1 until it ends. The channel's FIFOs are empty in the cycle in which
+the write is acknowledged, and the channel is active at the group endpoints
+from that cycle on (section `Sample FIFOs and group endpoints`_). It
+therefore takes every sample of an input frame that the endpoint accepts
+from that cycle, also while it clears, and its position of a frame accepted
+before that cycle is discarded. Every entry into WAIT clears the channel's
+64 sample buffer entries to zero with good parity, sets ``gain`` to zero,
+and forgets the events seen so far for period measurement. An event of a
+channel whose clearing has not finished waits for it.
 
 Events
 ------
@@ -219,7 +234,8 @@ accepted in or before the event's arrival cycle. An input event that finds
 no such sample takes none, even if a sample arrives before the event is
 processed. The first input event of a channel that leaves reset while its
 group runs follows the same rule, so it finds its FIFO empty exactly when
-no sample of the channel was accepted in or before its arrival cycle.
+no sample of the channel was accepted from the acknowledge cycle of the
+write up to its own arrival cycle.
 
 An event that finds the queue full is dropped, takes no sample and sets
 ``EVT_OVF``. The next event of the channel that is queued after a drop is
@@ -333,9 +349,26 @@ magnitude of ``e``:
   in the direct form, ``S_MIN`` to ``S_MAX`` in the transposed form) sets
   ``RANGE`` and returns to WAIT; otherwise ``|e| < 2^(32 - LOCK_SH)`` adds
   one to the lock count and any other error clears it, and the count
-  reaching ``LOCK_COUNT`` enters LOCKED and sets ``LOCK``;
-* in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)`` or a step outside the band of
-  the form enters MUTE, sets ``UNLOCK`` and counts an unlock.
+  reaching ``LOCK_COUNT`` enters LOCKED and sets ``LOCK``, except in the
+  direct form with a step past the locked threshold, where the channel
+  sets ``RANGE`` and returns to WAIT exactly as for a step outside the band;
+* in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)``, a step outside the band of
+  the form, or, in the direct form, a step past the locked threshold enters
+  MUTE, sets ``UNLOCK`` and counts an unlock.
+
+The step is past the locked threshold when the form rule, applied to the
+step less ``H_LOCK``, would choose the transposed form. With ``S' = S -
+H_LOCK`` and ``Tout = out_t1 - out_t0`` after this event's timestamp was
+shifted in, that is when ``S' > 2^32`` and ``(2^33 - S') x EDGE < Tout x
+2^33``. Because the step of the direct form is ``Tout / Tin``, these are the
+conditions ``f_out >= f_in`` and ``f_out - f_in / 2 >= 20 kHz`` of section
+`Filter forms`_ both failing for a step of ``S'``. The hysteresis keeps the
+period jitter of a channel acquired just above the threshold from muting it,
+and it keeps a pair of nominally equal rates at 40 kHz or below, where the
+threshold is a ratio of one, locked while its ratio drifts across one. At a
+48 kHz input a locked direct-form channel is muted once its output falls
+below about 43.66 kHz, and at an output of 40 kHz or below once its step
+passes ``2^32 + H_LOCK``.
 
 A ``LOCK_COUNT`` of zero stands for 256 consecutive driving events.
 
@@ -410,25 +443,41 @@ Sample FIFOs and group endpoints
 Channels are served by the DMA in groups of four. Group ``g`` (0 to 3) holds
 channels ``4g`` to ``4g + 3`` and is DMA endpoint ``4 + g`` in both
 directions. A group frame has four samples, channel ``4g + i`` at position
-``i``, with ``last`` on the fourth. A channel is active when it is enabled
-and not in reset.
+``i``, with ``last`` on the fourth.
 
-* Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when the
-  group has an active channel and every active channel of the group has a
-  free entry in its input FIFO. Each sample is pushed with its parity into
+A channel is active when it is enabled and not in reset, from the cycle
+in which the write of ``CH_CTRL`` that enables it or releases its reset is
+acknowledged, including the register clearing that follows (section
+`Channel states`_).
+
+* Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when
+  every active channel of the group has a free entry in its input FIFO. A
+  group without an active channel is therefore ready and discards whole
+  frames, so a DMA channel that feeds it never waits on it. Each sample is
+  pushed with its parity into
   the FIFO of an active channel and is discarded for any other channel, so
-  a channel in reset accepts no sample.
+  a channel that is not active accepts no sample. The input positions are
+  taken one a cycle, and each is pushed or discarded by the activity of
+  its channel in the cycle in which the endpoint accepts it.
 * Output (DMA source ``4 + g``): a frame is offered when the group has an
   active channel and every active channel of the group has a sample in its
-  output FIFO. Each active channel pops one sample. Positions of channels
-  that are not active carry zero. A popped entry that fails parity is sent
-  as zero with good parity, and a parity error is logged.
+  output FIFO. The channels active in that cycle are the channels that the
+  frame carries. The positions are put on offer one at a time, and a
+  channel that the frame carries and that has stayed active since the
+  frame was offered has its head sample put on offer and popped when the
+  DMA takes the position. Every other position carries zero with good
+  parity and pops nothing, also for a channel enabled while the frame is
+  in progress. A popped entry that fails parity is sent as zero with good
+  parity, and a parity error is logged.
 
 A write of ``CH_CTRL`` takes effect in the cycle in which the converter
 acknowledges it. Disabling a channel or putting it in reset empties its
-FIFOs, and from that cycle the channel offers no sample: its position in
-the group's output frame carries zero with good parity, also when the
-position is already on offer, and no parity error is logged for it.
+FIFOs, and from that cycle its positions not yet on offer carry zero with
+good parity. A position already on offer keeps the payload offered
+(``data``, ``par`` and ``last``) until the DMA takes it, as the handshake
+of every unit interface requires. Taking it pops nothing and logs no
+parity error, also when the channel has been released from reset or
+enabled again by then.
 
 Errors and interrupt
 --------------------
@@ -586,6 +635,13 @@ processor or the form choice and gives 26 quotient bits in thirteen
 cycles, of which the lowest is dropped. The form choice multiplies
 ``R0 - 2^23`` by ``EDGE`` / 16 = 1,125 as five shifted additions and
 compares the result, shifted right by 20, with ``Tin``.
+The locked threshold of the direct form is evaluated in the range step as
+two terms, ``S > 2^32 + H_LOCK`` and ``1125 x S + Tout x 2^29 > 1125 x
+(2^33 + H_LOCK)``, and the step is past it when both hold. The product
+compare is made with its seven terms reduced by four carry-save levels and
+one prefix carry chain, and ``Tout`` comes from the period register that
+the check step loads at every event. The result is registered with the
+range compare, so the lock decision adds no cycle.
 
 An entry into WAIT marks the channel's buffer for clearing. The processor
 clears the 64 entries at once when an input event finds the output events
@@ -694,8 +750,9 @@ The sample FIFOs are flip-flops, four entries per channel and direction.
 An input entry holds the 32-bit endpoint word and its parity, and an output
 entry the 24-bit sample and its parity. An output group offers the head of
 each channel's FIFO from a register and pops it when the DMA takes the
-sample. The offered word is masked with the channel's activity, so a
-channel put in reset sends zero from the acknowledge cycle.
+sample. The register is loaded with zero for a position that carries no
+sample, and it is never changed while it is on offer. A four-bit register
+per group holds the channels that the frame in progress carries.
 
 Choices left open by the arithmetic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -740,9 +797,8 @@ direct form at 96 kHz on both sides, all driven by the same two rate
 generators, so that their events arrive in the same cycle. The THD+N
 figures were computed from the samples that the converter delivered in the
 THD+N testbench of ``make asrc-measure``, which also compares every sample
-with the bit-exact model. That run was stopped before its end, with no
-mismatch reported up to the stop, so the 48 to 44.1 kHz record was taken
-over the last 16,384 of 17,964 samples instead of from sample 2,048.
+with the bit-exact model. The run was completed, with every sample equal
+to the model.
 
 ==============================================  ============  =====================================
 Figure                                          Value         Measured by
@@ -757,7 +813,7 @@ period 1,100 to 1,320 cycles, output period     samples
 to ``LOCK``
 THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,        -131.8 dB     ``make asrc-measure``
 20 Hz to 20 kHz
-THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz         -132.5 dB     ``make asrc-measure``
+THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz         -132.6 dB     ``make asrc-measure``
 (direct form), 20 Hz to 20 kHz
 THD+N, 10 kHz at -1 dBFS, 44.1 to 48 kHz        -51.7 dB      ``make asrc-measure``
 THD+N, 19 kHz at -1 dBFS, 44.1 to 48 kHz        -26.5 dB      ``make asrc-measure``

@@ -198,6 +198,7 @@ module rdn_asrc_proc #(
   wire [  POS_W-1:0] pos_next;
   wire [ STEP_W-1:0] step_next;
   wire               step_outside;
+  wire               step_past;
   wire               error_small;
   wire               error_large;
   wire [ GAIN_W-1:0] gain_stepped;
@@ -216,7 +217,7 @@ module rdn_asrc_proc #(
       .take_error      (pstate_reg == P_ERROR),
       .take_shift      (pstate_reg == P_SHIFT),
       .take_range      (pstate_reg == P_RANGE),
-      .take_periods    (pstate_reg == P_COUNT),
+      .take_periods    (pstate_reg == P_CHECK),
       .cfg_lock_sh     (cfg_lock_sh),
       .cfg_unlock_sh   (cfg_unlock_sh),
       .cfg_kp_acq      (cfg_kp_acq),
@@ -245,6 +246,7 @@ module rdn_asrc_proc #(
       .pos_next        (pos_next),
       .step_next       (step_next),
       .step_outside_reg(step_outside),
+      .step_past_reg   (step_past),
       .error_small_reg (error_small),
       .error_large_reg (error_large),
       .gain_stepped    (gain_stepped),
@@ -596,10 +598,11 @@ module rdn_asrc_proc #(
           pstate_reg <= P_LOCK;
         end
 
-        // lock detection
+        // lock detection, where a direct form past its locked threshold
+        // counts as a step outside the band
         P_LOCK: begin
           if (is_acq) begin
-            if (step_outside) begin
+            if (step_outside || (step_past && (lock_next == cfg_lock_count) && error_small)) begin
               state_reg                       <= `RDN_ASRC_WAIT;
               gain_reg                        <= {GAIN_W{1'b0}};
               in_seen_reg                     <= 2'd0;

@@ -34,9 +34,12 @@ module rdn_asrc_sva (
   a_rb_not_combinational : assert property (rb_ack |-> $past(rb_req));
   a_rb_quiet : assert property (!rb_ack |-> (rb_rdata == 32'd0) && !rb_err);
 
-  // parity errors are uncorrectable and carry a known syndrome
-  a_err_class : assert property (err_valid |-> err_uncorr &&
+  // an uncorrectable error names its storage, a corrected one carries a
+  // single-bit syndrome, which has odd weight
+  a_err_class : assert property (err_valid && err_uncorr |->
       (err_synd inside {`RDN_ASRC_SYND_BUF, `RDN_ASRC_SYND_IN, `RDN_ASRC_SYND_OUT}));
+  a_err_corrected : assert property (err_valid && !err_uncorr |->
+      !err_synd[7] && (^err_synd[6:0]));
 
   genvar group;
   generate

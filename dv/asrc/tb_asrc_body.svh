@@ -312,9 +312,12 @@
   // ===========================================================================
   // Backdoor flips
   // ===========================================================================
+  // A script flip is an error that the converter detects and cannot correct,
+  // as the model treats it, so it lands as two flips in one entry.
   task automatic flip_buffer(int word, int bit_index);
 `ifdef ASRC_BUFFER_RAM
     `ASRC_BUFFER_RAM.flip_bit(word, bit_index);
+    `ASRC_BUFFER_RAM.flip_bit(word, (bit_index + 1) % `ASRC_BUFFER_BITS);
 `else
     fail("no path to the sample buffer RAM");
 `endif

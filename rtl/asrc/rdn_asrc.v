@@ -80,6 +80,8 @@ module rdn_asrc #(
   wire [   CHANNELS-1:0] out_pushed;
   wire [            1:0] lane_mult;
   wire [            3:0] par_valid;
+  wire [            3:0] par_corr;
+  wire [           27:0] par_synd;
   wire [           47:0] par_addr;
   wire [            3:0] par_ready;
 
@@ -125,6 +127,8 @@ module rdn_asrc #(
       .out_pushed         (out_pushed),
       .lane_mult          (lane_mult),
       .par_valid          (par_valid),
+      .par_corr           (par_corr),
+      .par_synd           (par_synd),
       .par_addr           (par_addr),
       .par_ready          (par_ready),
       .err_valid          (err_valid),
@@ -174,7 +178,7 @@ module rdn_asrc #(
   // ===========================================================================
   wire [ 3:0] in_channel;
   wire        in_pop;
-  wire [32:0] in_head;
+  wire [38:0] in_head;
   wire [ 1:0] in_entry;
   wire        proc_push;
   wire [ 3:0] proc_push_channel;
@@ -218,6 +222,8 @@ module rdn_asrc #(
       .out_ovf           (out_ovf),
       .out_pushed        (out_pushed),
       .err_valid         (par_valid[3]),
+      .err_corr          (par_corr[3]),
+      .err_synd          (par_synd[27:21]),
       .err_addr          (par_addr[47:36]),
       .err_ready         (par_ready[3])
   );
@@ -227,7 +233,7 @@ module rdn_asrc #(
   // ===========================================================================
   wire        proc_wr_en;
   wire [ 9:0] proc_wr_addr;
-  wire [40:0] proc_wr_data;
+  wire [46:0] proc_wr_data;
   wire        job_valid;
   wire        job_ready;
   wire [ 1:0] job_kind;
@@ -288,6 +294,8 @@ module rdn_asrc #(
       .push_channel      (proc_push_channel),
       .push_data         (proc_push_data),
       .err_valid         (par_valid[0]),
+      .err_corr          (par_corr[0]),
+      .err_synd          (par_synd[6:0]),
       .err_addr          (par_addr[11:0]),
       .err_ready         (par_ready[0]),
       .status_valid      (status_valid),
@@ -310,9 +318,9 @@ module rdn_asrc #(
   wire [ 1:0] lane_rd_gnt;
   wire [ 1:0] lane_wr_req;
   wire [19:0] lane_wr_addr;
-  wire [81:0] lane_wr_data;
+  wire [93:0] lane_wr_data;
   wire [ 1:0] lane_wr_gnt;
-  wire [40:0] buf_rd_data;
+  wire [46:0] buf_rd_data;
 
   rdn_asrc_sched u_sched (
       .clk       (clk),
@@ -347,12 +355,14 @@ module rdn_asrc #(
           .rd_data      (buf_rd_data),
           .wr_req       (lane_wr_req[lane]),
           .wr_addr      (lane_wr_addr[lane*10+:10]),
-          .wr_data      (lane_wr_data[lane*41+:41]),
+          .wr_data      (lane_wr_data[lane*47+:47]),
           .wr_gnt       (lane_wr_gnt[lane]),
           .push_valid   (lane_push[lane]),
           .push_channel (lane_push_channel[lane*4+:4]),
           .push_data    (lane_push_data[lane*24+:24]),
           .err_valid    (par_valid[1+lane]),
+          .err_corr     (par_corr[1+lane]),
+          .err_synd     (par_synd[(1+lane)*7+:7]),
           .err_addr     (par_addr[(1+lane)*12+:12]),
           .err_ready    (par_ready[1+lane]),
           .mult         (lane_mult[lane])
@@ -363,7 +373,10 @@ module rdn_asrc #(
   // ===========================================================================
   // Sample buffer
   // ===========================================================================
-  rdn_asrc_buf u_buf (
+  rdn_asrc_buf #(
+      .ENTRY_W(47),
+      .ADDR_W (10)
+  ) u_buf (
       .clk          (clk),
       .proc_wr_en   (proc_wr_en),
       .proc_wr_addr (proc_wr_addr),
@@ -373,14 +386,14 @@ module rdn_asrc #(
       .lane0_rd_gnt (lane_rd_gnt[0]),
       .lane0_wr_req (lane_wr_req[0]),
       .lane0_wr_addr(lane_wr_addr[9:0]),
-      .lane0_wr_data(lane_wr_data[40:0]),
+      .lane0_wr_data(lane_wr_data[46:0]),
       .lane0_wr_gnt (lane_wr_gnt[0]),
       .lane1_rd_req (lane_rd_req[1]),
       .lane1_rd_addr(lane_rd_addr[19:10]),
       .lane1_rd_gnt (lane_rd_gnt[1]),
       .lane1_wr_req (lane_wr_req[1]),
       .lane1_wr_addr(lane_wr_addr[19:10]),
-      .lane1_wr_data(lane_wr_data[81:41]),
+      .lane1_wr_data(lane_wr_data[93:47]),
       .lane1_wr_gnt (lane_wr_gnt[1]),
       .rd_data      (buf_rd_data)
   );

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module rdn_asrc_buf #(
-    parameter integer ENTRY_W = 41,
+    parameter integer ENTRY_W = 47,
     parameter integer ADDR_W  = 10
 ) (
     input wire clk,

@@ -33,7 +33,7 @@ module rdn_asrc_fifo #(
     // input FIFO head of one channel, toward the event processor
     input  wire [ 3:0] in_channel,
     input  wire        in_pop,
-    output wire [32:0] in_head,
+    output wire [38:0] in_head,
     output wire [ 1:0] in_entry,
 
     // output pushes from the processor and the two lanes
@@ -51,8 +51,10 @@ module rdn_asrc_fifo #(
     output reg [CHANNELS-1:0] out_ovf,
     output reg [CHANNELS-1:0] out_pushed,
 
-    // output FIFO parity errors
+    // output FIFO errors, correctable or not
     output wire        err_valid,
+    output wire        err_corr,
+    output wire [ 6:0] err_synd,
     output wire [11:0] err_addr,
     input  wire        err_ready
 );
@@ -61,9 +63,12 @@ module rdn_asrc_fifo #(
   // Constants
   // ===========================================================================
   localparam integer DEPTH = `RDN_ASRC_FIFO;
-  localparam integer IN_W = 33;
-  localparam integer OUT_W = 25;
+  localparam integer CHECK_W = 7;
+  localparam integer WORD_W = 32;
   localparam integer SAMPLE_W = 24;
+  localparam integer IN_W = WORD_W + CHECK_W;
+  localparam integer OUT_W = SAMPLE_W + CHECK_W;
+  localparam [CHECK_W-1:0] BAD_MASK = `RDN_ASRC_BAD_MASK;
   localparam integer PER_GROUP = CHANNELS / GROUPS;
 
   // ===========================================================================
@@ -123,6 +128,32 @@ module rdn_asrc_fifo #(
   // ===========================================================================
   // Output FIFOs
   // ===========================================================================
+  // check bits of the three pushers
+  wire [CHECK_W-1:0] proc_check;
+  wire [CHECK_W-1:0] lane0_check;
+  wire [CHECK_W-1:0] lane1_check;
+
+  rdn_secded7_enc #(
+      .DATA_W(SAMPLE_W)
+  ) u_proc_enc (
+      .data (proc_push_data),
+      .check(proc_check)
+  );
+
+  rdn_secded7_enc #(
+      .DATA_W(SAMPLE_W)
+  ) u_lane0_enc (
+      .data (lane0_push_data),
+      .check(lane0_check)
+  );
+
+  rdn_secded7_enc #(
+      .DATA_W(SAMPLE_W)
+  ) u_lane1_enc (
+      .data (lane1_push_data),
+      .check(lane1_check)
+  );
+
   wire [CHANNELS*OUT_W-1:0] out_heads;
   reg  [      1:0] out_rd_reg   [0:CHANNELS-1];
   reg  [      1:0] out_wr_reg   [0:CHANNELS-1];
@@ -134,8 +165,8 @@ module rdn_asrc_fifo #(
       wire from_lane0 = lane0_push && (lane0_push_channel == channel);
       wire from_lane1 = lane1_push && (lane1_push_channel == channel);
       wire from_proc = proc_push && (proc_push_channel == channel);
-      wire [SAMPLE_W-1:0] sample = from_lane0 ? lane0_push_data :
-          from_lane1 ? lane1_push_data : proc_push_data;
+      wire [OUT_W-1:0] entry = from_lane0 ? {lane0_check, lane0_push_data} :
+          from_lane1 ? {lane1_check, lane1_push_data} : {proc_check, proc_push_data};
       wire offered = ch_active[channel] && (from_lane0 || from_lane1 || from_proc);
       wire full = out_count_reg[channel] == DEPTH[2:0];
       wire pushed = offered && !full;
@@ -165,7 +196,7 @@ module rdn_asrc_fifo #(
 
       always @(posedge clk) begin
         if (pushed) begin
-          mem[out_wr_reg[channel]] <= {^sample, sample};
+          mem[out_wr_reg[channel]] <= entry;
         end
       end
 
@@ -176,8 +207,10 @@ module rdn_asrc_fifo #(
   // ===========================================================================
   // Group endpoints
   // ===========================================================================
-  reg [3:0] err_mask_reg [0:GROUPS-1];
-  reg [7:0] err_entry_reg[0:GROUPS-1];
+  reg [ 3:0] err_mask_reg [0:GROUPS-1];
+  reg [ 3:0] err_corr_reg [0:GROUPS-1];
+  reg [ 7:0] err_entry_reg[0:GROUPS-1];
+  reg [27:0] err_synd_reg [0:GROUPS-1];
   wire [GROUPS*4-1:0] err_clear;
 
   genvar group;
@@ -196,7 +229,19 @@ module rdn_asrc_fifo #(
       wire in_take = in_ready_reg && s_in_valid[group];
       wire in_end = s_in_last[group] || (in_pos_reg == 2'd3);
 
-      assign in_push_entry[group] = {s_in_par[group], s_in_data[group*32+:32]};
+      // a word that arrives with bad parity is stored marked
+      wire [WORD_W-1:0] in_word = s_in_data[group*WORD_W+:WORD_W];
+      wire [CHECK_W-1:0] in_check;
+      wire in_marked = s_in_par[group] ^ (^in_word);
+
+      rdn_secded7_enc #(
+          .DATA_W(WORD_W)
+      ) u_in_enc (
+          .data (in_word),
+          .check(in_check)
+      );
+
+      assign in_push_entry[group] = {in_check ^ (in_marked ? BAD_MASK : {CHECK_W{1'b0}}), in_word};
       assign s_in_ready[group] = in_ready_reg;
 
       genvar slot;
@@ -244,11 +289,35 @@ module rdn_asrc_fifo #(
       wire [3:0] load_channel = FIRST[3:0] + {2'd0, load_pos};
       wire load_live = active[load_pos] && out_ready[load_pos];
       wire [OUT_W-1:0] load_entry = out_heads[load_channel*OUT_W+:OUT_W];
-      wire load_bad = load_live && (^load_entry);
+      wire [SAMPLE_W-1:0] load_sample;
+      wire [CHECK_W-1:0] load_synd;
+      wire load_single;
+      wire load_double;
+
+      rdn_secded7_dec #(
+          .DATA_W(SAMPLE_W)
+      ) u_out_dec (
+          .data          (load_entry[SAMPLE_W-1:0]),
+          .check         (load_entry[OUT_W-1:SAMPLE_W]),
+          .data_corrected(load_sample),
+          .syndrome      (load_synd),
+          .err_single    (load_single),
+          .err_double    (load_double)
+      );
+
+      wire load_bad = load_live && load_double;
+      wire load_fix = load_live && load_single;
+
+      // parity of the corrected sample, from the stored bits in parallel
+      // with the decode: a corrected data bit inverts it
+      wire load_flip = |(load_sample ^ load_entry[SAMPLE_W-1:0]);
+      wire load_par = (^load_entry[SAMPLE_W-1:0]) ^ load_flip;
 
       // the offered sample stays in its FIFO until the DMA takes it
       reg out_live_reg;
       reg out_bad_reg;
+      reg out_fix_reg;
+      reg [CHECK_W-1:0] out_synd_reg;
       reg [1:0] out_entry_reg;
 
       for (slot = 0; slot < PER_GROUP; slot = slot + 1) begin : g_pop
@@ -263,24 +332,32 @@ module rdn_asrc_fifo #(
           out_par_reg          <= 1'b0;
           out_live_reg         <= 1'b0;
           out_bad_reg          <= 1'b0;
+          out_fix_reg          <= 1'b0;
+          out_synd_reg         <= {CHECK_W{1'b0}};
           out_entry_reg        <= 2'd0;
           err_mask_reg[group]  <= 4'd0;
+          err_corr_reg[group]  <= 4'd0;
           err_entry_reg[group] <= 8'd0;
+          err_synd_reg[group]  <= 28'd0;
         end else begin
           err_mask_reg[group] <= err_mask_reg[group] & ~err_clear[group*4+:4];
-          if (out_take && out_bad_reg && active[out_pos_reg]) begin
+          if (out_take && (out_bad_reg || out_fix_reg) && active[out_pos_reg]) begin
             err_mask_reg[group][out_pos_reg] <= 1'b1;
+            err_corr_reg[group][out_pos_reg] <= !out_bad_reg;
             err_entry_reg[group][out_pos_reg*2+:2] <= out_entry_reg;
+            err_synd_reg[group][out_pos_reg*CHECK_W+:CHECK_W] <= out_synd_reg;
           end
           if (out_load) begin
             out_valid_reg <= 1'b1;
             out_pos_reg   <= load_pos;
             out_live_reg  <= load_live;
             out_bad_reg   <= load_bad;
+            out_fix_reg   <= load_fix;
+            out_synd_reg  <= load_synd;
             out_entry_reg <= out_rd_reg[load_channel];
             if (load_live && !load_bad) begin
-              out_data_reg <= load_entry[SAMPLE_W-1:0];
-              out_par_reg  <= load_entry[SAMPLE_W];
+              out_data_reg <= load_sample;
+              out_par_reg  <= load_par;
             end else begin
               out_data_reg <= {SAMPLE_W{1'b0}};
               out_par_reg  <= 1'b0;
@@ -301,7 +378,7 @@ module rdn_asrc_fifo #(
   endgenerate
 
   // ===========================================================================
-  // Output parity errors, lowest group and position first
+  // Output FIFO errors, lowest group and position first
   // ===========================================================================
   wire [GROUPS*4-1:0] err_pending;
   reg  [         3:0] err_pick;
@@ -322,8 +399,12 @@ module rdn_asrc_fifo #(
     end
   end
 
-  wire [7:0] pick_entries = err_entry_reg[err_pick[3:2]];
+  wire [ 7:0] pick_entries = err_entry_reg[err_pick[3:2]];
+  wire [ 3:0] pick_corr = err_corr_reg[err_pick[3:2]];
+  wire [27:0] pick_synd = err_synd_reg[err_pick[3:2]];
   assign err_valid = |err_pending;
+  assign err_corr  = pick_corr[err_pick[1:0]];
+  assign err_synd  = pick_synd[err_pick[1:0]*CHECK_W+:CHECK_W];
   assign err_addr  = {err_pick, 6'd0, pick_entries[err_pick[1:0]*2+:2]};
   assign err_clear = (err_valid && err_ready) ? (16'd1 << err_pick) : 16'd0;
 

@@ -25,10 +25,10 @@ module rdn_asrc_lane (
     output wire        rd_req,
     output wire [ 9:0] rd_addr,
     input  wire        rd_gnt,
-    input  wire [40:0] rd_data,
+    input  wire [46:0] rd_data,
     output wire        wr_req,
     output wire [ 9:0] wr_addr,
-    output wire [40:0] wr_data,
+    output wire [46:0] wr_data,
     input  wire        wr_gnt,
 
     // output sample
@@ -36,8 +36,10 @@ module rdn_asrc_lane (
     output reg  [ 3:0] push_channel,
     output reg  [23:0] push_data,
 
-    // parity error
+    // buffer error, correctable or not
     output wire        err_valid,
+    output wire        err_corr,
+    output wire [ 6:0] err_synd,
     output wire [11:0] err_addr,
     input  wire        err_ready,
 
@@ -52,7 +54,9 @@ module rdn_asrc_lane (
   localparam [2:0] LAST_TAP = 3'd7;
   localparam [2:0] LAST_BRANCH = 3'd5;
   localparam integer DATA_W = 40;
-  localparam integer ENTRY_W = DATA_W + 1;
+  localparam integer CHECK_W = 7;
+  localparam integer ENTRY_W = DATA_W + CHECK_W;
+  localparam [CHECK_W-1:0] BAD_MASK = `RDN_ASRC_BAD_MASK;
   localparam integer COEF_W = 28;
   localparam integer ACC_W = 72;
   localparam integer TAG_W = 6;
@@ -68,7 +72,6 @@ module rdn_asrc_lane (
 
   localparam [3:0] L_IDLE = 4'd0;
   localparam [3:0] L_LOAD = 4'd1;
-  localparam [3:0] L_CHECK = 4'd2;
   localparam [3:0] L_POWER = 4'd3;
   localparam [3:0] L_CHAIN = 4'd4;
   localparam [3:0] L_BRANCH = 4'd5;
@@ -103,7 +106,7 @@ module rdn_asrc_lane (
   // ===========================================================================
   // Working registers
   // ===========================================================================
-  reg [ENTRY_W-1:0] tap_reg  [0:TAPS-1];
+  reg [ DATA_W-1:0] tap_reg  [0:TAPS-1];
   // eight entries, so that every three-bit index stays inside
   reg [ DATA_W-1:0] value_reg[0:TAPS-1];
   reg [ WIDE_W-1:0] t_reg;
@@ -122,6 +125,12 @@ module rdn_asrc_lane (
   reg       err_pending_reg;
   reg       check_reg;
   reg [2:0] check_tap_reg;
+
+  // read word held for its decode, and the first corrected tap of the job
+  reg [ENTRY_W-1:0] read_reg;
+  reg               fix_reg;
+  reg [        2:0] fix_tap_reg;
+  reg [CHECK_W-1:0] fix_synd_reg;
 
   // chained steps: the Horner steps of the direct form and the powers of
   // the spread each take the previous result straight from the accumulator
@@ -150,12 +159,39 @@ module rdn_asrc_lane (
   wire spread_write = is_spread && in_window;
   wire emit_write = !is_spread;
 
-  wire [DATA_W-1:0] write_value = emit_write ? {DATA_W{1'b0}} : tap_reg[inner_reg][DATA_W-1:0];
-  wire write_parity = emit_write ? 1'b0 : ((^write_value) ^ bad_reg[inner_reg]);
+  wire [DATA_W-1:0] write_value = emit_write ? {DATA_W{1'b0}} : tap_reg[inner_reg];
+  wire [CHECK_W-1:0] write_check;
+  wire [CHECK_W-1:0] write_mark = (!emit_write && bad_reg[inner_reg]) ? BAD_MASK : {CHECK_W{1'b0}};
+
+  rdn_secded7_enc #(
+      .DATA_W(DATA_W)
+  ) u_enc (
+      .data (write_value),
+      .check(write_check)
+  );
 
   assign wr_req  = (state_reg == L_WRITE) && (spread_write || emit_write);
   assign wr_addr = {channel_reg, wr_entry};
-  assign wr_data = {write_parity, write_value};
+  assign wr_data = {write_check ^ write_mark, write_value};
+
+  // ===========================================================================
+  // Read decode
+  // ===========================================================================
+  wire [ DATA_W-1:0] read_value;
+  wire [CHECK_W-1:0] read_synd;
+  wire               read_single;
+  wire               read_double;
+
+  rdn_secded7_dec #(
+      .DATA_W(DATA_W)
+  ) u_dec (
+      .data          (read_reg[DATA_W-1:0]),
+      .check         (read_reg[ENTRY_W-1:DATA_W]),
+      .data_corrected(read_value),
+      .syndrome      (read_synd),
+      .err_single    (read_single),
+      .err_double    (read_double)
+  );
 
   // ===========================================================================
   // Coefficient table
@@ -226,19 +262,19 @@ module rdn_asrc_lane (
         op_b     = coef;
         if (is_direct) begin
           op_load = inner_reg == 3'd0;
-          op_a    = tap_reg[inner_reg][DATA_W-1:0];
+          op_a    = tap_reg[inner_reg];
           op_tag  = branch_last ? {DEST_V, outer_reg} : {DEST_NONE, 3'd0};
         end else begin
           op_load    = inner_reg == 3'd0;
           op_a       = value_reg[inner_reg];
-          op_preload = tap_reg[outer_reg][DATA_W-1:0];
+          op_preload = tap_reg[outer_reg];
           op_tag     = branch_last ? {DEST_X, outer_reg} : {DEST_NONE, 3'd0};
         end
       end
       L_SCALE: begin
         op_valid = 1'b1;
         op_load  = 1'b1;
-        op_a     = tap_reg[0][DATA_W-1:0];
+        op_a     = tap_reg[0];
         op_b     = {2'd0, scale_reg};
         op_tag   = {DEST_SCALE, 3'd0};
       end
@@ -304,11 +340,12 @@ module rdn_asrc_lane (
 
   wire any_bad = |bad_reg;
   wire [5:0] bad_entry = base_reg[5:0] + tap_offset + {3'd0, bad_tap};
+  wire [5:0] fix_entry = base_reg[5:0] + tap_offset + {3'd0, fix_tap_reg};
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-  integer index;
+  integer position;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -334,6 +371,10 @@ module rdn_asrc_lane (
       err_pending_reg <= 1'b0;
       check_reg       <= 1'b0;
       check_tap_reg   <= 3'd0;
+      read_reg        <= {ENTRY_W{1'b0}};
+      fix_reg         <= 1'b0;
+      fix_tap_reg     <= 3'd0;
+      fix_synd_reg    <= {CHECK_W{1'b0}};
       chain_tag_reg   <= {TAG_W{1'b0}};
       chain_first_reg <= 1'b0;
       chain_left_reg  <= 3'd0;
@@ -342,11 +383,11 @@ module rdn_asrc_lane (
       push_valid      <= 1'b0;
       push_channel    <= 4'd0;
       push_data       <= {SAMPLE_W{1'b0}};
-      for (index = 0; index < TAPS; index = index + 1) begin
-        tap_reg[index] <= {ENTRY_W{1'b0}};
+      for (position = 0; position < TAPS; position = position + 1) begin
+        tap_reg[position] <= {DATA_W{1'b0}};
       end
-      for (index = 0; index < TAPS; index = index + 1) begin
-        value_reg[index] <= {DATA_W{1'b0}};
+      for (position = 0; position < TAPS; position = position + 1) begin
+        value_reg[position] <= {DATA_W{1'b0}};
       end
     end else begin
       done       <= 1'b0;
@@ -359,18 +400,24 @@ module rdn_asrc_lane (
         default: inflight_reg <= inflight_reg;
       endcase
 
-      // buffer reads return a cycle after their grant, and their parity is
-      // checked a cycle later, before any result lands on the tap
+      // Buffer reads return a cycle after their grant and are decoded from
+      // a register a cycle later, to keep the decoder off the RAM output.
       rd_pending_reg <= rd_req && rd_gnt;
       rd_tap_reg     <= issue_reg[2:0];
       check_reg      <= rd_pending_reg;
       check_tap_reg  <= rd_tap_reg;
       if (rd_pending_reg) begin
-        tap_reg[rd_tap_reg] <= rd_data;
-        returned_reg        <= returned_reg + 4'd1;
+        read_reg <= rd_data;
       end
       if (check_reg) begin
-        bad_reg[check_tap_reg] <= ^tap_reg[check_tap_reg];
+        tap_reg[check_tap_reg] <= read_value;
+        bad_reg[check_tap_reg] <= read_double;
+        returned_reg           <= returned_reg + 4'd1;
+        if (read_single && !fix_reg) begin
+          fix_reg      <= 1'b1;
+          fix_tap_reg  <= check_tap_reg;
+          fix_synd_reg <= read_synd;
+        end
       end
       if (rd_req && rd_gnt) begin
         issue_reg <= issue_reg + 4'd1;
@@ -381,7 +428,7 @@ module rdn_asrc_lane (
         case (res_tag[TAG_W-1:3])
           DEST_V:     value_reg[res_tag[2:0]] <= acc[57:18];
           DEST_U:     value_reg[res_tag[2:0]] <= acc[63:24];
-          DEST_X:     tap_reg[res_tag[2:0]][DATA_W-1:0] <= acc[63:24];
+          DEST_X:     tap_reg[res_tag[2:0]] <= acc[63:24];
           DEST_T:     t_reg <= {{(WIDE_W - DATA_W) {acc[63]}}, acc[63:24]};
           DEST_SCALE: t_reg <= acc[71:24];
           DEST_OUT:   push_data <= acc[38:15];
@@ -403,6 +450,7 @@ module rdn_asrc_lane (
             issue_reg     <= 4'd0;
             returned_reg  <= 4'd0;
             bad_reg       <= {TAPS{1'b0}};
+            fix_reg       <= 1'b0;
             outer_reg     <= 3'd0;
             inner_reg     <= 3'd0;
             case (job_kind)
@@ -415,12 +463,8 @@ module rdn_asrc_lane (
 
         L_LOAD: begin
           if (returned_reg == load_count) begin
-            state_reg <= L_CHECK;
+            state_reg <= L_WRITE;
           end
-        end
-
-        L_CHECK: begin
-          state_reg <= L_WRITE;
         end
 
         // first power of the spread position; the others are chained
@@ -483,7 +527,8 @@ module rdn_asrc_lane (
             if (!is_spread) begin
               state_reg <= L_SCALE;
             end else if (inner_reg == 3'd7) begin
-              state_reg <= L_FINISH;
+              err_pending_reg <= fix_reg;
+              state_reg       <= L_FINISH;
             end else begin
               inner_reg <= inner_reg + 3'd1;
             end
@@ -513,7 +558,7 @@ module rdn_asrc_lane (
           if (res_valid) begin
             push_valid      <= 1'b1;
             push_channel    <= channel_reg;
-            err_pending_reg <= any_bad;
+            err_pending_reg <= any_bad || fix_reg;
             state_reg       <= L_FINISH;
           end
         end
@@ -535,7 +580,11 @@ module rdn_asrc_lane (
   end
 
   assign idle      = state_reg == L_IDLE;
+  // A spread carries its failed taps forward marked, so it logs only a
+  // corrected one. The emission or output that reads the mark logs it.
   assign err_valid = (state_reg == L_FINISH) && err_pending_reg;
-  assign err_addr  = {channel_reg, 2'd0, bad_entry};
+  assign err_corr  = is_spread || !any_bad;
+  assign err_synd  = fix_synd_reg;
+  assign err_addr  = {channel_reg, 2'd0, err_corr ? fix_entry : bad_entry};
 
 endmodule

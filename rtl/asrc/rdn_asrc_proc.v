@@ -35,13 +35,13 @@ module rdn_asrc_proc #(
     // input FIFO of the current channel
     output wire [ 3:0] in_channel,
     output reg         in_pop,
-    input  wire [32:0] in_head,
+    input  wire [38:0] in_head,
     input  wire [ 1:0] in_entry,
 
     // sample buffer writes
     output reg         wr_en,
     output reg  [ 9:0] wr_addr,
-    output reg  [40:0] wr_data,
+    output reg  [46:0] wr_data,
 
     // jobs
     output reg         job_valid,
@@ -64,8 +64,10 @@ module rdn_asrc_proc #(
     output wire [ 3:0] push_channel,
     output wire [23:0] push_data,
 
-    // input FIFO parity error
+    // input FIFO error, correctable or not
     output wire        err_valid,
+    output wire        err_corr,
+    output wire [ 6:0] err_synd,
     output wire [11:0] err_addr,
     input  wire        err_ready,
 
@@ -162,7 +164,10 @@ module rdn_asrc_proc #(
   reg [        5:0] clear_index_reg;
   reg               clear_resume_reg;
   reg               err_pending_reg;
+  reg               err_corr_reg;
+  reg [        6:0] err_synd_reg;
   reg [       11:0] err_addr_reg;
+  reg [       38:0] in_word_reg;
 
   assign in_channel     = channel_reg;
   assign job_channel    = channel_reg;
@@ -170,6 +175,8 @@ module rdn_asrc_proc #(
   assign push_data      = 24'd0;
   assign status_channel = channel_reg;
   assign err_valid      = err_pending_reg && (pstate_reg == P_STORE);
+  assign err_corr       = err_corr_reg;
+  assign err_synd       = err_synd_reg;
   assign err_addr       = err_addr_reg;
 
   // ===========================================================================
@@ -252,9 +259,40 @@ module rdn_asrc_proc #(
       .out_period_reg  (out_period)
   );
 
-  // input sample given at arrival
-  wire in_bad = given_reg && (^in_head);
-  wire [23:0] in_sample = (!given_reg || in_bad) ? 24'd0 : in_head[31:8];
+  // input sample given at arrival, decoded a cycle after its pop
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the low byte of an endpoint word carries no sample
+  wire [31:0] in_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 6:0] in_synd;
+  wire        in_single;
+  wire        in_double;
+
+  rdn_secded7_dec #(
+      .DATA_W(32)
+  ) u_in_dec (
+      .data          (in_word_reg[31:0]),
+      .check         (in_word_reg[38:32]),
+      .data_corrected(in_word),
+      .syndrome      (in_synd),
+      .err_single    (in_single),
+      .err_double    (in_double)
+  );
+
+  wire in_bad = given_reg && in_double;
+  wire in_fixed = given_reg && in_single;
+  wire [23:0] in_sample = (!given_reg || in_bad) ? 24'd0 : in_word[31:8];
+
+  // history entry of the input sample
+  wire [39:0] history_value = {{16{sample_reg[23]}}, sample_reg};
+  wire [ 6:0] history_check;
+
+  rdn_secded7_enc #(
+      .DATA_W(40)
+  ) u_history_enc (
+      .data (history_value),
+      .check(history_check)
+  );
 
   // ===========================================================================
   // Divider
@@ -397,12 +435,15 @@ module rdn_asrc_proc #(
       clear_index_reg  <= 6'd0;
       clear_resume_reg <= 1'b0;
       err_pending_reg  <= 1'b0;
+      err_corr_reg     <= 1'b0;
+      err_synd_reg     <= 7'd0;
       err_addr_reg     <= 12'd0;
+      in_word_reg      <= 39'd0;
       pop              <= {CHANNELS{1'b0}};
       in_pop           <= 1'b0;
       wr_en            <= 1'b0;
       wr_addr          <= 10'd0;
-      wr_data          <= 41'd0;
+      wr_data          <= 47'd0;
       job_valid        <= 1'b0;
       job_kind         <= `RDN_ASRC_JOB_DIRECT;
       job_base         <= 16'd0;
@@ -449,11 +490,11 @@ module rdn_asrc_proc #(
           end
         end
 
-        // 64 buffer entries to zero with good parity
+        // 64 buffer entries to zero, whose check bits are zero too
         P_CLEAR: begin
           wr_en           <= 1'b1;
           wr_addr         <= {channel_reg, clear_index_reg};
-          wr_data         <= 41'd0;
+          wr_data         <= 47'd0;
           clear_index_reg <= clear_index_reg + 6'd1;
           if (clear_index_reg == 6'd63) begin
             pstate_reg <= clear_resume_reg ? P_HISTORY : P_CLEAR_DONE;
@@ -485,19 +526,24 @@ module rdn_asrc_proc #(
             in_t1_reg   <= time_reg;
             in_cnt_reg  <= in_cnt_reg + 1'b1;
             in_pop      <= given_reg;
-            sample_reg  <= in_sample;
+            in_word_reg <= in_head;
+            err_addr_reg <= {channel_reg, 6'd0, in_entry};
             if (!given_reg) begin
               status_bits[`RDN_ASRC_EV_IN_UNF] <= 1'b1;
-            end
-            if (in_bad) begin
-              err_pending_reg <= 1'b1;
-              err_addr_reg    <= {channel_reg, 6'd0, in_entry};
             end
           end
           pstate_reg <= P_CHECK;
         end
 
         P_CHECK: begin
+          if (!output_reg) begin
+            sample_reg <= in_sample;
+            if (in_bad || in_fixed) begin
+              err_pending_reg <= 1'b1;
+              err_corr_reg    <= !in_bad;
+              err_synd_reg    <= in_synd;
+            end
+          end
           pstate_reg <= P_LOSS;
         end
 
@@ -541,7 +587,7 @@ module rdn_asrc_proc #(
           if (!form_reg || is_wait) begin
             wr_en   <= 1'b1;
             wr_addr <= {channel_reg, index_reg[5:0]};
-            wr_data <= {^sample_reg, {16{sample_reg[23]}}, sample_reg};
+            wr_data <= {history_check, history_value};
           end
           if (form_reg && is_tracking) begin
             pstate_reg <= P_DETECT;
@@ -708,7 +754,7 @@ module rdn_asrc_proc #(
           pstate_reg <= P_STORE;
         end
 
-        // write back, once the input parity error is logged
+        // write back, once the input FIFO error is logged
         P_STORE: begin
           if (store_en) begin
             err_pending_reg <= 1'b0;

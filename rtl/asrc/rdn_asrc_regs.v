@@ -55,8 +55,10 @@ module rdn_asrc_regs #(
     input wire [CHANNELS-1:0] out_pushed,
     input wire [         1:0] lane_mult,
 
-    // parity errors: input FIFO, lane 0, lane 1, output FIFO
+    // storage errors: input FIFO, lane 0, lane 1, output FIFO
     input  wire [ 3:0] par_valid,
+    input  wire [ 3:0] par_corr,
+    input  wire [27:0] par_synd,
     input  wire [47:0] par_addr,
     output wire [ 3:0] par_ready,
 
@@ -193,7 +195,7 @@ module rdn_asrc_regs #(
   end
 
   // ===========================================================================
-  // Parity error log, input FIFO first
+  // Storage error log, input FIFO first
   // ===========================================================================
   reg [1:0] par_pick;
   always @* begin
@@ -208,16 +210,24 @@ module rdn_asrc_regs #(
   wire par_any = |par_valid;
   wire [11:0] par_pick_addr = par_addr[par_pick*12+:12];
   wire [3:0] par_channel = par_pick_addr[11:8];
+  wire par_pick_corr = par_corr[par_pick];
+  wire [6:0] par_pick_synd = par_synd[par_pick*7+:7];
+  wire par_uncorr = par_any && !par_pick_corr;
   assign par_ready = par_any ? (4'd1 << par_pick) : 4'd0;
 
-  reg [7:0] par_synd;
+  reg [7:0] par_code;
   always @* begin
     case (par_pick)
-      2'd0:    par_synd = `RDN_ASRC_SYND_IN;
-      2'd3:    par_synd = `RDN_ASRC_SYND_OUT;
-      default: par_synd = `RDN_ASRC_SYND_BUF;
+      2'd0:    par_code = `RDN_ASRC_SYND_IN;
+      2'd3:    par_code = `RDN_ASRC_SYND_OUT;
+      default: par_code = `RDN_ASRC_SYND_BUF;
     endcase
   end
+
+  // a corrected error logs its syndrome, and its storage in address bits 13:12
+  wire [ 7:0] log_synd = par_pick_corr ? {1'b0, par_pick_synd} : par_code;
+  wire [31:0] log_addr = par_pick_corr ? {18'd0, par_code[1:0], par_pick_addr} :
+      {20'd0, par_pick_addr};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -227,9 +237,9 @@ module rdn_asrc_regs #(
       err_addr   <= 32'd0;
     end else begin
       err_valid  <= par_any;
-      err_uncorr <= par_any;
-      err_synd   <= par_any ? par_synd : 8'd0;
-      err_addr   <= par_any ? {20'd0, par_pick_addr} : 32'd0;
+      err_uncorr <= par_uncorr;
+      err_synd   <= par_any ? log_synd : 8'd0;
+      err_addr   <= par_any ? log_addr : 32'd0;
     end
   end
 
@@ -250,7 +260,7 @@ module rdn_asrc_regs #(
       event_set[ch][`RDN_ASRC_EV_EVT_OVF] = event_set[ch][`RDN_ASRC_EV_EVT_OVF] || evt_ovf[ch];
       event_set[ch][`RDN_ASRC_EV_OUT_OVF] = event_set[ch][`RDN_ASRC_EV_OUT_OVF] || out_ovf[ch];
       event_set[ch][`RDN_ASRC_EV_PAR_ERR] = event_set[ch][`RDN_ASRC_EV_PAR_ERR] ||
-          (par_any && (par_channel == ch[3:0]));
+          (par_uncorr && (par_channel == ch[3:0]));
       slip_add[ch] = {1'b0, event_set[ch][`RDN_ASRC_EV_IN_UNF]} +
           {1'b0, out_ovf[ch]} + {1'b0, evt_ovf[ch]};
       summary[ch] = |(events_reg[ch] & irq_en_reg[ch]);
@@ -297,7 +307,7 @@ module rdn_asrc_regs #(
       cycles_reg     <= cycles_reg + 32'd1;
       lane_busy0_reg <= lane_busy0_reg + {31'd0, lane_mult[0]};
       lane_busy1_reg <= lane_busy1_reg + {31'd0, lane_mult[1]};
-      if (par_any && (par_cnt_reg != 16'hFFFF)) begin
+      if (par_uncorr && (par_cnt_reg != 16'hFFFF)) begin
         par_cnt_reg <= par_cnt_reg + 16'd1;
       end
 

@@ -105,7 +105,7 @@
 `define RDN_ASRC_HOLD          3'd4
 
 // =============================================================================
-// Jobs and parity syndromes
+// Jobs, storage codes and the known-bad check mask
 // =============================================================================
 `define RDN_ASRC_JOB_DIRECT    2'd0
 `define RDN_ASRC_JOB_SPREAD    2'd1
@@ -114,5 +114,9 @@
 `define RDN_ASRC_SYND_BUF      8'h01
 `define RDN_ASRC_SYND_IN       8'h02
 `define RDN_ASRC_SYND_OUT      8'h03
+
+// Check bits of a known-bad entry are inverted. A single flip on top of the
+// mask still decodes as a double-bit error, which a weight-2 mask would not.
+`define RDN_ASRC_BAD_MASK      7'h7F
 
 `endif

@@ -287,9 +287,14 @@
   // Error events and interrupt
   // ===========================================================================
   always @(posedge clk) begin
-    if (rst_n && err_valid) begin
+    if (rst_n && err_valid && !err_uncorr) begin
+`ifdef ASRC_EDC
+      edc_corrected(err_synd, err_addr);
+`else
+      fail($sformatf("corrected error %02h/%08h with no flip injected", err_synd, err_addr));
+`endif
+    end else if (rst_n && err_valid) begin
       automatic int channel = int'(err_addr[11:8]);
-      if (!err_uncorr) fail("parity error logged as correctable");
       if (err_ptr[channel] >= exp_cnt[CHANNELS+channel]) begin
         fail($sformatf("channel %0d: unexpected error syndrome %02h address %08h", channel, err_synd,
                        err_addr));
@@ -483,6 +488,9 @@
         fail($sformatf("channel %0d: %0d parity errors, model %0d", c, err_ptr[c],
                        exp_cnt[CHANNELS+c]));
     end
+`ifdef ASRC_EDC
+    edc_final();
+`endif
     if (dump_fd != 0) $fclose(dump_fd);
     $display("%0d cycles, %0d errors", cycles, errors);
     if (errors == 0) $display("TEST PASSED");

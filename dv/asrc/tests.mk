@@ -5,15 +5,18 @@
 TESTS         += asrc/tb_asrc asrc/tb_asrc_ratios asrc/tb_asrc_random asrc/tb_asrc_full
 TESTS         += asrc/tb_asrc_switch asrc/tb_asrc_band asrc/tb_asrc_gen
 TESTS         += asrc/tb_asrc_smoke asrc/tb_asrc_form asrc/tb_asrc_edge asrc/tb_asrc_lock asrc/tb_asrc_evt
+TESTS         += asrc/tb_asrc_edc
 
 # testbenches run against the model, and the measurement ones
 ASRC_MODEL_TB  = tb_asrc tb_asrc_ratios tb_asrc_random tb_asrc_full tb_asrc_switch \
                  tb_asrc_band tb_asrc_gen tb_asrc_thdn tb_asrc_thdn_high tb_asrc_relock \
-                 tb_asrc_edge tb_asrc_lock tb_asrc_evt
+                 tb_asrc_edge tb_asrc_lock tb_asrc_evt tb_asrc_edc
 
+# tb_asrc_edc adds its single flips to the script of tb_asrc
 ASRC_SEED     ?= 1
 ASRC_GEN       = dv/asrc/asrc_stim.py dv/asrc/asrc_model.py scripts/asrc_coef.py
-ASRC_STIM      = $(abspath $(BUILD)/asrc_stim/$(notdir $(TB))_$(ASRC_SEED))
+ASRC_SCRIPT    = $(patsubst tb_asrc_edc,tb_asrc,$(notdir $(TB)))
+ASRC_STIM      = $(abspath $(BUILD)/asrc_stim/$(ASRC_SCRIPT)_$(ASRC_SEED))
 
 # the model writes the script and the expected results before the run
 $(BUILD)/asrc_stim/%/script.hex: $(ASRC_GEN)
@@ -22,7 +25,7 @@ $(BUILD)/asrc_stim/%/script.hex: $(ASRC_GEN)
 	  --seed $(ASRC_SEED) $(if $(ASRC_LENGTH),--length $(ASRC_LENGTH))
 
 ifneq ($(filter $(addprefix asrc/,$(ASRC_MODEL_TB)),$(TB)),)
-sim-run sim4: $(BUILD)/asrc_stim/$(notdir $(TB))_$(ASRC_SEED)/script.hex
+sim-run sim4: $(BUILD)/asrc_stim/$(ASRC_SCRIPT)_$(ASRC_SEED)/script.hex
 override PLUSARGS += +stim=$(ASRC_STIM)
 endif
 

@@ -1,0 +1,248 @@
+// =============================================================================
+// tb_asrc_edc.sv : converter single-bit storage errors corrected and logged
+// =============================================================================
+`timescale 1ps / 1ps
+`include "rdn_defs.vh"
+`define ASRC_EDC
+
+// The script of tb_asrc runs unchanged, with its double flips checked
+// against the model. Single flips are added here on channels that the script
+// leaves alone, so every sample must still equal the model, and each
+// corrected error must name a flip made here.
+module tb_asrc_edc;
+
+`include "tb_asrc_body.svh"
+
+  // ===========================================================================
+  // Code columns, as the SECDED code orders them
+  // ===========================================================================
+  localparam int STORAGE_BUF = 1;
+  localparam int STORAGE_IN = 2;
+  localparam int STORAGE_OUT = 3;
+  localparam int FLIP_GAP = 20_000;
+  localparam int FLIP_START = 200_000;
+  localparam int FLIP_TRIES = 4_000;
+
+  function automatic logic [6:0] column(int data_w, int bit_index);
+    int found = 0;
+    if (bit_index >= data_w) return 7'(1 << (bit_index - data_w));
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < 128; value++) begin
+        if ($countones(value) == weight) begin
+          if (found == bit_index) return 7'(value);
+          found++;
+        end
+      end
+    end
+    return 7'd0;
+  endfunction
+
+  // ===========================================================================
+  // Known-bad mask: one more flip never decodes as a single
+  // ===========================================================================
+  logic [39:0] mask_data;
+  logic [ 6:0] mask_check;
+  logic [ 6:0] mask_good;
+  logic [39:0] mask_fixed;
+  logic [ 6:0] mask_synd;
+  logic        mask_single;
+  logic        mask_double;
+
+  rdn_secded7_enc #(
+      .DATA_W(40)
+  ) u_mask_enc (
+      .data (mask_data),
+      .check(mask_good)
+  );
+
+  rdn_secded7_dec #(
+      .DATA_W(40)
+  ) u_mask_dec (
+      .data          (mask_data),
+      .check         (mask_check),
+      .data_corrected(mask_fixed),
+      .syndrome      (mask_synd),
+      .err_single    (mask_single),
+      .err_double    (mask_double)
+  );
+
+  int mask_checked = 0;
+
+  task automatic check_mask();
+    for (int word = 0; word < 16; word++) begin
+      automatic logic [39:0] value = {$urandom, $urandom};
+      for (int bit_index = -1; bit_index < 47; bit_index++) begin
+        automatic logic [46:0] entry;
+        mask_data = value;
+        #1;
+        entry = {mask_good ^ `RDN_ASRC_BAD_MASK, value};
+        if (bit_index >= 0) entry[bit_index] = !entry[bit_index];
+        mask_data  = entry[39:0];
+        mask_check = entry[46:40];
+        #1;
+        if (mask_single || !mask_double)
+          fail($sformatf("marked word %010h with bit %0d flipped decodes as single %0b double %0b",
+                         value, bit_index, mask_single, mask_double));
+        mask_checked++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Flips made, and corrected errors logged
+  // ===========================================================================
+  typedef struct {
+    int storage;
+    int channel;
+    int entry;
+    logic [6:0] synd;
+    bit seen;
+  } flip_t;
+
+  flip_t flips[$];
+  int flips_made[4];
+  int logged[4];
+  bit buffer_used[CHANNELS*DEPTH];
+
+  task automatic edc_corrected(logic [7:0] synd, logic [31:0] addr);
+    automatic int storage = int'(addr[13:12]);
+    automatic int channel = int'(addr[11:8]);
+    automatic int entry = (storage == STORAGE_BUF) ? int'(addr[5:0]) : int'(addr[1:0]);
+    automatic int hit = -1;
+    foreach (flips[i]) begin
+      if ((hit < 0) && (flips[i].storage == storage) && (flips[i].channel == channel) &&
+          (flips[i].entry == entry) && (flips[i].synd == synd[6:0]) &&
+          ((storage == STORAGE_BUF) || !flips[i].seen))
+        hit = i;
+    end
+    if ((synd[7] !== 1'b0) || (addr[31:14] !== 18'd0) || (addr[7:6] !== 2'd0) ||
+        ((storage != STORAGE_BUF) && (addr[5:2] !== 4'd0)))
+      fail($sformatf("corrected error %02h/%08h has a malformed log", synd, addr));
+    else if (hit < 0)
+      fail($sformatf("corrected error %02h/%08h matches no flip made", synd, addr));
+    else begin
+      flips[hit].seen = 1'b1;
+      logged[storage]++;
+    end
+  endtask
+
+  // channels that the script flips, resets or feeds with bad parity
+  function automatic bit left_alone(int channel);
+    return active[channel] && !(channel inside {0, 1, 2, 4, 8});
+  endfunction
+
+  function automatic int pick_channel();
+    for (int tries = 0; tries < 64; tries++) begin
+      automatic int channel = rnd(0, CHANNELS - 1);
+      if (left_alone(channel)) return channel;
+    end
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Flips
+  // ===========================================================================
+  task automatic flip_in(int channel, int slot, int bit_index);
+    case (channel)
+      3: dut.u_fifo.g_in[3].mem[slot][bit_index] = !dut.u_fifo.g_in[3].mem[slot][bit_index];
+      5: dut.u_fifo.g_in[5].mem[slot][bit_index] = !dut.u_fifo.g_in[5].mem[slot][bit_index];
+      6: dut.u_fifo.g_in[6].mem[slot][bit_index] = !dut.u_fifo.g_in[6].mem[slot][bit_index];
+      7: dut.u_fifo.g_in[7].mem[slot][bit_index] = !dut.u_fifo.g_in[7].mem[slot][bit_index];
+      9: dut.u_fifo.g_in[9].mem[slot][bit_index] = !dut.u_fifo.g_in[9].mem[slot][bit_index];
+      10: dut.u_fifo.g_in[10].mem[slot][bit_index] = !dut.u_fifo.g_in[10].mem[slot][bit_index];
+      11: dut.u_fifo.g_in[11].mem[slot][bit_index] = !dut.u_fifo.g_in[11].mem[slot][bit_index];
+      12: dut.u_fifo.g_in[12].mem[slot][bit_index] = !dut.u_fifo.g_in[12].mem[slot][bit_index];
+      13: dut.u_fifo.g_in[13].mem[slot][bit_index] = !dut.u_fifo.g_in[13].mem[slot][bit_index];
+      14: dut.u_fifo.g_in[14].mem[slot][bit_index] = !dut.u_fifo.g_in[14].mem[slot][bit_index];
+      15: dut.u_fifo.g_in[15].mem[slot][bit_index] = !dut.u_fifo.g_in[15].mem[slot][bit_index];
+      default: fail($sformatf("no input FIFO flip for channel %0d", channel));
+    endcase
+  endtask
+
+  task automatic flip_out(int channel, int slot, int bit_index);
+    case (channel)
+      3: dut.u_fifo.g_out[3].mem[slot][bit_index] = !dut.u_fifo.g_out[3].mem[slot][bit_index];
+      5: dut.u_fifo.g_out[5].mem[slot][bit_index] = !dut.u_fifo.g_out[5].mem[slot][bit_index];
+      6: dut.u_fifo.g_out[6].mem[slot][bit_index] = !dut.u_fifo.g_out[6].mem[slot][bit_index];
+      7: dut.u_fifo.g_out[7].mem[slot][bit_index] = !dut.u_fifo.g_out[7].mem[slot][bit_index];
+      9: dut.u_fifo.g_out[9].mem[slot][bit_index] = !dut.u_fifo.g_out[9].mem[slot][bit_index];
+      10: dut.u_fifo.g_out[10].mem[slot][bit_index] = !dut.u_fifo.g_out[10].mem[slot][bit_index];
+      11: dut.u_fifo.g_out[11].mem[slot][bit_index] = !dut.u_fifo.g_out[11].mem[slot][bit_index];
+      12: dut.u_fifo.g_out[12].mem[slot][bit_index] = !dut.u_fifo.g_out[12].mem[slot][bit_index];
+      13: dut.u_fifo.g_out[13].mem[slot][bit_index] = !dut.u_fifo.g_out[13].mem[slot][bit_index];
+      14: dut.u_fifo.g_out[14].mem[slot][bit_index] = !dut.u_fifo.g_out[14].mem[slot][bit_index];
+      15: dut.u_fifo.g_out[15].mem[slot][bit_index] = !dut.u_fifo.g_out[15].mem[slot][bit_index];
+      default: fail($sformatf("no output FIFO flip for channel %0d", channel));
+    endcase
+  endtask
+
+  // The newest FIFO entry is flipped, which is not being written, and the
+  // buffer entry is one not flipped before, so that no entry ever holds two
+  // flips. An output entry already on offer is popped unread.
+  task automatic flip_one(int storage, output bit made);
+    automatic int channel = pick_channel();
+    automatic int entry;
+    automatic int bit_index;
+    automatic int data_w;
+    made = 1'b0;
+    if (channel < 0) return;
+    case (storage)
+      STORAGE_BUF: begin
+        data_w    = 40;
+        entry     = rnd(0, DEPTH - 1);
+        bit_index = rnd(0, 46);
+        if (buffer_used[channel*DEPTH+entry]) return;
+        buffer_used[channel*DEPTH+entry] = 1'b1;
+        `ASRC_BUFFER_RAM.flip_bit(channel * DEPTH + entry, bit_index);
+      end
+      STORAGE_IN: begin
+        data_w = 32;
+        if (dut.u_fifo.in_count_reg[channel] == 3'd0) return;
+        entry = int'(dut.u_fifo.in_rd_reg[channel] + 2'(dut.u_fifo.in_count_reg[channel] - 3'd1));
+        bit_index = rnd(0, 38);
+        flip_in(channel, entry, bit_index);
+      end
+      default: begin
+        data_w = 24;
+        if (dut.u_fifo.out_count_reg[channel] == 3'd0) return;
+        entry = int'(dut.u_fifo.out_rd_reg[channel] + 2'(dut.u_fifo.out_count_reg[channel] - 3'd1));
+        bit_index = rnd(0, 30);
+        flip_out(channel, entry, bit_index);
+      end
+    endcase
+    flips.push_back('{storage, channel, entry, column(data_w, bit_index), 1'b0});
+    flips_made[storage]++;
+    made = 1'b1;
+  endtask
+
+  initial begin
+    check_mask();
+    wait (rst_n);
+    repeat (FLIP_START) @(posedge clk);
+    forever begin
+      for (int storage = STORAGE_BUF; storage <= STORAGE_OUT; storage++) begin
+        automatic bit made = 1'b0;
+        repeat (FLIP_GAP) @(posedge clk);
+        for (int tries = 0; (tries < FLIP_TRIES) && !made; tries++) begin
+          @(negedge clk);
+          flip_one(storage, made);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Summary
+  // ===========================================================================
+  task automatic edc_final();
+    automatic int unseen[4] = '{0, 0, 0, 0};
+    foreach (flips[i]) if (!flips[i].seen) unseen[flips[i].storage]++;
+    $display("known-bad mask: %0d marked words decoded as double", mask_checked);
+    for (int storage = STORAGE_BUF; storage <= STORAGE_OUT; storage++) begin
+      $display("storage %0d: %0d single flips, %0d corrected errors logged, %0d flips never read",
+               storage, flips_made[storage], logged[storage], unseen[storage]);
+      if (logged[storage] == 0) fail($sformatf("storage %0d: no corrected error logged", storage));
+    end
+  endtask
+
+endmodule

@@ -563,10 +563,12 @@ Source    Name            Syndrome                     Address
                           ``0x02`` AXI error,          channel number
                           ``0x03`` endpoint served
                           (correctable)
-13        ASRC            ``0x01`` sample buffer,      channel x 256 + entry
-                          ``0x02`` input FIFO,
-                          ``0x03`` output FIFO
-                          parity (uncorrectable)
+13        ASRC            ``0x01`` sample buffer,      channel x 256 + entry,
+                          ``0x02`` input FIFO,         plus the storage code x
+                          ``0x03`` output FIFO         4096 when correctable
+                          (uncorrectable), or the
+                          SECDED syndrome
+                          (correctable)
 14        CORE            never raised
 15        LOCK            ``0x01`` lock or pin lost    line byte address
                           (uncorrectable), ``0x02``
@@ -811,7 +813,8 @@ Offset         Name          Access  Reset        Fields
 0x028          CYCLES        WC      0x0          31:0 core cycles, wrapping
 0x02C          IRQ_SUMMARY   RO      0x0          15:0 channel has a pending event bit that
                                                   is enabled
-0x030          PAR_CNT       WC      0x0          15:0 parity errors, saturating
+0x030          PAR_CNT       WC      0x0          15:0 uncorrectable storage errors,
+                                                  saturating
 =============  ============  ======  ===========  ==============================================
 
 A write of any value to a WC register clears it. The registers of channel

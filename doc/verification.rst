@@ -392,6 +392,9 @@ Cover point                  Hit by
 ``c_err_asrc_buffer``        tb_asrc
 ``c_err_asrc_in``            tb_asrc
 ``c_err_asrc_out``           tb_asrc
+``c_err_asrc_buffer_corr``   not yet in a coverage run
+``c_err_asrc_in_corr``       not yet in a coverage run
+``c_err_asrc_out_corr``      not yet in a coverage run
 ``c_err_dma_axi``            tb_dma, tb_system_parity
 ``c_err_dma_data``           tb_dma, tb_system_faults, tb_system_parity
 ``c_err_lock_lost``          tb_l2

@@ -35,7 +35,7 @@ The unit has these parts:
   and issues interpolation jobs;
 * the job scheduler and the two MAC lanes;
 * the sample buffer, one RAM behind the RAM wrapper holding 64 entries of
-  41 bits per channel (40 data bits and even parity), used as input history
+  47 bits per channel (40 data bits and seven check bits), used as input history
   by the direct form and as partial sums by the transposed form;
 * the register window, the error source and the interrupt.
 
@@ -169,7 +169,7 @@ A disabled channel, or one in reset, processes no event. Enabling a channel,
 and leaving channel reset while enabled, clears its sample buffer entries,
 its counts ``in_cnt`` and ``out_cnt``, its FIFOs and its gain, and enters
 WAIT. Every entry into WAIT clears the channel's 64 sample buffer entries
-to zero with good parity, sets ``gain`` to zero, and forgets the events seen
+to zero with zero check bits, sets ``gain`` to zero, and forgets the events seen
 so far for period measurement. An event of a channel whose clearing has not
 finished waits for it.
 
@@ -238,8 +238,9 @@ Each channel keeps the timestamps of its last two input events (``in_t0``,
 An input event with timestamp ``t`` takes these steps in order:
 
 #. pop the sample ``x`` that the event was given from the channel's input
-   FIFO (zero, with ``IN_UNF`` set, if it was given none; zero, with a
-   parity error logged, if the popped entry fails parity);
+   FIFO (zero, with ``IN_UNF`` set, if it was given none; zero, with an
+   uncorrectable error logged, if the popped entry is uncorrectable, see
+   section `Storage protection`_);
 #. set ``k = in_cnt``, shift ``t`` into ``in_t0``/``in_t1`` and add one to
    ``in_cnt``;
 #. if the event is marked after a drop, enter WAIT at once as for lost
@@ -365,8 +366,9 @@ reads buffer entry ``(n - 3 + i) mod 64`` as ``x_i`` and uses piece
    each ``t`` a signed 40-bit value;
 #. ``y = sat24((t + 32) >>> 6)``, saturated to the signed 24-bit range.
 
-If any of the eight entries fails parity, ``y`` is zero and one parity
-error is logged, with the entry of the lowest failing tap ``i``. At a
+If any of the eight entries is uncorrectable, ``y`` is zero and one
+uncorrectable error is logged, with the entry of the lowest failing tap
+``i``. At a
 reference (input) event the direct form only writes the history.
 
 Transposed form
@@ -382,8 +384,8 @@ q[31:8]``:
    added (mod 2^40) to buffer entry ``j mod 64`` when ``(j - last_emit) mod
    2^16`` is between 1 and 63, and is discarded otherwise.
 
-An entry that failed parity when read for the addition is written back with
-its parity still wrong, so the error reaches the output.
+An entry that was uncorrectable when read for the addition is written back
+marked as known-bad, so the error reaches the output.
 
 At a reference (output) event with index ``c`` in ACQ, LOCKED, MUTE and
 HOLD, entry ``j = (c - LAG) mod 2^16`` is emitted: the channel reads entry
@@ -392,7 +394,8 @@ computes
 
 ``y = sat24((((P x (S >>> 8)) >>> 24) + 32) >>> 6)``.
 
-If ``P`` fails parity, ``y`` is zero and a parity error is logged.
+If ``P`` is uncorrectable, ``y`` is zero and an uncorrectable error is
+logged.
 
 Gain ramp
 ---------
@@ -415,35 +418,81 @@ and not in reset.
 
 * Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when the
   group has an active channel and every active channel of the group has a
-  free entry in its input FIFO. Each sample is pushed with its parity into
-  the FIFO of an active channel and is discarded for any other channel, so
-  a channel in reset accepts no sample.
+  free entry in its input FIFO. Each sample is pushed with its check bits
+  into the FIFO of an active channel, marked as known-bad if its endpoint
+  parity fails, and is discarded for any other channel, so a channel in
+  reset accepts no sample.
 * Output (DMA source ``4 + g``): a frame is offered when the group has an
   active channel and every active channel of the group has a sample in its
   output FIFO. Each active channel pops one sample. Positions of channels
-  that are not active carry zero. A popped entry that fails parity is sent
-  as zero with good parity, and a parity error is logged.
+  that are not active carry zero. A popped entry that is uncorrectable is
+  sent as zero with good parity, and an uncorrectable error is logged.
 
 A write of ``CH_CTRL`` takes effect in the cycle in which the converter
 acknowledges it. Disabling a channel or putting it in reset empties its
 FIFOs, and from that cycle the channel offers no sample: its position in
 the group's output frame carries zero with good parity, also when the
-position is already on offer, and no parity error is logged for it.
+position is already on offer, and no error is logged for it.
+
+Storage protection
+------------------
+
+Every entry of the sample buffer and of the sample FIFOs carries seven
+check bits of the Hsiao SECDED code of ``rdn_secded7_enc``, over 40 data
+bits in the sample buffer, the 32-bit endpoint word in an input FIFO and
+the 24-bit sample in an output FIFO. The check bits are written with the
+data and decoded where the entry is read. The decode results are handled
+as listed below.
+
+=========================  =============================  ================
+Decode result              Data used                      Logged as
+=========================  =============================  ================
+no error                   as stored                      nothing
+one flipped bit            corrected                      correctable
+two flipped bits, marked   zero (see below)               uncorrectable
+entry, other syndromes
+=========================  =============================  ================
+
+A known-bad value is stored marked, with its seven check bits inverted
+(XOR ``0x7F``). An input word whose endpoint parity fails is stored marked,
+and so is a partial sum that a spread read as uncorrectable. A marked entry
+decodes with syndrome ``0x7F``, which is no column of the code. One more
+flipped bit gives a syndrome of weight 2, 4 or 6, never the weight 1, 3 or
+5 of a correctable error, so a marked entry stays uncorrectable. A mask of
+weight 2 would lose the mark when one of its two bits flips, because the
+syndrome left would be that of a single check-bit error.
+
+An uncorrectable entry is contained as follows. An output job that reads
+one in the sample buffer pushes zero, and a spread writes it back marked.
+An input FIFO entry gives the input sample zero. An output FIFO entry is
+sent as zero with good parity.
+
+A corrected entry keeps its flipped bit in storage until it is written
+again. A history entry is read by up to eight output jobs, and each of them
+logs the error. A spread writes its partial sums back with new check bits,
+which removes the flip. A lane job logs one error at most: the lowest
+uncorrectable tap of an output job, or else the lowest corrected tap. A
+spread logs only a corrected tap, because an uncorrectable one is logged by
+the job that reads its mark.
 
 Errors and interrupt
 --------------------
 
-A parity error is logged on error source 13 (``ASRC``) as uncorrectable,
-with the syndrome below and the address ``channel x 256 + entry``, and sets
-``CH_STATUS.PAR_ERR``.
+Both classes are logged on error source 13 (``ASRC``). An uncorrectable
+error is logged with the storage code below as syndrome and the address
+``channel x 256 + entry``, counts in ``PAR_CNT`` and sets
+``CH_STATUS.PAR_ERR``. A corrected error is logged as correctable with the
+seven-bit code syndrome (bit 7 zero) and the address ``storage x 4096 +
+channel x 256 + entry``. It changes neither ``PAR_CNT`` nor ``PAR_ERR``.
+The entry is the buffer entry (0 to 63) or the FIFO slot (0 to 3).
 
-========  ====================================================
-Syndrome  Where
-========  ====================================================
-0x01      sample buffer entry (history or partial sum)
-0x02      input FIFO entry
-0x03      output FIFO entry
-========  ====================================================
+=======  ====================================================
+Storage  Where
+=======  ====================================================
+0x01     sample buffer entry (history or partial sum)
+0x02     input FIFO entry
+0x03     output FIFO entry
+=======  ====================================================
 
 The converter interrupt (source 20) pulses whenever a channel sets a
 ``CH_STATUS`` event bit that is enabled in its ``CH_IRQ_EN``.
@@ -532,7 +581,7 @@ Module                  Contents
 ======================  ==================================================
 ``rdn_asrc``            top: wiring of the parts below
 ``rdn_asrc_regs``       register window, channel status and counters,
-                        parity error log, interrupt
+                        storage error log, interrupt
 ``rdn_asrc_events``     cycle count, rate generators, source stage and the
                         two-entry event queue of every channel
 ``rdn_asrc_proc``       event processor: working copy of one channel,
@@ -552,7 +601,7 @@ Module                  Contents
 ``rdn_asrc_buf``        sample buffer behind ``rdn_ram_1r1w`` and its port
                         arbiter
 ``rdn_asrc_fifo``       input and output sample FIFOs, group endpoints and
-                        the output parity error queue
+                        the output FIFO error queue
 ``rdn_asrc_add``        parallel-prefix adder used on every wide sum
 ======================  ==================================================
 
@@ -679,20 +728,28 @@ transposed output      about   1 read, zero write, scale, rounding, gain,
 RAM use
 ~~~~~~~
 
-The sample buffer is one ``rdn_ram_1r1w`` of 1,024 words of 41 bits, the
+The sample buffer is one ``rdn_ram_1r1w`` of 1,024 words of 47 bits, the
 64 entries of channel ``c`` at addresses ``64c`` to ``64c + 63``. The
-wrapper maps it onto eight register-file macros of 128 words by 64 bits.
+wrapper maps it onto eight register-file macros of 128 words by 64 bits, as
+it did for 41 bits. The 32 by 46 macro cannot hold a 47-bit word in one
+tile, and it was not the wrapper's choice at 41 bits either.
 The read port serves the two lanes, lane 0 first. The write port serves
 the processor first (history writes and clearing, never refused), then
 lane 0, then lane 1. A lane waits for its grant. The read data is taken
-into the lane's tap registers in the cycle after the grant, and the parity
-of every tap is checked one cycle later. Reads and writes of one address in
+into a read register in the cycle after the grant, and decoded from that
+register into the lane's tap registers one cycle later, so the decoder adds
+no logic after the RAM output. A direct-form job therefore takes one cycle
+more than with parity, and its multiplications are unchanged. Reads and writes of one address in
 one cycle cannot occur, because a channel's entries are used by one agent
 at a time.
 
 The sample FIFOs are flip-flops, four entries per channel and direction.
-An input entry holds the 32-bit endpoint word and its parity, and an output
-entry the 24-bit sample and its parity. An output group offers the head of
+An input entry holds the 32-bit endpoint word and its check bits, and an
+output entry the 24-bit sample and its check bits. The processor takes the
+popped input entry into a register and decodes it in the following step.
+An output entry is decoded as it is loaded into the group's offer register,
+and the parity sent with it is the parity of the stored data bits, inverted
+when a data bit was corrected. An output group offers the head of
 each channel's FIFO from a register and pops it when the DMA takes the
 sample. The offered word is masked with the channel's activity, so a
 channel put in reset sends zero from the acknowledge cycle.
@@ -702,10 +759,10 @@ Choices left open by the arithmetic
 
 The RTL makes the choices below where the normative sections leave room.
 
-* An output parity error is logged when the DMA takes the sample. The
-  errors of one group wait in a four-bit mask, and a new frame of that
-  group is offered once the mask is empty.
-* Parity errors that meet in one cycle are logged one per cycle, the input
+* An output FIFO error of either class is logged when the DMA takes the
+  sample. The errors of one group wait in a four-bit mask, and a new frame
+  of that group is offered once the mask is empty.
+* Errors that meet in one cycle are logged one per cycle, the input
   FIFO first, then lane 0, lane 1 and the output groups. A source whose
   error waits holds its work.
 * ``CH_SAMPLES`` counts the samples that entered the output FIFO, not the

@@ -108,24 +108,33 @@ bind rdn_dma rdn_cover_err_dma u_cover_err (
 );
 
 module rdn_cover_err_asrc (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       err_valid,
-    input logic [7:0] err_synd
+    input logic        clk,
+    input logic        rst_n,
+    input logic        err_valid,
+    input logic        err_uncorr,
+    input logic [ 7:0] err_synd,
+    input logic [31:0] err_addr
 );
 
   default clocking @(posedge clk); endclocking
   default disable iff (!rst_n);
 
-  c_err_asrc_buffer : cover property (err_valid && err_synd == 8'h01);
-  c_err_asrc_in     : cover property (err_valid && err_synd == 8'h02);
-  c_err_asrc_out    : cover property (err_valid && err_synd == 8'h03);
+  c_err_asrc_buffer : cover property (err_valid && err_uncorr && err_synd == 8'h01);
+  c_err_asrc_in     : cover property (err_valid && err_uncorr && err_synd == 8'h02);
+  c_err_asrc_out    : cover property (err_valid && err_uncorr && err_synd == 8'h03);
+
+  // corrected errors name their storage in address bits 13:12
+  c_err_asrc_buffer_corr : cover property (err_valid && !err_uncorr && err_addr[13:12] == 2'd1);
+  c_err_asrc_in_corr     : cover property (err_valid && !err_uncorr && err_addr[13:12] == 2'd2);
+  c_err_asrc_out_corr    : cover property (err_valid && !err_uncorr && err_addr[13:12] == 2'd3);
 
 endmodule
 
 bind rdn_asrc rdn_cover_err_asrc u_cover_err (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .err_valid(err_valid),
-    .err_synd (err_synd)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .err_valid (err_valid),
+    .err_uncorr(err_uncorr),
+    .err_synd  (err_synd),
+    .err_addr  (err_addr)
 );

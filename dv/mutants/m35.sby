@@ -21,7 +21,7 @@ smtbmc
 [script]
 read_verilog -I. rdn_asrc_lane_gold.v
 rename rdn_asrc_lane rdn_asrc_lane_gold
-read_verilog -I. rdn_asrc_lane.v rdn_asrc_mac.v rdn_asrc_coef.v rdn_asrc_add.v
+read_verilog -I. rdn_asrc_lane.v rdn_asrc_mac.v rdn_asrc_coef.v rdn_asrc_add.v rdn_secded7_enc.v rdn_secded7_dec.v
 proc
 expose rdn_asrc_lane_gold/state_reg rdn_asrc_lane_gold/bad_reg
 expose rdn_asrc_lane/state_reg rdn_asrc_lane/bad_reg
@@ -46,5 +46,7 @@ rdn_asrc_lane.v rtl/asrc/rdn_asrc_lane.v
 rdn_asrc_mac.v rtl/asrc/rdn_asrc_mac.v
 rdn_asrc_coef.v rtl/asrc/rdn_asrc_coef.v
 rdn_asrc_add.v rtl/asrc/rdn_asrc_add.v
+rdn_secded7_enc.v rtl/common/rdn_secded7_enc.v
+rdn_secded7_dec.v rtl/common/rdn_secded7_dec.v
 m35_wrap.v dv/mutants/m35_wrap.v
 m35_unmatched.txt dv/mutants/m35_unmatched.txt

@@ -1,8 +1,8 @@
 // =============================================================================
 // m35_wrap.v : converter MAC lanes with gated buses for fault m35
 // =============================================================================
-// Each wrapper gates the write data with wr_req and the error address with
-// err_valid, and gives the lane's tap parity flags only outside L_IDLE (code
+// Each wrapper gates the write data with wr_req and the error class,
+// syndrome and address with err_valid, and gives the lane's tap parity flags only outside L_IDLE (code
 // zero), where the lane reads them.
 
 module m35_gold_wrap (
@@ -23,27 +23,33 @@ module m35_gold_wrap (
     output wire        rd_req,
     output wire [ 9:0] rd_addr,
     input  wire        rd_gnt,
-    input  wire [40:0] rd_data,
+    input  wire [46:0] rd_data,
     output wire        wr_req,
     output wire [ 9:0] wr_addr,
-    output wire [40:0] wr_data_gated,
+    output wire [46:0] wr_data_gated,
     input  wire        wr_gnt,
     output wire        push_valid,
     output wire [ 3:0] push_channel,
     output wire [23:0] push_data,
     output wire        err_valid,
+    output wire        err_corr_gated,
+    output wire [ 6:0] err_synd_gated,
     output wire [11:0] err_addr_gated,
     input  wire        err_ready,
     output wire        mult,
     output wire [ 7:0] bad_view
 );
 
-  wire [40:0] raw_wr_data;
+  wire [46:0] raw_wr_data;
+  wire        raw_err_corr;
+  wire [ 6:0] raw_err_synd;
   wire [11:0] raw_err_addr;
   wire [ 3:0] raw_state;
   wire [ 7:0] raw_bad;
 
-  assign wr_data_gated  = wr_req ? raw_wr_data : 41'd0;
+  assign wr_data_gated  = wr_req ? raw_wr_data : 47'd0;
+  assign err_corr_gated = err_valid && raw_err_corr;
+  assign err_synd_gated = err_valid ? raw_err_synd : 7'd0;
   assign err_addr_gated = err_valid ? raw_err_addr : 12'd0;
   assign bad_view       = (raw_state == 4'd0) ? 8'd0 : raw_bad;
 
@@ -74,6 +80,8 @@ module m35_gold_wrap (
       .push_channel (push_channel),
       .push_data    (push_data),
       .err_valid    (err_valid),
+      .err_corr     (raw_err_corr),
+      .err_synd     (raw_err_synd),
       .err_addr     (raw_err_addr),
       .err_ready    (err_ready),
       .mult         (mult),
@@ -101,27 +109,33 @@ module m35_gate_wrap (
     output wire        rd_req,
     output wire [ 9:0] rd_addr,
     input  wire        rd_gnt,
-    input  wire [40:0] rd_data,
+    input  wire [46:0] rd_data,
     output wire        wr_req,
     output wire [ 9:0] wr_addr,
-    output wire [40:0] wr_data_gated,
+    output wire [46:0] wr_data_gated,
     input  wire        wr_gnt,
     output wire        push_valid,
     output wire [ 3:0] push_channel,
     output wire [23:0] push_data,
     output wire        err_valid,
+    output wire        err_corr_gated,
+    output wire [ 6:0] err_synd_gated,
     output wire [11:0] err_addr_gated,
     input  wire        err_ready,
     output wire        mult,
     output wire [ 7:0] bad_view
 );
 
-  wire [40:0] raw_wr_data;
+  wire [46:0] raw_wr_data;
+  wire        raw_err_corr;
+  wire [ 6:0] raw_err_synd;
   wire [11:0] raw_err_addr;
   wire [ 3:0] raw_state;
   wire [ 7:0] raw_bad;
 
-  assign wr_data_gated  = wr_req ? raw_wr_data : 41'd0;
+  assign wr_data_gated  = wr_req ? raw_wr_data : 47'd0;
+  assign err_corr_gated = err_valid && raw_err_corr;
+  assign err_synd_gated = err_valid ? raw_err_synd : 7'd0;
   assign err_addr_gated = err_valid ? raw_err_addr : 12'd0;
   assign bad_view       = (raw_state == 4'd0) ? 8'd0 : raw_bad;
 
@@ -152,6 +166,8 @@ module m35_gate_wrap (
       .push_channel (push_channel),
       .push_data    (push_data),
       .err_valid    (err_valid),
+      .err_corr     (raw_err_corr),
+      .err_synd     (raw_err_synd),
       .err_addr     (raw_err_addr),
       .err_ready    (err_ready),
       .mult         (mult),

@@ -8,7 +8,8 @@
 // The script of tb_asrc runs unchanged, with its double flips checked
 // against the model. Single flips are added here on channels that the script
 // leaves alone, so every sample must still equal the model, and each
-// corrected error must name a flip made here.
+// corrected error must name a flip made here. The script's bad input word
+// is turned into two flips in its FIFO entry.
 module tb_asrc_edc;
 
 `include "tb_asrc_body.svh"
@@ -232,12 +233,46 @@ module tb_asrc_edc;
   end
 
   // ===========================================================================
+  // Two flips in one input FIFO entry
+  // ===========================================================================
+  // The script feeds channel 1 one word with bad endpoint parity, which is
+  // stored marked. Here that entry is rewritten as the word's own code with
+  // two flipped bits, an error that the model handles exactly as the mark.
+  function automatic logic [6:0] check_of(logic [31:0] data);
+    logic [6:0] check = 7'd0;
+    for (int bit_index = 0; bit_index < 32; bit_index++)
+      if (data[bit_index]) check ^= column(32, bit_index);
+    return check;
+  endfunction
+
+  int in_doubles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        automatic logic [38:0] entry = dut.u_fifo.g_in[1].mem[slot];
+        if ((check_of(entry[31:0]) ^ entry[38:32]) == `RDN_ASRC_BAD_MASK) begin
+          automatic int first = rnd(0, 38);
+          automatic int second = (first + rnd(1, 38)) % 39;
+          entry[38:32] = check_of(entry[31:0]);
+          entry[first] = !entry[first];
+          entry[second] = !entry[second];
+          dut.u_fifo.g_in[1].mem[slot] = entry;
+          in_doubles++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Summary
   // ===========================================================================
   task automatic edc_final();
     automatic int unseen[4] = '{0, 0, 0, 0};
     foreach (flips[i]) if (!flips[i].seen) unseen[flips[i].storage]++;
     $display("known-bad mask: %0d marked words decoded as double", mask_checked);
+    $display("input FIFO: %0d marked entries rewritten with two flips", in_doubles);
+    if (in_doubles == 0) fail("no input FIFO entry with two flips");
     for (int storage = STORAGE_BUF; storage <= STORAGE_OUT; storage++) begin
       $display("storage %0d: %0d single flips, %0d corrected errors logged, %0d flips never read",
                storage, flips_made[storage], logged[storage], unseen[storage]);

@@ -716,7 +716,7 @@ The cycle counts of the jobs are listed below.
 Job                    Cycles  Sequence
 =====================  ======  ==========================================
 direct output          about   8 tap reads streamed under 48 branch
-                       88      products, 5 chained Horner steps, rounding,
+                       89      products, 5 chained Horner steps, rounding,
                                gain, push
 transposed input       about   5 chained powers with the 8 tap reads
                        90      under them, 48 branch products, up to 8
@@ -786,7 +786,18 @@ that run the converter met the 2,778 ps period at the slow corner with no
 failing endpoint, and its worst path ran from the processor's event kind
 register through the 32-bit gap subtraction of the loss check, with a
 logic depth of 43 and a slack of +124.5 ps. The design as it stands has not
-been synthesized.
+been synthesized as a whole.
+
+With the check bits in place, the lane and the FIFO unit were synthesized
+alone at the slow corner by ``make pnr UNIT=<unit> PNR_STEPS=synth``, beside
+the same units of the design with parity. The lane has a worst slack of
++432 ps against +380 ps with parity, on the same path from the job base to
+the buffer write request, because its decoder works from a register. The
+FIFO unit misses the period by 358 ps against 429 ps with parity, on the
+same combinational path from the input channel select to the input head,
+which crosses the unit's boundary and is timed with half the period. The
+processor unit could not be synthesized alone, because its state records
+exceed the synthesis memory limit.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -806,7 +817,7 @@ Figure                                          Value         Measured by
 ==============================================  ============  =====================================
 MAC lane load, 16 channels at 96 kHz            11.52 %       ``make sim TB=asrc/tb_asrc_smoke``
 (both lanes, of two lanes)
-Latency, output event to sample pushed,         886 cycles    ``make sim TB=asrc/tb_asrc_smoke``
+Latency, output event to sample pushed,         894 cycles    ``make sim4 TB=asrc/tb_asrc_smoke``
 16 channels with simultaneous events
 Relock after a source-rate change (input        195 output    ``make sim TB=asrc/tb_asrc_smoke``
 period 1,100 to 1,320 cycles, output period     samples

@@ -308,8 +308,8 @@ module rdn_asrc_fifo #(
       wire load_bad = load_live && load_double;
       wire load_fix = load_live && load_single;
 
-      // parity of the corrected sample, from the stored bits in parallel
-      // with the decode: a corrected data bit inverts it
+      // The parity of the corrected sample is taken from the stored bits in
+      // parallel with the decode, and inverted when a data bit is corrected.
       wire load_flip = |(load_sample ^ load_entry[SAMPLE_W-1:0]);
       wire load_par = (^load_entry[SAMPLE_W-1:0]) ^ load_flip;
 

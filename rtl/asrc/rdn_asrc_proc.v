@@ -527,7 +527,6 @@ module rdn_asrc_proc #(
             in_cnt_reg  <= in_cnt_reg + 1'b1;
             in_pop      <= given_reg;
             in_word_reg <= in_head;
-            err_addr_reg <= {channel_reg, 6'd0, in_entry};
             if (!given_reg) begin
               status_bits[`RDN_ASRC_EV_IN_UNF] <= 1'b1;
             end
@@ -538,10 +537,13 @@ module rdn_asrc_proc #(
         P_CHECK: begin
           if (!output_reg) begin
             sample_reg <= in_sample;
+            // the pop lands at the end of this step, so in_entry still
+            // names the popped entry
             if (in_bad || in_fixed) begin
               err_pending_reg <= 1'b1;
               err_corr_reg    <= !in_bad;
               err_synd_reg    <= in_synd;
+              err_addr_reg    <= {channel_reg, 6'd0, in_entry};
             end
           end
           pstate_reg <= P_LOSS;

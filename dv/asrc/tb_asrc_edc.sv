@@ -143,48 +143,69 @@ module tb_asrc_edc;
   // ===========================================================================
   // Flips
   // ===========================================================================
-  task automatic flip_in(int channel, int slot, int bit_index);
-    case (channel)
-      3: dut.u_fifo.g_in[3].mem[slot][bit_index] = !dut.u_fifo.g_in[3].mem[slot][bit_index];
-      5: dut.u_fifo.g_in[5].mem[slot][bit_index] = !dut.u_fifo.g_in[5].mem[slot][bit_index];
-      6: dut.u_fifo.g_in[6].mem[slot][bit_index] = !dut.u_fifo.g_in[6].mem[slot][bit_index];
-      7: dut.u_fifo.g_in[7].mem[slot][bit_index] = !dut.u_fifo.g_in[7].mem[slot][bit_index];
-      9: dut.u_fifo.g_in[9].mem[slot][bit_index] = !dut.u_fifo.g_in[9].mem[slot][bit_index];
-      10: dut.u_fifo.g_in[10].mem[slot][bit_index] = !dut.u_fifo.g_in[10].mem[slot][bit_index];
-      11: dut.u_fifo.g_in[11].mem[slot][bit_index] = !dut.u_fifo.g_in[11].mem[slot][bit_index];
-      12: dut.u_fifo.g_in[12].mem[slot][bit_index] = !dut.u_fifo.g_in[12].mem[slot][bit_index];
-      13: dut.u_fifo.g_in[13].mem[slot][bit_index] = !dut.u_fifo.g_in[13].mem[slot][bit_index];
-      14: dut.u_fifo.g_in[14].mem[slot][bit_index] = !dut.u_fifo.g_in[14].mem[slot][bit_index];
-      15: dut.u_fifo.g_in[15].mem[slot][bit_index] = !dut.u_fifo.g_in[15].mem[slot][bit_index];
-      default: fail($sformatf("no input FIFO flip for channel %0d", channel));
-    endcase
+  // Entries of the FIFOs, read or written by channel and slot
+`define EDC_ARM(fifo, c) \
+  if (store) dut.u_fifo.fifo[c].mem[slot] = value; \
+  else value = dut.u_fifo.fifo[c].mem[slot];
+
+  task automatic fifo_entry(int storage, int channel, int slot, bit store, inout logic [38:0] value);
+    if (storage == STORAGE_IN)
+      case (channel)
+        3: `EDC_ARM(g_in, 3)
+        5: `EDC_ARM(g_in, 5)
+        6: `EDC_ARM(g_in, 6)
+        7: `EDC_ARM(g_in, 7)
+        9: `EDC_ARM(g_in, 9)
+        10: `EDC_ARM(g_in, 10)
+        11: `EDC_ARM(g_in, 11)
+        12: `EDC_ARM(g_in, 12)
+        13: `EDC_ARM(g_in, 13)
+        14: `EDC_ARM(g_in, 14)
+        15: `EDC_ARM(g_in, 15)
+        default: fail($sformatf("no input FIFO entry for channel %0d", channel));
+      endcase
+    else
+      case (channel)
+        3: `EDC_ARM(g_out, 3)
+        5: `EDC_ARM(g_out, 5)
+        6: `EDC_ARM(g_out, 6)
+        7: `EDC_ARM(g_out, 7)
+        9: `EDC_ARM(g_out, 9)
+        10: `EDC_ARM(g_out, 10)
+        11: `EDC_ARM(g_out, 11)
+        12: `EDC_ARM(g_out, 12)
+        13: `EDC_ARM(g_out, 13)
+        14: `EDC_ARM(g_out, 14)
+        15: `EDC_ARM(g_out, 15)
+        default: fail($sformatf("no output FIFO entry for channel %0d", channel));
+      endcase
   endtask
 
-  task automatic flip_out(int channel, int slot, int bit_index);
-    case (channel)
-      3: dut.u_fifo.g_out[3].mem[slot][bit_index] = !dut.u_fifo.g_out[3].mem[slot][bit_index];
-      5: dut.u_fifo.g_out[5].mem[slot][bit_index] = !dut.u_fifo.g_out[5].mem[slot][bit_index];
-      6: dut.u_fifo.g_out[6].mem[slot][bit_index] = !dut.u_fifo.g_out[6].mem[slot][bit_index];
-      7: dut.u_fifo.g_out[7].mem[slot][bit_index] = !dut.u_fifo.g_out[7].mem[slot][bit_index];
-      9: dut.u_fifo.g_out[9].mem[slot][bit_index] = !dut.u_fifo.g_out[9].mem[slot][bit_index];
-      10: dut.u_fifo.g_out[10].mem[slot][bit_index] = !dut.u_fifo.g_out[10].mem[slot][bit_index];
-      11: dut.u_fifo.g_out[11].mem[slot][bit_index] = !dut.u_fifo.g_out[11].mem[slot][bit_index];
-      12: dut.u_fifo.g_out[12].mem[slot][bit_index] = !dut.u_fifo.g_out[12].mem[slot][bit_index];
-      13: dut.u_fifo.g_out[13].mem[slot][bit_index] = !dut.u_fifo.g_out[13].mem[slot][bit_index];
-      14: dut.u_fifo.g_out[14].mem[slot][bit_index] = !dut.u_fifo.g_out[14].mem[slot][bit_index];
-      15: dut.u_fifo.g_out[15].mem[slot][bit_index] = !dut.u_fifo.g_out[15].mem[slot][bit_index];
-      default: fail($sformatf("no output FIFO flip for channel %0d", channel));
-    endcase
+  // A FIFO entry that still holds the last flip made in it, because it was
+  // neither read nor written since, is not flipped again.
+  logic [38:0] fifo_last[4][CHANNELS][4];
+
+  task automatic flip_fifo(int storage, int channel, int slot, int bit_index, output bit made);
+    logic [38:0] value;
+    fifo_entry(storage, channel, slot, 1'b0, value);
+    made = 1'b0;
+    if (value === fifo_last[storage][channel][slot]) return;
+    value[bit_index] = !value[bit_index];
+    fifo_entry(storage, channel, slot, 1'b1, value);
+    fifo_last[storage][channel][slot] = value;
+    made = 1'b1;
   endtask
 
   // The newest FIFO entry is flipped, which is not being written, and the
   // buffer entry is one not flipped before, so that no entry ever holds two
-  // flips. An output entry already on offer is popped unread.
+  // flips. An output entry already on offer is popped unread, and its flip
+  // stays in storage until the slot is written again.
   task automatic flip_one(int storage, output bit made);
     automatic int channel = pick_channel();
     automatic int entry;
     automatic int bit_index;
     automatic int data_w;
+    automatic logic [1:0] slot;
     made = 1'b0;
     if (channel < 0) return;
     case (storage)
@@ -199,16 +220,20 @@ module tb_asrc_edc;
       STORAGE_IN: begin
         data_w = 32;
         if (dut.u_fifo.in_count_reg[channel] == 3'd0) return;
-        entry = int'(dut.u_fifo.in_rd_reg[channel] + 2'(dut.u_fifo.in_count_reg[channel] - 3'd1));
+        slot = dut.u_fifo.in_rd_reg[channel] + 2'(dut.u_fifo.in_count_reg[channel] - 3'd1);
+        entry = int'(slot);
         bit_index = rnd(0, 38);
-        flip_in(channel, entry, bit_index);
+        flip_fifo(storage, channel, entry, bit_index, made);
+        if (!made) return;
       end
       default: begin
         data_w = 24;
         if (dut.u_fifo.out_count_reg[channel] == 3'd0) return;
-        entry = int'(dut.u_fifo.out_rd_reg[channel] + 2'(dut.u_fifo.out_count_reg[channel] - 3'd1));
+        slot = dut.u_fifo.out_rd_reg[channel] + 2'(dut.u_fifo.out_count_reg[channel] - 3'd1);
+        entry = int'(slot);
         bit_index = rnd(0, 30);
-        flip_out(channel, entry, bit_index);
+        flip_fifo(storage, channel, entry, bit_index, made);
+        if (!made) return;
       end
     endcase
     flips.push_back('{storage, channel, entry, column(data_w, bit_index), 1'b0});

@@ -1604,10 +1604,10 @@ reading wherever a test reached it.
   and may choose the form at its end.
 * In the transposed form, an input whose loop update leaves the channel in
   WAIT is not spread.
-* A partial sum that fails parity when it is read for an addition is not
-  logged there; its error is logged when it is emitted.
-* The entry of a FIFO parity error is the FIFO slot, counted from zero at
-  the last emptying.
+* A partial sum that is uncorrectable when it is read for an addition is
+  not logged there. Its error is logged when it is emitted.
+* The entry of a FIFO error is the FIFO slot, counted from zero at the last
+  emptying.
 * ``CH_SAMPLES`` counts the samples that entered the output FIFO.
 * The event bits of ``CH_STATUS`` survive a channel reset.
 * A marked output event (the first event queued after a drop) enters WAIT
@@ -1633,10 +1633,12 @@ the one payload that the DMA shares between its sinks. A group's feed is
 paused around every write that changes a channel's activity, and all
 channels of a group share their event sources, so the four FIFOs of a group
 fill and empty together. Output frames are taken with random ready.
-Positions of inactive channels must carry zero. Parity faults are made by
-sending an input sample with wrong parity, by flipping a bit of a sample
-buffer word through the RAM wrapper's ``flip_bit`` task and by flipping a
-bit of an output FIFO entry. Interrupt pulses are counted between checks
+Positions of inactive channels must carry zero. Uncorrectable faults are
+made by sending an input sample with wrong parity, by flipping two bits of
+a sample buffer word through the RAM wrapper's ``flip_bit`` task and by
+flipping two bits of an output FIFO entry. The model treats all of them as
+a parity error and holds no single-bit errors, which only ``tb_asrc_edc``
+makes. Interrupt pulses are counted between checks
 and must lie between one and the number of enabled event bits the model
 set, or be absent when it set none.
 
@@ -1701,7 +1703,20 @@ Test                  What it shows
                       and one at 9,100 cycles in the transposed form, each
                       drifting through a ratio of one, keep their form
 ``tb_asrc_smoke``     smoke test kept with the design
+``tb_asrc_edc``       the script of ``tb_asrc``, with single flips added in
+                      the sample buffer and both FIFOs of channels that the
+                      script leaves alone, every sample equal to the model,
+                      and every corrected error matched to a flip by
+                      storage, channel, entry and syndrome; the bad input
+                      word of the script turned into two flips in its FIFO
+                      entry; every single flip of 16 marked 40-bit words
+                      decoded as uncorrectable
 ====================  =========================================================
+
+``tb_asrc_edc`` flips one bit every 20,000 cycles, in the three storages in
+turn, and never a second bit in an entry that still holds one. A flip that
+is overwritten or popped from an entry already on offer is never read, and
+the test reports how many. It fails when a storage logs no corrected error.
 
 In ``tb_asrc_evt`` the processor may have taken the first event of the
 burst before the second pair arrives, in which case the channel keeps the

@@ -989,6 +989,107 @@ def scenario_relock(stim, length):
     stim.end()
 
 
+def first_state(stim, channel, state, after=0):
+    """Output events of a channel at its first entry into a state after
+    the given count, or None."""
+    for outs, _ins, name in stim.unit.channels[channel].history:
+        if name == state and outs > after:
+            return outs
+    return None
+
+
+def scenario_loss(stim, length):
+    """Channels that lose their input events or unlock in each form, all
+    converted to 48 kHz on port 1. Group 0 runs from 96 kHz on port 0 in
+    the transposed form until port 0 steps to 52 kHz, unlocks, and
+    reacquires in the direct form. Group 1 locks from 96 kHz on port 2 in
+    the transposed form, and port 2 stops for a while, so the group holds
+    and acquires again. Group 3 is enabled just before port 2 stops and
+    loses its input in ACQ. Group 2 locks from 44.1 kHz on port 3, port 3
+    steps to 47 kHz, and its events stop during the mute ramp."""
+    stim.write(RAMP_CFG, 1024)
+    p48 = 7500.0
+    p96 = CLOCK / 96000.0
+    p44 = CLOCK / 44100.0
+    p47 = CLOCK / 47000.0
+    p52 = CLOCK / 52000.0
+    t1 = stamps(500, [p48] * length)
+    end = t1[-1]
+
+    def at_output(n):
+        return t1[0] + n * p48
+
+    def span(start, stop, period, phase=0.0):
+        times = []
+        time = start + phase
+        while time < stop:
+            times.append(int(round(time)))
+            time += period
+        return times
+
+    step0 = length * 2 // 7
+    t0 = span(1000, at_output(step0), p96)
+    t0 += span(t0[-1] + p52, end, p52)
+    stop2, resume2 = length * 2 // 7, length // 2
+    t2 = span(2900, at_output(stop2), p96) + span(at_output(resume2), end, p96, 700)
+    step3 = length * 5 // 14
+    t3_locked = span(4100, at_output(step3), p44)
+    t3_step = span(t3_locked[-1] + p47, end, p47)
+
+    # the instant group 2 mutes after its step, from the model alone
+    probe = am.Unit()
+    probe.write(RAMP_CFG, 1024)
+    probe.channels[8].write_ctrl(ctrl(True, False, 3, 1))
+    mute_at = None
+    for time, port, stamp in sorted(port_events(1, t1) + port_events(3, t3_locked + t3_step),
+                                    key=lambda e: (e[0], e[1])):
+        probe.port_events({port: stamp})
+        if probe.channels[8].state == am.MUTE:
+            mute_at = time
+            break
+    expect(mute_at is not None, "group 2 does not mute after its step")
+    resume3 = length * 9 // 14
+    t3 = t3_locked + [t for t in t3_step if t <= mute_at + 2 * p48]
+    t3 += span(at_output(resume3), end, p44, 300)
+
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 96000))
+    setup_group(stim, 1, 2, 1, mixed_feeds(stim, len(t2) + 8, 96000))
+    setup_group(stim, 2, 3, 1, mixed_feeds(stim, len(t3) + 8, 44100))
+    stim.wait(200)
+    ordered = sorted(port_events(0, t0) + port_events(1, t1) + port_events(2, t2) + port_events(3, t3),
+                     key=lambda e: (e[0], e[1]))
+    late = next(i for i, e in enumerate(ordered) if e[0] >= at_output(stop2 - 6))
+
+    def enable_late(s):
+        s.wait(SETTLE)
+        setup_group(s, 3, 2, 1, mixed_feeds(s, len(t2) + 8, 96000))
+
+    stim.run_events(ordered, hooks={late: enable_late})
+    stim.check_all()
+    stim.end()
+
+    # group 0: unlocks in the transposed form, reacquires in the direct form
+    ch = stim.unit.channels[0]
+    expect(states_of(stim, 0) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"] and ch.form == 0,
+           "group 0 did not move from the transposed to the direct form")
+    expect(first_state(stim, 0, "MUTE") > step0, "group 0 muted before its step")
+    # group 1: holds in the transposed form and locks again in it
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED", "HOLD", "WAIT", "ACQ", "LOCKED"]
+           and stim.unit.channels[4].form == 1, "group 1 did not hold and relock transposed")
+    # group 3: loses its input in ACQ, which enters WAIT at once
+    history = stim.unit.channels[12].history
+    expect([h[2] for h in history] == ["ACQ", "WAIT", "ACQ", "LOCKED"]
+           and stim.unit.channels[12].form == 1, "group 3 did not lose its input in ACQ")
+    # group 2: mutes in the direct form and holds during the ramp
+    states = states_of(stim, 8)
+    expect(states[:5] == ["ACQ", "LOCKED", "MUTE", "HOLD", "WAIT"] and states[-1] == "LOCKED",
+           "group 2 did not hold during its mute ramp")
+    for channel in (4, 8, 12):
+        expect(stim.unit.channels[channel].status & am.LOSS_BIT, "channel %d set no LOSS" % channel)
+    stim.notes.append("histories: " + "; ".join("%d %s" % (c, stim.unit.channels[c].history)
+                                                  for c in (0, 4, 8, 12)))
+
+
 SCENARIOS = {
     "tb_asrc": (scenario_faults, 370),
     "tb_asrc_ratios": (scenario_ratios, 640),
@@ -1000,6 +1101,7 @@ SCENARIOS = {
     "tb_asrc_evt": (scenario_overflow, 900),
     "tb_asrc_edge": (scenario_edge, 640),
     "tb_asrc_gen": (scenario_generators, 300),
+    "tb_asrc_loss": (scenario_loss, 700),
     "tb_asrc_thdn": (scenario_thdn, 18800),
     "tb_asrc_thdn_high": (scenario_thdn_high, 6400),
     "tb_asrc_relock": (scenario_relock, 1400),

@@ -27,6 +27,7 @@ S_MIN = 1 << 30
 S_MAX = 0x1_0147_AE14
 S_MAX_DIR = 0x1_FFFF_FFFF
 EDGE = 18000
+EDGE_LOCKED = 18432
 UNITY = 32768
 CHANNELS = 16
 GROUPS = 4
@@ -78,6 +79,16 @@ def out_word(y):
 def in_sample(word):
     """Signed 24-bit sample of a 32-bit endpoint word."""
     return signed(word >> 8, 24)
+
+
+def form_rule(t_in, t_out):
+    """Form and S0 of the acquisition rule on two event periods."""
+    if t_out <= t_in:
+        return 0, (t_out << 24) // t_in if t_in else 0
+    r0 = (t_in << 24) // t_out
+    if r0 > 1 << 23 and (t_in << 24) <= (r0 - (1 << 23)) * EDGE:
+        return 0, (t_out << 24) // t_in
+    return 1, r0
 
 
 def load_coefficients():
@@ -199,6 +210,9 @@ class Channel:
         self.events_in = 0
         self.events_out = 0
         self.marked = False
+        # register clearing after enable or reset release, ended by the
+        # caller once CH_CTRL reads RESET = 0
+        self.clearing = False
 
     # -------------------------------------------------------------------------
     # control
@@ -206,6 +220,11 @@ class Channel:
     @property
     def active(self):
         return self.enable and not self.reset
+
+    @property
+    def served(self):
+        """Active at the group endpoints."""
+        return self.active and not self.clearing
 
     def write_ctrl(self, value):
         was_active = self.active
@@ -216,8 +235,10 @@ class Channel:
         if not self.active:
             self.in_fifo.clear()
             self.out_fifo.clear()
+            self.clearing = False
         elif not was_active:
             self.restart()
+            self.clearing = True
 
     def read_ctrl(self):
         return (int(self.enable) | (int(self.reset) << 1) | (self.in_src << 4) |
@@ -370,19 +391,7 @@ class Channel:
     def try_choice(self):
         if self.seen_in < 2 or self.seen_out < 2:
             return
-        t_in = (self.in_t[1] - self.in_t[0]) & M32
-        t_out = (self.out_t[1] - self.out_t[0]) & M32
-        if t_out <= t_in:
-            form = 0
-            s0 = (t_out << 24) // t_in if t_in else 0
-        else:
-            r0 = (t_in << 24) // t_out
-            if r0 > 1 << 23 and (t_in << 24) <= (r0 - (1 << 23)) * EDGE:
-                form = 0
-                s0 = (t_out << 24) // t_in
-            else:
-                form = 1
-                s0 = r0
+        form, s0 = form_rule(*self.periods())
         if s0 < (1 << 22):
             self.set_status(RANGE_BIT)
             return
@@ -395,6 +404,15 @@ class Channel:
             self.buffer = [0] * DEPTH
             self.buffer_bad = [False] * DEPTH
             self.last_emit = (self.out_cnt - LAG - 1) & M16
+
+    def periods(self):
+        return (self.in_t[1] - self.in_t[0]) & M32, (self.out_t[1] - self.out_t[0]) & M32
+
+    def past_locked_threshold(self):
+        """Direct form only: the ratio has passed the form threshold by
+        more than the hysteresis."""
+        t_out = self.periods()[1]
+        return self.s > 1 << 32 and ((1 << 33) - self.s) * EDGE_LOCKED < t_out << 33
 
     # -------------------------------------------------------------------------
     # loop
@@ -430,10 +448,16 @@ class Channel:
             else:
                 self.lock_run = 0
             if self.lock_run >= cfg.lock_count:
-                self.state = LOCKED
-                self.set_status(LOCK_BIT)
+                # the form is checked again on the latest periods
+                if form_rule(*self.periods())[0] == self.form:
+                    self.state = LOCKED
+                    self.set_status(LOCK_BIT)
+                else:
+                    self.set_status(RANGE_BIT)
+                    self.enter_wait()
         elif self.state == LOCKED:
-            if magnitude >= (1 << (32 - cfg.unlock_sh)) or not in_band:
+            past = self.form == 0 and self.past_locked_threshold()
+            if magnitude >= (1 << (32 - cfg.unlock_sh)) or not in_band or past:
                 self.state = MUTE
                 self.set_status(UNLOCK_BIT)
                 self.unlocks = min(self.unlocks + 1, M16)
@@ -522,6 +546,10 @@ class Unit:
         self.feed_on = [True] * GROUPS
         self.drain_on = [True] * GROUPS
         self.drained = [[] for _ in range(CHANNELS)]
+        # a frame on offer at its first position, and the payload of that
+        # position kept through a reset of its channel
+        self.offer_first = [False] * GROUPS
+        self.held = [None] * GROUPS
         # rate generators: period and next event time, 8 fractional bits
         self.gen_period = [0] * GROUPS
         self.gen_next = [None] * GROUPS
@@ -537,7 +565,7 @@ class Unit:
         for g in range(GROUPS):
             if not self.feed_on[g]:
                 continue
-            members = [ch for ch in self.group(g) if ch.active]
+            members = [ch for ch in self.group(g) if ch.served]
             while members and all(not ch.in_fifo.full() for ch in members):
                 for ch in members:
                     words = self.feed_words[ch.index]
@@ -551,14 +579,47 @@ class Unit:
         for g in range(GROUPS):
             if not self.drain_on[g]:
                 continue
-            members = [ch for ch in self.group(g) if ch.active]
+            members = [ch for ch in self.group(g) if ch.served]
+            if self.held[g] is not None:
+                first = self.group(g)[0]
+                self.drained[first.index].append(self.held[g])
+                self.held[g] = None
+                self.take(members, skip=first)
+            self.offer_first[g] = False
             while members and all(ch.out_fifo.count for ch in members):
-                for ch in members:
-                    word, bad, slot = ch.out_fifo.pop()
-                    if bad:
-                        ch.parity_error(SYND_OUT_FIFO, slot)
-                        word = 0
-                    self.drained[ch.index].append((word, parity(word)))
+                self.take(members)
+
+    def take(self, members, skip=None):
+        for ch in members:
+            if ch is skip:
+                continue
+            word, bad, slot = ch.out_fifo.pop()
+            if bad:
+                ch.parity_error(SYND_OUT_FIFO, slot)
+                word = 0
+            self.drained[ch.index].append((word, parity(word)))
+
+    def stop_drain_at_frame(self, g):
+        """The group's drain stops with no frame begun, so its next frame
+        waits on offer at its first position."""
+        self.settle()
+        self.drain_on[g] = False
+        self.offer_first[g] = True
+
+    def hold_offer(self, ch):
+        """A channel leaves the endpoint: the payload of its position stays
+        if that position is on offer."""
+        g = ch.index // 4
+        members = [c for c in self.group(g) if c.served]
+        on_offer = (self.offer_first[g] and ch.index == 4 * g and ch.served and
+                    all(c.out_fifo.count for c in members))
+        if on_offer and self.held[g] is None:
+            # an entry failing parity is offered as zero, and no error is
+            # logged for the held payload
+            word, bad, _slot = ch.out_fifo.pop()
+            if bad:
+                word = 0
+            self.held[g] = (word, parity(word))
 
     def settle(self):
         self.drain()
@@ -608,6 +669,8 @@ class Unit:
             ch = self.channels[(offset - 0x100) >> 5]
             field = offset & 0x1F
             if field == 0x00:
+                if not (value & 1) or value & 2:
+                    self.hold_offer(ch)
                 ch.write_ctrl(value)
             elif field == 0x04:
                 ch.status &= ~(value & 0xFF00)

@@ -209,11 +209,25 @@ class Stim:
             self.record(OP_FEED, group, 0)
             self.unit.feed_on[group] = False
         self.write(ch_reg(channel, CH_CTRL), value)
+        if ch.clearing:
+            self.end_clearing(channel)
         self.record(OP_ACTIVE, channel, int(ch.active))
         if resume:
             self.record(OP_FEED, group, 1)
             self.unit.feed_on[group] = True
             self.unit.settle()
+
+    def poll(self, offset, value, mask):
+        """Reads a register until its bits under mask equal value."""
+        self.record(OP_POLL, offset, value, mask)
+        self.wait(4)
+
+    def end_clearing(self, channel):
+        """Waits for the register clearing of a channel, which keeps RESET
+        reading 1; the channel is served at the endpoints after it."""
+        self.poll(ch_reg(channel, CH_CTRL), 0, 0x2)
+        self.unit.channels[channel].clearing = False
+        self.unit.settle()
 
     def check_channel(self, channel):
         for field in (CH_CTRL, CH_STATUS, CH_IRQ_EN, CH_RATIO, CH_PHASE, CH_GAIN,
@@ -528,8 +542,10 @@ def scenario_band(stim, length):
     """A locked channel pair at 32 kHz whose ratio drifts from 0.9998 to
     1.012. Group 0 acquires in the transposed form, leaves its band
     above 1.005, mutes, acquires again in the direct form and ramps up.
-    Group 1, the inverse pair, stays locked in the direct form. The
-    tracking loop is widened (KI_TRK 10) so that it follows the drift."""
+    Group 1, the inverse pair, acquires in the direct form and mutes once
+    its step passes one, because an output of 32 kHz lies below the locked
+    threshold, then acquires again in the transposed form. The tracking
+    loop is widened (KI_TRK 10) so that it follows the drift."""
     stim.write(RAMP_CFG, 1024)
     stim.write(GAIN_CFG, 0x0A05_0602)
     p32 = CLOCK / 32000.0
@@ -557,8 +573,9 @@ def scenario_band(stim, length):
     expect(states_of(stim, 0)[-1] == "LOCKED" and stim.unit.channels[0].form == 0,
            "group 0 did not reacquire in the direct form")
     expect(stim.unit.channels[0].unlocks == 1, "group 0 unlock count")
-    expect(states_of(stim, 4) == ["ACQ", "LOCKED"] and stim.unit.channels[4].form == 0,
-           "group 1 left LOCKED or the direct form")
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"]
+           and stim.unit.channels[4].form == 1, "group 1 did not move to the transposed form")
+    expect(stim.unit.channels[4].s < 1 << 32, "group 1 step not below one")
     stim.notes.append("group 0 history %s" % history)
 
 
@@ -844,6 +861,7 @@ def scenario_faults(stim, length):
         # the testbench polls CH_CTRL and reads CH_STATUS in the cycle after
         # RESET reads 0; errors are expected only before
         s.record(OP_AFTER_RESET, 8, ch_reg(8, CH_STATUS), s.unit.read(ch_reg(8, CH_STATUS)))
+        s.unit.channels[8].clearing = False
         s.record(OP_ACTIVE, 8, 1)
         s.record(OP_FEED, 2, 1)
         s.unit.feed_on[2] = True
@@ -1090,6 +1108,158 @@ def scenario_loss(stim, length):
                                                   for c in (0, 4, 8, 12)))
 
 
+def scenario_fsync(stim, length):
+    """The form checked again at the lock decision, and a locked direct
+    form muted past the locked threshold. Group 0 converts 88.2 kHz on
+    port 0 to 48 kHz on port 1, and port 0 loses one FSYNC while the
+    group measures its periods, so it acquires in the direct form. It must
+    return to WAIT at the lock decision and lock in the transposed form.
+    Group 1 converts 48 kHz on port 3 to port 2, whose rate drifts from
+    44.1 kHz to 43.3 kHz: it locks in the direct form and mutes once the
+    output falls below the locked threshold (about 43.5 kHz), then locks
+    in the transposed form."""
+    stim.write(RAMP_CFG, 1024)
+    stim.write(GAIN_CFG, 0x0A05_0602)
+    p48 = 7500.0
+    p88 = CLOCK / 88200.0
+    t1 = stamps(500, [p48] * length)
+    end = t1[-1]
+    t0_all = stamps(1000, [p88] * int(end / p88))
+    t3 = stamps(1700, [p48] * int(end / p48))
+    settle = length // 4
+    high, low = CLOCK / 44100.0, CLOCK / 43300.0
+    drift = [high + (low - high) * min(1.0, max(0.0, (n - settle) / (length // 2)))
+             for n in range(int(length * p48 / high))]
+    t2 = [t for t in stamps(2900, drift) if t <= end]
+
+    # the lost FSYNC: the first input event whose loss makes group 0
+    # choose the direct form, from the model alone
+    lost = None
+    for index in range(1, 8):
+        probe = am.Unit()
+        probe.channels[0].write_ctrl(ctrl(True, False, 0, 1))
+        times = t0_all[:index] + t0_all[index + 1:]
+        for _, port, stamp in sorted(port_events(0, times[:12]) + port_events(1, t1[:8]),
+                                     key=lambda e: (e[0], e[1])):
+            probe.port_events({port: stamp})
+            if probe.channels[0].state != am.WAIT:
+                break
+        if probe.channels[0].state == am.ACQ and probe.channels[0].form == 0:
+            lost = index
+            break
+    expect(lost is not None, "no lost FSYNC makes group 0 choose the direct form")
+    t0 = t0_all[:lost] + t0_all[lost + 1:]
+    stim.notes.append("port 0 loses its event %d" % lost)
+
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 88200))
+    setup_group(stim, 1, 3, 2, mixed_feeds(stim, len(t3) + 8, 48000))
+    stim.wait(200)
+    stim.run_events(port_events(0, t0) + port_events(1, t1) + port_events(2, t2) + port_events(3, t3))
+    stim.check_all()
+    stim.end()
+
+    ch = stim.unit.channels[0]
+    expect(states_of(stim, 0) == ["ACQ", "WAIT", "ACQ", "LOCKED"] and ch.form == 1,
+           "group 0 did not return to WAIT and lock in the transposed form")
+    expect(ch.status & am.RANGE_BIT, "group 0 set no RANGE")
+    expect(abs(ch.s / 2 ** 32 - 48.0 / 88.2) < 1e-4, "group 0 step off its ratio")
+    ch = stim.unit.channels[4]
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"] and ch.form == 1,
+           "group 1 did not mute past the locked threshold and lock transposed")
+    mute = ch.history[2][0]
+    period = t2[mute - 1] - t2[mute - 2]
+    expect(CLOCK / 43600.0 < period < CLOCK / 43400.0,
+           "group 1 muted at an output period of %d cycles" % period)
+
+
+def scenario_offer(stim, length):
+    """Channel resets at the group endpoints. In group 0 the drain stops
+    at a frame boundary, an output event puts a frame on offer, and
+    channels 0 (whose position is on offer) and 2 (not yet on offer) are
+    put in reset: position 0 keeps its sample until taken and position 2
+    carries zero. In group 1 channel 5 is reset and released while the
+    group's feed runs during its register clearing, so the channel's
+    position of those frames is discarded and its first input sample is
+    the first of a frame accepted after the clearing."""
+    stim.write(RAMP_CFG, 1024)
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0 * (1.0 + 3e-6)
+    t0 = stamps(1000, [p44] * length)
+    t1 = stamps(333, [p48] * int(t0[-1] / p48))
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    setup_group(stim, 1, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    stim.wait(200)
+    ordered = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
+    outputs = [i for i, e in enumerate(ordered) if e[1] == 1]
+    inputs = [i for i, e in enumerate(ordered) if e[1] == 0]
+    held = []
+
+    def stop_drain(s):
+        s.wait(SETTLE)
+        s.record(OP_DRAIN, 0, 2)
+        s.unit.stop_drain_at_frame(0)
+
+    def reset_on_offer(s):
+        s.wait(SETTLE)
+        for channel in (0, 2):
+            s.write(ch_reg(channel, CH_CTRL), ctrl(True, True, 0, 1))
+            keep = channel == 0 and s.unit.held[0] is not None
+            if keep:
+                held.append(s.unit.held[0])
+            s.record(OP_ACTIVE, channel, 2 if keep else 0)
+        # the frame stays on offer for a while before the drain takes it
+        s.wait(300)
+        s.record(OP_DRAIN, 0, 1)
+        s.unit.drain_on[0] = True
+        s.unit.settle()
+
+    def release_group0(s):
+        s.wait(SETTLE)
+        for channel in (0, 2):
+            s.channel_ctrl(channel, ctrl(True, False, 0, 1))
+
+    def reset_five(s):
+        s.wait(SETTLE)
+        s.record(OP_FEED, 1, 0)
+        s.unit.feed_on[1] = False
+        s.channel_ctrl(5, ctrl(True, True, 0, 1), hold_feed=False)
+
+    def release_five(s):
+        s.wait(SETTLE)
+        free = [am.FIFO - s.unit.channels[c].in_fifo.count for c in (4, 6, 7)]
+        expect(min(free) > 0, "group 1 has no room for a frame during the clearing")
+        s.write(ch_reg(5, CH_CTRL), ctrl(True, False, 0, 1))
+        # frames accepted during the clearing discard the position of 5
+        s.record(OP_FEED, 1, 1)
+        s.unit.feed_on[1] = True
+        s.unit.settle()
+        s.wait(24)
+        s.record(OP_FEED, 1, 0)
+        s.unit.feed_on[1] = False
+        s.end_clearing(5)
+        s.record(OP_ACTIVE, 5, 1)
+        s.record(OP_FEED, 1, 1)
+        s.unit.feed_on[1] = True
+        s.unit.settle()
+
+    quarter = len(outputs) // 4
+    first = outputs[quarter]
+    hooks = {
+        first: stop_drain,
+        first + 1: reset_on_offer,
+        outputs[quarter + 8]: release_group0,
+        outputs[2 * quarter]: reset_five,
+    }
+    hooks[next(i for i in inputs if i > outputs[2 * quarter] + 6)] = release_five
+    stim.run_events(ordered, hooks=hooks)
+    stim.check_all()
+    stim.end()
+    expect(held and held[0][0] != 0, "no sample of channel 0 was held on offer")
+    for channel in (0, 2, 5):
+        expect(states_of(stim, channel)[-1] == "LOCKED" and states_of(stim, channel).count("LOCKED") == 2,
+               "channel %d did not lock again after its reset" % channel)
+
+
 SCENARIOS = {
     "tb_asrc": (scenario_faults, 370),
     "tb_asrc_ratios": (scenario_ratios, 640),
@@ -1102,6 +1272,8 @@ SCENARIOS = {
     "tb_asrc_edge": (scenario_edge, 640),
     "tb_asrc_gen": (scenario_generators, 300),
     "tb_asrc_loss": (scenario_loss, 700),
+    "tb_asrc_fsync": (scenario_fsync, 900),
+    "tb_asrc_offer": (scenario_offer, 700),
     "tb_asrc_thdn": (scenario_thdn, 18800),
     "tb_asrc_thdn_high": (scenario_thdn_high, 6400),
     "tb_asrc_relock": (scenario_relock, 1400),

@@ -23,6 +23,7 @@
   localparam logic [7:0] OP_FEED = 8'h06;
   localparam logic [7:0] OP_DRAIN = 8'h07;
   localparam logic [7:0] OP_ACTIVE = 8'h08;
+  localparam logic [7:0] OP_POLL = 8'h09;
   localparam logic [7:0] OP_IRQ = 8'h0C;
   localparam logic [7:0] OP_LOAD = 8'h0D;
   localparam logic [7:0] OP_FLIP_FIFO = 8'h0E;
@@ -156,8 +157,12 @@
   int out_ptr[CHANNELS];
   int err_ptr[CHANNELS];
   bit active [CHANNELS];
+  // a channel out of the endpoint whose sample stays on offer until taken
+  bit held [CHANNELS];
   bit feed_on [4];
   bit drain_on[4];
+  // the drain stops at the next frame boundary
+  bit drain_stop[4];
   int out_events[4];
   int irq_pulses = 0;
   string dump_path;
@@ -256,6 +261,7 @@
       m_out_ready <= '0;
     end else begin
       for (int g = 0; g < 4; g++) begin
+        automatic int next_pos = out_pos[g];
         if (m_out_valid[g] && m_out_ready[g]) begin
           automatic int channel = 4 * g + out_pos[g];
           automatic logic [31:0] word = m_out_data[32*g+:32];
@@ -263,7 +269,7 @@
           if (m_out_last[g] !== (out_pos[g] == 3))
             fail($sformatf("group %0d: last %0b at position %0d", g, m_out_last[g], out_pos[g]));
           if (par !== ^word) fail($sformatf("channel %0d: output parity wrong", channel));
-          if (!active[channel]) begin
+          if (!active[channel] && !held[channel]) begin
             if (word !== 32'd0) fail($sformatf("channel %0d: inactive position carries %08h", channel, word));
           end else if (out_ptr[channel] >= exp_cnt[channel]) begin
             fail($sformatf("channel %0d: output sample %0d beyond the %0d expected", channel,
@@ -275,8 +281,14 @@
                              out_ptr[channel], word, want[31:0]));
             if (dump_fd != 0) $fdisplay(dump_fd, "%0d %0d", channel, $signed(word[31:8]));
             out_ptr[channel]++;
+            held[channel] = 1'b0;
           end
-          out_pos[g] <= (out_pos[g] + 1) % 4;
+          next_pos = (out_pos[g] + 1) % 4;
+          out_pos[g] <= next_pos;
+        end
+        if (drain_stop[g] && (next_pos == 0)) begin
+          drain_on[g]   = 1'b0;
+          drain_stop[g] = 1'b0;
         end
         m_out_ready[g] <= drain_on[g] && (rnd(0, 3) != 0);
       end
@@ -367,6 +379,16 @@
           else if ((rdata & c) !== b)
             fail($sformatf("read 0x%03h: %08h, model %08h under mask %08h", a[11:0], rdata, b, c));
         end
+        OP_POLL: begin
+          automatic int polls = 0;
+          do begin
+            reg_access(1'b0, a[11:0], 32'd0, rdata, err);
+            polls++;
+          end while (((rdata & c) !== b) && (polls < 100));
+          if ((rdata & c) !== b)
+            fail($sformatf("read 0x%03h: %08h after %0d polls, waited for %08h under mask %08h", a[11:0],
+                           rdata, polls, b, c));
+        end
         OP_READ_ERR: begin
           reg_access(1'b0, a[11:0], 32'd0, rdata, err);
           if (!err) fail($sformatf("read 0x%03h: no rb_err", a[11:0]));
@@ -374,8 +396,14 @@
         OP_FLIP_RAM: flip_buffer(int'(a), int'(b));
         OP_FLIP_FIFO: flip_out_fifo(int'(a), int'(b));
         OP_FEED: feed_on[a[1:0]] = b[0];
-        OP_DRAIN: drain_on[a[1:0]] = b[0];
-        OP_ACTIVE: active[a[3:0]] = b[0];
+        OP_DRAIN: begin
+          if (b[1]) drain_stop[a[1:0]] = 1'b1;
+          else drain_on[a[1:0]] = b[0];
+        end
+        OP_ACTIVE: begin
+          active[a[3:0]] = b[0];
+          held[a[3:0]]   = b[1];
+        end
         OP_IRQ: begin
           if ((irq_pulses < int'(a)) || (irq_pulses > int'(b)))
             fail($sformatf("%0d interrupt pulses, model allows %0d to %0d", irq_pulses, a, b));
@@ -460,10 +488,12 @@
       out_ptr[c] = 0;
       err_ptr[c] = 0;
       active[c]  = 1'b0;
+      held[c]    = 1'b0;
     end
     for (int g = 0; g < 4; g++) begin
       feed_on[g]    = 1'b1;
       drain_on[g]   = 1'b1;
+      drain_stop[g] = 1'b0;
       out_pos[g]    = 0;
       out_events[g] = 0;
     end

@@ -546,9 +546,11 @@ class Unit:
         self.feed_on = [True] * GROUPS
         self.drain_on = [True] * GROUPS
         self.drained = [[] for _ in range(CHANNELS)]
-        # a frame on offer at its first position, and the payload of that
-        # position kept through a reset of its channel
-        self.offer_first = [False] * GROUPS
+        # the position at which a stopped drain waits, whether a frame has
+        # come on offer there, and the payload of that position kept
+        # through a reset of its channel
+        self.offer_pos = [None] * GROUPS
+        self.offered = [False] * GROUPS
         self.held = [None] * GROUPS
         # rate generators: period and next event time, 8 fractional bits
         self.gen_period = [0] * GROUPS
@@ -577,21 +579,30 @@ class Unit:
     def drain(self):
         """Pop whole output frames while every active channel has a sample."""
         for g in range(GROUPS):
-            if not self.drain_on[g]:
-                continue
             members = [ch for ch in self.group(g) if ch.served]
-            if self.held[g] is not None:
-                first = self.group(g)[0]
-                self.drained[first.index].append(self.held[g])
-                self.held[g] = None
-                self.take(members, skip=first)
-            self.offer_first[g] = False
+            position = self.offer_pos[g]
+            complete = members and all(ch.out_fifo.count for ch in members)
+            if not self.drain_on[g]:
+                # the positions before the stop are taken
+                if position is not None and not self.offered[g] and complete:
+                    self.take(members, 0, position)
+                    self.offered[g] = True
+                continue
+            if self.offered[g]:
+                if self.held[g] is not None:
+                    self.drained[4 * g + position].append(self.held[g])
+                    self.held[g] = None
+                    position += 1
+                self.take(members, position, 4)
+            self.offer_pos[g] = None
+            self.offered[g] = False
             while members and all(ch.out_fifo.count for ch in members):
-                self.take(members)
+                self.take(members, 0, 4)
 
-    def take(self, members, skip=None):
+    def take(self, members, first, stop):
+        """Takes positions first to stop - 1 of a frame."""
         for ch in members:
-            if ch is skip:
+            if not first <= ch.index % 4 < stop:
                 continue
             word, bad, slot = ch.out_fifo.pop()
             if bad:
@@ -599,20 +610,20 @@ class Unit:
                 word = 0
             self.drained[ch.index].append((word, parity(word)))
 
-    def stop_drain_at_frame(self, g):
-        """The group's drain stops with no frame begun, so its next frame
-        waits on offer at its first position."""
+    def stop_drain_at(self, g, position):
+        """The group's drain, with no frame begun, takes the positions of
+        its next frame before the given one and stops, so that position
+        waits on offer."""
         self.settle()
         self.drain_on[g] = False
-        self.offer_first[g] = True
+        self.offer_pos[g] = position
+        self.offered[g] = False
 
     def hold_offer(self, ch):
         """A channel leaves the endpoint: the payload of its position stays
         if that position is on offer."""
         g = ch.index // 4
-        members = [c for c in self.group(g) if c.served]
-        on_offer = (self.offer_first[g] and ch.index == 4 * g and ch.served and
-                    all(c.out_fifo.count for c in members))
+        on_offer = self.offered[g] and ch.index == 4 * g + self.offer_pos[g] and ch.served
         if on_offer and self.held[g] is None:
             # an entry failing parity is offered as zero, and no error is
             # logged for the held payload

@@ -1115,9 +1115,11 @@ def scenario_fsync(stim, length):
     group measures its periods, so it acquires in the direct form. It must
     return to WAIT at the lock decision and lock in the transposed form.
     Group 1 converts 48 kHz on port 3 to port 2, whose rate drifts from
-    44.1 kHz to 43.3 kHz: it locks in the direct form and mutes once the
-    output falls below the locked threshold (about 43.5 kHz), then locks
-    in the transposed form."""
+    44.1 kHz to 43.3 kHz later. Port 3 sends one extra event while the
+    group measures its periods, so the group acquires in the transposed
+    form, returns to WAIT at the lock decision and locks in the direct
+    form. It mutes once the output falls below the locked threshold
+    (about 43.5 kHz), then locks in the transposed form."""
     stim.write(RAMP_CFG, 1024)
     stim.write(GAIN_CFG, 0x0A05_0602)
     p48 = 7500.0
@@ -1151,6 +1153,25 @@ def scenario_fsync(stim, length):
     t0 = t0_all[:lost] + t0_all[lost + 1:]
     stim.notes.append("port 0 loses its event %d" % lost)
 
+    # the extra event of port 3, halfway between two events, that makes
+    # group 1 choose the transposed form
+    extra = None
+    for index in range(8):
+        probe = am.Unit()
+        probe.channels[4].write_ctrl(ctrl(True, False, 3, 2))
+        times = sorted(t3[:12] + [(t3[index] + t3[index + 1]) // 2])
+        for _, port, stamp in sorted(port_events(3, times) + port_events(2, t2[:8]),
+                                     key=lambda e: (e[0], e[1])):
+            probe.port_events({port: stamp})
+            if probe.channels[4].state != am.WAIT:
+                break
+        if probe.channels[4].state == am.ACQ and probe.channels[4].form == 1:
+            extra = index
+            break
+    expect(extra is not None, "no extra event makes group 1 choose the transposed form")
+    t3 = sorted(t3 + [(t3[extra] + t3[extra + 1]) // 2])
+    stim.notes.append("port 3 sends an extra event after its event %d" % extra)
+
     setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 88200))
     setup_group(stim, 1, 3, 2, mixed_feeds(stim, len(t3) + 8, 48000))
     stim.wait(200)
@@ -1164,9 +1185,9 @@ def scenario_fsync(stim, length):
     expect(ch.status & am.RANGE_BIT, "group 0 set no RANGE")
     expect(abs(ch.s / 2 ** 32 - 48.0 / 88.2) < 1e-4, "group 0 step off its ratio")
     ch = stim.unit.channels[4]
-    expect(states_of(stim, 4) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"] and ch.form == 1,
-           "group 1 did not mute past the locked threshold and lock transposed")
-    mute = ch.history[2][0]
+    expect(states_of(stim, 4) == ["ACQ", "WAIT", "ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"]
+           and ch.form == 1, "group 1 did not lock direct, mute past the locked threshold and lock transposed")
+    mute = ch.history[4][0]
     period = t2[mute - 1] - t2[mute - 2]
     expect(CLOCK / 43600.0 < period < CLOCK / 43400.0,
            "group 1 muted at an output period of %d cycles" % period)
@@ -1177,7 +1198,9 @@ def scenario_offer(stim, length):
     at a frame boundary, an output event puts a frame on offer, and
     channels 0 (whose position is on offer) and 2 (not yet on offer) are
     put in reset: position 0 keeps its sample until taken and position 2
-    carries zero. In group 1 channel 5 is reset and released while the
+    carries zero. In group 2 the drain stops before the last position of
+    a frame and channel 11 is put in reset: its sample and last stay on
+    offer. In group 1 channel 5 is reset and released while the
     group's feed runs during its register clearing, so the channel's
     position of those frames is discarded and its first input sample is
     the first of a frame accepted after the clearing."""
@@ -1188,34 +1211,39 @@ def scenario_offer(stim, length):
     t1 = stamps(333, [p48] * int(t0[-1] / p48))
     setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
     setup_group(stim, 1, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    setup_group(stim, 2, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
     stim.wait(200)
     ordered = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
     outputs = [i for i, e in enumerate(ordered) if e[1] == 1]
     inputs = [i for i, e in enumerate(ordered) if e[1] == 0]
-    held = []
+    held = {}
+    cases = ((0, 0, (0, 2)), (2, 3, (11,)))
 
     def stop_drain(s):
         s.wait(SETTLE)
-        s.record(OP_DRAIN, 0, 2)
-        s.unit.stop_drain_at_frame(0)
+        for group, position, _ in cases:
+            s.record(OP_DRAIN, group, 2, position)
+            s.unit.stop_drain_at(group, position)
 
     def reset_on_offer(s):
         s.wait(SETTLE)
-        for channel in (0, 2):
-            s.write(ch_reg(channel, CH_CTRL), ctrl(True, True, 0, 1))
-            keep = channel == 0 and s.unit.held[0] is not None
-            if keep:
-                held.append(s.unit.held[0])
-            s.record(OP_ACTIVE, channel, 2 if keep else 0)
-        # the frame stays on offer for a while before the drain takes it
+        for group, position, channels in cases:
+            for channel in channels:
+                s.write(ch_reg(channel, CH_CTRL), ctrl(True, True, 0, 1))
+                keep = channel == 4 * group + position and s.unit.held[group] is not None
+                if keep:
+                    held[channel] = s.unit.held[group]
+                s.record(OP_ACTIVE, channel, 2 if keep else 0)
+        # the frames stay on offer for a while before the drain takes them
         s.wait(300)
-        s.record(OP_DRAIN, 0, 1)
-        s.unit.drain_on[0] = True
+        for group, _, _ in cases:
+            s.record(OP_DRAIN, group, 1)
+            s.unit.drain_on[group] = True
         s.unit.settle()
 
-    def release_group0(s):
+    def release_on_offer(s):
         s.wait(SETTLE)
-        for channel in (0, 2):
+        for channel in (0, 2, 11):
             s.channel_ctrl(channel, ctrl(True, False, 0, 1))
 
     def reset_five(s):
@@ -1247,15 +1275,16 @@ def scenario_offer(stim, length):
     hooks = {
         first: stop_drain,
         first + 1: reset_on_offer,
-        outputs[quarter + 8]: release_group0,
+        outputs[quarter + 8]: release_on_offer,
         outputs[2 * quarter]: reset_five,
     }
     hooks[next(i for i in inputs if i > outputs[2 * quarter] + 6)] = release_five
     stim.run_events(ordered, hooks=hooks)
     stim.check_all()
     stim.end()
-    expect(held and held[0][0] != 0, "no sample of channel 0 was held on offer")
-    for channel in (0, 2, 5):
+    expect(sorted(held) == [0, 11] and all(word for word, _ in held.values()),
+           "no sample of channels 0 and 11 was held on offer")
+    for channel in (0, 2, 5, 11):
         expect(states_of(stim, channel)[-1] == "LOCKED" and states_of(stim, channel).count("LOCKED") == 2,
                "channel %d did not lock again after its reset" % channel)
 

@@ -161,8 +161,9 @@
   bit held [CHANNELS];
   bit feed_on [4];
   bit drain_on[4];
-  // the drain stops at the next frame boundary
+  // the drain stops when it reaches a position of a frame
   bit drain_stop[4];
+  int drain_stop_pos[4];
   int out_events[4];
   int irq_pulses = 0;
   string dump_path;
@@ -286,7 +287,7 @@
           next_pos = (out_pos[g] + 1) % 4;
           out_pos[g] <= next_pos;
         end
-        if (drain_stop[g] && (next_pos == 0)) begin
+        if (drain_stop[g] && (next_pos == drain_stop_pos[g])) begin
           drain_on[g]   = 1'b0;
           drain_stop[g] = 1'b0;
         end
@@ -397,8 +398,12 @@
         OP_FLIP_FIFO: flip_out_fifo(int'(a), int'(b));
         OP_FEED: feed_on[a[1:0]] = b[0];
         OP_DRAIN: begin
-          if (b[1]) drain_stop[a[1:0]] = 1'b1;
-          else drain_on[a[1:0]] = b[0];
+          if (b[1]) begin
+            drain_stop[a[1:0]] = 1'b1;
+            drain_stop_pos[a[1:0]] = int'(c[1:0]);
+          end else begin
+            drain_on[a[1:0]] = b[0];
+          end
         end
         OP_ACTIVE: begin
           active[a[3:0]] = b[0];

@@ -569,12 +569,23 @@ class Unit:
                 continue
             members = [ch for ch in self.group(g) if ch.served]
             while members and all(not ch.in_fifo.full() for ch in members):
-                for ch in members:
-                    words = self.feed_words[ch.index]
-                    index = self.feed_next[ch.index]
-                    word, par = words[index] if index < len(words) else (0, 0)
-                    self.feed_next[ch.index] += 1
-                    ch.in_fifo.push(word, par)
+                self.push_frame(members)
+
+    def feed_frames(self, g, count):
+        """Pushes count whole input frames of a group now."""
+        members = [ch for ch in self.group(g) if ch.served]
+        for _ in range(count):
+            if not members or any(ch.in_fifo.full() for ch in members):
+                raise ValueError("group %d has no room for a frame" % g)
+            self.push_frame(members)
+
+    def push_frame(self, members):
+        for ch in members:
+            words = self.feed_words[ch.index]
+            index = self.feed_next[ch.index]
+            word, par = words[index] if index < len(words) else (0, 0)
+            self.feed_next[ch.index] += 1
+            ch.in_fifo.push(word, par)
 
     def drain(self):
         """Pop whole output frames while every active channel has a sample."""

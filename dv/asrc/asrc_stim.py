@@ -1255,15 +1255,11 @@ def scenario_offer(stim, length):
     def release_five(s):
         s.wait(SETTLE)
         free = [am.FIFO - s.unit.channels[c].in_fifo.count for c in (4, 6, 7)]
-        expect(min(free) > 0, "group 1 has no room for a frame during the clearing")
+        expect(min(free) >= 2, "group 1 has no room for two frames during the clearing")
         s.write(ch_reg(5, CH_CTRL), ctrl(True, False, 0, 1))
-        # frames accepted during the clearing discard the position of 5
-        s.record(OP_FEED, 1, 1)
-        s.unit.feed_on[1] = True
-        s.unit.settle()
-        s.wait(24)
-        s.record(OP_FEED, 1, 0)
-        s.unit.feed_on[1] = False
+        # two frames accepted during the clearing discard the position of 5
+        s.record(OP_FEED, 1, 2, 2)
+        s.unit.feed_frames(1, 2)
         s.end_clearing(5)
         s.record(OP_ACTIVE, 5, 1)
         s.record(OP_FEED, 1, 1)

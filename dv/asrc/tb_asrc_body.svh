@@ -211,6 +211,10 @@
   int in_group = 0;
   int in_pos = 0;
   bit in_busy = 1'b0;
+  // frames sent at once whatever the feed's setting, and whether the frame
+  // in progress is one of them
+  int feed_frames[4];
+  bit in_forced = 1'b0;
 
   function automatic logic [32:0] next_input(int channel);
     logic [31:0] word;
@@ -229,6 +233,7 @@
         if (in_pos == 3) begin
           s_in_valid <= '0;
           in_busy    <= 1'b0;
+          if (in_forced) feed_frames[in_group]--;
         end else begin
           automatic logic [32:0] value = next_input(4 * in_group + in_pos + 1);
           in_pos  <= in_pos + 1;
@@ -237,10 +242,25 @@
           in_last <= (in_pos + 1 == 3);
         end
       end
-    end else if (rnd(0, 3) != 0) begin
-      automatic int g = rnd(0, 3);
-      if (feed_on[g] && s_in_ready[g]) begin
+    end else begin
+      automatic int g = 0;
+      automatic bit forced = 1'b0;
+      automatic bit start = 1'b0;
+      for (int f = 0; f < 4; f++) begin
+        if (!forced && (feed_frames[f] > 0) && s_in_ready[f]) begin
+          g = f;
+          forced = 1'b1;
+        end
+      end
+      if (forced) begin
+        start = 1'b1;
+      end else if (rnd(0, 3) != 0) begin
+        g = rnd(0, 3);
+        start = feed_on[g] && s_in_ready[g];
+      end
+      if (start) begin
         automatic logic [32:0] value = next_input(4 * g);
+        in_forced     <= forced;
         in_group      <= g;
         in_pos        <= 0;
         in_busy       <= 1'b1;
@@ -396,7 +416,21 @@
         end
         OP_FLIP_RAM: flip_buffer(int'(a), int'(b));
         OP_FLIP_FIFO: flip_out_fifo(int'(a), int'(b));
-        OP_FEED: feed_on[a[1:0]] = b[0];
+        OP_FEED: begin
+          if (b[1]) begin
+            automatic int waited = 0;
+            feed_frames[a[1:0]] = int'(c);
+            while ((feed_frames[a[1:0]] > 0) && (waited < 48)) begin
+              tick();
+              waited++;
+            end
+            if (feed_frames[a[1:0]] > 0)
+              fail($sformatf("group %0d: %0d frames not accepted in 48 cycles", a, feed_frames[a[1:0]]));
+            feed_frames[a[1:0]] = 0;
+          end else begin
+            feed_on[a[1:0]] = b[0];
+          end
+        end
         OP_DRAIN: begin
           if (b[1]) begin
             drain_stop[a[1:0]] = 1'b1;
@@ -497,6 +531,7 @@
     end
     for (int g = 0; g < 4; g++) begin
       feed_on[g]    = 1'b1;
+      feed_frames[g] = 0;
       drain_on[g]   = 1'b1;
       drain_stop[g] = 1'b0;
       out_pos[g]    = 0;

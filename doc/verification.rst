@@ -1609,6 +1609,12 @@ reading wherever a test reached it.
 * The event bits of ``CH_STATUS`` survive a channel reset.
 * A marked output event (the first event queued after a drop) enters WAIT
   and counts in WAIT, like an event that enters WAIT by a lost input.
+* An output event that finds the input lost in ACQ enters HOLD with a gain
+  of zero, so it enters WAIT in the same event.
+* The payload of a position that stays on offer through a channel reset is
+  taken from the head of the channel's output FIFO when the frame came on
+  offer. Had that entry failed parity, it would be offered as zero with no
+  error logged (no test reaches this).
 
 The model does not hold the event queue, because the processing time is
 not specified. A test that overfills a queue tells the model which events
@@ -1627,10 +1633,15 @@ RTL and in the model.
 
 Input samples are pushed in whole group frames, one group at a time, with
 the one payload that the DMA shares between its sinks. A group's feed is
-paused around every write that changes a channel's activity, and all
+paused around every write that changes a channel's activity, and after a
+write that enables a channel or releases its reset the testbench reads
+``CH_CTRL`` until ``RESET`` reads 0 before it feeds the group again. All
 channels of a group share their event sources, so the four FIFOs of a group
 fill and empty together. Output frames are taken with random ready.
-Positions of inactive channels must carry zero. Parity faults are made by
+Positions of inactive channels must carry zero. A test can also stop a
+group's drain at a given position of its next frame, and send a given
+number of frames at once, so that a channel reset lands while a position is
+on offer or while frames are accepted during the channel's clearing. Parity faults are made by
 sending an input sample with wrong parity, by flipping a bit of a sample
 buffer word through the RAM wrapper's ``flip_bit`` task and by flipping a
 bit of an output FIFO entry. Interrupt pulses are counted between checks
@@ -1674,9 +1685,11 @@ Test                  What it shows
                       interrupt while its step crosses one
 ``tb_asrc_band``      a pair at 32 kHz drifting from 0.9998 to 1.012: the
                       transposed channel leaves its band above 1.005, mutes,
-                      acquires again in the direct form and ramps up, and
-                      the inverse pair stays locked in the direct form
-                      while its ratio crosses one
+                      acquires again in the direct form and ramps up; the
+                      inverse pair, locked in the direct form, mutes once
+                      its step passes one (an output of 32 kHz is below the
+                      locked threshold) and locks again in the transposed
+                      form
 ``tb_asrc_edge``      the form threshold at a 48 kHz input (44 kHz out): a
                       group acquired above it (direct) and one below it
                       (transposed) drift across it while locked and keep
@@ -1691,6 +1704,33 @@ Test                  What it shows
                       channel and then on all 16; the flag, the slips, the
                       interrupt, zero samples until the channel has locked
                       again and every sample after it
+``tb_asrc_loss``      input loss and unlock in both forms at 48 kHz out: a
+                      transposed group from 96 kHz whose input steps to
+                      52 kHz unlocks, mutes and reacquires in the direct
+                      form; a transposed group whose input stops holds,
+                      ramps to zero and reacquires; a group enabled just
+                      before that input stops loses it in ACQ and enters
+                      WAIT; a direct group from 44.1 kHz stepped to 47 kHz
+                      loses its input during the mute ramp and holds
+``tb_asrc_fsync``     the form checked again at the lock decision: an
+                      88.2 kHz input that loses one FSYNC in WAIT acquires
+                      in the direct form at 88.2 to 48 kHz, returns to WAIT
+                      with ``RANGE`` and locks in the transposed form
+                      (review case AR-3); a 48 kHz input with one extra
+                      event in WAIT acquires in the transposed form for an
+                      output of 44.1 kHz and locks in the direct form; that
+                      output then drifts to 43.3 kHz, and the channel mutes
+                      between 43.4 and 43.6 kHz (locked threshold) and
+                      locks again in the transposed form
+``tb_asrc_offer``     channel resets at the endpoints: channels reset while
+                      their position is on offer (first and last position
+                      of a frame) keep the payload, ``last`` included,
+                      until the DMA takes it, and a channel reset while an
+                      earlier position is on offer gives zero (review case
+                      AR-5); a channel released while two input frames are
+                      accepted during its clearing discards its positions
+                      of them, and its first samples afterwards match the
+                      model (review case AR-6)
 ``tb_asrc_gen``       channels driven by the four rate generators, whose
                       timestamp differences do not depend on the cycle in
                       which the enable takes effect

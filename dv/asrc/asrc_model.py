@@ -27,7 +27,7 @@ S_MIN = 1 << 30
 S_MAX = 0x1_0147_AE14
 S_MAX_DIR = 0x1_FFFF_FFFF
 EDGE = 18000
-EDGE_LOCKED = 18432
+H_LOCK = 1 << 26
 UNITY = 32768
 CHANNELS = 16
 GROUPS = 4
@@ -211,7 +211,8 @@ class Channel:
         self.events_out = 0
         self.marked = False
         # register clearing after enable or reset release, ended by the
-        # caller once CH_CTRL reads RESET = 0
+        # caller once CH_CTRL reads RESET = 0; the channel is served at the
+        # endpoints during it
         self.clearing = False
 
     # -------------------------------------------------------------------------
@@ -223,8 +224,9 @@ class Channel:
 
     @property
     def served(self):
-        """Active at the group endpoints."""
-        return self.active and not self.clearing
+        """Active at the group endpoints, from the acknowledge cycle of the
+        write that enables it or releases its reset."""
+        return self.active
 
     def write_ctrl(self, value):
         was_active = self.active
@@ -409,10 +411,11 @@ class Channel:
         return (self.in_t[1] - self.in_t[0]) & M32, (self.out_t[1] - self.out_t[0]) & M32
 
     def past_locked_threshold(self):
-        """Direct form only: the ratio has passed the form threshold by
-        more than the hysteresis."""
+        """Direct form only: the form rule would choose the transposed form
+        for the step less the hysteresis."""
         t_out = self.periods()[1]
-        return self.s > 1 << 32 and ((1 << 33) - self.s) * EDGE_LOCKED < t_out << 33
+        step = self.s - H_LOCK
+        return step > 1 << 32 and ((1 << 33) - step) * EDGE < t_out << 33
 
     # -------------------------------------------------------------------------
     # loop
@@ -448,13 +451,12 @@ class Channel:
             else:
                 self.lock_run = 0
             if self.lock_run >= cfg.lock_count:
-                # the form is checked again on the latest periods
-                if form_rule(*self.periods())[0] == self.form:
-                    self.state = LOCKED
-                    self.set_status(LOCK_BIT)
-                else:
+                if self.form == 0 and self.past_locked_threshold():
                     self.set_status(RANGE_BIT)
                     self.enter_wait()
+                else:
+                    self.state = LOCKED
+                    self.set_status(LOCK_BIT)
         elif self.state == LOCKED:
             past = self.form == 0 and self.past_locked_threshold()
             if magnitude >= (1 << (32 - cfg.unlock_sh)) or not in_band or past:
@@ -551,6 +553,7 @@ class Unit:
         # through a reset of its channel
         self.offer_pos = [None] * GROUPS
         self.offered = [False] * GROUPS
+        self.carried = [set() for _ in range(GROUPS)]
         self.held = [None] * GROUPS
         # rate generators: period and next event time, 8 fractional bits
         self.gen_period = [0] * GROUPS
@@ -598,13 +601,16 @@ class Unit:
                 if position is not None and not self.offered[g] and complete:
                     self.take(members, 0, position)
                     self.offered[g] = True
+                    self.carried[g] = {ch.index for ch in members}
                 continue
             if self.offered[g]:
                 if self.held[g] is not None:
                     self.drained[4 * g + position].append(self.held[g])
                     self.held[g] = None
                     position += 1
-                self.take(members, position, 4)
+                # only channels active since the offer give their samples
+                carried = [ch for ch in members if ch.index in self.carried[g]]
+                self.take(carried, position, 4)
             self.offer_pos[g] = None
             self.offered[g] = False
             while members and all(ch.out_fifo.count for ch in members):
@@ -635,6 +641,7 @@ class Unit:
         if that position is on offer."""
         g = ch.index // 4
         on_offer = self.offered[g] and ch.index == 4 * g + self.offer_pos[g] and ch.served
+        self.carried[g].discard(ch.index)
         if on_offer and self.held[g] is None:
             # an entry failing parity is offered as zero, and no error is
             # logged for the held payload

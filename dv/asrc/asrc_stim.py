@@ -542,10 +542,9 @@ def scenario_band(stim, length):
     """A locked channel pair at 32 kHz whose ratio drifts from 0.9998 to
     1.012. Group 0 acquires in the transposed form, leaves its band
     above 1.005, mutes, acquires again in the direct form and ramps up.
-    Group 1, the inverse pair, acquires in the direct form and mutes once
-    its step passes one, because an output of 32 kHz lies below the locked
-    threshold, then acquires again in the transposed form. The tracking
-    loop is widened (KI_TRK 10) so that it follows the drift."""
+    Group 1, the inverse pair, stays locked in the direct form, because
+    its step stays inside the hysteresis of the locked threshold. The
+    tracking loop is widened (KI_TRK 10) so that it follows the drift."""
     stim.write(RAMP_CFG, 1024)
     stim.write(GAIN_CFG, 0x0A05_0602)
     p32 = CLOCK / 32000.0
@@ -573,9 +572,8 @@ def scenario_band(stim, length):
     expect(states_of(stim, 0)[-1] == "LOCKED" and stim.unit.channels[0].form == 0,
            "group 0 did not reacquire in the direct form")
     expect(stim.unit.channels[0].unlocks == 1, "group 0 unlock count")
-    expect(states_of(stim, 4) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"]
-           and stim.unit.channels[4].form == 1, "group 1 did not move to the transposed form")
-    expect(stim.unit.channels[4].s < 1 << 32, "group 1 step not below one")
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED"] and stim.unit.channels[4].form == 0,
+           "group 1 left LOCKED or the direct form")
     stim.notes.append("group 0 history %s" % history)
 
 
@@ -1109,17 +1107,17 @@ def scenario_loss(stim, length):
 
 
 def scenario_fsync(stim, length):
-    """The form checked again at the lock decision, and a locked direct
-    form muted past the locked threshold. Group 0 converts 88.2 kHz on
-    port 0 to 48 kHz on port 1, and port 0 loses one FSYNC while the
-    group measures its periods, so it acquires in the direct form. It must
-    return to WAIT at the lock decision and lock in the transposed form.
-    Group 1 converts 48 kHz on port 3 to port 2, whose rate drifts from
-    44.1 kHz to 43.3 kHz later. Port 3 sends one extra event while the
-    group measures its periods, so the group acquires in the transposed
-    form, returns to WAIT at the lock decision and locks in the direct
-    form. It mutes once the output falls below the locked threshold
-    (about 43.5 kHz), then locks in the transposed form."""
+    """The locked threshold of the direct form. Group 0 converts 88.2 kHz
+    on port 0 to 48 kHz on port 1, and port 0 loses one FSYNC while the
+    group measures its periods, so it acquires in the direct form. Its
+    step settles past the locked threshold, so it must return to WAIT at
+    the lock decision and lock in the transposed form. Port 2 runs at
+    44.1 kHz and later drifts to 43.3 kHz. Group 2 converts 48 kHz on port
+    1 to port 2, locks in the direct form and mutes once the output falls
+    below the locked threshold (about 43.66 kHz), then locks in the
+    transposed form. Group 1 converts 48 kHz on port 3 to port 2, and port
+    3 sends one extra event while the group measures its periods, so it
+    acquires in the transposed form, which it keeps through the drift."""
     stim.write(RAMP_CFG, 1024)
     stim.write(GAIN_CFG, 0x0A05_0602)
     p48 = 7500.0
@@ -1174,6 +1172,7 @@ def scenario_fsync(stim, length):
 
     setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 88200))
     setup_group(stim, 1, 3, 2, mixed_feeds(stim, len(t3) + 8, 48000))
+    setup_group(stim, 2, 1, 2, mixed_feeds(stim, len(t1) + 8, 48000))
     stim.wait(200)
     stim.run_events(port_events(0, t0) + port_events(1, t1) + port_events(2, t2) + port_events(3, t3))
     stim.check_all()
@@ -1185,12 +1184,15 @@ def scenario_fsync(stim, length):
     expect(ch.status & am.RANGE_BIT, "group 0 set no RANGE")
     expect(abs(ch.s / 2 ** 32 - 48.0 / 88.2) < 1e-4, "group 0 step off its ratio")
     ch = stim.unit.channels[4]
-    expect(states_of(stim, 4) == ["ACQ", "WAIT", "ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"]
-           and ch.form == 1, "group 1 did not lock direct, mute past the locked threshold and lock transposed")
-    mute = ch.history[4][0]
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED"] and ch.form == 1,
+           "group 1 did not keep the transposed form")
+    ch = stim.unit.channels[8]
+    expect(states_of(stim, 8) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"] and ch.form == 1,
+           "group 2 did not mute past the locked threshold and lock transposed")
+    mute = ch.history[2][0]
     period = t2[mute - 1] - t2[mute - 2]
-    expect(CLOCK / 43600.0 < period < CLOCK / 43400.0,
-           "group 1 muted at an output period of %d cycles" % period)
+    expect(CLOCK / 43700.0 < period < CLOCK / 43620.0,
+           "group 2 muted at an output period of %d cycles" % period)
 
 
 def scenario_offer(stim, length):
@@ -1200,10 +1202,10 @@ def scenario_offer(stim, length):
     put in reset: position 0 keeps its sample until taken and position 2
     carries zero. In group 2 the drain stops before the last position of
     a frame and channel 11 is put in reset: its sample and last stay on
-    offer. In group 1 channel 5 is reset and released while the
-    group's feed runs during its register clearing, so the channel's
-    position of those frames is discarded and its first input sample is
-    the first of a frame accepted after the clearing."""
+    offer. In group 1 channel 5 is put in reset, one input frame is
+    accepted while it is in reset (its position discarded), and two more
+    during the register clearing after its release, which the channel
+    takes from the acknowledge cycle of the release on."""
     stim.write(RAMP_CFG, 1024)
     p44 = CLOCK / 44100.0
     p48 = 7500.0 * (1.0 + 3e-6)
@@ -1255,13 +1257,16 @@ def scenario_offer(stim, length):
     def release_five(s):
         s.wait(SETTLE)
         free = [am.FIFO - s.unit.channels[c].in_fifo.count for c in (4, 6, 7)]
-        expect(min(free) >= 2, "group 1 has no room for two frames during the clearing")
+        expect(min(free) >= 3, "group 1 has no room for three frames")
+        s.record(OP_FEED, 1, 2, 1)
+        s.unit.feed_frames(1, 1)
         s.write(ch_reg(5, CH_CTRL), ctrl(True, False, 0, 1))
-        # two frames accepted during the clearing discard the position of 5
+        s.record(OP_ACTIVE, 5, 1)
+        # two frames accepted during the clearing, pushed for channel 5
         s.record(OP_FEED, 1, 2, 2)
         s.unit.feed_frames(1, 2)
+        expect(s.unit.channels[5].in_fifo.count == 2, "channel 5 did not take two samples")
         s.end_clearing(5)
-        s.record(OP_ACTIVE, 5, 1)
         s.record(OP_FEED, 1, 1)
         s.unit.feed_on[1] = True
         s.unit.settle()

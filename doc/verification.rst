@@ -1685,11 +1685,10 @@ Test                  What it shows
                       interrupt while its step crosses one
 ``tb_asrc_band``      a pair at 32 kHz drifting from 0.9998 to 1.012: the
                       transposed channel leaves its band above 1.005, mutes,
-                      acquires again in the direct form and ramps up; the
-                      inverse pair, locked in the direct form, mutes once
-                      its step passes one (an output of 32 kHz is below the
-                      locked threshold) and locks again in the transposed
-                      form
+                      acquires again in the direct form and ramps up, and
+                      the inverse pair stays locked in the direct form
+                      while its ratio crosses one, inside the hysteresis of
+                      the locked threshold
 ``tb_asrc_edge``      the form threshold at a 48 kHz input (44 kHz out): a
                       group acquired above it (direct) and one below it
                       (transposed) drift across it while locked and keep
@@ -1712,25 +1711,25 @@ Test                  What it shows
                       before that input stops loses it in ACQ and enters
                       WAIT; a direct group from 44.1 kHz stepped to 47 kHz
                       loses its input during the mute ramp and holds
-``tb_asrc_fsync``     the form checked again at the lock decision: an
-                      88.2 kHz input that loses one FSYNC in WAIT acquires
-                      in the direct form at 88.2 to 48 kHz, returns to WAIT
+``tb_asrc_fsync``     the locked threshold of the direct form: an 88.2 kHz
+                      input that loses one FSYNC in WAIT acquires in the
+                      direct form at 88.2 to 48 kHz, is refused the lock
                       with ``RANGE`` and locks in the transposed form
-                      (review case AR-3); a 48 kHz input with one extra
-                      event in WAIT acquires in the transposed form for an
-                      output of 44.1 kHz and locks in the direct form; that
-                      output then drifts to 43.3 kHz, and the channel mutes
-                      between 43.4 and 43.6 kHz (locked threshold) and
-                      locks again in the transposed form
+                      (review case AR-3); a 48 to 44.1 kHz channel locked
+                      in the direct form mutes when the output drifts
+                      below 43.62 to 43.70 kHz and locks again in the
+                      transposed form; a 48 kHz input with one extra event
+                      in WAIT acquires in the transposed form for a direct
+                      ratio and keeps it through the same drift
 ``tb_asrc_offer``     channel resets at the endpoints: channels reset while
                       their position is on offer (first and last position
                       of a frame) keep the payload, ``last`` included,
                       until the DMA takes it, and a channel reset while an
                       earlier position is on offer gives zero (review case
-                      AR-5); a channel released while two input frames are
-                      accepted during its clearing discards its positions
-                      of them, and its first samples afterwards match the
-                      model (review case AR-6)
+                      AR-5); a channel in reset discards its position of an
+                      input frame, takes both frames accepted during the
+                      clearing after its release, and its first samples
+                      afterwards match the model (review case AR-6)
 ``tb_asrc_gen``       channels driven by the four rate generators, whose
                       timestamp differences do not depend on the cycle in
                       which the enable takes effect

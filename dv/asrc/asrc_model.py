@@ -210,10 +210,6 @@ class Channel:
         self.events_in = 0
         self.events_out = 0
         self.marked = False
-        # register clearing after enable or reset release, ended by the
-        # caller once CH_CTRL reads RESET = 0; the channel is served at the
-        # endpoints during it
-        self.clearing = False
 
     # -------------------------------------------------------------------------
     # control
@@ -221,12 +217,6 @@ class Channel:
     @property
     def active(self):
         return self.enable and not self.reset
-
-    @property
-    def served(self):
-        """Active at the group endpoints, from the acknowledge cycle of the
-        write that enables it or releases its reset."""
-        return self.active
 
     def write_ctrl(self, value):
         was_active = self.active
@@ -237,10 +227,8 @@ class Channel:
         if not self.active:
             self.in_fifo.clear()
             self.out_fifo.clear()
-            self.clearing = False
         elif not was_active:
             self.restart()
-            self.clearing = True
 
     def read_ctrl(self):
         return (int(self.enable) | (int(self.reset) << 1) | (self.in_src << 4) |
@@ -570,13 +558,13 @@ class Unit:
         for g in range(GROUPS):
             if not self.feed_on[g]:
                 continue
-            members = [ch for ch in self.group(g) if ch.served]
+            members = [ch for ch in self.group(g) if ch.active]
             while members and all(not ch.in_fifo.full() for ch in members):
                 self.push_frame(members)
 
     def feed_frames(self, g, count):
         """Pushes count whole input frames of a group now."""
-        members = [ch for ch in self.group(g) if ch.served]
+        members = [ch for ch in self.group(g) if ch.active]
         for _ in range(count):
             if not members or any(ch.in_fifo.full() for ch in members):
                 raise ValueError("group %d has no room for a frame" % g)
@@ -593,7 +581,7 @@ class Unit:
     def drain(self):
         """Pop whole output frames while every active channel has a sample."""
         for g in range(GROUPS):
-            members = [ch for ch in self.group(g) if ch.served]
+            members = [ch for ch in self.group(g) if ch.active]
             position = self.offer_pos[g]
             complete = members and all(ch.out_fifo.count for ch in members)
             if not self.drain_on[g]:
@@ -640,7 +628,7 @@ class Unit:
         """A channel leaves the endpoint: the payload of its position stays
         if that position is on offer."""
         g = ch.index // 4
-        on_offer = self.offered[g] and ch.index == 4 * g + self.offer_pos[g] and ch.served
+        on_offer = self.offered[g] and ch.index == 4 * g + self.offer_pos[g] and ch.active
         self.carried[g].discard(ch.index)
         if on_offer and self.held[g] is None:
             # an entry failing parity is offered as zero, and no error is

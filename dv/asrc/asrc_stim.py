@@ -203,13 +203,14 @@ class Stim:
         group's feed pauses around it, because the endpoint's view of the
         channel changes a few cycles before the testbench learns it."""
         ch = self.unit.channels[channel]
+        was_active = ch.active
         group = channel // 4
         resume = hold_feed and self.unit.feed_on[group]
         if resume:
             self.record(OP_FEED, group, 0)
             self.unit.feed_on[group] = False
         self.write(ch_reg(channel, CH_CTRL), value)
-        if ch.clearing:
+        if ch.active and not was_active:
             self.end_clearing(channel)
         self.record(OP_ACTIVE, channel, int(ch.active))
         if resume:
@@ -224,10 +225,8 @@ class Stim:
 
     def end_clearing(self, channel):
         """Waits for the register clearing of a channel, which keeps RESET
-        reading 1; the channel is served at the endpoints after it."""
+        reading 1."""
         self.poll(ch_reg(channel, CH_CTRL), 0, 0x2)
-        self.unit.channels[channel].clearing = False
-        self.unit.settle()
 
     def check_channel(self, channel):
         for field in (CH_CTRL, CH_STATUS, CH_IRQ_EN, CH_RATIO, CH_PHASE, CH_GAIN,
@@ -859,7 +858,6 @@ def scenario_faults(stim, length):
         # the testbench polls CH_CTRL and reads CH_STATUS in the cycle after
         # RESET reads 0; errors are expected only before
         s.record(OP_AFTER_RESET, 8, ch_reg(8, CH_STATUS), s.unit.read(ch_reg(8, CH_STATUS)))
-        s.unit.channels[8].clearing = False
         s.record(OP_ACTIVE, 8, 1)
         s.record(OP_FEED, 2, 1)
         s.unit.feed_on[2] = True

@@ -1622,6 +1622,12 @@ reading wherever a test reached it.
 * The event bits of ``CH_STATUS`` survive a channel reset.
 * A marked output event (the first event queued after a drop) enters WAIT
   and counts in WAIT, like an event that enters WAIT by a lost input.
+* An output event that finds the input lost in ACQ enters HOLD with a gain
+  of zero, so it enters WAIT in the same event.
+* The payload of a position that stays on offer through a channel reset is
+  taken from the head of the channel's output FIFO when the frame came on
+  offer. Had that entry failed parity, it would be offered as zero with no
+  error logged (no test reaches this).
 
 The model does not hold the event queue, because the processing time is
 not specified. A test that overfills a queue tells the model which events
@@ -1640,15 +1646,20 @@ RTL and in the model.
 
 Input samples are pushed in whole group frames, one group at a time, with
 the one payload that the DMA shares between its sinks. A group's feed is
-paused around every write that changes a channel's activity, and all
+paused around every write that changes a channel's activity, and after a
+write that enables a channel or releases its reset the testbench reads
+``CH_CTRL`` until ``RESET`` reads 0 before it feeds the group again. All
 channels of a group share their event sources, so the four FIFOs of a group
 fill and empty together. Output frames are taken with random ready.
-Positions of inactive channels must carry zero. Uncorrectable faults are
-made by sending an input sample with wrong parity, by flipping two bits of
-a sample buffer word through the RAM wrapper's ``flip_bit`` task and by
-flipping two bits of an output FIFO entry. The model treats all of them as
-a parity error and holds no single-bit errors, which only ``tb_asrc_edc``
-makes. Interrupt pulses are counted between checks
+Positions of inactive channels must carry zero. A test can also stop a
+group's drain at a given position of its next frame, and send a given
+number of frames at once, so that a channel reset lands while a position is
+on offer or while frames are accepted during the channel's clearing.
+Uncorrectable faults are made by sending an input sample with wrong parity,
+by flipping two bits of a sample buffer word through the RAM wrapper's
+``flip_bit`` task and by flipping two bits of an output FIFO entry. The
+model treats all of them as a parity error and holds no single-bit errors,
+which only ``tb_asrc_edc`` makes. Interrupt pulses are counted between checks
 and must lie between one and the number of enabled event bits the model
 set, or be absent when it set none.
 
@@ -1691,7 +1702,8 @@ Test                  What it shows
                       transposed channel leaves its band above 1.005, mutes,
                       acquires again in the direct form and ramps up, and
                       the inverse pair stays locked in the direct form
-                      while its ratio crosses one
+                      while its ratio crosses one, inside the hysteresis of
+                      the locked threshold
 ``tb_asrc_edge``      the form threshold at a 48 kHz input (44 kHz out): a
                       group acquired above it (direct) and one below it
                       (transposed) drift across it while locked and keep
@@ -1706,6 +1718,33 @@ Test                  What it shows
                       channel and then on all 16; the flag, the slips, the
                       interrupt, zero samples until the channel has locked
                       again and every sample after it
+``tb_asrc_loss``      input loss and unlock in both forms at 48 kHz out: a
+                      transposed group from 96 kHz whose input steps to
+                      52 kHz unlocks, mutes and reacquires in the direct
+                      form; a transposed group whose input stops holds,
+                      ramps to zero and reacquires; a group enabled just
+                      before that input stops loses it in ACQ and enters
+                      WAIT; a direct group from 44.1 kHz stepped to 47 kHz
+                      loses its input during the mute ramp and holds
+``tb_asrc_fsync``     the locked threshold of the direct form: an 88.2 kHz
+                      input that loses one FSYNC in WAIT acquires in the
+                      direct form at 88.2 to 48 kHz, is refused the lock
+                      with ``RANGE`` and locks in the transposed form
+                      (review case AR-3); a 48 to 44.1 kHz channel locked
+                      in the direct form mutes when the output drifts
+                      below 43.62 to 43.70 kHz and locks again in the
+                      transposed form; a 48 kHz input with one extra event
+                      in WAIT acquires in the transposed form for a direct
+                      ratio and keeps it through the same drift
+``tb_asrc_offer``     channel resets at the endpoints: channels reset while
+                      their position is on offer (first and last position
+                      of a frame) keep the payload, ``last`` included,
+                      until the DMA takes it, and a channel reset while an
+                      earlier position is on offer gives zero (review case
+                      AR-5); a channel in reset discards its position of an
+                      input frame, takes both frames accepted during the
+                      clearing after its release, and its first samples
+                      afterwards match the model (review case AR-6)
 ``tb_asrc_gen``       channels driven by the four rate generators, whose
                       timestamp differences do not depend on the cycle in
                       which the enable takes effect

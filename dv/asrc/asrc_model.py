@@ -27,6 +27,7 @@ S_MIN = 1 << 30
 S_MAX = 0x1_0147_AE14
 S_MAX_DIR = 0x1_FFFF_FFFF
 EDGE = 18000
+H_LOCK = 1 << 26
 UNITY = 32768
 CHANNELS = 16
 GROUPS = 4
@@ -78,6 +79,16 @@ def out_word(y):
 def in_sample(word):
     """Signed 24-bit sample of a 32-bit endpoint word."""
     return signed(word >> 8, 24)
+
+
+def form_rule(t_in, t_out):
+    """Form and S0 of the acquisition rule on two event periods."""
+    if t_out <= t_in:
+        return 0, (t_out << 24) // t_in if t_in else 0
+    r0 = (t_in << 24) // t_out
+    if r0 > 1 << 23 and (t_in << 24) <= (r0 - (1 << 23)) * EDGE:
+        return 0, (t_out << 24) // t_in
+    return 1, r0
 
 
 def load_coefficients():
@@ -370,19 +381,7 @@ class Channel:
     def try_choice(self):
         if self.seen_in < 2 or self.seen_out < 2:
             return
-        t_in = (self.in_t[1] - self.in_t[0]) & M32
-        t_out = (self.out_t[1] - self.out_t[0]) & M32
-        if t_out <= t_in:
-            form = 0
-            s0 = (t_out << 24) // t_in if t_in else 0
-        else:
-            r0 = (t_in << 24) // t_out
-            if r0 > 1 << 23 and (t_in << 24) <= (r0 - (1 << 23)) * EDGE:
-                form = 0
-                s0 = (t_out << 24) // t_in
-            else:
-                form = 1
-                s0 = r0
+        form, s0 = form_rule(*self.periods())
         if s0 < (1 << 22):
             self.set_status(RANGE_BIT)
             return
@@ -395,6 +394,16 @@ class Channel:
             self.buffer = [0] * DEPTH
             self.buffer_bad = [False] * DEPTH
             self.last_emit = (self.out_cnt - LAG - 1) & M16
+
+    def periods(self):
+        return (self.in_t[1] - self.in_t[0]) & M32, (self.out_t[1] - self.out_t[0]) & M32
+
+    def past_locked_threshold(self):
+        """Direct form only: the form rule would choose the transposed form
+        for the step less the hysteresis."""
+        t_out = self.periods()[1]
+        step = self.s - H_LOCK
+        return step > 1 << 32 and ((1 << 33) - step) * EDGE < t_out << 33
 
     # -------------------------------------------------------------------------
     # loop
@@ -430,10 +439,15 @@ class Channel:
             else:
                 self.lock_run = 0
             if self.lock_run >= cfg.lock_count:
-                self.state = LOCKED
-                self.set_status(LOCK_BIT)
+                if self.form == 0 and self.past_locked_threshold():
+                    self.set_status(RANGE_BIT)
+                    self.enter_wait()
+                else:
+                    self.state = LOCKED
+                    self.set_status(LOCK_BIT)
         elif self.state == LOCKED:
-            if magnitude >= (1 << (32 - cfg.unlock_sh)) or not in_band:
+            past = self.form == 0 and self.past_locked_threshold()
+            if magnitude >= (1 << (32 - cfg.unlock_sh)) or not in_band or past:
                 self.state = MUTE
                 self.set_status(UNLOCK_BIT)
                 self.unlocks = min(self.unlocks + 1, M16)
@@ -522,6 +536,13 @@ class Unit:
         self.feed_on = [True] * GROUPS
         self.drain_on = [True] * GROUPS
         self.drained = [[] for _ in range(CHANNELS)]
+        # the position at which a stopped drain waits, whether a frame has
+        # come on offer there, and the payload of that position kept
+        # through a reset of its channel
+        self.offer_pos = [None] * GROUPS
+        self.offered = [False] * GROUPS
+        self.carried = [set() for _ in range(GROUPS)]
+        self.held = [None] * GROUPS
         # rate generators: period and next event time, 8 fractional bits
         self.gen_period = [0] * GROUPS
         self.gen_next = [None] * GROUPS
@@ -539,26 +560,83 @@ class Unit:
                 continue
             members = [ch for ch in self.group(g) if ch.active]
             while members and all(not ch.in_fifo.full() for ch in members):
-                for ch in members:
-                    words = self.feed_words[ch.index]
-                    index = self.feed_next[ch.index]
-                    word, par = words[index] if index < len(words) else (0, 0)
-                    self.feed_next[ch.index] += 1
-                    ch.in_fifo.push(word, par)
+                self.push_frame(members)
+
+    def feed_frames(self, g, count):
+        """Pushes count whole input frames of a group now."""
+        members = [ch for ch in self.group(g) if ch.active]
+        for _ in range(count):
+            if not members or any(ch.in_fifo.full() for ch in members):
+                raise ValueError("group %d has no room for a frame" % g)
+            self.push_frame(members)
+
+    def push_frame(self, members):
+        for ch in members:
+            words = self.feed_words[ch.index]
+            index = self.feed_next[ch.index]
+            word, par = words[index] if index < len(words) else (0, 0)
+            self.feed_next[ch.index] += 1
+            ch.in_fifo.push(word, par)
 
     def drain(self):
         """Pop whole output frames while every active channel has a sample."""
         for g in range(GROUPS):
-            if not self.drain_on[g]:
-                continue
             members = [ch for ch in self.group(g) if ch.active]
+            position = self.offer_pos[g]
+            complete = members and all(ch.out_fifo.count for ch in members)
+            if not self.drain_on[g]:
+                # the positions before the stop are taken
+                if position is not None and not self.offered[g] and complete:
+                    self.take(members, 0, position)
+                    self.offered[g] = True
+                    self.carried[g] = {ch.index for ch in members}
+                continue
+            if self.offered[g]:
+                if self.held[g] is not None:
+                    self.drained[4 * g + position].append(self.held[g])
+                    self.held[g] = None
+                    position += 1
+                # only channels active since the offer give their samples
+                carried = [ch for ch in members if ch.index in self.carried[g]]
+                self.take(carried, position, 4)
+            self.offer_pos[g] = None
+            self.offered[g] = False
             while members and all(ch.out_fifo.count for ch in members):
-                for ch in members:
-                    word, bad, slot = ch.out_fifo.pop()
-                    if bad:
-                        ch.parity_error(SYND_OUT_FIFO, slot)
-                        word = 0
-                    self.drained[ch.index].append((word, parity(word)))
+                self.take(members, 0, 4)
+
+    def take(self, members, first, stop):
+        """Takes positions first to stop - 1 of a frame."""
+        for ch in members:
+            if not first <= ch.index % 4 < stop:
+                continue
+            word, bad, slot = ch.out_fifo.pop()
+            if bad:
+                ch.parity_error(SYND_OUT_FIFO, slot)
+                word = 0
+            self.drained[ch.index].append((word, parity(word)))
+
+    def stop_drain_at(self, g, position):
+        """The group's drain, with no frame begun, takes the positions of
+        its next frame before the given one and stops, so that position
+        waits on offer."""
+        self.settle()
+        self.drain_on[g] = False
+        self.offer_pos[g] = position
+        self.offered[g] = False
+
+    def hold_offer(self, ch):
+        """A channel leaves the endpoint: the payload of its position stays
+        if that position is on offer."""
+        g = ch.index // 4
+        on_offer = self.offered[g] and ch.index == 4 * g + self.offer_pos[g] and ch.active
+        self.carried[g].discard(ch.index)
+        if on_offer and self.held[g] is None:
+            # an entry failing parity is offered as zero, and no error is
+            # logged for the held payload
+            word, bad, _slot = ch.out_fifo.pop()
+            if bad:
+                word = 0
+            self.held[g] = (word, parity(word))
 
     def settle(self):
         self.drain()
@@ -608,6 +686,8 @@ class Unit:
             ch = self.channels[(offset - 0x100) >> 5]
             field = offset & 0x1F
             if field == 0x00:
+                if not (value & 1) or value & 2:
+                    self.hold_offer(ch)
                 ch.write_ctrl(value)
             elif field == 0x04:
                 ch.status &= ~(value & 0xFF00)

@@ -203,17 +203,30 @@ class Stim:
         group's feed pauses around it, because the endpoint's view of the
         channel changes a few cycles before the testbench learns it."""
         ch = self.unit.channels[channel]
+        was_active = ch.active
         group = channel // 4
         resume = hold_feed and self.unit.feed_on[group]
         if resume:
             self.record(OP_FEED, group, 0)
             self.unit.feed_on[group] = False
         self.write(ch_reg(channel, CH_CTRL), value)
+        if ch.active and not was_active:
+            self.end_clearing(channel)
         self.record(OP_ACTIVE, channel, int(ch.active))
         if resume:
             self.record(OP_FEED, group, 1)
             self.unit.feed_on[group] = True
             self.unit.settle()
+
+    def poll(self, offset, value, mask):
+        """Reads a register until its bits under mask equal value."""
+        self.record(OP_POLL, offset, value, mask)
+        self.wait(4)
+
+    def end_clearing(self, channel):
+        """Waits for the register clearing of a channel, which keeps RESET
+        reading 1."""
+        self.poll(ch_reg(channel, CH_CTRL), 0, 0x2)
 
     def check_channel(self, channel):
         for field in (CH_CTRL, CH_STATUS, CH_IRQ_EN, CH_RATIO, CH_PHASE, CH_GAIN,
@@ -528,7 +541,8 @@ def scenario_band(stim, length):
     """A locked channel pair at 32 kHz whose ratio drifts from 0.9998 to
     1.012. Group 0 acquires in the transposed form, leaves its band
     above 1.005, mutes, acquires again in the direct form and ramps up.
-    Group 1, the inverse pair, stays locked in the direct form. The
+    Group 1, the inverse pair, stays locked in the direct form, because
+    its step stays inside the hysteresis of the locked threshold. The
     tracking loop is widened (KI_TRK 10) so that it follows the drift."""
     stim.write(RAMP_CFG, 1024)
     stim.write(GAIN_CFG, 0x0A05_0602)
@@ -989,6 +1003,291 @@ def scenario_relock(stim, length):
     stim.end()
 
 
+def first_state(stim, channel, state, after=0):
+    """Output events of a channel at its first entry into a state after
+    the given count, or None."""
+    for outs, _ins, name in stim.unit.channels[channel].history:
+        if name == state and outs > after:
+            return outs
+    return None
+
+
+def scenario_loss(stim, length):
+    """Channels that lose their input events or unlock in each form, all
+    converted to 48 kHz on port 1. Group 0 runs from 96 kHz on port 0 in
+    the transposed form until port 0 steps to 52 kHz, unlocks, and
+    reacquires in the direct form. Group 1 locks from 96 kHz on port 2 in
+    the transposed form, and port 2 stops for a while, so the group holds
+    and acquires again. Group 3 is enabled just before port 2 stops and
+    loses its input in ACQ. Group 2 locks from 44.1 kHz on port 3, port 3
+    steps to 47 kHz, and its events stop during the mute ramp."""
+    stim.write(RAMP_CFG, 1024)
+    p48 = 7500.0
+    p96 = CLOCK / 96000.0
+    p44 = CLOCK / 44100.0
+    p47 = CLOCK / 47000.0
+    p52 = CLOCK / 52000.0
+    t1 = stamps(500, [p48] * length)
+    end = t1[-1]
+
+    def at_output(n):
+        return t1[0] + n * p48
+
+    def span(start, stop, period, phase=0.0):
+        times = []
+        time = start + phase
+        while time < stop:
+            times.append(int(round(time)))
+            time += period
+        return times
+
+    step0 = length * 2 // 7
+    t0 = span(1000, at_output(step0), p96)
+    t0 += span(t0[-1] + p52, end, p52)
+    stop2, resume2 = length * 2 // 7, length // 2
+    t2 = span(2900, at_output(stop2), p96) + span(at_output(resume2), end, p96, 700)
+    step3 = length * 5 // 14
+    t3_locked = span(4100, at_output(step3), p44)
+    t3_step = span(t3_locked[-1] + p47, end, p47)
+
+    # the instant group 2 mutes after its step, from the model alone
+    probe = am.Unit()
+    probe.write(RAMP_CFG, 1024)
+    probe.channels[8].write_ctrl(ctrl(True, False, 3, 1))
+    mute_at = None
+    for time, port, stamp in sorted(port_events(1, t1) + port_events(3, t3_locked + t3_step),
+                                    key=lambda e: (e[0], e[1])):
+        probe.port_events({port: stamp})
+        if probe.channels[8].state == am.MUTE:
+            mute_at = time
+            break
+    expect(mute_at is not None, "group 2 does not mute after its step")
+    resume3 = length * 9 // 14
+    t3 = t3_locked + [t for t in t3_step if t <= mute_at + 2 * p48]
+    t3 += span(at_output(resume3), end, p44, 300)
+
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 96000))
+    setup_group(stim, 1, 2, 1, mixed_feeds(stim, len(t2) + 8, 96000))
+    setup_group(stim, 2, 3, 1, mixed_feeds(stim, len(t3) + 8, 44100))
+    stim.wait(200)
+    ordered = sorted(port_events(0, t0) + port_events(1, t1) + port_events(2, t2) + port_events(3, t3),
+                     key=lambda e: (e[0], e[1]))
+    late = next(i for i, e in enumerate(ordered) if e[0] >= at_output(stop2 - 6))
+
+    def enable_late(s):
+        s.wait(SETTLE)
+        setup_group(s, 3, 2, 1, mixed_feeds(s, len(t2) + 8, 96000))
+
+    stim.run_events(ordered, hooks={late: enable_late})
+    stim.check_all()
+    stim.end()
+
+    # group 0: unlocks in the transposed form, reacquires in the direct form
+    ch = stim.unit.channels[0]
+    expect(states_of(stim, 0) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"] and ch.form == 0,
+           "group 0 did not move from the transposed to the direct form")
+    expect(first_state(stim, 0, "MUTE") > step0, "group 0 muted before its step")
+    # group 1: holds in the transposed form and locks again in it
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED", "HOLD", "WAIT", "ACQ", "LOCKED"]
+           and stim.unit.channels[4].form == 1, "group 1 did not hold and relock transposed")
+    # group 3: loses its input in ACQ, which enters WAIT at once
+    history = stim.unit.channels[12].history
+    expect([h[2] for h in history] == ["ACQ", "WAIT", "ACQ", "LOCKED"]
+           and stim.unit.channels[12].form == 1, "group 3 did not lose its input in ACQ")
+    # group 2: mutes in the direct form and holds during the ramp
+    states = states_of(stim, 8)
+    expect(states[:5] == ["ACQ", "LOCKED", "MUTE", "HOLD", "WAIT"] and states[-1] == "LOCKED",
+           "group 2 did not hold during its mute ramp")
+    for channel in (4, 8, 12):
+        expect(stim.unit.channels[channel].status & am.LOSS_BIT, "channel %d set no LOSS" % channel)
+    stim.notes.append("histories: " + "; ".join("%d %s" % (c, stim.unit.channels[c].history)
+                                                  for c in (0, 4, 8, 12)))
+
+
+def scenario_fsync(stim, length):
+    """The locked threshold of the direct form. Group 0 converts 88.2 kHz
+    on port 0 to 48 kHz on port 1, and port 0 loses one FSYNC while the
+    group measures its periods, so it acquires in the direct form. Its
+    step settles past the locked threshold, so it must return to WAIT at
+    the lock decision and lock in the transposed form. Port 2 runs at
+    44.1 kHz and later drifts to 43.3 kHz. Group 2 converts 48 kHz on port
+    1 to port 2, locks in the direct form and mutes once the output falls
+    below the locked threshold (about 43.66 kHz), then locks in the
+    transposed form. Group 1 converts 48 kHz on port 3 to port 2, and port
+    3 sends one extra event while the group measures its periods, so it
+    acquires in the transposed form, which it keeps through the drift."""
+    stim.write(RAMP_CFG, 1024)
+    stim.write(GAIN_CFG, 0x0A05_0602)
+    p48 = 7500.0
+    p88 = CLOCK / 88200.0
+    t1 = stamps(500, [p48] * length)
+    end = t1[-1]
+    t0_all = stamps(1000, [p88] * int(end / p88))
+    t3 = stamps(1700, [p48] * int(end / p48))
+    settle = length // 4
+    high, low = CLOCK / 44100.0, CLOCK / 43300.0
+    drift = [high + (low - high) * min(1.0, max(0.0, (n - settle) / (length // 2)))
+             for n in range(int(length * p48 / high))]
+    t2 = [t for t in stamps(2900, drift) if t <= end]
+
+    # the lost FSYNC: the first input event whose loss makes group 0
+    # choose the direct form, from the model alone
+    lost = None
+    for index in range(1, 8):
+        probe = am.Unit()
+        probe.channels[0].write_ctrl(ctrl(True, False, 0, 1))
+        times = t0_all[:index] + t0_all[index + 1:]
+        for _, port, stamp in sorted(port_events(0, times[:12]) + port_events(1, t1[:8]),
+                                     key=lambda e: (e[0], e[1])):
+            probe.port_events({port: stamp})
+            if probe.channels[0].state != am.WAIT:
+                break
+        if probe.channels[0].state == am.ACQ and probe.channels[0].form == 0:
+            lost = index
+            break
+    expect(lost is not None, "no lost FSYNC makes group 0 choose the direct form")
+    t0 = t0_all[:lost] + t0_all[lost + 1:]
+    stim.notes.append("port 0 loses its event %d" % lost)
+
+    # the extra event of port 3, halfway between two events, that makes
+    # group 1 choose the transposed form
+    extra = None
+    for index in range(8):
+        probe = am.Unit()
+        probe.channels[4].write_ctrl(ctrl(True, False, 3, 2))
+        times = sorted(t3[:12] + [(t3[index] + t3[index + 1]) // 2])
+        for _, port, stamp in sorted(port_events(3, times) + port_events(2, t2[:8]),
+                                     key=lambda e: (e[0], e[1])):
+            probe.port_events({port: stamp})
+            if probe.channels[4].state != am.WAIT:
+                break
+        if probe.channels[4].state == am.ACQ and probe.channels[4].form == 1:
+            extra = index
+            break
+    expect(extra is not None, "no extra event makes group 1 choose the transposed form")
+    t3 = sorted(t3 + [(t3[extra] + t3[extra + 1]) // 2])
+    stim.notes.append("port 3 sends an extra event after its event %d" % extra)
+
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 88200))
+    setup_group(stim, 1, 3, 2, mixed_feeds(stim, len(t3) + 8, 48000))
+    setup_group(stim, 2, 1, 2, mixed_feeds(stim, len(t1) + 8, 48000))
+    stim.wait(200)
+    stim.run_events(port_events(0, t0) + port_events(1, t1) + port_events(2, t2) + port_events(3, t3))
+    stim.check_all()
+    stim.end()
+
+    ch = stim.unit.channels[0]
+    expect(states_of(stim, 0) == ["ACQ", "WAIT", "ACQ", "LOCKED"] and ch.form == 1,
+           "group 0 did not return to WAIT and lock in the transposed form")
+    expect(ch.status & am.RANGE_BIT, "group 0 set no RANGE")
+    expect(abs(ch.s / 2 ** 32 - 48.0 / 88.2) < 1e-4, "group 0 step off its ratio")
+    ch = stim.unit.channels[4]
+    expect(states_of(stim, 4) == ["ACQ", "LOCKED"] and ch.form == 1,
+           "group 1 did not keep the transposed form")
+    ch = stim.unit.channels[8]
+    expect(states_of(stim, 8) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"] and ch.form == 1,
+           "group 2 did not mute past the locked threshold and lock transposed")
+    mute = ch.history[2][0]
+    period = t2[mute - 1] - t2[mute - 2]
+    expect(CLOCK / 43700.0 < period < CLOCK / 43620.0,
+           "group 2 muted at an output period of %d cycles" % period)
+
+
+def scenario_offer(stim, length):
+    """Channel resets at the group endpoints. In group 0 the drain stops
+    at a frame boundary, an output event puts a frame on offer, and
+    channels 0 (whose position is on offer) and 2 (not yet on offer) are
+    put in reset: position 0 keeps its sample until taken and position 2
+    carries zero. In group 2 the drain stops before the last position of
+    a frame and channel 11 is put in reset: its sample and last stay on
+    offer. In group 1 channel 5 is put in reset, one input frame is
+    accepted while it is in reset (its position discarded), and two more
+    during the register clearing after its release, which the channel
+    takes from the acknowledge cycle of the release on."""
+    stim.write(RAMP_CFG, 1024)
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0 * (1.0 + 3e-6)
+    t0 = stamps(1000, [p44] * length)
+    t1 = stamps(333, [p48] * int(t0[-1] / p48))
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    setup_group(stim, 1, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    setup_group(stim, 2, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    stim.wait(200)
+    ordered = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
+    outputs = [i for i, e in enumerate(ordered) if e[1] == 1]
+    inputs = [i for i, e in enumerate(ordered) if e[1] == 0]
+    held = {}
+    cases = ((0, 0, (0, 2)), (2, 3, (11,)))
+
+    def stop_drain(s):
+        s.wait(SETTLE)
+        for group, position, _ in cases:
+            s.record(OP_DRAIN, group, 2, position)
+            s.unit.stop_drain_at(group, position)
+
+    def reset_on_offer(s):
+        s.wait(SETTLE)
+        for group, position, channels in cases:
+            for channel in channels:
+                s.write(ch_reg(channel, CH_CTRL), ctrl(True, True, 0, 1))
+                keep = channel == 4 * group + position and s.unit.held[group] is not None
+                if keep:
+                    held[channel] = s.unit.held[group]
+                s.record(OP_ACTIVE, channel, 2 if keep else 0)
+        # the frames stay on offer for a while before the drain takes them
+        s.wait(300)
+        for group, _, _ in cases:
+            s.record(OP_DRAIN, group, 1)
+            s.unit.drain_on[group] = True
+        s.unit.settle()
+
+    def release_on_offer(s):
+        s.wait(SETTLE)
+        for channel in (0, 2, 11):
+            s.channel_ctrl(channel, ctrl(True, False, 0, 1))
+
+    def reset_five(s):
+        s.wait(SETTLE)
+        s.record(OP_FEED, 1, 0)
+        s.unit.feed_on[1] = False
+        s.channel_ctrl(5, ctrl(True, True, 0, 1), hold_feed=False)
+
+    def release_five(s):
+        s.wait(SETTLE)
+        free = [am.FIFO - s.unit.channels[c].in_fifo.count for c in (4, 6, 7)]
+        expect(min(free) >= 3, "group 1 has no room for three frames")
+        s.record(OP_FEED, 1, 2, 1)
+        s.unit.feed_frames(1, 1)
+        s.write(ch_reg(5, CH_CTRL), ctrl(True, False, 0, 1))
+        s.record(OP_ACTIVE, 5, 1)
+        # two frames accepted during the clearing, pushed for channel 5
+        s.record(OP_FEED, 1, 2, 2)
+        s.unit.feed_frames(1, 2)
+        expect(s.unit.channels[5].in_fifo.count == 2, "channel 5 did not take two samples")
+        s.end_clearing(5)
+        s.record(OP_FEED, 1, 1)
+        s.unit.feed_on[1] = True
+        s.unit.settle()
+
+    quarter = len(outputs) // 4
+    first = outputs[quarter]
+    hooks = {
+        first: stop_drain,
+        first + 1: reset_on_offer,
+        outputs[quarter + 8]: release_on_offer,
+        outputs[2 * quarter]: reset_five,
+    }
+    hooks[next(i for i in inputs if i > outputs[2 * quarter] + 6)] = release_five
+    stim.run_events(ordered, hooks=hooks)
+    stim.check_all()
+    stim.end()
+    expect(sorted(held) == [0, 11] and all(word for word, _ in held.values()),
+           "no sample of channels 0 and 11 was held on offer")
+    for channel in (0, 2, 5, 11):
+        expect(states_of(stim, channel)[-1] == "LOCKED" and states_of(stim, channel).count("LOCKED") == 2,
+               "channel %d did not lock again after its reset" % channel)
+
+
 SCENARIOS = {
     "tb_asrc": (scenario_faults, 370),
     "tb_asrc_ratios": (scenario_ratios, 640),
@@ -1000,6 +1299,9 @@ SCENARIOS = {
     "tb_asrc_evt": (scenario_overflow, 900),
     "tb_asrc_edge": (scenario_edge, 640),
     "tb_asrc_gen": (scenario_generators, 300),
+    "tb_asrc_loss": (scenario_loss, 700),
+    "tb_asrc_fsync": (scenario_fsync, 900),
+    "tb_asrc_offer": (scenario_offer, 700),
     "tb_asrc_thdn": (scenario_thdn, 18800),
     "tb_asrc_thdn_high": (scenario_thdn_high, 6400),
     "tb_asrc_relock": (scenario_relock, 1400),

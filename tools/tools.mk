@@ -11,6 +11,8 @@ EQUIV         ?= eqcheck
 SIM4_RUN       = $(SIM4) sim -f $(1) --top $(2) --seed $(3) $(4)
 # random two-state start of the design under test: $(5) scope of the DUT
 SIM4_RUN_RAND  = $(SIM4) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-scope $(5) $(4)
+# the first error ends a four-state run, as it does in Verilator
+SIM4_FIRST_ERROR = --stop-after-errors 1
 
 # structural checks of the whole design: latches, loops, undriven and
 # multiply driven nets

@@ -28,12 +28,12 @@ SELFTESTS    := asm-test iss-test header-test
 CC           ?= cc
 
 VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
-                --x-assign unique --x-initial unique -O2 \
-                -CFLAGS -O1 +incdir+rtl/include
-# The coverage table of a top-level build is one function of some 17,000
-# calls, which the compiler takes over half an hour to optimize, so coverage
-# builds are compiled without optimization.
-VL_COV_FLAGS := --coverage-line --coverage-user -CFLAGS -O0
+                --x-assign unique --x-initial unique -O2 +incdir+rtl/include \
+                -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+# Verilator puts the coverage table in its slow code, which runs once and is
+# compiled without optimization. A top-level table is one function of some
+# 17,000 calls that the compiler took over half an hour to optimize.
+VL_COV_FLAGS := --coverage-line --coverage-user
 # cover points bound into every build, so both simulators compile them
 COVER_F      := dv/cover/cover.f
 
@@ -70,18 +70,22 @@ sim-run:
 	  test $$rc -eq 0 && grep -q '^TEST PASSED' run.log
 
 SIM4_DIR     ?= $(BUILD)/sim4/$(TBTOP)
+# FIRST_ERROR=1 ends the run at its first error
+SIM4_ARGS     = +seed=$(SEED) $(PLUSARGS) $(if $(FIRST_ERROR),$(SIM4_FIRST_ERROR))
 
 sim4:
 	@test -n "$(TB)" || { echo "sim4: TB is not set"; exit 2; }
 	@mkdir -p $(SIM4_DIR)
 	cd $(SIM4_DIR) && ln -sfn $(CURDIR)/rtl rtl && ln -sfn $(CURDIR)/dv dv && \
-	  $(if $(RANDINIT),$(call SIM4_RUN_RAND,$(TBF) -f $(COVER_F),$(TBTOP),$(SEED),+seed=$(SEED) $(PLUSARGS),$(TBTOP).dut),$(call SIM4_RUN,$(TBF) -f $(COVER_F),$(TBTOP),$(SEED),+seed=$(SEED) $(PLUSARGS))) \
+	  $(if $(RANDINIT),$(call SIM4_RUN_RAND,$(TBF) -f $(COVER_F),$(TBTOP),$(SEED),$(SIM4_ARGS),$(TBTOP).dut),$(call SIM4_RUN,$(TBF) -f $(COVER_F),$(TBTOP),$(SEED),$(SIM4_ARGS))) \
 	  > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  test $$rc -eq 0 && grep -q '^TEST PASSED' run.log
 
 # ------------------------------------------------------------------------------
 # every testbench, both simulators, random start in the four-state one
 # ------------------------------------------------------------------------------
+# Verilator models are built with coverage, and each run leaves its coverage
+# data for make coverage.
 test:
 	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --known "$(KNOWN_FAIL)" \
 	  --selftest "$(SELFTESTS)" $(TESTS)
@@ -89,9 +93,10 @@ test:
 # ------------------------------------------------------------------------------
 # line and branch coverage of the RTL and the cover points over every test
 # ------------------------------------------------------------------------------
+# merges the data of make test, running again only what is missing or stale
 coverage:
-	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/coverage --known "$(KNOWN_FAIL)" \
-	  $(COVERAGE_ARGS) $(TESTS)
+	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/test --known "$(KNOWN_FAIL)" \
+	  $(TESTS)
 
 # ------------------------------------------------------------------------------
 # proofs (outside CI while the converter is not built)

@@ -2,57 +2,74 @@
 # =============================================================================
 # coverage.py : line, branch and cover point coverage over every test
 # =============================================================================
-"""Build every testbench with coverage, run every test once in Verilator,
-and merge the counts. Reports line and branch coverage of rtl/ per unit and
-every cover point of the verification plan with the tests that hit it.
-Lines listed in dv/coverage_exclusions.txt (file:line reason) are left out.
-Exits non-zero when a build or a test that is not a known failure fails,
-when a test writes no coverage data, below the goal of lines or branches,
-or when a cover point is not hit."""
+"""Merges the coverage data that make test leaves in its build folder: one
+Verilator run of every test at seed 1, on models built with coverage. A test
+whose data is missing, or older than its model or its program, is run again
+here first, and a model older than any of its sources is built again. Reports
+line and branch coverage of rtl/ per unit and every cover point of the
+verification plan with the tests that hit it. Lines listed in
+dv/coverage_exclusions.txt (file:line reason) are left out. Exits non-zero
+when a build or a test that is not a known failure fails, when a test writes
+no coverage data, below the goal of lines or branches, or when a cover point
+is not hit."""
 
 import argparse
 import collections
 import concurrent.futures
-import json
+import glob
 import os
 import subprocess
 import sys
 import time
 
+import run_tests
+
 GOAL = 90.0
 # cover points of the verification plan: the bound modules and tb_top
 PLAN_FILES = ("dv/cover/", "dv/top/tb_top.sv")
 TIMEOUT = 3600
+# a top-level program is made from these
+PROGRAM_SOURCES = ("dv/asm/*.py", "dv/tests/cases/*")
 
 
-def make(args, log):
-    with open(log, "w") as handle:
-        try:
-            return subprocess.run(["make", "--no-print-directory", *args], stdout=handle,
-                                  stderr=subprocess.STDOUT, timeout=TIMEOUT,
-                                  check=False).returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"\ncoverage.py: time-out after {TIMEOUT} s\n")
-            return 124
+def mtime(path):
+    return os.path.getmtime(path) if os.path.exists(path) else None
 
 
-def run_test(test, build):
-    tb, _, case = test.partition(":")
-    tag = (tb + ("_" + case if case else "")).replace("/", "_")
-    rundir = os.path.join(build, "runs", tag)
-    log = os.path.join(build, "logs", tag + ".log")
-    base = ["TB=" + tb, "BUILD=" + os.path.join(build, "shared"), "RUNDIR=" + rundir, "COV=1"]
-    if case:
-        args = ["sim-top", "CASE=" + case, "TOP_SIM=sim-run", *base,
-                "TOP_PROG_DIR=" + os.path.join(rundir, "progs")]
-    else:
-        args = ["sim-run", *base]
+def model_current(tb, shared):
+    """True when the coverage model of tb is newer than every file that
+    Verilator read to build it."""
+    top = os.path.basename(tb)
+    folder = os.path.join(shared, "vl", top)
+    built = mtime(os.path.join(folder, "V" + top))
+    depend = os.path.join(folder, "V" + top + "__ver.d")
+    command = os.path.join(folder, "V" + top + "__verFiles.dat")
+    if built is None or not os.path.exists(depend) or not os.path.exists(command):
+        return False
+    if "--coverage-line" not in open(command, errors="replace").read():
+        return False
+    sources = open(depend).read().partition(":")[2].replace("\\\n", " ").split()
+    return all((mtime(name) or float("inf")) <= built for name in sources)
+
+
+def data_current(test, build, shared, programs):
+    """The verdict and coverage data of the last Verilator run of test, or
+    None when they are missing or older than its model or its program."""
+    rundir = os.path.join(build, "runs", run_tests.run_tag(test, "verilator"))
     dat = os.path.join(rundir, "coverage.dat")
-    if os.path.exists(dat):
-        os.remove(dat)
-    start = time.time()
-    status = make(args, log)
-    return test, status, dat, time.time() - start
+    verdict = os.path.join(rundir, "verdict")
+    written = mtime(verdict)
+    if written is None:
+        return None
+    top = os.path.basename(test.partition(":")[0])
+    if written < (mtime(os.path.join(shared, "vl", top, "V" + top)) or float("inf")):
+        return None
+    if ":" in test and written < programs:
+        return None
+    status, _, seconds = open(verdict).read().strip().partition("\t")
+    if status == "pass" and not os.path.exists(dat):
+        return None
+    return test, status, dat, float(seconds or 0)
 
 
 def load_exclusions(path):
@@ -105,64 +122,51 @@ def plan_point(fields):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--build", default="build/test")
     parser.add_argument("--known", default="")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
-    parser.add_argument("--report", action="store_true",
-                        help="report again on the runs of the last full pass, without building")
-    parser.add_argument("--runs-only", action="store_true",
-                        help="run every test on the builds of the last full pass")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
     started = time.time()
     build = os.path.normpath(args.build)
+    shared = os.path.join(build, "shared")
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     known = set(args.known.split())
     excluded = load_exclusions(args.exclusions)
     failed = []
 
     # ------------------------------------------------------------------------
-    # builds and runs
+    # data of make test, builds and runs where it is missing or stale
     # ------------------------------------------------------------------------
-    results = os.path.join(build, "results.json")
-    if args.report:
-        if not os.path.exists(results):
-            print(f"--report: {results} is missing, run the full pass first")
-            return 1
-        saved = json.load(open(results))
-        built_seconds = saved["built_seconds"]
-        runs = [tuple(run) for run in saved["runs"]]
-        if sorted(r[0] for r in runs) != sorted(args.tests):
-            print("--report: the saved runs are of another test list")
-            return 1
-    else:
-        benches = sorted({t.partition(":")[0] for t in args.tests})
-        if args.runs_only:
-            codes = [0 if os.path.exists(os.path.join(build, "shared", "vl", os.path.basename(tb),
-                                                      "V" + os.path.basename(tb))) else 1
-                     for tb in benches]
-        else:
-            with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-                codes = list(pool.map(lambda tb: make(
-                    ["sim-build", "TB=" + tb, "BUILD=" + os.path.join(build, "shared"), "COV=1"],
-                    os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")), benches))
-        built_seconds = time.time() - started
-        failed_builds = [tb for tb, code in zip(benches, codes) if code]
-        if failed_builds:
-            print("coverage build failed: " + " ".join(failed_builds))
-            return 1
+    programs = max(mtime(name) for pattern in PROGRAM_SOURCES for name in glob.glob(pattern))
+    benches = sorted({t.partition(":")[0] for t in args.tests})
+    stale = [tb for tb in benches if not model_current(tb, shared)]
+    built = {tb: "pass" for tb in benches}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for tb, status, log in pool.map(
+                lambda t: run_tests.build_one(t, build, shared, TIMEOUT), stale):
+            built[tb] = status
+            built[tb + ".log"] = log
+    failed_builds = [tb for tb in stale if built[tb] != "pass"]
+    if failed_builds:
+        print("coverage build failed: " + " ".join(failed_builds))
+        return 1
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            runs = list(pool.map(lambda t: run_test(t, build), args.tests))
-        json.dump({"built_seconds": built_seconds, "seconds": time.time() - started,
-                   "runs": runs}, open(results, "w"))
+    runs = [data_current(test, build, shared, programs) for test in args.tests]
+    again = [test for test, run in zip(args.tests, runs) if run is None]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(lambda t: run_tests.run_one(t, "verilator", build, shared, TIMEOUT, built),
+                      again))
+    runs = [data_current(test, build, shared, programs) or
+            (test, "FAIL", "", 0.0) for test in args.tests]
     for test, status, dat, seconds in runs:
-        state = "pass" if status == 0 else ("known failure" if test in known else "FAIL")
+        state = "pass" if status == "pass" else ("known failure" if test in known else "FAIL")
         print(f"{state:<14} {seconds:7.1f} s  {test}")
-        if status != 0 and test not in known:
+        if status != "pass" and test not in known:
             failed.append(test)
-    missing = [test for test, _status, dat, _s in runs if not os.path.exists(dat) and test not in known]
+    missing = [test for test, _status, dat, _s in runs
+               if not os.path.exists(dat) and test not in known]
     if missing:
         print("no coverage data from: " + " ".join(missing))
     data = [dat for _test, _status, dat, _s in runs if os.path.exists(dat)]
@@ -265,9 +269,8 @@ def main():
         print("tests failed in the coverage build: " + " ".join(failed))
     if unhit:
         print("cover points not hit: " + " ".join(unhit))
-    elapsed = saved["seconds"] if args.report else time.time() - started
-    print(f"{len(args.tests)} tests, {args.jobs} jobs: builds {built_seconds / 60:.1f} min, "
-          f"all {elapsed / 60:.1f} min")
+    print(f"{len(args.tests)} tests: {len(stale)} model(s) built and {len(again)} test(s) run "
+          f"here, {args.jobs} jobs, {(time.time() - started) / 60:.1f} min")
     return 0 if ok and not failed and not missing and not unhit and hits else 1
 
 

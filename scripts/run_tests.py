@@ -2,10 +2,12 @@
 # =============================================================================
 # run_tests.py : runs every testbench in both simulators
 # =============================================================================
-"""Build each testbench once for Verilator, then run every test in Verilator,
-in the four-state simulator and in the four-state simulator from a random
-start. A test word is <unit>/tb_<name>, or <unit>/tb_<name>:<case> for a
-top-level program. Prints one line a run and a closing count."""
+"""Build each testbench once for Verilator with coverage, then run every test
+in Verilator, in the four-state simulator and in the four-state simulator from
+a random start. A test word is <unit>/tb_<name>, or <unit>/tb_<name>:<case>
+for a top-level program. Each Verilator run leaves its coverage data and its
+verdict in its run folder, where coverage.py takes them up. Prints one line a
+run and a closing count."""
 
 import argparse
 import concurrent.futures
@@ -30,9 +32,14 @@ def make(args, log, timeout):
     return status, time.time() - start
 
 
+def run_tag(test, label):
+    tb, _, case = test.partition(":")
+    return (tb + ("_" + case if case else "")).replace("/", "_") + "_" + label.replace(" ", "_")
+
+
 def run_one(test, label, build, shared, timeout, built):
     tb, _, case = test.partition(":")
-    tag = (tb + ("_" + case if case else "")).replace("/", "_") + "_" + label.replace(" ", "_")
+    tag = run_tag(test, label)
     log = os.path.join(build, "logs", tag + ".log")
     rundir = os.path.join(build, "runs", tag)
     if label == "verilator":
@@ -52,13 +59,21 @@ def run_one(test, label, build, shared, timeout, built):
             args.append("TOP_PROG_DIR=" + os.path.join(rundir, "progs"))
     else:
         args = [sim, *base]
+    verdict = os.path.join(rundir, "verdict")
+    for name in (verdict, os.path.join(rundir, "coverage.dat")):
+        if os.path.exists(name):
+            os.remove(name)
     status, seconds = make(args, log, timeout)
+    if label == "verilator":
+        os.makedirs(rundir, exist_ok=True)
+        with open(verdict, "w") as handle:
+            handle.write(f"{status}\t{seconds:.1f}\n")
     return test, label, status, seconds, log
 
 
 def build_one(tb, build, shared, timeout):
     log = os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")
-    status, _ = make(["sim-build", "TB=" + tb, "BUILD=" + shared], log, timeout)
+    status, _ = make(["sim-build", "TB=" + tb, "BUILD=" + shared, "COV=1"], log, timeout)
     return tb, status, log
 
 

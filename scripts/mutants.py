@@ -3,9 +3,12 @@
 # mutants.py : draws one-line RTL faults and runs them against their tests
 # =============================================================================
 """draw: pick lines with shuf, half in control logic, and append rows to the
-table. run: apply each row of the named units to a copy and run its test; a
+table. run: apply each row of the named units to a copy and run its test in
+the four-state simulator, and in Verilator where that does not kill it; a
 fault that survives and has a proof file dv/mutants/m<id>.sby is decided by
-that proof instead of its written waiver."""
+that proof instead of its written waiver. Each named test must first pass on
+an unmutated copy. A fault is killed only by its test failing, never by a
+build error or a time-out."""
 
 import argparse
 import concurrent.futures
@@ -174,11 +177,73 @@ def draw(args):
     return 0
 
 
-def run_row(row, build):
-    work = os.path.join(build, "m" + row["id"])
+SIM_SECONDS = 1200
+# diagnostics of a four-state compile, as opposed to messages of a run
+COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.MULTILINE)
+# a failed check, assertion or watchdog of the running testbench
+RUN_ERROR = re.compile(r"^(ERROR|FATAL): |^TEST FAILED", re.MULTILINE)
+
+
+def make_run(args, work):
+    """Runs make in a copy; returns (exit code, output), or (None, output) on
+    a time-out, which never counts as a kill."""
+    try:
+        result = subprocess.run(["make", "--no-print-directory", *args], cwd=work,
+                                capture_output=True, text=True, timeout=SIM_SECONDS,
+                                check=False)
+        return result.returncode, result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        return None, ""
+
+
+def run_four_state(test, work):
+    """Runs one test in the four-state simulator: pass, killed, does not build
+    or time-out."""
+    folder = os.path.join(work, "build", "sim4", os.path.basename(test))
+    code, _ = make_run(["sim4", "TB=" + test, "BUILD=build", "FIRST_ERROR=1"], work)
+    if code is None:
+        return "time-out"
+    log = os.path.join(folder, "run.log")
+    text = open(log, errors="replace").read() if os.path.exists(log) else ""
+    if code == 0:
+        return "pass"
+    if COMPILE_ERROR.search(text) or not RUN_ERROR.search(text):
+        return "does not build"
+    return "killed"
+
+
+def run_verilator(test, work):
+    """Builds and runs one test in Verilator: pass, killed, does not build or
+    time-out."""
+    tb = os.path.basename(test)
+    code, _ = make_run(["sim-build", "TB=" + test, "BUILD=build"], work)
+    if code is None:
+        return "time-out"
+    if code != 0 or not os.path.exists(os.path.join(work, "build", "vl", tb, "V" + tb)):
+        return "does not build"
+    code, _ = make_run(["sim-run", "TB=" + test, "BUILD=build"], work)
+    if code is None:
+        return "time-out"
+    return "pass" if code == 0 else "killed"
+
+
+def copy_tree(work):
     if os.path.exists(work):
         shutil.rmtree(work)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+
+
+def run_baseline(test, build):
+    """Runs one named test on an unmutated copy, which must pass for a kill to
+    mean anything."""
+    work = os.path.join(build, "base_" + test.replace("/", "_"))
+    copy_tree(work)
+    return test, run_four_state(test, work)
+
+
+def run_row(row, build):
+    work = os.path.join(build, "m" + row["id"])
+    copy_tree(work)
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
@@ -188,25 +253,34 @@ def run_row(row, build):
         places = sorted((abs(i - index), i) for i, text in enumerate(lines)
                         if text.strip() == row["old"])
         if not places or (len(places) > 1 and places[0][0] == places[1][0]):
-            return row, "line gone"
+            return row, "line gone", ""
         index = places[0][1]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
     if not row["test"]:
-        return row, "no test"
-    tb = os.path.basename(row["test"])
-    result = subprocess.run(["make", "--no-print-directory", "sim", "TB=" + row["test"],
-                             "BUILD=build"], cwd=work, capture_output=True, text=True,
-                            timeout=1200, check=False)
-    binary = os.path.join(work, "build", "vl", tb, "V" + tb)
-    if not os.path.exists(binary):
-        return row, "does not build"
-    if result.returncode != 0:
-        return row, "killed"
-    if os.path.exists(PROOF.format(row["id"])):
-        return row, prove(row, work)
-    return row, "survived"
+        return row, "no test", ""
+
+    # The four-state run compiles in seconds. A fault that it does not kill
+    # is proved, waived, or else built and run in Verilator, before it counts
+    # as survived.
+    proof = None
+    status = run_four_state(row["test"], work)
+    if status == "killed":
+        return row, "killed", "four-state"
+    if status == "pass" and os.path.exists(PROOF.format(row["id"])):
+        proof = prove(row, work)
+        if proof == "proved":
+            return row, proof, "proof"
+    elif status == "pass" and row["waiver"]:
+        # a kill in Verilator would not change the verdict of a waived row
+        return row, "survived", "four-state"
+    status = run_verilator(row["test"], work)
+    if status == "killed":
+        return row, "killed", "verilator"
+    if status == "pass" and os.path.exists(PROOF.format(row["id"])):
+        return row, proof or prove(row, work), "proof"
+    return row, "survived" if status == "pass" else status, "verilator"
 
 
 def prove(row, work):
@@ -237,12 +311,10 @@ def run(args):
         print("no mutant rows for the named units")
         print("0 passed, 1 failed")
         return 1
+    tests = sorted({r["test"] for r in rows if r["test"]})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        try:
-            results = list(pool.map(lambda r: run_row(r, args.build), rows))
-        except subprocess.TimeoutExpired as error:
-            print(f"time-out: {error}")
-            return 1
+        baseline = list(pool.map(lambda t: run_baseline(t, args.build), tests))
+        results = list(pool.map(lambda r: run_row(r, args.build), rows))
     known = set()
     if os.path.exists(KNOWN):
         for line in open(KNOWN):
@@ -250,12 +322,16 @@ def run(args):
             if word:
                 known.add(word)
     killed = failed = listed = 0
-    for row, status in results:
+    for test, status in baseline:
+        ok = status == "pass"
+        failed += not ok
+        print(f"{'pass' if ok else 'FAIL (' + status + ')':<15} unmutated    {test}")
+    for row, status, where in results:
         ok = status in ("killed", "proved") or (status == "survived" and bool(row["waiver"]))
-        note = ""
+        note = f"  ({where})" if where else ""
         if not ok and ("m" + row["id"]) in known:
             listed += 1
-            note = "  (known issue)"
+            note += "  (known issue)"
         else:
             killed += ok
             failed += not ok

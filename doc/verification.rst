@@ -517,26 +517,60 @@ Coverage
 Measurement
 -----------
 
-``make coverage`` builds every testbench of ``make test`` in Verilator
-with line and user coverage, runs every test once at seed 1, and merges the
-counts of all runs. Line and branch coverage is counted over ``rtl/``,
-without the simulation models of the RAM macros, which the kit replaces.
-The goal is 90 % of lines and 90 % of branches over the whole design. The
-four-state simulator counts no coverage and only compiles the cover
-modules.
+``make test`` builds every Verilator model with line and user coverage, and
+each Verilator run, at seed 1, leaves its counts and its verdict in its run
+folder. ``make coverage`` merges the counts of every test from the same
+build folder. A test whose counts are missing, or older than its model or
+its program, is run again first, and a model older than one of its sources
+is built again, so ``make coverage`` also runs alone from an empty build
+folder. Line and branch coverage is counted over ``rtl/``, without the
+simulation models of the RAM macros, which the kit replaces. The goal is
+90 % of lines and 90 % of branches over the whole design. The four-state
+simulator counts no coverage and only compiles the cover modules.
 
 The run fails when a build fails, when a test fails or writes no coverage
 data (a test listed in ``dv/known_failures.txt`` is reported and does not
 fail it), when lines or branches are below the goal, and when a cover point
 of ``dv/cover`` or ``tb_top`` is not hit. It prints the coverage per unit,
 each cover point with the tests that hit it, and its time.
-``COVERAGE_ARGS=--report`` reports again from the saved runs of the last
-full pass without building, for instance after a change of the exclusions.
 
-Coverage builds are compiled without C++ optimization. The coverage table
-of a top-level build is one function of about 17,000 calls, and a
-top-level coverage build at the optimization of ``make test`` did not
-finish in 40 minutes on the shared machine.
+Verilator places the coverage table in its slow code, which runs once at
+the start. Models are built with the slow code unoptimized and the
+evaluation code at ``-O1``. The coverage table of a top-level model is
+one function of about 17,000 calls, and ``-O1`` on it had not finished
+after 40 minutes.
+
+The cost of coverage was measured on two testbenches, each built with
+``-j 2`` on the shared machine at a load average of 40 to 110, so only the
+CPU time (user and system, in seconds) is given below. The build of
+``tb_top`` is the same for every top-level program, and the run is
+``rand_1``.
+
+=================  ===========================  ===========  =========
+Testbench          Build                        Build CPU    Run CPU
+=================  ===========================  ===========  =========
+``tb_asrc_form``   no coverage, all ``-O1``     176          165
+``tb_asrc_form``   coverage, all unoptimized    67           over 300
+``tb_asrc_form``   coverage, slow code          96           193
+                   unoptimized, rest ``-O1``
+``tb_top``         no coverage, all ``-O1``     610          0.3
+``tb_top``         coverage, all unoptimized    218          2.9
+``tb_top``         coverage, slow code          unfinished   not run
+                   unoptimized, rest ``-O1``
+=================  ===========================  ===========  =========
+
+The unoptimized run of ``tb_asrc_form`` had not ended after 300 s of CPU,
+and the coverage build of ``tb_top`` with ``-O1`` evaluation code had not
+ended, when this was written. Compiled alone, the file of the ``tb_top``
+coverage table took 16 s of CPU without optimization, and with ``-O1
+-fno-var-tracking`` it had not finished after 275 s of CPU. The models are
+built with the slow code unoptimized and the rest at ``-O1``, because the
+converter tests are the longest runs of ``make test``, and
+``tb_asrc_form`` with coverage took less CPU to build and run at that
+setting (289 s) than without coverage at ``-O1`` throughout (341 s) or
+with coverage unoptimized (over 367 s). ``tb_top`` and the system
+testbenches were not measured to the end, so the setting should be
+checked on them.
 
 Exclusions
 ----------
@@ -557,7 +591,7 @@ The last run of ``make coverage`` (``JOBS=3``) was made on a shared
 machine of eight cores, with a load average of 50 to 75 from other builds
 and runs. Its 33 coverage builds took
 73 minutes. Its tests were then run again on those builds with
-``--runs-only`` and ``--jobs 3``, in an order that put the converter tests
+three jobs, in an order that put the converter tests
 last, and the figures below were taken from the 67 of the 71 tests that
 had written their data when this plan was written. All 67 passed.
 ``tb_system_rst`` failed in that pass, with a data window write answered
@@ -567,7 +601,10 @@ run is included. The converter tests ``tb_asrc_switch``,
 ``tb_asrc_smoke``, ``tb_asrc_form`` and ``tb_asrc_top`` were still running
 or waiting and are missing from the figures, so the converter cover points
 that only they reach show as not hit. A full run of ``make coverage`` to
-its end has not been made.
+its end has not been made. A second run on the design as it stands,
+started with ``JOBS=4`` at a load average of 40 to 110, had built its 38
+models after 87 minutes and had not finished its converter tests
+when this plan was written.
 
 The line and branch coverage of that run is listed below per unit.
 
@@ -598,17 +635,44 @@ missing from the run have not been seen to hit them.
 Time of the checks
 ------------------
 
-A clean clone of the repository ran ``.ci/run`` in 41 minutes on an
-eight-core machine with no other load, with the test command
+CI runs ``make lint elab test coverage formal mutants`` and aims at half
+an hour on a clean clone. The test command is sized for a machine of two
+cores, so the work is cut in CPU time and not only spread over cores:
+
+* Every testbench is built once in Verilator, with coverage. ``make
+  coverage`` then merges the counts that ``make test`` left and builds
+  nothing.
+* Slow code, which holds the coverage table and runs once, is compiled
+  without optimization, and the evaluation code at ``-O1``.
+* ``make mutants`` runs each fault in the four-state simulator, which
+  compiles in seconds, with the first error ending the run. A fault that
+  it does not kill is decided by its proof, or by its waiver, or else is
+  built and run in Verilator. Each test named in the table first runs on
+  an unmutated copy and must pass. A fault counts as killed only when its
+  test fails, by a check, an assertion or the cycle watchdog of the
+  testbench, and never by a build error or a time-out.
+
+The last full run of the checks on a clean clone took 41 minutes on an
+eight-core machine with no other load, with the older test command
 ``make lint elab test formal mutants``. ``make test`` took about 22
-minutes (240 runs), ``make formal`` 5 and ``make mutants`` 14, and the
-package installs, lint and elaboration the rest. The test command is
-therefore past the half hour, and ``make test`` takes most of it.
-``make coverage`` is not in the test command: its builds took 73 minutes
-with three jobs on the shared machine, and the converter tests about 10
-minutes each at the load of that run, because coverage builds are compiled
-without optimization. Added to the 41 minutes it would pass the time that
-CI allows a run.
+minutes (240 runs), ``make mutants`` 14 and ``make formal`` 5, so ``make
+test`` takes the most time. In that run every testbench was built without
+coverage and ``make mutants`` built every fault in Verilator.
+
+The present test command has not been timed to its end. A clean clone
+was started with ``JOBS=4`` on the shared machine at a load average of 60
+to 110. Lint took 12 minutes and elaboration 13 seconds, and ``make
+test`` had built 8 of its 38 models in 30 minutes when the run was
+stopped. No figure for the whole command, in wall or CPU time, at eight
+or at two cores, is therefore given.
+
+Of the 36 faults of the table, 30 are killed by the four-state run of
+their test. m11 and m14 survive it under their waivers, m20,
+m35 and m37 are decided by their proofs, and m21 survives it and is
+killed in Verilator. The test of m21 (``tb_dma``) can see the missing
+interrupt only when its random flip falls on a copy channel whose
+completion interrupts are off. In Verilator at seed 1 it falls on channel
+15, and the four-state simulator, whose random numbers differ, passes.
 
 Error injection
 ===============

@@ -550,27 +550,27 @@ CPU time (user and system, in seconds) is given below. The build of
 Testbench          Build                        Build CPU    Run CPU
 =================  ===========================  ===========  =========
 ``tb_asrc_form``   no coverage, all ``-O1``     176          165
-``tb_asrc_form``   coverage, all unoptimized    67           over 300
+``tb_asrc_form``   coverage, all unoptimized    67           over 438
 ``tb_asrc_form``   coverage, slow code          96           193
                    unoptimized, rest ``-O1``
 ``tb_top``         no coverage, all ``-O1``     610          0.3
 ``tb_top``         coverage, all unoptimized    218          2.9
-``tb_top``         coverage, slow code          unfinished   not run
+``tb_top``         coverage, slow code          598          0.6
                    unoptimized, rest ``-O1``
 =================  ===========================  ===========  =========
 
-The unoptimized run of ``tb_asrc_form`` had not ended after 300 s of CPU,
-and the coverage build of ``tb_top`` with ``-O1`` evaluation code had not
-ended, when this was written. Compiled alone, the file of the ``tb_top``
-coverage table took 16 s of CPU without optimization, and with ``-O1
--fno-var-tracking`` it had not finished after 275 s of CPU. The models are
-built with the slow code unoptimized and the rest at ``-O1``, because the
-converter tests are the longest runs of ``make test``, and
+The unoptimized run of ``tb_asrc_form`` had not ended after 438 s of CPU
+when this was written. Compiled alone, the file of the ``tb_top`` coverage
+table took 16 s of CPU without optimization, and with ``-O1
+-fno-var-tracking`` it had not finished after 439 s of CPU. The models
+are built with the slow code unoptimized and the rest at ``-O1``, because
+the converter tests are the longest runs of ``make test``, and
 ``tb_asrc_form`` with coverage took less CPU to build and run at that
 setting (289 s) than without coverage at ``-O1`` throughout (341 s) or
-with coverage unoptimized (over 367 s). ``tb_top`` and the system
-testbenches were not measured to the end, so the setting should be
-checked on them.
+with coverage unoptimized (over 505 s). For ``tb_top`` the setting costs
+380 s more to build than an unoptimized build and saves 2.3 s on a run of
+``rand_1``. The longer top-level programs and the system testbenches were
+not measured, so the setting of ``tb_top`` should be checked on them.
 
 Exclusions
 ----------

@@ -17,8 +17,10 @@ module rdn_tdm_slotmap_sva (
 );
 
   // ===========================================================================
-  // Reference position from the last FSYNC edge
+  // Reference position
   // ===========================================================================
+  // A slave restarts at every FSYNC edge it receives. A master counts from
+  // slot 0, bit 0 after reset and ignores FSYNC_IN.
   wire [4:0] bit_last = (cfg_slot_w == 2'd0) ? 5'd15 : ((cfg_slot_w == 2'd1) ? 5'd23 : 5'd31);
 
   logic       fs_prev_reg;
@@ -29,7 +31,7 @@ module rdn_tdm_slotmap_sva (
   logic [3:0] expect_pos_reg;
   logic       run_reg;
 
-  wire        fs_edge = fsync_in && !fs_prev_reg;
+  wire        fs_edge = !cfg_master && fsync_in && !fs_prev_reg;
   wire  [4:0] cur_bit = fs_edge ? (cfg_fs_delay ? bit_last : 5'd0) : ref_bit_reg;
   wire  [3:0] cur_slot = fs_edge ? (cfg_fs_delay ? cfg_slots : 4'd0) : ref_slot_reg;
   wire        cur_valid = fs_edge || ref_valid_reg;
@@ -38,7 +40,7 @@ module rdn_tdm_slotmap_sva (
   always @(posedge sclk) begin
     if (!srst_n) begin
       fs_prev_reg      <= 1'b1;
-      ref_valid_reg    <= 1'b0;
+      ref_valid_reg    <= cfg_master;
       ref_bit_reg      <= 5'd0;
       ref_slot_reg     <= 4'd0;
       expect_write_reg <= 1'b0;
@@ -63,14 +65,12 @@ module rdn_tdm_slotmap_sva (
   // ===========================================================================
   // Properties
   // ===========================================================================
-  // A master port makes its own frame timing, so only a slave port is
-  // checked against the FSYNC it receives.
   a_slot_written :
-  assert property (@(posedge sclk) disable iff (!srst_n || !run_reg || cfg_master)
+  assert property (@(posedge sclk) disable iff (!srst_n || !run_reg)
       rx_wr_en |-> expect_write_reg);
 
   a_slot_position :
-  assert property (@(posedge sclk) disable iff (!srst_n || !run_reg || cfg_master)
+  assert property (@(posedge sclk) disable iff (!srst_n || !run_reg)
       rx_wr_en |-> rx_wr_slot == expect_pos_reg);
 
 endmodule

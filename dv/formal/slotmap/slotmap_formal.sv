@@ -18,6 +18,7 @@ module slotmap_formal (
   // ===========================================================================
   // Registers without reset or initial value hold an arbitrary constant. The
   // reserved slot width 3 is included and counts as 32 bits on both sides.
+  reg        cfg_master;
   reg        cfg_fs_delay;
   reg [ 3:0] cfg_slots;
   reg [ 1:0] cfg_slot_w;
@@ -25,6 +26,7 @@ module slotmap_formal (
   reg [63:0] cfg_rx_map;
 
   always @(posedge sclk) begin
+    cfg_master   <= cfg_master;
     cfg_fs_delay <= cfg_fs_delay;
     cfg_slots    <= cfg_slots;
     cfg_slot_w   <= cfg_slot_w;
@@ -40,16 +42,18 @@ module slotmap_formal (
   end
 
   // ===========================================================================
-  // Reference position: the sample that carries an FSYNC edge is the
-  // expected FSYNC bit, and bits count on from there
+  // Reference position
   // ===========================================================================
+  // A slave restarts at every FSYNC edge it receives, the sample that carries
+  // the edge being the expected FSYNC bit. A master counts from slot 0, bit 0
+  // after reset and ignores FSYNC_IN.
   wire [4:0] bit_last = (cfg_slot_w == 2'd0) ? 5'd15 : ((cfg_slot_w == 2'd1) ? 5'd23 : 5'd31);
 
   reg        fs_prev_reg;
   reg        ref_valid_reg;
   reg  [4:0] ref_bit_reg;
   reg  [3:0] ref_slot_reg;
-  wire       fs_edge = fsync_in && !fs_prev_reg;
+  wire       fs_edge = !cfg_master && fsync_in && !fs_prev_reg;
   wire [4:0] cur_bit = fs_edge ? (cfg_fs_delay ? bit_last : 5'd0) : ref_bit_reg;
   wire [3:0] cur_slot = fs_edge ? (cfg_fs_delay ? cfg_slots : 4'd0) : ref_slot_reg;
   wire       cur_valid = fs_edge || ref_valid_reg;
@@ -61,7 +65,7 @@ module slotmap_formal (
   always @(posedge sclk) begin
     if (!srst_n) begin
       fs_prev_reg      <= 1'b1;
-      ref_valid_reg    <= 1'b0;
+      ref_valid_reg    <= cfg_master;
       ref_bit_reg      <= 5'd0;
       ref_slot_reg     <= 4'd0;
       expect_write_reg <= 1'b0;
@@ -110,6 +114,11 @@ module slotmap_formal (
         track_bit : assert (u_serial.bit_reg == ref_bit_reg);
         track_slot : assert (u_serial.slot_reg == ref_slot_reg);
       end
+      if (cfg_master) begin
+        master_valid : assert (ref_valid_reg);
+        master_bit : assert (u_serial.bit_reg == ref_bit_reg);
+        master_slot : assert (u_serial.slot_reg == ref_slot_reg);
+      end
       live_tracking : assert (!u_serial.rx_live_reg || tracking);
     end
   end
@@ -127,14 +136,15 @@ module slotmap_formal (
 
   always @(*) begin
     if (srst_n && started) begin
-      write_after_resync : cover (resynced_reg && rx_wr_en && (rx_wr_slot != 4'd0));
+      write_after_resync : cover (!cfg_master && resynced_reg && rx_wr_en && (rx_wr_slot != 4'd0));
+      master_write : cover (cfg_master && rx_wr_en && (rx_wr_slot != 4'd0));
     end
   end
 
   rdn_tdm_serial u_serial (
       .sclk            (sclk),
       .srst_n          (srst_n),
-      .cfg_master      (1'b0),
+      .cfg_master      (cfg_master),
       .cfg_fs_delay    (cfg_fs_delay),
       .cfg_fs_slot     (1'b0),
       .cfg_fs_low      (1'b0),

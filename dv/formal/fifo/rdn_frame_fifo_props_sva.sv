@@ -99,13 +99,13 @@ module rdn_frame_fifo_props_sva #(
   assert property (@(posedge rd_clk) disable iff (!both_running) !rd_empty |-> head_valid);
 
   // The head holds the oldest committed frame, so none is dropped. A checked
-  // sample reads exactly as written, with a single flipped bit corrected,
-  // unless its frame is reported uncorrectable. A sample written with bad
-  // parity never reads as written, so its frame must be reported.
+  // sample reads exactly as written, with a single flipped bit corrected.
+  // Otherwise its frame is reported uncorrectable and the sample leaves with
+  // bad parity, also when it was damaged after the frame was judged.
   a_head_data :
   assert property (@(posedge rd_clk) disable iff (!both_running)
       !rd_empty && head_valid && head.written[rd_slot] && rd_check[rd_slot] |->
-      (rd_data == head.data[rd_slot*WIDTH+:WIDTH]) || rd_check_err);
+      (rd_data == head.data[rd_slot*WIDTH+:WIDTH]) || (rd_check_err && ^rd_data));
 
   // committed frames never exceed the storage
   a_committed_frames :

@@ -4,26 +4,30 @@
 [tasks]
 prove_mshr flat
 prove_answer flat
-bmc
+prove_request flat
+prove_progress flat
 cover
 
 [options]
 prove_mshr: timeout 600
 prove_answer: timeout 600
-bmc: timeout 900
+prove_request: timeout 600
+prove_progress: timeout 600
 cover: timeout 600
 prove_mshr: mode prove
 prove_mshr: depth 3
 prove_answer: mode prove
-bmc: mode bmc
-bmc: depth 20
+prove_request: mode prove
+prove_request: depth 2
+prove_progress: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
 prove_mshr: smtbmc yices
 prove_answer: abc pdr
-bmc: smtbmc boolector
+prove_request: smtbmc yices
+prove_progress: abc pdr
 cover: smtbmc boolector
 
 [script]
@@ -37,9 +41,13 @@ flat: flatten
 flat: techmap
 flat: setundef -anyseq
 flat: opt -fast
-prove_mshr: chformal -assert -remove */rsp_requested */rsp_first */rsp_second */rsp_line */req_ready_idle
+prove_mshr: chformal -assert -remove */rsp_requested */rsp_first */rsp_second */rsp_line */req_ready_idle */*answer_* */*progress_*
 prove_answer: chformal -assert -remove */* */rsp_first %d */rsp_second %d
-bmc: chformal -assert -remove */* */rsp_requested %d */rsp_line %d */req_ready_idle %d
+# prove_request takes what prove_mshr and prove_answer prove in every
+# reachable state as given, and prove_progress takes all of these
+prove_request: chformal -assert -remove */*progress_*
+prove_request: chformal -assert2assume */* */rsp_requested %d */rsp_line %d */req_ready_idle %d */*answer_* %d
+prove_progress: chformal -assert2assume */* */progress_* %d
 
 [files]
 l2_fill_formal.sv

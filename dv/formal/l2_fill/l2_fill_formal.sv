@@ -376,6 +376,119 @@ module l2_fill_formal (
   end
 
   // ===========================================================================
+  // Invariants for the L1 answer
+  // ===========================================================================
+  // The one outstanding L1 request is in exactly one place: held for
+  // arbitration or in stage B or C, joined to one busy MSHR, or answered from
+  // stage D or E.
+  localparam SRC_L1 = 1;
+
+  wire             answer_in_b = dut.b_valid_reg && dut.b_src_reg[SRC_L1];
+  wire             answer_in_c = dut.c_valid_reg && dut.c_src_reg[SRC_L1];
+  wire             answer_in_d = dut.d_valid_reg && dut.d_rsp_reg;
+  wire             answer_in_e = dut.e_valid_reg && dut.e_rsp_reg;
+  wire [MSHRS-1:0] answer_in_mshr;
+  wire             l1_hold = dut.l1_hold_reg;
+  wire             l1_inflight = dut.l1_inflight_reg;
+  wire             l1_sleep = dut.l1_sleep_reg;
+
+  generate
+    for (id = 0; id < MSHRS; id = id + 1) begin : g_answer
+      assign answer_in_mshr[id] = dut.u_mshr.busy_reg[id] && dut.u_mshr.l1_reg[id];
+
+      always @(*) begin
+        if (rst_n && run_reg && answer_in_mshr[id]) begin
+          answer_mshr_alone :
+          assert ((l1_state_reg == L1_WAIT) && !l1_hold && !answer_in_d && !answer_in_e &&
+                  ((answer_in_mshr & ~(4'd1 << id)) == 4'd0));
+          answer_mshr_line : assert (dut.u_mshr.line_reg[id] == l1_line_reg);
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    if (rst_n && run_reg) begin
+      answer_state : assert (l1_state_reg != 2'd3);
+      answer_busy : assert (dut.l1_busy_reg == (l1_state_reg != L1_IDLE));
+      answer_none_idle :
+      assert ((l1_state_reg != L1_IDLE) ||
+              (!l1_hold && (answer_in_mshr == 4'd0) && !answer_in_d && !answer_in_e));
+      answer_somewhere :
+      assert ((l1_state_reg != L1_WAIT) || l1_hold || (answer_in_mshr != 4'd0) || answer_in_d ||
+              (answer_in_e && !dut.e_phase_reg));
+      answer_held_line : assert ((l1_state_reg == L1_IDLE) || (dut.l1_line_reg == l1_line_reg));
+      answer_hold_alone : assert (!l1_hold || (!answer_in_d && !answer_in_e));
+      answer_inflight : assert (l1_inflight == (answer_in_b || answer_in_c));
+      answer_one_stage : assert (!(answer_in_b && answer_in_c));
+      answer_inflight_held : assert (!l1_inflight || l1_hold);
+      answer_sleep : assert (!l1_sleep || (l1_hold && !l1_inflight));
+      answer_b_line : assert (!answer_in_b || (dut.b_line_reg == l1_line_reg));
+      answer_c_line : assert (!answer_in_c || (dut.c_line_reg == l1_line_reg));
+      answer_d : assert (!answer_in_d || ((l1_state_reg == L1_WAIT) && !answer_in_e &&
+                                          (dut.d_line_reg == l1_line_reg)));
+      answer_e_first :
+      assert (!(answer_in_e && !dut.e_phase_reg) || ((l1_state_reg == L1_WAIT) &&
+                                                     (dut.e_line_reg == l1_line_reg)));
+      answer_e_second :
+      assert (!(answer_in_e && dut.e_phase_reg) || ((l1_state_reg == L1_BEAT1) &&
+                                                    (dut.e_line_reg == l1_line_reg)));
+      answer_phase : assert (!dut.e_phase_reg || answer_in_e);
+      answer_b_source : assert (!dut.b_valid_reg || ($countones(dut.b_src_reg) == 1));
+      answer_c_source : assert (!dut.c_valid_reg || ($countones(dut.c_src_reg) == 1));
+    end
+  end
+
+  // The cycle after reset starts empty.
+  always @(*) begin
+    if (rst_n && !run_reg) begin
+      answer_reset :
+      assert (!dut.run_reg && (l1_state_reg == L1_IDLE) && !dut.l1_busy_reg && !l1_hold && !l1_inflight &&
+              !l1_sleep && !dut.b_valid_reg && !dut.c_valid_reg && !dut.d_valid_reg && !dut.e_valid_reg &&
+              !dut.e_phase_reg && (dut.mshr_busy == 4'd0));
+    end
+  end
+
+  // ===========================================================================
+  // Bounded progress
+  // ===========================================================================
+  // While a finished read waits, a completion is granted within
+  // PROGRESS_LIMIT cycles, and stage C never holds a request longer than
+  // that. Neither depends on the AXI or L1
+  // inputs, because completions take the arbiter ahead of every other source
+  // and stage C stalls only for the second beat of an answer and for the
+  // write-back of a corrected line.
+  localparam PROGRESS_LIMIT = 6;
+
+  reg [2:0] grant_wait_reg;
+  reg [2:0] stage_c_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_wait_reg   <= 3'd0;
+      stage_c_wait_reg <= 3'd0;
+    end else begin
+      if (dut.cpl_found && !grant_cpl) begin
+        if (grant_wait_reg != 3'd7) grant_wait_reg <= grant_wait_reg + 3'd1;
+      end else begin
+        grant_wait_reg <= 3'd0;
+      end
+      if (dut.c_valid_reg && !dut.c_go) begin
+        if (stage_c_wait_reg != 3'd7) stage_c_wait_reg <= stage_c_wait_reg + 3'd1;
+      end else begin
+        stage_c_wait_reg <= 3'd0;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && run_reg) begin
+      progress_grant : assert (grant_wait_reg < PROGRESS_LIMIT);
+      progress_stage_c : assert (stage_c_wait_reg < PROGRESS_LIMIT);
+    end
+  end
+
+  // ===========================================================================
   // Reachability
   // ===========================================================================
   always @(*) begin

@@ -27,7 +27,10 @@ module rdn_l2_props_sva (
     input [ 1:0] grant_index,
     input        fire_cpl,
     input        fire_again,
-    input [ 1:0] cpl_index
+    input [ 1:0] cpl_index,
+    input        cpl_found,
+    input        c_valid,
+    input        c_go
 );
 
   localparam MSHRS = 4;
@@ -145,6 +148,38 @@ module rdn_l2_props_sva (
   req_ready_idle :
   assert property (@(posedge clk) disable iff (!rst_n) l1_req_ready |-> l1_state_reg == L1_IDLE);
 
+  // ===========================================================================
+  // Bounded progress
+  // ===========================================================================
+  localparam PROGRESS_LIMIT = 6;
+
+  reg [2:0] grant_wait_reg;
+  reg [2:0] stage_c_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_wait_reg   <= 3'd0;
+      stage_c_wait_reg <= 3'd0;
+    end else begin
+      if (cpl_found && !grant_cpl) begin
+        if (grant_wait_reg != 3'd7) grant_wait_reg <= grant_wait_reg + 3'd1;
+      end else begin
+        grant_wait_reg <= 3'd0;
+      end
+      if (c_valid && !c_go) begin
+        if (stage_c_wait_reg != 3'd7) stage_c_wait_reg <= stage_c_wait_reg + 3'd1;
+      end else begin
+        stage_c_wait_reg <= 3'd0;
+      end
+    end
+  end
+
+  progress_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_wait_reg < PROGRESS_LIMIT);
+
+  progress_stage_c :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_c_wait_reg < PROGRESS_LIMIT);
+
 endmodule
 
 bind rdn_l2 rdn_l2_props_sva u_l2_props_sva (
@@ -172,5 +207,8 @@ bind rdn_l2 rdn_l2_props_sva u_l2_props_sva (
     .grant_index(cpl_pick),
     .fire_cpl(fire_cpl),
     .fire_again(fire_cpl && do_again),
-    .cpl_index(c_mshr_reg)
+    .cpl_index(c_mshr_reg),
+    .cpl_found(cpl_found),
+    .c_valid(c_valid_reg),
+    .c_go(c_go)
 );

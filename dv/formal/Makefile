@@ -18,7 +18,7 @@ export TMPDIR := /tmp
 PROOFS        := l1_lock l2_fill fifo slotmap
 
 l1_lock_TASKS ?= prove prove_refill cover
-l2_fill_TASKS ?= prove_mshr prove_answer prove_request prove_progress cover
+l2_fill_TASKS ?= prove_mshr prove_answer prove_request prove_progress prove_read cover
 fifo_TASKS    ?= prove cover
 slotmap_TASKS ?= prove cover
 

@@ -6,6 +6,7 @@ prove_mshr flat
 prove_answer flat
 prove_request flat
 prove_progress flat
+prove_read flat
 cover
 
 [options]
@@ -13,6 +14,7 @@ prove_mshr: timeout 600
 prove_answer: timeout 600
 prove_request: timeout 600
 prove_progress: timeout 600
+prove_read: timeout 600
 cover: timeout 600
 prove_mshr: mode prove
 prove_mshr: depth 3
@@ -20,6 +22,7 @@ prove_answer: mode prove
 prove_request: mode prove
 prove_request: depth 2
 prove_progress: mode prove
+prove_read: mode prove
 cover: mode cover
 cover: depth 24
 
@@ -28,6 +31,7 @@ prove_mshr: smtbmc yices
 prove_answer: abc pdr
 prove_request: smtbmc yices
 prove_progress: abc pdr
+prove_read: abc pdr
 cover: smtbmc boolector
 
 [script]
@@ -44,10 +48,13 @@ flat: opt -fast
 prove_mshr: chformal -assert -remove */rsp_requested */rsp_first */rsp_second */rsp_line */req_ready_idle */*answer_* */*progress_*
 prove_answer: chformal -assert -remove */* */rsp_first %d */rsp_second %d
 # prove_request takes what prove_mshr and prove_answer prove in every
-# reachable state as given, and prove_progress takes all of these
+# reachable state as given, prove_progress takes all of these, and
+# prove_read takes every other property
 prove_request: chformal -assert -remove */*progress_*
 prove_request: chformal -assert2assume */* */rsp_requested %d */rsp_line %d */req_ready_idle %d */*answer_* %d
+prove_progress: chformal -assert -remove */*progress_read
 prove_progress: chformal -assert2assume */* */progress_* %d
+prove_read: chformal -assert2assume */* */*progress_read %d
 
 [files]
 l2_fill_formal.sv

@@ -488,6 +488,30 @@ module l2_fill_formal (
     end
   end
 
+  // Lower IDs win the arbiter, so the read of a higher ID may wait while
+  // several of them are granted.
+  localparam READ_LIMIT = 16;
+
+  reg [4:0] read_wait_reg[0:MSHRS-1];
+
+  always @(posedge clk) begin
+    for (index = 0; index < MSHRS; index = index + 1) begin
+      if (!rst_n || !dut.mshr_done[index] || (grant_cpl && (grant_index == index))) begin
+        read_wait_reg[index] <= 5'd0;
+      end else if (read_wait_reg[index] != 5'd31) begin
+        read_wait_reg[index] <= read_wait_reg[index] + 5'd1;
+      end
+    end
+  end
+
+  generate
+    for (id = 0; id < MSHRS; id = id + 1) begin : g_read
+      always @(*) begin
+        if (rst_n && run_reg) progress_read : assert (read_wait_reg[id] < READ_LIMIT);
+      end
+    end
+  endgenerate
+
   // ===========================================================================
   // Reachability
   // ===========================================================================

@@ -29,6 +29,7 @@ module rdn_l2_props_sva (
     input        fire_again,
     input [ 1:0] cpl_index,
     input        cpl_found,
+    input [ 3:0] mshr_done,
     input        c_valid,
     input        c_go
 );
@@ -180,6 +181,27 @@ module rdn_l2_props_sva (
   progress_stage_c :
   assert property (@(posedge clk) disable iff (!rst_n) stage_c_wait_reg < PROGRESS_LIMIT);
 
+  localparam READ_LIMIT = 16;
+
+  reg [4:0] read_wait_reg[0:MSHRS-1];
+
+  always @(posedge clk) begin
+    for (index = 0; index < MSHRS; index = index + 1) begin
+      if (!rst_n || !mshr_done[index] || (grant_cpl && (grant_index == index))) begin
+        read_wait_reg[index] <= 5'd0;
+      end else if (read_wait_reg[index] != 5'd31) begin
+        read_wait_reg[index] <= read_wait_reg[index] + 5'd1;
+      end
+    end
+  end
+
+  generate
+    for (id = 0; id < MSHRS; id = id + 1) begin : g_read
+      progress_read :
+      assert property (@(posedge clk) disable iff (!rst_n) read_wait_reg[id] < READ_LIMIT);
+    end
+  endgenerate
+
 endmodule
 
 bind rdn_l2 rdn_l2_props_sva u_l2_props_sva (
@@ -209,6 +231,7 @@ bind rdn_l2 rdn_l2_props_sva u_l2_props_sva (
     .fire_again(fire_cpl && do_again),
     .cpl_index(c_mshr_reg),
     .cpl_found(cpl_found),
+    .mshr_done(mshr_done),
     .c_valid(c_valid_reg),
     .c_go(c_go)
 );

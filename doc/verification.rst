@@ -2190,22 +2190,24 @@ Property                                       Proof                            
 =============================================  =================================  ===============================
 Locked lines are never evicted or lost on      ``l1_lock`` on ``rdn_l1i``         unbounded, every property
 refetch
-Each fill response is delivered exactly once   ``l2_fill`` on ``rdn_l2``          MSHR life, read beats, answer
-                                                                                  beats in order, completion
-                                                                                  granted and freed once
-                                                                                  unbounded, answer requested,
-                                                                                  answer line and request taken
-                                                                                  when idle to depth 20
+Each fill response is delivered exactly once   ``l2_fill`` on ``rdn_l2``          unbounded, every property,
+                                                                                  with stalls of the arbiter and
+                                                                                  of stage C bounded to 5 cycles
+                                                                                  and the wait of a finished read
+                                                                                  bounded to 16 cycles
 The asynchronous FIFOs neither drop nor        ``fifo`` on ``rdn_frame_fifo``     unbounded, any clock ratio
 duplicate samples
 Slot mapping survives resync                   ``slotmap`` on ``rdn_tdm_serial``  unbounded, full configuration
-                                                                                  range
+                                                                                  range, slave and master
 =============================================  =================================  ===============================
 
+The L1, L2 and FIFO proofs run at a reduced size, for the reasons given in
+the Redondo-DSP Formal Proofs. The slot map proof runs at full size.
 Each property also runs as concurrent SVA in a bound checker in the unit
 testbenches ``fetch/tb_fetch``, ``fetch/tb_l1_race``, ``fetch/tb_l1_replace``,
-``l2/tb_l2`` and ``tdm/tb_tdm_port``, in both simulators and from a random
-start in the four-state simulator.
+``fetch/tb_l1_wrong_path``, ``l2/tb_l2`` and ``tdm/tb_tdm_port``, in both
+simulators. The FIFO proof's checks of clean reads and good parity have no
+simulation form, because ``tb_tdm_port`` damages stored samples on purpose.
 
 Gate-level checks
 =================

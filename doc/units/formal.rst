@@ -18,13 +18,14 @@ because Yosys reads only immediate assertions and a clocked
 as concurrent SVA in bound checkers, which run in the unit testbenches in
 both simulators (section `Simulation checkers`_).
 
-A prove task (``prove``, ``prove_refill``, ``prove_mshr``,
-``prove_answer``) is unbounded. It uses ABC's PDR engine, or k-induction
-with Yices or Boolector where the harness carries the invariants that make
-the induction step hold. A ``bmc`` task checks from reset to a stated depth,
-and a ``cover`` task shows that the traffic the properties speak of is
-reachable. A property that no unbounded engine settles within the time limit
-is checked by ``bmc`` only, and its depth and the reason are given with it.
+A prove task (every task whose name starts with ``prove``) is unbounded.
+It uses ABC's PDR engine, or k-induction with Yices or Boolector where the
+harness carries the invariants that make the induction step hold. A
+``cover`` task searches from reset to a stated depth and shows that the
+traffic the properties speak of is reachable. A property that no unbounded
+engine settles within its time limit would be checked by a ``bmc`` task to
+a stated depth, with the reason given here. No property needs one at
+present.
 
 The proofs are listed below.
 
@@ -34,62 +35,58 @@ Folder     Unit                Size in the proof               Tasks
 l1_lock    ``rdn_l1i``         2 sets (``SET_W`` 1), 2 ways    prove, prove_refill,
                                                                cover
 l2_fill    ``rdn_l2``          4 sets (``SET_W`` 2), 4 ways,   prove_mshr,
-                               4 MSHRs                         prove_answer, bmc,
-                                                               cover
-fifo       ``rdn_frame_fifo``  4 frames of 2 slots, 4 bits     prove, cover
-slotmap    ``rdn_tdm_serial``  full size                       prove, cover
+                               4 MSHRs                         prove_answer,
+                                                               prove_request,
+                                                               prove_progress, cover
+fifo       ``rdn_frame_fifo``  4 frames of 2 slots, 3 data     prove, cover
+                               bits and 7 check bits
+slotmap    ``rdn_tdm_serial``  full size, slave and master     prove, cover
 =========  ==================  ==============================  =====================
+
+Three proofs run at a reduced size, for the reasons given in section
+`Abstractions`_ and in the FIFO section. The slot map proof runs at full
+size.
 
 Results
 =======
 
 ``make formal BUILD=build`` ran every task below with ``sby -j 2``. The
-times are wall-clock times of each task as sby reports them. The machine ran
-the jobs of other users at the same time (load average 30 to 60 on eight
+times are wall-clock times of each task as sby reports them. The tasks of
+one proof run side by side and share the two processes that sby may run at
+once, so their times overlap. The machine ran
+the jobs of other users at the same time (load average 50 to 65 on eight
 cores), so the times are long against an idle machine.
 
-========================  =======================  ================  =====  =========  =====  ======
-Task                      Properties               Engine            Depth  Unbounded  Time   Result
-========================  =======================  ================  =====  =========  =====  ======
-``l1_lock`` prove         4 of 8                   abc pdr           none   yes        25 s   pass
-``l1_lock`` prove_refill  4 of 8, 23 invariants    smtbmc boolector  4      yes        124 s  pass
-``l1_lock`` cover         2 cover points           smtbmc boolector  20     no         35 s   pass
-``l2_fill`` prove_mshr    13 of 18, 12 invariants  smtbmc yices      3      yes        209 s  pass
-``l2_fill`` prove_answer  2 of 18                  abc pdr           none   yes        210 s  pass
-``l2_fill`` bmc           3 of 18                  smtbmc boolector  20     no         288 s  pass
-``l2_fill`` cover         3 cover points           smtbmc boolector  24     no         198 s  pass
-``fifo`` prove            3, 27 invariants         smtbmc yices      8      yes        1 s    pass
-``fifo`` cover            3 cover points           smtbmc yices      36     no         35 s   pass
-``slotmap`` prove         2, 4 invariants          smtbmc yices      4      yes        2 s    pass
-``slotmap`` cover         1 cover point            smtbmc yices      48     no         2 s    pass
-========================  =======================  ================  =====  =========  =====  ======
+==========================  =======================  ================  =====  =========  =====  ======
+Task                        Properties               Engine            Depth  Unbounded  Time   Result
+==========================  =======================  ================  =====  =========  =====  ======
+``l1_lock`` prove           4 of 8                   abc pdr           none   yes        15 s   pass
+``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        124 s  pass
+``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         20 s   pass
+``l2_fill`` prove_mshr      13 of 24, 12 invariants  smtbmc yices      3      yes        94 s   pass
+``l2_fill`` prove_answer    2 of 24                  abc pdr           none   yes        91 s   pass
+``l2_fill`` prove_request   3 of 24, 21 invariants   smtbmc yices      2      yes        96 s   pass
+``l2_fill`` prove_progress  2 of 24                  abc pdr           none   yes        106 s  pass
+``l2_fill`` prove_read      4 of 24                  abc pdr           none   yes        301 s  pass
+``l2_fill`` cover           3 cover points           smtbmc boolector  24     no         276 s  pass
+``fifo`` prove              4, 27 invariants         smtbmc yices      8      yes        6 s    pass
+``fifo`` cover              3 cover points           smtbmc yices      36     no         28 s   pass
+``slotmap`` prove           2, 7 invariants          smtbmc yices      4      yes        2 s    pass
+``slotmap`` cover           2 cover points           smtbmc yices      48     no         2 s    pass
+==========================  =======================  ================  =====  =========  =====  ======
 
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. The whole
-``make formal`` took 7 minutes 33 seconds and 7 minutes 35 seconds of
-processor time, with at most two tasks at once. Of the 31 properties, 28
-are proven unbounded and 3 to a stated depth.
+``make formal`` took 7 minutes 38 seconds and 397 seconds of processor
+time. All 38 properties are proven unbounded. They are 8 of the L1, 24 of
+the L2 (the per-ID properties counted once per ID), 4 of the FIFO and 2 of
+the slot map.
 
-A bmc task checks only the properties that no prove task holds. The time
-limits are set in each ``.sby`` file: 300 s for the L1 prove and cover tasks
-and 600 s for ``prove_refill``, 600 s for ``prove_mshr``, ``prove_answer``
-and the L2 cover and 900 s for the L2 bmc, 120 s and 480 s for the FIFO
-prove and cover, and 120 s for both slot map tasks.
-
-The properties that stay bounded are listed below, with their depth. All
-three are of the L2.
-
-============================  =====  ================================================
-Property                      Depth  Reason
-============================  =====  ================================================
-``rsp_requested``             20     PDR did not settle them within the limit. The
-``rsp_line``                         induction step needs invariants that tie every
-``req_ready_idle``                   answer in the decide and response stages, and
-                                     every MSHR that waits for L1, to the one
-                                     outstanding request, which the harness does not
-                                     state. ``req_ready_idle`` rests on
-                                     ``rsp_requested``.
-============================  =====  ================================================
+The time limits are set in each ``.sby`` file: 300 s for the L1 prove and
+cover tasks and 600 s for ``prove_refill``, 600 s for every L2 task, 120 s
+and 480 s for the FIFO prove and cover, and 120 s for both slot map tasks.
+A limit is wall-clock time, so a heavily loaded machine can make a task
+time out, which fails ``make formal``.
 
 Running
 =======
@@ -100,6 +97,12 @@ at once (2 by default). Results go to ``build/formal/<proof>_<task>``. Every
 task has a time limit in its ``.sby`` file, and sby exits nonzero on a
 failed property, an undecided proof or a time-out, so each of them fails
 ``make formal``.
+
+This was checked with a small test design run through the same makefile
+rule. A bounded task that reached its time limit ended with sby exit code
+8, and a k-induction whose step failed while its base case passed ended
+undecided with exit code 4. Both stopped ``make`` with an error, and so
+did a run of two tasks in which only one was undecided.
 
 Abstractions
 ============
@@ -269,12 +272,17 @@ Property                 Statement                                              
                          beat
 ``cpl_grant_once``       a completion enters the pipeline once                   prove_mshr
 ``cpl_leave_once``       a completion leaves the pipeline once, after entering   prove_mshr
-``rsp_requested``        L1 beats only for an outstanding request                bmc
+``rsp_requested``        L1 beats only for an outstanding request                prove_request
 ``rsp_first``            the first beat of an answer is beat 0                   prove_answer
 ``rsp_second``           beat 1 follows beat 0 in the next cycle with the same   prove_answer
                          status
-``rsp_line``             the answer carries the requested line                   bmc
-``req_ready_idle``       a new request is taken only after the last answer       bmc
+``rsp_line``             the answer carries the requested line                   prove_request
+``req_ready_idle``       a new request is taken only after the last answer       prove_request
+``progress_grant``       while a finished read waits, at most 5 cycles in a      prove_progress
+                         row pass without a completion grant
+``progress_stage_c``     stage C holds a request at most 5 cycles in a row       prove_progress
+``progress_read``        a finished read is granted within 16 cycles (one per    prove_read
+                         ID)
 =======================  ======================================================  ==========
 
 ``prove_mshr`` proves the 13 MSHR and completion properties by k-induction.
@@ -289,12 +297,50 @@ B or C of the pipeline was granted, for a different MSHR in each stage.
 ``prove_answer`` proves ``rsp_first`` and ``rsp_second`` with PDR. PDR
 alone did not settle ``cpl_grant_once`` and ``req_ready_idle`` together
 within 300 s, and took 414 s for ``id_beats`` of ID 2 on its own.
-Depth 20 covers misses of all four MSHRs and their answers. Traffic that
-needs more cycles from reset, such as a request retried after all four MSHRs
-were busy, is checked only by the properties that the prove tasks hold. That
-every request is eventually answered is a liveness property and is not
-proven here. The cover task reaches four MSHRs busy (12 cycles), an L1 miss
-answered (14) and a bus-error answer (17).
+
+``prove_request`` proves ``rsp_requested``, ``rsp_line`` and
+``req_ready_idle`` by k-induction at depth 2. It takes the properties and
+invariants of ``prove_mshr`` and ``prove_answer`` as assumptions, which is
+sound because those tasks prove them in every reachable state without
+assuming these. Its invariants (``answer_*``) place the one outstanding L1
+request in exactly one of these places:
+
+* held for arbitration, asleep after a retry, or in stage B or C,
+* joined to one busy MSHR,
+* an answer in stage D, or an answer in stage E at beat 0 or beat 1.
+
+The invariants tie the line of each of these places to the requested line
+and the busy flag of the request port to the harness state, give each valid
+stage B or C exactly one source, and state that the cycle after a reset
+starts empty. A bounded run from reset of the same task with one more
+assertion that the harness never reaches its beat 1 state fails at step 17,
+so the assumptions leave answers reachable.
+
+``prove_progress`` proves ``progress_grant`` and ``progress_stage_c`` with
+PDR and takes the properties and invariants of the three tasks above as
+assumptions. Each counts the cycles in a row in which a finished read waits
+and no completion is granted, or stage C does not pass its request on, and
+the count must stay below 6. Completions take the arbiter ahead of every other source, and stage C
+stalls only for the second beat of an answer and for the write-back of a
+corrected line, so neither bound depends on the AXI or L1 inputs.
+
+A finished read of a higher ID also waits while lower IDs are granted.
+``prove_read`` bounds this wait for every ID with PDR, counting the cycles
+from the last beat of its read to its grant, and takes every other property
+of the harness as assumptions, including the two above. Without them, the
+same per-ID counts and a count for the L1 answer, given to PDR in one task,
+were left partly undecided at the limit of 600 s.
+
+The time from the grant of a completion to its answer has no proof of its
+own. Stage C is bounded by ``progress_stage_c``, and stages B, D and E are
+not bounded by any property, so no proof states a bound from the last beat
+of a fill to the L1 answer.
+That a request is answered at all also needs the AXI slave to return its
+data, which is a liveness property of the environment and is not proven
+here.
+
+The cover task reaches four MSHRs busy (12 cycles), an L1 miss answered
+(14) and a bus-error answer (17).
 
 Frame FIFO
 ==========
@@ -314,20 +360,26 @@ Property           Statement
 =================  ============================================================
 ``read_in_order``  every slot read is the next frame in order, so no frame is
                    dropped or read twice, and its data is the data written
-``read_parity``    the parity check of the head frame finds no error
+``read_clean``     the head frame is reported neither uncorrectable nor
+                   corrected
+``read_parity``    every sample read has even parity
 ``occupancy``      the frames written and not yet released never exceed four
 =================  ============================================================
 
-The FIFOs of a port hold 4 frames of 16 slots of 33 bits. The pointers, the
-full and empty flags and the crossing do not depend on the slot count or
-the sample width, so two slots of four bits show every case.
+The FIFOs of a port hold 4 frames of 16 slots, each a 32-bit sample stored
+with seven check bits. The pointers, the full and empty flags and the
+crossing do not depend on the slot count or the sample width, so two slots
+of three data bits, stored with their seven check bits, show every case.
+Samples with bad parity and stored bits flipped after the write are not
+driven by this harness. They are checked in simulation only.
 
 The invariants that the induction step needs are assertions of the harness
 as well. They tie the harness counters to the FIFO counters and the Gray
 codes to the binary counters, keep each synchronizer stage between the
 older and the newer pointer of the other side, bound the writer's view of
 the reader by the room it found, and state that every committed frame, and
-the first slot of the frame being written, holds its expected data. The
+the first slot of the frame being written, holds its expected data with
+the check bits of the encoder. The
 cover task reaches a full FIFO (31 steps), two commits between two read
 edges (25) and two releases between two write edges (27). With a full flag
 that compares one pointer bit too few, so that the writer may overrun the
@@ -336,59 +388,85 @@ reader, the proof fails.
 Slot map after resync
 =====================
 
-The harness runs ``rdn_tdm_serial`` as a slave with FSYNC and SDIN free in
-every cycle and every configuration register free but constant: 1 to 16
-slots, every slot width including the reserved value, either FSYNC delay,
-any enables and any slot-to-position map. A reference position restarts at
-every FSYNC edge (at the FSYNC bit, or at the last bit of the last slot with
-the one-bit delay) and counts on from there. Each sample write must be
+The harness runs ``rdn_tdm_serial`` with FSYNC and SDIN free in every cycle
+and every configuration register free but constant: slave or master, 1 to
+16 slots, every slot width including the reserved value, either FSYNC
+delay, any enables and any slot-to-position map. In a slave the reference
+position restarts at every FSYNC edge (at the FSYNC bit, or at the last bit
+of the last slot with the one-bit delay) and counts on from there. In a
+master it starts at slot 0, bit 0 after reset and ignores ``fsync_in``,
+because a master makes its own frame timing. Each sample write must be
 expected by the reference (``write_expected``: the reference is at the end
 of an enabled slot) and land on the position that the map gives for the
 reference slot (``write_position``). An early, late or missing FSYNC
-restarts the reference, so the proof covers every resync.
+restarts the slave reference, so the proof covers every resync.
 
-The invariants state that a tracking port is at the reference position and
-that a frame is live only while the port tracks. The cover task reaches a
-write to a position other than 0 after a resync in 20 cycles. With the bit
-count restarted one bit late after an acquire with the one-bit FSYNC delay,
-the proof fails.
+The invariants state that a tracking port, and a master port in every
+cycle, is at the reference position and that a frame is live only while
+the port tracks. The cover task reaches a slave write to a position other
+than 0 after a resync in 20 cycles and a master write to such a position in
+17. With the bit count restarted one bit late after an acquire with the
+one-bit FSYNC delay, the proof fails. With the bit count of a master
+starting at 1 after reset, applied to a copy of the RTL, the induction
+fails at once on ``master_bit``, and a bounded run without the invariants
+fails ``write_expected`` at step 17. The ``fsync_out`` pin of a master is
+not checked here.
 
 Simulation checkers
 ===================
 
 The bound checkers below carry the same properties as concurrent SVA. The
-FIFO checker keeps a queue of committed frames, checks that the head frame
-read equals the oldest committed frame slot by slot and that no frame is
-released before it is committed. A stored sample may differ from the one
-written only by an odd number of bits, which its parity shows, because
-``tb_tdm_port`` flips stored bits on purpose. The slot map checker checks a
-slave port only, because a master port makes its own frame timing.
+L1 and slot map checkers state every property of their proofs. The L2
+checker states the 24 properties of its proof, and the FIFO checker states
+order, data and occupancy. ``read_clean`` and ``read_parity`` of the FIFO
+proof have no simulation form, because ``tb_tdm_port`` flips stored bits
+and writes samples with bad parity on purpose.
+
+The FIFO checker keeps a queue of committed frames, checks that no frame is
+released before it is committed and that the head frame read is the oldest
+committed frame, slot by slot. A sample read at a position named in
+``rd_check`` must equal the sample written, with a single flipped bit
+corrected. Otherwise the FIFO must report the frame uncorrectable and the
+sample must leave with bad parity, which also holds for a sample damaged
+after its frame was judged. The slot map checker follows the proof's
+reference position, for a slave port and for a master port. The L2
+checker counts the same waits as ``progress_grant``, ``progress_stage_c``
+and ``progress_read`` and holds them to the same limits.
 
 ==================================  ====================  ===================================
 Checker                             Bound to              Testbenches
 ==================================  ====================  ===================================
 ``rdn_l1i_props_sva.sv``            ``rdn_l1i``           ``fetch/tb_fetch``,
                                                           ``fetch/tb_l1_race``,
-                                                          ``fetch/tb_l1_replace``
+                                                          ``fetch/tb_l1_replace``,
+                                                          ``fetch/tb_l1_wrong_path``
 ``rdn_l2_props_sva.sv``             ``rdn_l2``            ``l2/tb_l2``
 ``rdn_frame_fifo_props_sva.sv``     ``rdn_frame_fifo``    ``tdm/tb_tdm_port``
 ``rdn_tdm_slotmap_sva.sv``          ``rdn_tdm_serial``    ``tdm/tb_tdm_port``
 ==================================  ====================  ===================================
 
-The unit testbenches were run with the checkers, seed 1, by ``make sim``,
-``make sim4`` and ``make sim4 RANDINIT=1``. They are listed below.
+The testbenches of the three changed checkers were run with them, seed 1,
+by ``make sim``, ``make sim4`` and ``make sim4 RANDINIT=1``. Their results
+are listed below. The fetch testbenches were not run again, because their
+checker did not change.
 
 ==========================  ===================================================
 Testbench                   Result
 ==========================  ===================================================
-``fetch/tb_fetch``          pass in Verilator, four-state and random start
-``fetch/tb_l1_race``        pass in Verilator, four-state and random start
-``fetch/tb_l1_replace``     pass in Verilator, four-state and random start
 ``l2/tb_l2``                pass in Verilator, four-state and random start
 ``tdm/tb_tdm_port``         pass in Verilator, four-state and random start
 ==========================  ===================================================
 
-To show that the two new checkers are not vacuous, each was run once in
-``tb_tdm_port`` with a fault of its own: the slot map checker with every
-expected position one higher, and the FIFO checker comparing the data with
-two bits flipped. Both failed at once, 2,197 and 179,654 times.
+Each changed checker was run once in its testbench against a fault applied
+to a copy. With the inverted parity of an uncorrectable head sample taken
+out of a copy of ``rdn_frame_fifo``, the FIFO checker failed 103 times in
+``tb_tdm_port``. The earlier form of the check accepted any sample of a
+frame reported uncorrectable, so it cannot catch this fault. It was not run
+against it. With the reference of a master port started one bit late in a
+copy of the slot map checker, its two assertions failed 2,148 and 2,131 times in the master phases of
+``tb_tdm_port``. With the progress limit lowered from 6 to 2 in a copy of
+the L2 checker, ``progress_grant`` failed once in ``tb_l2``, and with a
+limit of 1 it failed 90 times and ``progress_stage_c`` 7 times. With the
+read limit lowered from 16 to 2, ``progress_read`` failed once, and with a
+limit of 3 it passed. The longest waits in ``tb_l2`` are therefore 2
+cycles for a grant and for the read of one ID, and 1 cycle in stage C.

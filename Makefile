@@ -99,7 +99,7 @@ coverage:
 	  $(TESTS)
 
 # ------------------------------------------------------------------------------
-# proofs (outside CI while the converter is not built)
+# proofs, each with its time limit
 # ------------------------------------------------------------------------------
 formal:
 	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD)) all

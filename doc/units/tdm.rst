@@ -429,23 +429,20 @@ in ``rd_check`` against the sample written, which it must equal, with any
 single flipped bit corrected, unless the FIFO reports the frame
 uncorrectable.
 
-Two SymbiYosys proofs are in ``dv/formal/fifo``. ``fifo.sby`` proves by
-k-induction at depth 8, unbounded, that a four-frame FIFO of two slots of
-three data bits stores every sample with the check bits of the encoder and
-delivers every frame once, in order, clean and with good parity, and never
-holds more than four frames, with both clocks free. Its synchronizer model
-lets every bit that changed since the previous edge resolve to its old
-value, each bit on its own, and each frame counter steps at most once between two edges of the
-other clock. Both sides leave reset only after each has been clocked in
-reset with the other side settled, as the port reset handshake ensures.
-Under this model a FIFO that passes binary frame counters fails at step 53,
-and a wrong full compare at step 39. The ``bmc`` task checks the same
-properties to a depth of 40 steps, which reaches the second of these but
-not the first. ``slotmap.sby`` checks that after any
-FSYNC sequence every RX sample write goes to the mapped position of the slot
-counted from the last accepted FSYNC, for frames of up to four slots of
-every width, and passes to a depth of 64 bit clocks. An unbounded ``abc
-pdr`` run of the same harness did not finish within 25 minutes, so this
-property is bounded only. The FIFO occupancy, slot map and resync properties also run as
+Two SymbiYosys proofs cover the port. The FIFO proof shows by
+k-induction, unbounded, that a four-frame FIFO of two slots of three data
+bits stores every sample with the check bits of the encoder and delivers
+every frame once, in order, clean and with good parity, and never holds
+more than four frames, with both clocks free. Its synchronizer model lets
+every bit that changed since the previous edge resolve to its old value,
+each bit on its own, and each frame counter steps at most once between two
+edges of the other clock. Both sides leave reset only after each has been
+clocked in reset with the other side settled, as the port reset handshake
+ensures. The slot map proof shows by k-induction, unbounded and at full
+size, that after any FSYNC sequence every RX sample write of a slave port
+goes to the mapped position of the slot counted from the last accepted
+FSYNC, and that a master port counts its slots from reset. The engines,
+depths and time limits of both are given in the Formal Proofs
+document, section Results. The FIFO occupancy, slot map and resync properties also run as
 concurrent assertions in simulation. Frame order and data are checked there
 by the testbench scoreboards.

@@ -7,17 +7,19 @@ Verilator run of every test at seed 1, on models built with coverage. A test
 whose data is missing, or older than its model or its program, is run again
 here first, and a model older than any of its sources is built again. Reports
 line and branch coverage of rtl/ per unit and every cover point of the
-verification plan with the tests that hit it. Lines listed in
-dv/coverage_exclusions.txt (file:line reason) are left out. Exits non-zero
-when a build or a test that is not a known failure fails, when a test writes
-no coverage data, below the goal of lines or branches, or when a cover point
-is not hit."""
+verification plan with the tests that hit it. The exclusions of
+dv/coverage_exclusions.txt name a function or the text of a line, never a
+line number, so they follow the RTL as it moves. Exits non-zero when a build
+or a test that is not a known failure fails, when a test writes no coverage
+data, below the goal of lines or branches, when a cover point is not hit, or
+when an exclusion matches no counted line."""
 
 import argparse
 import collections
 import concurrent.futures
 import glob
 import os
+import re
 import subprocess
 import sys
 import time
@@ -72,20 +74,58 @@ def data_current(test, build, shared, programs):
     return test, status, dat, float(seconds or 0)
 
 
+EXCLUSION = re.compile(r'^(?P<file>\S+)\s+(?:function\s+(?P<function>\w+)|'
+                       r'text\s+"(?P<text>(?:[^"\\]|\\.)*)")\s+(?P<reason>\S.*)$')
+
+
+def normal(text):
+    return " ".join(text.split())
+
+
 def load_exclusions(path):
+    """Lines left out of the count, as {(file, line): entry}, and the entries.
+    An entry is a function, whose lines from its header to its endfunction are
+    left out, or the text of exactly one line of the file, spaces aside."""
     excluded = {}
+    entries = []
     if not os.path.exists(path):
-        return excluded
+        raise SystemExit(f"{path}: missing")
     for number, line in enumerate(open(path), 1):
-        line = line.split("#")[0].strip()
-        if not line:
+        line = line.strip()
+        if not line or line.startswith("#"):
             continue
-        where, _, reason = line.partition(" ")
-        name, _, row = where.rpartition(":")
-        if not reason.strip() or not name or not row.isdigit():
-            raise SystemExit(f"{path}:{number}: expected 'file:line reason', got '{line}'")
-        excluded[(name, int(row))] = reason.strip()
-    return excluded
+        match = EXCLUSION.match(line)
+        if not match:
+            raise SystemExit(f"{path}:{number}: expected 'file function name reason' or "
+                             f"'file text \"line\" reason', got '{line}'")
+        name = match["file"]
+        if not os.path.exists(name):
+            raise SystemExit(f"{path}:{number}: no file {name}")
+        rows = [normal(text) for text in open(name, errors="replace")]
+        if match["function"]:
+            header = re.compile(r"^function\b.*\b" + match["function"] + r"\s*[;(]")
+            starts = [i for i, text in enumerate(rows) if header.match(text)]
+            if len(starts) != 1:
+                raise SystemExit(f"{path}:{number}: {len(starts)} functions "
+                                 f"{match['function']} in {name}, expected one")
+            ends = [i for i in range(starts[0], len(rows)) if rows[i].startswith("endfunction")]
+            if not ends:
+                raise SystemExit(f"{path}:{number}: no endfunction after "
+                                 f"{match['function']} in {name}")
+            span = range(starts[0] + 1, ends[0] + 2)
+            what = f"{name} function {match['function']}"
+        else:
+            text = normal(match["text"].replace('\\"', '"'))
+            span = [i + 1 for i, row in enumerate(rows) if row == text]
+            if len(span) != 1:
+                raise SystemExit(f"{path}:{number}: text found on {len(span)} lines of "
+                                 f"{name}, expected one: {text}")
+            what = f"{name} line {span[0]}: {text}"
+        entry = (number, what, match["reason"])
+        entries.append(entry)
+        for row in span:
+            excluded[(name, row)] = entry
+    return excluded, entries
 
 
 def dat_records(path):
@@ -133,7 +173,7 @@ def main():
     shared = os.path.join(build, "shared")
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     known = set(args.known.split())
-    excluded = load_exclusions(args.exclusions)
+    excluded, entries = load_exclusions(args.exclusions)
     failed = []
 
     # ------------------------------------------------------------------------
@@ -194,13 +234,13 @@ def main():
             number, count = record[3:].split(",")[:2]
             key = int(number)
             if (current, key) in excluded:
-                used.add((current, key))
+                used.add(excluded[(current, key)])
                 continue
             lines[current][key] = max(lines[current].get(key, 0), int(count))
         elif record.startswith("BRDA:"):
             number, block, branch, count = record[5:].split(",")
             if (current, int(number)) in excluded:
-                used.add((current, int(number)))
+                used.add(excluded[(current, int(number))])
                 continue
             key = (int(number), block, branch)
             hits = 0 if count == "-" else int(count)
@@ -226,9 +266,10 @@ def main():
     branch_pct = 100.0 * totals[2] / max(totals[3], 1)
     print(f"{'all':<10} {totals[0]:>6}/{totals[1]:<6} {line_pct:5.1f}% "
           f"{totals[2]:>6}/{totals[3]:<6} {branch_pct:5.1f}%")
-    print(f"{len(excluded)} line(s) excluded, each with its reason in {args.exclusions}")
-    for name, row in sorted(set(excluded) - used):
-        print(f"exclusion matches no counted line: {name}:{row}")
+    print(f"{len(entries)} exclusion(s) of {args.exclusions}, each with its reason")
+    unused = [entry for entry in entries if entry not in used]
+    for number, what, _reason in unused:
+        print(f"exclusion matches no counted line: {args.exclusions}:{number} {what}")
 
     # ------------------------------------------------------------------------
     # cover points of the plan, with the tests that hit each
@@ -269,9 +310,11 @@ def main():
         print("tests failed in the coverage build: " + " ".join(failed))
     if unhit:
         print("cover points not hit: " + " ".join(unhit))
+    if unused:
+        print(f"{len(unused)} exclusion(s) match no counted line")
     print(f"{len(args.tests)} tests: {len(stale)} model(s) built and {len(again)} test(s) run "
           f"here, {args.jobs} jobs, {(time.time() - started) / 60:.1f} min")
-    return 0 if ok and not failed and not missing and not unhit and hits else 1
+    return 0 if ok and not failed and not missing and not unhit and not unused and hits else 1
 
 
 if __name__ == "__main__":

@@ -12,7 +12,11 @@ module rdn_cover_asrc_state (
     input logic [2:0] old_state,
     input logic [2:0] new_state,
     input logic       old_form,
-    input logic       new_form
+    input logic       new_form,
+    input logic       output_event,
+    input logic       loss,
+    input logic       range_set,
+    input logic       refused
 );
 
   localparam logic [2:0] WAIT = `RDN_ASRC_WAIT;
@@ -61,7 +65,6 @@ module rdn_cover_asrc_state (
   c_asrc_form_to_transposed  : cover property (move(WAIT, ACQ) && !old_form && new_form);
   c_asrc_acq_locked          : cover property (move(ACQ, LOCKED));
   c_asrc_acq_wait            : cover property (move(ACQ, WAIT));
-  c_asrc_acq_hold            : cover property (move(ACQ, HOLD));
   c_asrc_locked_mute         : cover property (move(LOCKED, MUTE));
   c_asrc_locked_hold         : cover property (move(LOCKED, HOLD));
   c_asrc_locked_wait         : cover property (move(LOCKED, WAIT));
@@ -69,16 +72,30 @@ module rdn_cover_asrc_state (
   c_asrc_mute_hold           : cover property (move(MUTE, HOLD));
   c_asrc_hold_wait           : cover property (move(HOLD, WAIT));
 
+  // ACQ to HOLD is never written back. The gain is zero in ACQ, so a channel
+  // that loses its input there ramps to zero in the same event and is stored
+  // in WAIT. The loss is covered as ACQ to WAIT at an output event.
+  c_asrc_acq_in_lost  : cover property (move(ACQ, WAIT) && loss && output_event);
+  c_asrc_acq_out_lost : cover property (move(ACQ, WAIT) && loss && !output_event);
+  c_asrc_acq_range    : cover property (move(ACQ, WAIT) && range_set);
+
+  // ratio below the rated range at the form choice, so no lock
+  c_asrc_range_refused : cover property (refused);
+
 endmodule
 
 bind rdn_asrc_proc rdn_cover_asrc_state u_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .store    (pstate_reg == P_STORE && (!err_pending_reg || err_ready)),
-    .old_state(ch_state[channel_reg*3+:3]),
-    .new_state(state_reg),
-    .old_form (ch_form[channel_reg]),
-    .new_form (form_reg)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .store       (pstate_reg == P_STORE && (!err_pending_reg || err_ready)),
+    .old_state   (ch_state[channel_reg*3+:3]),
+    .new_state   (state_reg),
+    .old_form    (ch_form[channel_reg]),
+    .new_form    (form_reg),
+    .output_event(output_reg),
+    .loss        (status_bits[`RDN_ASRC_EV_LOSS]),
+    .range_set   (status_bits[`RDN_ASRC_EV_RANGE]),
+    .refused     (pstate_reg == P_ACQUIRE && acq_step < S0_MIN)
 );
 
 module rdn_cover_asrc_reset (

@@ -56,7 +56,10 @@ module rdn_cover_dma_mover (
     input logic drain_par_err,
     input logic dmem_uncorr,
     input logic last_wrong,
-    input logic axi_read_err
+    input logic axi_read_err,
+    input logic fill_cut,
+    input logic sink_closed,
+    input logic sink_started
 );
 
   default clocking @(posedge clk); endclocking
@@ -68,6 +71,12 @@ module rdn_cover_dma_mover (
   c_dma_mute_last   : cover property (last_wrong);
   c_dma_mute_axi    : cover property (axi_read_err);
 
+  // RX frame cut by its source, TX frame dropped at a closed sink, whole or
+  // after its first sample went out
+  c_dma_rx_cut             : cover property (fill_cut);
+  c_dma_tx_closed_whole    : cover property (sink_closed && !sink_started);
+  c_dma_tx_closed_in_frame : cover property (sink_closed && sink_started);
+
 endmodule
 
 bind rdn_dma_mover rdn_cover_dma_mover u_cover (
@@ -77,5 +86,8 @@ bind rdn_dma_mover rdn_cover_dma_mover u_cover (
     .drain_par_err(drain_par_err),
     .dmem_uncorr  (mem_rsp_valid && mem_rsp_err == `RDN_DMEM_ERR_UNCORR),
     .last_wrong   (fill_ep_take && (fill_ep_last != (fill_index_reg == count_reg[fill_entry]))),
-    .axi_read_err (dma_r_valid && dma_r_ready && dma_r_resp != `RDN_AXI_RESP_OKAY)
+    .axi_read_err (dma_r_valid && dma_r_ready && dma_r_resp != `RDN_AXI_RESP_OKAY),
+    .fill_cut     (fill_ep_cut),
+    .sink_closed  (drain_ep_closed),
+    .sink_started (drain_index_reg != 4'd0)
 );

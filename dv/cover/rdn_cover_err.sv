@@ -47,15 +47,24 @@ module rdn_cover_err (
 
   c_err_l2_bus : cover property (err_valid[4]);
 
-  // parity of the TDM frame FIFOs, RX then TX
-  c_err_tdm0_rx_par : cover property (err_valid[8] && synd(8) == 8'h01);
-  c_err_tdm0_tx_par : cover property (err_valid[8] && synd(8) == 8'h02);
-  c_err_tdm1_rx_par : cover property (err_valid[9] && synd(9) == 8'h01);
-  c_err_tdm1_tx_par : cover property (err_valid[9] && synd(9) == 8'h02);
-  c_err_tdm2_rx_par : cover property (err_valid[10] && synd(10) == 8'h01);
-  c_err_tdm2_tx_par : cover property (err_valid[10] && synd(10) == 8'h02);
-  c_err_tdm3_rx_par : cover property (err_valid[11] && synd(11) == 8'h01);
-  c_err_tdm3_tx_par : cover property (err_valid[11] && synd(11) == 8'h02);
+  // TDM frame FIFOs: muted frames (RX_PAR, TX_PAR) and corrected frames
+  // (RX_CORR, TX_CORR)
+  c_err_tdm0_rx_par  : cover property (err_valid[8] && synd(8) == 8'h01);
+  c_err_tdm0_tx_par  : cover property (err_valid[8] && synd(8) == 8'h02);
+  c_err_tdm0_rx_corr : cover property (err_valid[8] && synd(8) == 8'h03);
+  c_err_tdm0_tx_corr : cover property (err_valid[8] && synd(8) == 8'h04);
+  c_err_tdm1_rx_par  : cover property (err_valid[9] && synd(9) == 8'h01);
+  c_err_tdm1_tx_par  : cover property (err_valid[9] && synd(9) == 8'h02);
+  c_err_tdm1_rx_corr : cover property (err_valid[9] && synd(9) == 8'h03);
+  c_err_tdm1_tx_corr : cover property (err_valid[9] && synd(9) == 8'h04);
+  c_err_tdm2_rx_par  : cover property (err_valid[10] && synd(10) == 8'h01);
+  c_err_tdm2_tx_par  : cover property (err_valid[10] && synd(10) == 8'h02);
+  c_err_tdm2_rx_corr : cover property (err_valid[10] && synd(10) == 8'h03);
+  c_err_tdm2_tx_corr : cover property (err_valid[10] && synd(10) == 8'h04);
+  c_err_tdm3_rx_par  : cover property (err_valid[11] && synd(11) == 8'h01);
+  c_err_tdm3_tx_par  : cover property (err_valid[11] && synd(11) == 8'h02);
+  c_err_tdm3_rx_corr : cover property (err_valid[11] && synd(11) == 8'h03);
+  c_err_tdm3_tx_corr : cover property (err_valid[11] && synd(11) == 8'h04);
 
 endmodule
 
@@ -65,6 +74,47 @@ bind rdn_ctrl_err rdn_cover_err u_cover (
     .err_valid (err_valid),
     .err_uncorr(err_uncorr),
     .err_synd  (err_synd)
+);
+
+// A flip of one bit of a syllable gives a syndrome of odd weight and a flip
+// of two bits one of even weight. Both are logged alike on L1I_DATA, so they
+// are told apart here.
+module rdn_cover_l1i_check #(
+    parameter SYLLABLES = 4,
+    parameter CHECK_W   = 7
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           check_err,
+    input logic [SYLLABLES*CHECK_W-1:0] syndromes
+);
+
+  function automatic logic weight_seen(input logic odd);
+    weight_seen = 1'b0;
+    for (int syllable = 0; syllable < SYLLABLES; syllable++) begin
+      if (syndromes[syllable*CHECK_W+:CHECK_W] != '0 &&
+          ^syndromes[syllable*CHECK_W+:CHECK_W] == odd) begin
+        weight_seen = 1'b1;
+      end
+    end
+  endfunction
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  c_l1i_syllable_single : cover property (check_err && weight_seen(1'b1));
+  c_l1i_syllable_double : cover property (check_err && weight_seen(1'b0));
+
+endmodule
+
+bind rdn_l1i rdn_cover_l1i_check #(
+    .SYLLABLES(SYL_N),
+    .CHECK_W  (SYL_CHECK_W)
+) u_cover_check (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .check_err(f2_check_err && !f2_tag_err),
+    .syndromes(f2_check_calc ^ f2_check_stored)
 );
 
 // Locks, the DMA and the converter are exercised in their own testbenches,
@@ -95,8 +145,13 @@ module rdn_cover_err_dma (
     input logic [7:0] err_synd
 );
 
-  c_err_dma_data : cover property (@(posedge clk) disable iff (!rst_n) err_valid && err_synd == 8'h01);
-  c_err_dma_axi  : cover property (@(posedge clk) disable iff (!rst_n) err_valid && err_synd == 8'h02);
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  c_err_dma_data    : cover property (err_valid && err_synd == 8'h01);
+  c_err_dma_axi     : cover property (err_valid && err_synd == 8'h02);
+  c_err_dma_refused : cover property (err_valid && err_synd == 8'h03);
+  c_err_dma_corr    : cover property (err_valid && err_synd == 8'h04);
 
 endmodule
 

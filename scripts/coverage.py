@@ -155,8 +155,9 @@ def plan_point(fields):
     if fields.get("t") == "covergroup":
         # hierarchy is covergroup.coverpoint.bin
         return fields.get("h", "")
-    page = fields.get("page", "")
-    return page.partition("/")[2] + "." + fields.get("o", "")
+    # Verilator appends the parameters to the module name of the page
+    module = re.sub(r"__S\w*$", "", fields.get("page", "").partition("/")[2])
+    return module + "." + fields.get("o", "")
 
 
 def main():

@@ -327,8 +327,9 @@ the preponed region in both simulators.
 
 ``make coverage`` (section `Coverage`_) requires every point below to be
 hit in Verilator at seed 1, and lists the tests that hit each one. The
-tables give the tests of the run of section `Coverage results`_, in which
-the tests still running at its end are missing.
+tables give the tests of the runs of section `Coverage results`_. A point
+marked "not run" was added after the full run and was not hit by the
+tests run since, and "not hit" means that the full run missed it.
 
 The points of ``tb_top`` are listed below.
 
@@ -361,13 +362,21 @@ Cover point               Hit by
 
 The points of the error sources are listed below. A single-bit error of a
 SECDED array is a correctable event and a double-bit error an uncorrectable
-one with a syndrome other than ``0x03``. An L1 double is two syllables, so
-two syndrome bits, or two flips in one syllable, which is one syndrome bit.
-A frame FIFO frame corrected for single-bit errors hits
-``c_fifo_par_single``, and one muted for an uncorrectable sample
-``c_fifo_par_double``. ``tb_ctrl`` drives the
-error inputs of the control unit directly, so a point of ``rdn_cover_err``
-is hit by an injected error only where another test is listed.
+one with a syndrome other than ``0x03``. An L1 syllable is checked by its
+seven check bits for detection only, and every failing syllable sets one
+bit of the ``L1I_DATA`` syndrome. ``c_err_l1i_data_single`` and
+``c_err_l1i_data_double`` therefore count logs of one and of two failing
+syllables, and ``c_l1i_syllable_single`` and ``c_l1i_syllable_double``
+count a syllable with one and with two flipped bits, told apart by the
+weight of its syndrome. The TDM ports log muted frames (``RX_PAR``,
+``TX_PAR``) as uncorrectable and frames with corrected samples
+(``RX_CORR``, ``TX_CORR``) as correctable. The DMA logs a muted frame as a
+data error and a frame with corrected samples as correctable. A frame FIFO
+frame corrected for single-bit errors hits ``c_fifo_par_single``, and one
+muted for an uncorrectable sample ``c_fifo_par_double``. ``tb_ctrl``
+drives the error inputs of the control unit directly, so a point of
+``rdn_cover_err`` is hit by an injected error only where another test is
+listed.
 
 ===========================  =======================================================
 Cover point                  Hit by
@@ -398,18 +407,31 @@ Cover point                  Hit by
 ``c_err_asrc_buffer``        tb_asrc
 ``c_err_asrc_in``            tb_asrc
 ``c_err_asrc_out``           tb_asrc
-``c_err_asrc_buffer_corr``   not yet in a coverage run
-``c_err_asrc_in_corr``       not yet in a coverage run
-``c_err_asrc_out_corr``      not yet in a coverage run
+``c_err_asrc_buffer_corr``   tb_asrc_edc (B)
+``c_err_asrc_in_corr``       tb_asrc_edc (B)
+``c_err_asrc_out_corr``      tb_asrc_edc (B)
 ``c_err_dma_axi``            tb_dma, tb_system_parity
 ``c_err_dma_data``           tb_dma, tb_system_faults, tb_system_parity
 ``c_err_lock_lost``          tb_l2
 ``c_err_lock_refused``       tb_l2
 ``c_fifo_par_double``        tb_system_faults, tb_system_parity
 ``c_fifo_par_single``        tb_system_faults, tb_system_parity, tb_tdm_port
+``c_err_dma_corr``           tb_system_secded (B)
+``c_err_dma_refused``        not hit
+``c_err_tdm0_rx_corr``       tb_system_secded (B)
+``c_err_tdm0_tx_corr``       tb_system_parity (B)
+``c_err_tdm1_rx_corr``       tb_system_parity (B)
+``c_err_tdm1_tx_corr``       tb_system_secded, tb_system_parity (B)
+``c_err_tdm2_rx_corr``       tb_system_parity (B)
+``c_err_tdm2_tx_corr``       tb_system_parity (B)
+``c_err_tdm3_rx_corr``       tb_system_parity (B)
+``c_err_tdm3_tx_corr``       tb_system_parity (B)
+``c_l1i_syllable_double``    inject_l1_syllable (B)
+``c_l1i_syllable_single``    inject_lock (B)
 ===========================  =======================================================
 
-The machine checks are listed below.
+The machine checks are listed below. They are the three causes of the
+instruction set that an error raises (3, 4 and 7).
 
 ==================  =======================================================
 Cover point         Hit by
@@ -419,23 +441,29 @@ Cover point         Hit by
 ``c_mc_fetch_bus``  tb_core, fetch_error, inject_straddle
 ==================  =======================================================
 
-The DMA recoveries are listed below.
+The DMA recoveries are listed below. A TX frame is dropped at a closed sink
+either whole, when it reaches the drain while the sink is closed, or in
+the frame, after its first sample was offered.
 
-=====================  ==============================================================
-Cover point            Hit by
-=====================  ==============================================================
-``c_dma_axi_stop``     tb_dma, tb_system_parity
-``c_dma_rx_overrun``   tb_audio, tb_dma, tb_system_faults, tb_system_reset and 3 more
-``c_dma_slip_resume``  tb_audio, tb_dma, tb_system_faults
-``c_dma_tx_underrun``  tb_audio, tb_dma, tb_system_faults, tb_system_reset and 3 more
-``c_dma_mute_axi``     tb_system_parity
-``c_dma_mute_dmem``    tb_dma, tb_system_faults
-``c_dma_mute_last``    tb_system_parity
-``c_dma_mute_parity``  tb_dma, tb_system_faults
-=====================  ==============================================================
+============================  ==============================================================
+Cover point                   Hit by
+============================  ==============================================================
+``c_dma_axi_stop``            tb_dma, tb_system_parity
+``c_dma_rx_overrun``          tb_audio, tb_dma, tb_system_faults, tb_system_reset and 3 more
+``c_dma_slip_resume``         tb_audio, tb_dma, tb_system_faults
+``c_dma_tx_underrun``         tb_audio, tb_dma, tb_system_faults, tb_system_reset and 3 more
+``c_dma_mute_axi``            tb_system_parity
+``c_dma_mute_dmem``           tb_dma, tb_system_faults
+``c_dma_mute_last``           tb_system_parity
+``c_dma_mute_parity``         tb_dma, tb_system_faults
+``c_dma_rx_cut``              tb_system_cut (B)
+``c_dma_tx_closed_in_frame``  tb_system_cut (B)
+``c_dma_tx_closed_whole``     tb_system_cut (B)
+============================  ==============================================================
 
 The TDM port modes and resyncs are listed below. A mode bin counts frames
-moved while the port runs.
+moved while the port runs. A late FSYNC is found as a missing one, because
+no edge comes at the expected bit, so ``c_tdm_resync_missing`` covers both.
 
 ==========================================  =====================================================================
 Cover point                                 Hit by
@@ -463,10 +491,20 @@ Cover point                                 Hit by
 ``c_tdm_resync_missing``                    tb_system_faults, tb_tdm_port
 ==========================================  =====================================================================
 
-The converter channel states, forms and transitions are listed below, as the
-Sample-Rate Converter document names them. A state bin counts every
+The converter channel states, forms and transitions are listed below, as
+the Sample-Rate Converter document names them. A state bin counts every
 write-back of a channel's state, and a transition counts a write-back whose
 new state differs from the stored one.
+
+A channel that loses its input events in ACQ is never written back in
+HOLD, so the plan has no point for that transition. The gain is zero in
+ACQ, and the gain ramp of the same output event finds it at zero in HOLD,
+so the event ends in WAIT (Sample-Rate Converter, sections Loss of events
+and Gain ramp). ``c_asrc_acq_in_lost`` counts this loss as a write-back
+from ACQ to WAIT at an output event with ``LOSS`` set, and
+``tb_cover_asrc`` checks that HOLD is never stored on the way.
+``c_asrc_range_refused`` counts a form choice in WAIT whose ratio is below
+the rated range, which sets ``RANGE`` and keeps the channel in WAIT.
 
 ==================================================  ================================================================
 Cover point                                         Hit by
@@ -481,26 +519,29 @@ Cover point                                         Hit by
 ``cg_asrc_state.x_state_form.acq_x_direct``         tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
 ``cg_asrc_state.x_state_form.acq_x_transposed``     tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
 ``cg_asrc_state.x_state_form.hold_x_direct``        tb_asrc
-``cg_asrc_state.x_state_form.hold_x_transposed``    not hit
+``cg_asrc_state.x_state_form.hold_x_transposed``    tb_asrc_loss (B)
 ``cg_asrc_state.x_state_form.locked_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
 ``cg_asrc_state.x_state_form.locked_x_transposed``  tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
 ``cg_asrc_state.x_state_form.mute_x_direct``        tb_asrc_band
-``cg_asrc_state.x_state_form.mute_x_transposed``    not hit
+``cg_asrc_state.x_state_form.mute_x_transposed``    tb_asrc_rules, tb_asrc_loss (B)
 ``cg_asrc_state.x_state_form.wait_s_x_direct``      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
 ``cg_asrc_state.x_state_form.wait_s_x_transposed``  tb_asrc_random
-``c_asrc_acq_hold``                                 not hit
 ``c_asrc_acq_locked``                               tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
-``c_asrc_acq_wait``                                 not hit
-``c_asrc_form_to_direct``                           not hit
+``c_asrc_acq_wait``                                 tb_cover_asrc, tb_asrc_rules, tb_asrc_loss (B)
+``c_asrc_form_to_direct``                           tb_asrc_rules, tb_asrc_loss (B)
 ``c_asrc_form_to_transposed``                       tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
 ``c_asrc_hold_wait``                                tb_asrc
 ``c_asrc_locked_hold``                              tb_asrc
 ``c_asrc_locked_mute``                              tb_asrc_band
 ``c_asrc_locked_wait``                              tb_asrc, tb_asrc_random
-``c_asrc_mute_hold``                                not hit
+``c_asrc_mute_hold``                                tb_asrc_loss (B)
 ``c_asrc_mute_wait``                                tb_asrc_band
 ``c_asrc_wait_acq_direct``                          tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_full and 2 more
 ``c_asrc_wait_acq_transposed``                      tb_asrc, tb_asrc_ratios, tb_asrc_random, tb_asrc_band
+``c_asrc_acq_in_lost``                              tb_cover_asrc, tb_asrc_loss (B)
+``c_asrc_acq_out_lost``                             tb_cover_asrc (B)
+``c_asrc_acq_range``                                tb_asrc_rules (B)
+``c_asrc_range_refused``                            tb_cover_asrc (B)
 ==================================================  ================================================================
 
 The resets are listed below.
@@ -539,9 +580,10 @@ simulator counts no coverage and only compiles the cover modules.
 
 The run fails when a build fails, when a test fails or writes no coverage
 data (a test listed in ``dv/known_failures.txt`` is reported and does not
-fail it), when lines or branches are below the goal, and when a cover point
-of ``dv/cover`` or ``tb_top`` is not hit. It prints the coverage per unit,
-each cover point with the tests that hit it, and its time.
+fail it), when lines or branches are below the goal, when a cover point of
+``dv/cover`` or ``tb_top`` is not hit, and when an exclusion matches no
+counted line. It prints the coverage per unit, each cover point with the
+tests that hit it, and its time.
 
 Verilator places the coverage table in its slow code, which runs once at
 the start. Models are built with the slow code unoptimized and the
@@ -584,38 +626,67 @@ not measured, so the setting of ``tb_top`` should be checked on them.
 Exclusions
 ----------
 
-A line that no test can reach is left out of the count by a line of
-``dv/coverage_exclusions.txt`` that names the file, the line and the
-reason. An exclusion that matches no counted line is reported.
+A line that no test can reach is left out of the count by an entry of
+``dv/coverage_exclusions.txt``. An entry names a file and either a
+function, which leaves out every line from its header to its
+``endfunction``, or the text of one line, which must occur exactly once in
+the file (spaces are not compared). No entry holds a line number, so an
+entry stays on its code when lines are added or removed above it. Every
+entry carries its reason. ``make coverage`` fails when an entry names a
+missing file, a function that the file does not hold exactly once or a
+text that it does not hold exactly once, and when an entry matches no line
+that Verilator counted.
 
-The file excludes 110 lines, all in the bodies of constant functions: the
-check matrix of the SECDED encoder, the syndrome table of the decoder and
-the macro choice of the two RAM wrappers. Each is called only to set a
-``localparam``, so it runs at elaboration, where no coverage is counted.
+An exclusion is accepted only for code that no test can reach by
+construction, such as code that runs only at elaboration, and never to
+raise a figure.
+
+The file holds 14 entries, all constant functions: the check matrices of
+the two SECDED encoders, the syndrome tables of the two decoders and the
+macro choice of the two RAM wrappers. Each is called only to set a
+``localparam``, so it runs at elaboration. Verilator still counts its
+lines, and no simulation can hit them.
 
 Coverage results
 ----------------
 
-The last run of ``make coverage`` (``JOBS=3``) was made on a shared
-machine of eight cores, with a load average of 50 to 75 from other builds
-and runs. Its 33 coverage builds took
-73 minutes. Its tests were then run again on those builds with
-three jobs, in an order that put the converter tests
-last, and the figures below were taken from the 67 of the 71 tests that
-had written their data when this plan was written. All 67 passed.
-``tb_system_rst`` failed in that pass, with a data window write answered
-PSLVERR after ``rst_n``, and wrote no data. After the fix of section
-`Resets`_ it was built again with coverage and passed, and the data of that
-run is included. The converter tests ``tb_asrc_switch``,
-``tb_asrc_smoke``, ``tb_asrc_form`` and ``tb_asrc_top`` were still running
-or waiting and are missing from the figures, so the converter cover points
-that only they reach show as not hit. A full run of ``make coverage`` to
-its end has not been made. A second run on the design as it stands,
-started with ``JOBS=4`` at a load average of 40 to 110, had built its 38
-models after 87 minutes and had not finished its converter tests
-when this plan was written.
+The design as merged (commit ``f02c436``) was run with the full CI
+command, ``make lint elab test coverage formal mutants`` with ``JOBS=6``,
+on a clean clone on the shared machine, at a load average of 30 to 150.
+Its ``make test`` had built 26 of its 48 Verilator models in its first
+63 minutes, and had run no test when this plan was written. No
+figure of that run is given, and the wall time of its ``make test`` and
+``make coverage`` is not known.
 
-The line and branch coverage of that run is listed below per unit.
+The figures below therefore come from two partial runs, A and B, and
+neither is a figure over every test:
+
+* Run A is the earlier run of ``make coverage`` with ``JOBS=3`` on an
+  older design, at a load average of 50 to 75. Its 33 coverage builds
+  took 73 minutes, and the figures were taken from the 67 of its 71
+  tests that had written their data (all 67 passed). ``tb_system_rst``
+  failed in that pass and was run again with coverage after the fix of
+  section `Resets`_. The converter tests ``tb_asrc_switch``,
+  ``tb_asrc_smoke``, ``tb_asrc_form`` and ``tb_asrc_top`` are missing
+  from it.
+* Run B is ``make coverage JOBS=2`` with the ten tests that reach the
+  cover points added with the present plan: ``tb_dma``,
+  ``tb_cover_asrc``, ``tb_asrc_rules``, ``tb_asrc_loss``,
+  ``tb_asrc_edc``, ``tb_system_secded``, ``tb_system_parity``,
+  ``tb_system_cut`` and the programs ``inject_l1_syllable`` and
+  ``inject_lock``. It was made in two calls, of nine tests and of
+  ``tb_asrc_edc``, which built five models and ran the ten tests in 44.5
+  minutes at a load average of 30 to 150. ``tb_dma`` failed (section
+  `Open points of coverage`_) and wrote no data. The other nine passed.
+
+In the tables of section `Cover points`_ a test list is that of run A,
+and a list marked (B) is that of run B, given where run A did not hit the
+point or did not have it.
+
+The line and branch coverage of run A is listed below per unit. Run B
+covers only its ten tests, so its figures (88.3 % of lines and 85.3 % of
+branches over its first nine tests) say nothing of the design and are
+not a result against the goal.
 
 ===========  =====================  =====================
 Unit         Lines                  Branches
@@ -636,10 +707,24 @@ Unit         Lines                  Branches
 all          99.0 % (5163 of 5215)  98.5 % (6250 of 6348)
 ===========  =====================  =====================
 
-Of the 126 cover points, 120 were hit in that run. Those not hit are
-marked in the tables of section `Cover points`_. All of them are converter
-states, forms and transitions around MUTE and HOLD. The converter tests
-missing from the run have not been seen to hit them.
+The plan holds 147 cover points. Of these, 146 were hit in run A or
+run B, and one was hit in neither, as marked in the tables.
+
+Open points of coverage
+-----------------------
+
+The open points are listed below.
+
+* ``tb_dma`` fails in Verilator at seed 1 in its closed-sink case, where
+  the DMA reports two dropped frames and the testbench finds none missing
+  at the sink. It fails in the same way on the merged design without the
+  cover points of the present plan, built with coverage. Its data is
+  therefore missing from run B, and ``c_err_dma_refused`` is hit by no
+  run, although the log of ``tb_dma`` reports three refusals logged before
+  the failure.
+* A run of ``make coverage`` over every test has not been made to its end
+  on the present design, so the goal of 90 % of lines and branches is not
+  shown to be met on it.
 
 Time of the checks
 ------------------
@@ -672,8 +757,10 @@ The present test command has not been timed to its end. A clean clone
 was started with ``JOBS=4`` on the shared machine at a load average of 60
 to 110. Lint took 12 minutes and elaboration 13 seconds, and ``make
 test`` had built 8 of its 38 models in 30 minutes when the run was
-stopped. No figure for the whole command, in wall or CPU time, at eight
-or at two cores, is therefore given.
+stopped. A second clean clone, run with ``JOBS=6`` at a load average of
+30 to 150, had not finished the model builds of its ``make test`` after
+an hour (section `Coverage results`_). No figure for the whole command, in
+wall or CPU time, at eight or at two cores, is therefore given.
 
 ``make mutants`` with ``JOBS=2`` passed all 36 faults in 54 minutes and
 13 minutes of CPU, at a load average of 40 to 110. Each of the 11 tests

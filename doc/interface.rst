@@ -399,6 +399,16 @@ below.
        again. L2 logs a poisoned line on ``L2_DATA`` when it reads it, whether
        a bundle uses it or not, and refetches it at once, or at its next
        access while another refetch is in progress.
+   * - Fetch on a path that is flushed later and a bus error answer to its
+       fill
+     - A bus error on an instruction demand fill is logged on ``L2_BUS``
+       only when a bundle takes it and raises the instruction bus error
+       exception (cause 3), once for that read. A fill answered before the
+       redirect, whose faulted packet no bundle commits, is dropped like a
+       failed prefetch. It logs no event, and a later demand reads the line
+       again and logs its own error if a bundle takes it. A fill that an
+       L2 lock, pin or L1 lock preload also waits for is logged when it
+       completes, and the bundle that takes it adds no second event.
    * - Next-line prefetch and a bus error answer to its fill
      - The line is dropped, the error is not logged, and no bundle sees it.
        An L1 or lock request that joined the prefetch's fill is answered

@@ -117,6 +117,8 @@ l1_rsp_valid      1      >L1     one beat
 l1_rsp_beat       1      >L1     0: bytes 0-31 of the line, 1: bytes 32-63
 l1_rsp_data       256    >L1
 l1_rsp_status     2      >L1     ``RDN_FILL_*``, same on both beats
+l1_fault_valid    1      L1>     one-cycle pulse, a bundle took a bus error
+l1_fault_line     26     L1>     line address of that bus error
 l1_cmd_valid      1      L2>     cache command from the control window
 l1_cmd_ready      1      >L2
 l1_cmd_op         3      L2>     ``RDN_L1_CMD_*``

@@ -58,6 +58,8 @@ Port               Width  Dir    Meaning
 core_run           1      in     fetch may run; a rising edge starts fetch
 core_soft_reset    1      in     level, fetch pipeline held in reset
 core_boot_addr     32     in     first fetch address after ``core_run`` rises
+wb_bus_fault       1      in     a bundle took the instruction bus error
+                                 exception at WB
 err_valid          2      out    one-cycle error events, index 0
                                  ``RDN_ERR_L1I_DATA``, index 1
                                  ``RDN_ERR_L1I_TAG``
@@ -270,6 +272,18 @@ first bundle that uses a faulted packet leaves fetch with ``fd_fault`` set and
 a count of one, and fetch then stops until a redirect. A redirect clears the
 kept status, so the next fetch of the line requests it again.
 
+A bus error is logged only when a bundle takes it, because the fetch that
+caused the fill may lie on a flushed path (the next line after a return at
+the end of the code, for example). The aligner halts behind a bundle with a
+fault until a redirect, so fetch holds the line of the one faulted bundle
+that can reach WB. That is the line of the bundle's own packet, or of the
+next packet for a straddling bundle. When the core takes the instruction
+bus error exception at WB (``wb_bus_fault``), fetch pulses
+``l1_fault_valid`` with that line on ``l1_fault_line`` in the next cycle,
+and L2 logs it (L2 Instruction Cache, section Errors). A bundle that is
+flushed or interrupted before WB sends no report, and the next fetch of the
+line reads it again.
+
 A fill still in flight at a redirect belongs to the flushed path. It is
 installed when its status is good or corrected, but a poisoned or bus-error
 status is dropped when it arrives, also in the cycle of the redirect, and
@@ -367,7 +381,10 @@ repair                 repair cost at most 40 cycles, plain and locked, after on
                        poisoned refetch faults and is back in its locked way
                        afterwards
 tag, bus error         single and double tag errors reported and survived; bus
-                       error reaches the bundle
+                       error reaches the bundle, and every bus error taken at
+                       WB is reported once on ``l1_fault_line`` with the line
+                       of the faulted packet (checked in every phase, none
+                       for a faulted bundle on a flushed path)
 commands               lock, invalidate (plain and forced), unlock while running;
                        invalidates of a line 4 to 10 cycles after its request,
                        so that they meet its fill in every cycle

@@ -215,7 +215,11 @@ lock or pin lost to a tag error   as above                                      
 fourth lock or pin in a set       refused, STATUS.REFUSED set                    RDN_ERR_LOCK       correctable,
                                                                                                     syndrome 0x02
 SLVERR or DECERR on a fill        status bus error to L1; not installed, a       RDN_ERR_L2_BUS     uncorrectable
-                                  locked or pinned way stays refetch-pending
+                                  locked or pinned way stays refetch-pending;
+                                  logged at completion unless L1 demand or
+                                  refetch is the only requester
+bus error taken by a bundle       L1 report on ``l1_fault_valid``, logged        RDN_ERR_L2_BUS     uncorrectable
+                                  unless the read was logged at completion
 SLVERR or DECERR on a fill that   not installed, nobody answered; a joined       none               none
 the prefetcher allocated          requester is served by a second read
 ================================  =============================================  =================  ==========
@@ -225,6 +229,19 @@ and lock walker hits. A prefetch that hits does not read the line. The data
 syndrome reported is that of the lowest word in error. L2 does not know
 whether the fetch that read a poisoned line is on the executed path, so the
 event is logged and the line refetched either way.
+
+A bus error on a demand or refetch fill that only L1 waits for is answered
+to L1 but not logged, because the fetch may belong to a flushed path. L1
+reports the line on ``l1_fault_valid`` and ``l1_fault_line`` when a bundle
+takes the error at WB (Redondo-DSP Fetch Unit and L1 Instruction Cache,
+section Misses and fills), and L2 logs the report. A report that meets a
+completion event in the same cycle is logged one cycle later. A fill that the lock walker, an L2 lock or
+pin, or an L1 lock preload waits for is logged at completion. When L1 also
+waits for such a fill, L2 keeps its line, drops the later report of that
+line, and forgets the line when L1 requests it again. Each failed read that
+a bundle takes or that a command waits for is therefore logged exactly
+once, and a failed read that no bundle takes and no command waits for is
+not logged.
 
 A fill that the prefetcher allocated and that ends in a bus error is
 dropped without an event. Without a joined requester its way is released,
@@ -339,7 +356,8 @@ Phase  Checks
 2      one AXI read per line when the prefetcher, the lock walker and L1 ask
        for it at once
 3      bus errors on 15 % of fills: status bus error only for a line whose
-       fill failed, event raised
+       fill failed, half of the answers reported as taken by a bundle, one
+       event per report with its line and none for the others
 4      single-bit data error corrected and written back, double-bit error
        poisoned, logged once and refetched with one AXI read and no further
        request, as after a wrong-path fetch, and then a hit
@@ -369,12 +387,20 @@ Phase  Checks
        joined is dropped without an event and the next demand reads the
        line again; an L1 demand and a lock walker that joined a slow failed
        prefetch get the second read (good, and locked); a second read that
-       fails too reaches L1 as a bus error with exactly one event
+       fails too reaches L1 as a bus error, logged once when it is reported
+15     demand bus errors: an answer that is not reported logs nothing and
+       the next demand reads the line again; a reported demand or refetch
+       answer logs one event; a failed L1 lock preload logs at completion; an
+       L1 demand joined to a failed walker fill logs one event, its report
+       none, and a new read of the line logs its own; a report that meets a
+       completion event in the same cycle (report delay swept over 12
+       cycles) is logged in the next cycle
 =====  ======================================================================
 
 ``rdn_l2_sva`` checks the L1, command and AXI handshakes, one line per ID,
 one MSHR per line, no way reserved twice, no valid reserved way, at most
-three owners per set, and locks only on held lines. ``rdn_axi_sva`` checks
+three owners per set, locks only on held lines, and no bus error report
+while another waits. ``rdn_axi_sva`` checks
 the AXI rules listed in the AXI master section. The results are listed
 below.
 

@@ -62,6 +62,8 @@ module tb_core;
   reg  [  1:0] l1_rsp_status;
   wire         l1_cmd_ready;
   wire         l1_cmd_done;
+  wire         l1_fault_valid;
+  wire [ 25:0] l1_fault_line;
   wire [  1:0] ld_req_valid;
   wire [ 29:0] ld_req_addr;
   wire [  1:0] ld_gnt;
@@ -132,6 +134,8 @@ module tb_core;
       .l1_cmd_force   (1'b0),
       .l1_cmd_addr    (26'd0),
       .l1_cmd_done    (l1_cmd_done),
+      .l1_fault_valid (l1_fault_valid),
+      .l1_fault_line  (l1_fault_line),
       .ld_req_valid   (ld_req_valid),
       .ld_req_addr    (ld_req_addr),
       .ld_gnt         (ld_gnt),

@@ -13,6 +13,8 @@ module l2_axi_dut (
     output         l1_rsp_beat,
     output [255:0] l1_rsp_data,
     output [  1:0] l1_rsp_status,
+    input          l1_fault_valid,
+    input  [ 25:0] l1_fault_line,
     output         l1_cmd_valid,
     input          l1_cmd_ready,
     output [  2:0] l1_cmd_op,

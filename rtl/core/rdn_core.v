@@ -27,6 +27,8 @@ module rdn_core (
     input  wire         l1_cmd_force,
     input  wire [ 25:0] l1_cmd_addr,
     output wire         l1_cmd_done,
+    output wire         l1_fault_valid,
+    output wire [ 25:0] l1_fault_line,
     // DMEM load ports
     output wire [  1:0] ld_req_valid,
     output wire [ 29:0] ld_req_addr,
@@ -113,6 +115,10 @@ module rdn_core (
   wire [              31:0] btb_upd_target;
   wire                      btb_upd_taken;
 
+  wire                      wb_bus_fault;
+
+  assign wb_bus_fault = trace_exc && (trace_cause == `RDN_CAUSE_FETCH_BUS);
+
   rdn_fetch u_fetch (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -133,6 +139,8 @@ module rdn_core (
       .l1_cmd_force     (l1_cmd_force),
       .l1_cmd_addr      (l1_cmd_addr),
       .l1_cmd_done      (l1_cmd_done),
+      .l1_fault_valid   (l1_fault_valid),
+      .l1_fault_line    (l1_fault_line),
       .fd_valid         (fd_valid),
       .fd_ready         (fd_ready),
       .fd_pc            (fd_pc),
@@ -150,6 +158,7 @@ module rdn_core (
       .wb_redirect_valid(wb_redirect_valid),
       .wb_redirect_pc   (wb_redirect_pc),
       .arch_loop_state  (arch_loop_state),
+      .wb_bus_fault     (wb_bus_fault),
       .btb_upd_valid    (btb_upd_valid),
       .btb_upd_pc       (btb_upd_pc),
       .btb_upd_target   (btb_upd_target),

@@ -40,6 +40,9 @@ module rdn_fetch (
     /* verilator lint_on UNUSEDSIGNAL */
     input [`RDN_LOOP_ST_W-1:0] arch_loop_state,
 
+    // bundle with an instruction bus error taken at WB
+    input wb_bus_fault,
+
     // branch target updates
     input        btb_upd_valid,
     input [31:0] btb_upd_pc,
@@ -61,6 +64,8 @@ module rdn_fetch (
     input          l1_cmd_force,
     input  [ 25:0] l1_cmd_addr,
     output         l1_cmd_done,
+    output         l1_fault_valid,
+    output [ 25:0] l1_fault_line,
 
     // error events, index 0 RDN_ERR_L1I_DATA, index 1 RDN_ERR_L1I_TAG
     output [ 1:0] err_valid,
@@ -374,6 +379,8 @@ module rdn_fetch (
   // ===========================================================================
   // Fetch buffer and aligner
   // ===========================================================================
+  wire fd_fault_next;
+
   rdn_fetch_align u_align (
       .clk             (clk),
       .rst_n           (pipe_rst_n),
@@ -411,9 +418,37 @@ module rdn_fetch (
       .fd_count        (fd_count),
       .fd_nostop       (fd_nostop),
       .fd_fault        (fd_fault),
+      .fd_fault_next   (fd_fault_next),
       .fd_next_pc      (fd_next_pc),
       .fd_pred_taken   (fd_pred_taken),
       .fd_loop_state   (fd_loop_state)
   );
+
+  // ===========================================================================
+  // Bus error report
+  // ===========================================================================
+  // The aligner halts behind a faulted bundle until a redirect, so this
+  // register holds the line of the one faulted bundle that can reach WB. A
+  // straddling bundle faults in the packet after its own, which is in the
+  // next line when its own packet is the upper half of a line.
+  wire [25:0] fault_line;
+  reg  [25:0] fault_line_reg;
+  reg         report_valid_reg;
+  reg  [25:0] report_line_reg;
+
+  assign fault_line = fd_pc[31:6] + {25'd0, fd_fault_next && fd_pc[5]};
+
+  always @(posedge clk) begin
+    if (fd_valid && fd_ready && (fd_fault == `RDN_FILL_BUS_ERROR)) fault_line_reg <= fault_line;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) report_valid_reg <= 1'b0;
+    else report_valid_reg <= wb_bus_fault;
+    if (wb_bus_fault) report_line_reg <= fault_line_reg;
+  end
+
+  assign l1_fault_valid = report_valid_reg;
+  assign l1_fault_line  = report_line_reg;
 
 endmodule

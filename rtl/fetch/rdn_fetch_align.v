@@ -51,6 +51,7 @@ module rdn_fetch_align (
     output [               2:0] fd_count,
     output                      fd_nostop,
     output [               1:0] fd_fault,
+    output                      fd_fault_next,
     output [              31:0] fd_next_pc,
     output                      fd_pred_taken,
     output [`RDN_LOOP_ST_W-1:0] fd_loop_state
@@ -592,6 +593,7 @@ module rdn_fetch_align (
   assign fd_count      = count;
   assign fd_nostop     = !cur_fault && (stop == {BUNDLE_MAX{1'b0}});
   assign fd_fault      = bundle_fault;
+  assign fd_fault_next = !cur_fault;
   assign fd_next_pc    = {next_word, 2'b00};
   assign fd_pred_taken = pred_hit;
   assign fd_loop_state = loop_state_reg;

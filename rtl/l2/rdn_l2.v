@@ -20,6 +20,10 @@ module rdn_l2 #(
     output [255:0] l1_rsp_data,
     output [  1:0] l1_rsp_status,
 
+    // bus error taken by a committed bundle
+    input          l1_fault_valid,
+    input  [ 25:0] l1_fault_line,
+
     // L1 commands
     output        l1_cmd_valid,
     input         l1_cmd_ready,
@@ -226,6 +230,7 @@ module rdn_l2 #(
   reg                  l1_sleep_reg;
   reg  [   LINE_W-1:0] l1_line_reg;
   reg                  l1_demand_reg;
+  reg                  l1_lock_reg;
 
   reg                  fix_valid_reg;
   reg                  fix_inflight_reg;
@@ -876,6 +881,7 @@ module rdn_l2 #(
     if (l1_take) begin
       l1_line_reg   <= l1_req_addr;
       l1_demand_reg <= (l1_req_kind == `RDN_L1_REQ_DEMAND);
+      l1_lock_reg   <= (l1_req_kind == `RDN_L1_REQ_LOCK);
     end
     if (e_poison_mark && !fix_valid_reg) fix_line_reg <= e_line_reg;
     if (c_go && do_prefetch) pf_line_reg <= c_line_reg + 1'b1;
@@ -1045,6 +1051,60 @@ module rdn_l2 #(
   reg [ 7:0] ev_lock_synd_reg;
   reg [31:0] ev_lock_addr_reg;
 
+  // ---------------------------------------------------------------------------
+  // Bus error events
+  // ---------------------------------------------------------------------------
+  // A demand or refetch fill for L1 alone may belong to a path that is never
+  // executed, so its bus error is logged only when L1 reports that a bundle
+  // took the faulted packet. A fill with any other requester is logged at
+  // completion. When L1 shares such a logged fill, its line is remembered so
+  // that the later report of the same error is dropped.
+  wire cpl_failed;
+  wire cpl_l1_only;
+  wire cpl_log;
+  wire cpl_shared;
+  wire report_seen;
+  wire report_log;
+  wire report_now;
+
+  reg                  report_pend_reg;
+  reg  [   LINE_W-1:0] report_line_reg;
+  reg                  shared_valid_reg;
+  reg  [   LINE_W-1:0] shared_line_reg;
+
+  assign cpl_failed  = fire_cpl && mshr_bus_error[c_mshr_reg] && !mshr_prefetch[c_mshr_reg];
+  assign cpl_l1_only = mshr_l1_wait[c_mshr_reg] && !l1_lock_reg && !mshr_walk_wait[c_mshr_reg] &&
+                       !mshr_lock_wait[c_mshr_reg] && !mshr_pin_wait[c_mshr_reg];
+  assign cpl_log     = cpl_failed && !cpl_l1_only;
+  assign cpl_shared  = cpl_log && mshr_l1_wait[c_mshr_reg] && !l1_lock_reg;
+  assign report_seen = shared_valid_reg && (shared_line_reg == l1_fault_line);
+  assign report_log  = l1_fault_valid && !report_seen;
+  assign report_now  = !cpl_log && (report_pend_reg || report_log);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_pend_reg  <= 1'b0;
+      shared_valid_reg <= 1'b0;
+    end else begin
+      // a report that meets a completion event waits one cycle
+      if (report_log) report_pend_reg <= cpl_log;
+      else if (report_now) report_pend_reg <= 1'b0;
+
+      // a new request for the shared line reads it again
+      if (cpl_shared) shared_valid_reg <= 1'b1;
+      else if (l1_fault_valid && report_seen) shared_valid_reg <= 1'b0;
+      else if (l1_take && (l1_req_addr == shared_line_reg)) shared_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (report_log) report_line_reg <= l1_fault_line;
+    if (cpl_shared) shared_line_reg <= cpl_line;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event registers
+  // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_data_valid_reg <= 1'b0;
@@ -1054,7 +1114,7 @@ module rdn_l2 #(
     end else begin
       ev_data_valid_reg <= e_first && e_read_reg && (e_single_reg || e_double_reg);
       ev_tag_valid_reg  <= c_go && tag_error;
-      ev_bus_valid_reg  <= fire_cpl && mshr_bus_error[c_mshr_reg] && !mshr_prefetch[c_mshr_reg];
+      ev_bus_valid_reg  <= cpl_log || report_now;
       ev_lock_valid_reg <= c_go && (lock_lost || verdict_refused);
     end
   end
@@ -1066,7 +1126,9 @@ module rdn_l2 #(
     ev_tag_uncorr_reg  <= tag_bad != {WAYS{1'b0}};
     ev_tag_synd_reg    <= c_synd_reg[tag_event_way*8+:8];
     ev_tag_addr_reg    <= {c_line_reg, 6'd0};
-    ev_bus_addr_reg    <= {cpl_line, 6'd0};
+    if (cpl_log) ev_bus_addr_reg <= {cpl_line, 6'd0};
+    else if (report_pend_reg) ev_bus_addr_reg <= {report_line_reg, 6'd0};
+    else ev_bus_addr_reg <= {l1_fault_line, 6'd0};
     ev_lock_uncorr_reg <= lock_lost;
     ev_lock_synd_reg   <= lock_lost ? LOCK_SYND_LOST : LOCK_SYND_REFUSED;
     ev_lock_addr_reg   <= {c_line_reg, 6'd0};

@@ -290,6 +290,8 @@ module rdn_dsp_top (
   wire         l1_cmd_force;
   wire [25:0]  l1_cmd_addr;
   wire         l1_cmd_done;
+  wire         l1_fault_valid;
+  wire [25:0]  l1_fault_line;
 
   wire [1:0]         ld_req_valid;
   wire [2*DMEM_AW-1:0] ld_req_addr;
@@ -353,6 +355,8 @@ module rdn_dsp_top (
       .l1_cmd_force   (l1_cmd_force),
       .l1_cmd_addr    (l1_cmd_addr),
       .l1_cmd_done    (l1_cmd_done),
+      .l1_fault_valid (l1_fault_valid),
+      .l1_fault_line  (l1_fault_line),
       .ld_req_valid   (ld_req_valid),
       .ld_req_addr    (ld_req_addr),
       .ld_gnt         (ld_gnt),
@@ -433,6 +437,8 @@ module rdn_dsp_top (
       .l1_cmd_force   (l1_cmd_force),
       .l1_cmd_addr    (l1_cmd_addr),
       .l1_cmd_done    (l1_cmd_done),
+      .l1_fault_valid (l1_fault_valid),
+      .l1_fault_line  (l1_fault_line),
       .l2_ar_valid    (l2_ar_valid),
       .l2_ar_ready    (l2_ar_ready),
       .l2_ar_id       (l2_ar_id),

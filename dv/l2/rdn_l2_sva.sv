@@ -14,6 +14,8 @@ module rdn_l2_sva (
     input         l1_rsp_valid,
     input         l1_rsp_beat,
     input [  1:0] l1_rsp_status,
+    input         l1_fault_valid,
+    input         report_pend_reg,
     input         l1_cmd_valid,
     input         l1_cmd_ready,
     input [  2:0] l1_cmd_op,
@@ -94,6 +96,10 @@ module rdn_l2_sva (
       $stable(
       {l1_cmd_op, l1_cmd_force, l1_cmd_addr}
   ));
+
+  // one bus error report waits at a time
+  report_single :
+  assert property (@(posedge clk) disable iff (!rst_n) l1_fault_valid |-> !report_pend_reg);
 
   cmd_one_open :
   assert property (@(posedge clk) disable iff (!rst_n) l1_cmd_valid |-> !cmd_open);
@@ -208,6 +214,8 @@ bind rdn_l2 rdn_l2_sva u_l2_sva (
     .l1_rsp_valid (l1_rsp_valid),
     .l1_rsp_beat  (l1_rsp_beat),
     .l1_rsp_status(l1_rsp_status),
+    .l1_fault_valid (l1_fault_valid),
+    .report_pend_reg(report_pend_reg),
     .l1_cmd_valid (l1_cmd_valid),
     .l1_cmd_ready (l1_cmd_ready),
     .l1_cmd_op    (l1_cmd_op),

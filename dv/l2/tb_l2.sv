@@ -84,6 +84,8 @@ module tb_l2;
   logic         l1_rsp_beat;
   logic [255:0] l1_rsp_data;
   logic [  1:0] l1_rsp_status;
+  logic         l1_fault_valid;
+  logic [ 25:0] l1_fault_line;
   logic         l1_cmd_valid;
   logic         l1_cmd_ready;
   logic [  2:0] l1_cmd_op;
@@ -201,6 +203,8 @@ module tb_l2;
       .l1_rsp_beat    (l1_rsp_beat),
       .l1_rsp_data    (l1_rsp_data),
       .l1_rsp_status  (l1_rsp_status),
+      .l1_fault_valid (l1_fault_valid),
+      .l1_fault_line  (l1_fault_line),
       .l1_cmd_valid   (l1_cmd_valid),
       .l1_cmd_ready   (l1_cmd_ready),
       .l1_cmd_op      (l1_cmd_op),
@@ -585,6 +589,43 @@ module tb_l2;
   end
 
   // ===========================================================================
+  // Bus error reports
+  // ===========================================================================
+  // A report stands for a bundle that took a faulted packet and raised the
+  // machine check. In auto mode half of the bus error answers to demand and
+  // refetch requests are reported, the others stand for a flushed path.
+  bit        report_auto;
+  bit        report_due;
+  bit [25:0] report_due_line;
+  longint    report_due_at;
+  int        reports_sent;
+  bit [25:0] report_expect[$];
+
+  task automatic report_fault(bit [25:0] line);
+    @(negedge clk);
+    l1_fault_valid = 1'b1;
+    l1_fault_line  = line;
+    reports_sent++;
+    @(negedge clk);
+    l1_fault_valid = 1'b0;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      l1_fault_valid = 1'b0;
+      report_due     = 1'b0;
+    end else if (report_due && (cycle >= report_due_at)) begin
+      l1_fault_valid = 1'b1;
+      l1_fault_line  = report_due_line;
+      report_expect.push_back(report_due_line);
+      reports_sent++;
+      report_due = 1'b0;
+    end else if (report_auto) begin
+      l1_fault_valid = 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // L1 model
   // ===========================================================================
   // One request outstanding, beats checked against memory, lines kept until an
@@ -630,6 +671,12 @@ module tb_l2;
         if (l1_rsp_status != l1_beat0_status) `TB_FAIL(("status changed between beats"))
         check_beat(1'b1);
         status_count[l1_rsp_status]++;
+        if ((l1_rsp_status == `RDN_FILL_BUS_ERROR) && (l1_open_kind != `RDN_L1_REQ_LOCK) &&
+            report_auto && !report_due && chance(50)) begin
+          report_due      = 1'b1;
+          report_due_line = l1_open_line;
+          report_due_at   = cycle + longint'(rnd_range(1, 30));
+        end
         if (l1_rsp_status == `RDN_FILL_GOOD) l1_good_at[l1_open_line] = cycle;
         l1_last_status  = l1_rsp_status;
         l1_last_latency = cycle - l1_open_at;
@@ -828,6 +875,7 @@ module tb_l2;
   int ev_tag_corr;
   int ev_tag_uncorr;
   int ev_bus;
+  bit [25:0] ev_bus_addr[$];
   int ev_lock_lost;
   int ev_lock_refused;
 
@@ -841,7 +889,16 @@ module tb_l2;
         if (err_tag_uncorr) ev_tag_uncorr++;
         else ev_tag_corr++;
       end
-      if (err_bus_valid) ev_bus++;
+      if (err_bus_valid) begin
+        ev_bus++;
+        ev_bus_addr.push_back(err_bus_addr[31:6]);
+        if (report_auto) begin
+          if (report_expect.size() == 0)
+            `TB_FAIL(("bus error event for line %h with no report", err_bus_addr[31:6]))
+          else if (report_expect.pop_front() != err_bus_addr[31:6])
+            `TB_FAIL(("bus error event for line %h, not the reported line", err_bus_addr[31:6]))
+        end
+      end
       if (err_lock_valid) begin
         if (err_lock_synd == 8'h01) ev_lock_lost++;
         else ev_lock_refused++;
@@ -988,6 +1045,9 @@ module tb_l2;
     l1_req_addr  = 26'd0;
     l1_req_kind  = 2'd0;
     l1_port_busy = 1'b0;
+    l1_fault_valid = 1'b0;
+    l1_fault_line  = 26'd0;
+    report_auto  = 1'b0;
     rb_req       = 1'b0;
     rb_write     = 1'b0;
     rb_addr      = 20'd0;
@@ -1048,12 +1108,24 @@ module tb_l2;
     // 3. bus errors on fills
     // -------------------------------------------------------------------------
     $display("phase 3 at cycle %0d", cycle);
-    err_pct = 15;
-    random_traffic(300);
-    err_pct = 0;
-    settle();
-    if (status_count[`RDN_FILL_BUS_ERROR] == 0) `TB_FAIL(("no bus error response seen"))
-    if (ev_bus == 0) `TB_FAIL(("no bus error event"))
+    begin
+      int bus_before;
+      int reports_before;
+      bus_before     = ev_bus;
+      reports_before = reports_sent;
+      report_auto    = 1'b1;
+      err_pct        = 15;
+      random_traffic(300);
+      err_pct = 0;
+      settle();
+      report_auto = 1'b0;
+      if (status_count[`RDN_FILL_BUS_ERROR] == 0) `TB_FAIL(("no bus error response seen"))
+      if (reports_sent == reports_before) `TB_FAIL(("no bus error reported"))
+      if (ev_bus - bus_before != reports_sent - reports_before)
+        `TB_FAIL(("%0d bus error events for %0d reports", ev_bus - bus_before,
+                  reports_sent - reports_before))
+      if (report_expect.size() != 0) `TB_FAIL(("%0d reports not logged", report_expect.size()))
+    end
 
     // -------------------------------------------------------------------------
     // 4. data errors: single corrected in flight, double poisoned and refetched
@@ -1557,7 +1629,11 @@ module tb_l2;
       expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_BUS_ERROR, "second read of a failed prefetch");
       if (reads_of(line) != reads_before + 2) `TB_FAIL(("joined line %h read %0d times", line, reads_of(line) - reads_before))
       settle();
+      if (ev_bus != bus_before) `TB_FAIL(("demand bus error logged before a bundle took it"))
+      report_fault(line);
+      settle();
       if (ev_bus != bus_before + 1) `TB_FAIL(("%0d bus error events, expected 1", ev_bus - bus_before))
+      else if (ev_bus_addr[$] != line) `TB_FAIL(("bus error logged for line %h, not %h", ev_bus_addr[$], line))
       expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_GOOD, "demand after a failed demand");
 
       // the lock walker joins a prefetch in flight and still locks the line
@@ -1580,6 +1656,114 @@ module tb_l2;
       if (status_count[`RDN_FILL_BUS_ERROR] != bus_status_before + 1)
         `TB_FAIL(("%0d bus error answers, expected 1", status_count[`RDN_FILL_BUS_ERROR] - bus_status_before))
       slow_line = 26'h3FF_FFFF;
+      cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
+    end
+
+    // -------------------------------------------------------------------------
+    // 15. demand bus errors: logged when a bundle takes them, once
+    // -------------------------------------------------------------------------
+    $display("phase 15 at cycle %0d", cycle);
+    begin
+      bit [25:0] line;
+      bit [25:0] other;
+      int bus_before;
+      bit err;
+      bit collided;
+      reg_write(`RDN_L2_REG_CTRL, 32'h0, err);
+      quiet_commands();
+
+      // a flushed path: answered, never logged, read again by the next demand
+      line = conflict_line(360, 90);
+      bus_before = ev_bus;
+      line_fail[line] = 1;
+      expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_BUS_ERROR, "demand on a flushed path");
+      settle();
+      if (ev_bus != bus_before) `TB_FAIL(("bus error of an untaken demand logged"))
+      expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_GOOD, "demand after an untaken bus error");
+      settle();
+      if (ev_bus != bus_before) `TB_FAIL(("bus error of an untaken demand logged"))
+
+      // taken demand and refetch answers are logged by the report, once
+      for (int kind = 0; kind < 2; kind++) begin
+        line = conflict_line(361 + kind, 90);
+        bus_before = ev_bus;
+        line_fail[line] = 1;
+        expect_status(line, 2'(kind), `RDN_FILL_BUS_ERROR, "taken bus error");
+        settle();
+        if (ev_bus != bus_before) `TB_FAIL(("kind %0d bus error logged before the report", kind))
+        report_fault(line);
+        settle();
+        if (ev_bus != bus_before + 1) `TB_FAIL(("kind %0d: %0d events, expected 1", kind, ev_bus - bus_before))
+        else if (ev_bus_addr[$] != line) `TB_FAIL(("bus error logged for line %h, not %h", ev_bus_addr[$], line))
+      end
+
+      // an L1 lock preload is not on any path and is logged at completion
+      line = conflict_line(363, 90);
+      bus_before = ev_bus;
+      line_fail[line] = 1;
+      expect_status(line, `RDN_L1_REQ_LOCK, `RDN_FILL_BUS_ERROR, "failed L1 lock preload");
+      settle();
+      if (ev_bus != bus_before + 1) `TB_FAIL(("failed lock preload: %0d events, expected 1", ev_bus - bus_before))
+
+      // L1 joins a walker fill that fails: one event, the report is dropped
+      line = conflict_line(364, 90);
+      slow_line = line;
+      bus_before = ev_bus;
+      line_fail[line] = 1;
+      fork
+        cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
+        begin
+          repeat (60) @(posedge clk);
+          expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_BUS_ERROR, "demand joined to a failed walker fill");
+        end
+      join
+      slow_line = 26'h3FF_FFFF;
+      if (reads_of(line) != 1) `TB_FAIL(("line %h read %0d times, not joined", line, reads_of(line)))
+      if (!status[`RDN_L2_STATUS_FAILED]) `TB_FAIL(("failed walker fill not reported in STATUS"))
+      settle();
+      if (ev_bus != bus_before + 1) `TB_FAIL(("failed walker fill: %0d events, expected 1", ev_bus - bus_before))
+      report_fault(line);
+      settle();
+      if (ev_bus != bus_before + 1) `TB_FAIL(("shared bus error logged twice"))
+
+      // a new demand reads the line again, and its own error is logged when taken
+      line_fail[line] = 1;
+      expect_status(line, `RDN_L1_REQ_DEMAND, `RDN_FILL_BUS_ERROR, "demand after a shared bus error");
+      report_fault(line);
+      settle();
+      if (ev_bus != bus_before + 2) `TB_FAIL(("new read after a shared error: %0d events, expected 2", ev_bus - bus_before))
+
+      // a report that meets a completion event waits a cycle and is not lost
+      collided = 1'b0;
+      for (int delay = 0; delay < 12; delay++) begin
+        other = conflict_line(365, 90);
+        line_fail[other] = 1;
+        expect_status(other, `RDN_L1_REQ_DEMAND, `RDN_FILL_BUS_ERROR, "demand to report");
+        line = conflict_line(366 + delay, 90);
+        line_fail[line] = 1;
+        bus_before = ev_bus;
+        fork
+          cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
+          begin
+            do @(posedge clk); while (!(rvalid && rready && rlast && (rresp != `RDN_AXI_RESP_OKAY)));
+            repeat (delay) @(posedge clk);
+            report_fault(other);
+          end
+          begin
+            repeat (400) begin
+              @(posedge clk);
+              if (dut.u_l2.report_pend_reg) collided = 1'b1;
+            end
+          end
+        join
+        settle();
+        if (ev_bus != bus_before + 2)
+          `TB_FAIL(("delay %0d: %0d events, expected 2", delay, ev_bus - bus_before))
+        else if (!(((ev_bus_addr[$] == line) && (ev_bus_addr[$-1] == other)) ||
+                   ((ev_bus_addr[$] == other) && (ev_bus_addr[$-1] == line))))
+          `TB_FAIL(("delay %0d: events for lines %h and %h", delay, ev_bus_addr[$-1], ev_bus_addr[$]))
+      end
+      if (!collided) `TB_FAIL(("no report met a completion event"))
       cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
     end
 

@@ -70,6 +70,9 @@ reg  [LOOP_W-1:0] ex_redirect_loop = {LOOP_W{1'b0}};
 reg               wb_redirect_valid = 1'b0;
 reg  [      31:0] wb_redirect_pc = 32'd0;
 reg  [LOOP_W-1:0] arch_loop_state = {LOOP_W{1'b0}};
+reg               wb_bus_fault = 1'b0;
+wire              l1_fault_valid;
+wire [      25:0] l1_fault_line;
 
 reg               btb_upd_valid = 1'b0;
 reg  [      31:0] btb_upd_pc = 32'd0;
@@ -119,6 +122,7 @@ rdn_fetch dut (
     .wb_redirect_valid(wb_redirect_valid),
     .wb_redirect_pc   (wb_redirect_pc),
     .arch_loop_state  (arch_loop_state),
+    .wb_bus_fault     (wb_bus_fault),
     .btb_upd_valid    (btb_upd_valid),
     .btb_upd_pc       (btb_upd_pc),
     .btb_upd_target   (btb_upd_target),
@@ -137,6 +141,8 @@ rdn_fetch dut (
     .l1_cmd_force     (l1_cmd_force),
     .l1_cmd_addr      (l1_cmd_addr),
     .l1_cmd_done      (l1_cmd_done),
+    .l1_fault_valid   (l1_fault_valid),
+    .l1_fault_line    (l1_fault_line),
     .err_valid        (err_valid),
     .err_uncorr       (err_uncorr),
     .err_synd         (err_synd),
@@ -548,6 +554,7 @@ bit          [LOOP_W-1:0] st_rloop              [STAGES];
 bit                       st_btb                [STAGES];
 bit                       st_taken              [STAGES];
 bit          [       1:0] st_fault              [STAGES];
+bit          [      25:0] st_fault_line         [STAGES];
 
 bit                       model_on = 0;
 bit                       show_bundles = 0;
@@ -565,6 +572,8 @@ int                       mis_hist              [    16];
 int                       bubbles_seen = 0;
 int                       machine_checks = 0;
 int                       bus_errors = 0;
+int                       bus_reports = 0;
+bit          [      25:0] report_expect         [$];
 int                       ex_redirects = 0;
 int                       wb_redirects = 0;
 int                       bundles_checked = 0;
@@ -591,6 +600,7 @@ task automatic model_reset();
   commit_index = 0;
   wrong_path   = 0;
   flushed.delete();
+  report_expect.delete();
   last_accept = -100;
 endtask
 
@@ -613,6 +623,7 @@ task automatic accept_bundle();
     st_btb[s]   = st_btb[s-1];
     st_taken[s] = st_taken[s-1];
     st_fault[s] = st_fault[s-1];
+    st_fault_line[s] = st_fault_line[s-1];
   end
   st_valid[0] = 0;
   if (!(fd_valid && fd_ready)) return;
@@ -627,6 +638,8 @@ task automatic accept_bundle();
   st_mis[0]   = 0;
   st_btb[0]   = 0;
   st_fault[0] = fd_fault;
+  // a faulted bundle ends in its faulted packet
+  st_fault_line[0] = 26'((fd_pc + 4 * fd_count - 4) >> 6);
   if (!model_on || wrong_path || (fetch_index >= tr_pc.size())) return;
 
   j = fetch_index;
@@ -745,7 +758,15 @@ always @(posedge clk) begin
 
   ex_redirect_valid <= 1'b0;
   wb_redirect_valid <= 1'b0;
+  wb_bus_fault      <= 1'b0;
   btb_upd_valid     <= 1'b0;
+
+  // bus error reports follow the machine check, in order
+  if (rst_n && l1_fault_valid) begin
+    bus_reports++;
+    if (report_expect.size() == 0) fail($sformatf("bus error report for line %h without a machine check", l1_fault_line));
+    else if (report_expect.pop_front() != l1_fault_line) fail($sformatf("bus error report for line %h, not the faulted line", l1_fault_line));
+  end
 
   if (!rst_n || core_soft_reset) begin
     model_reset();
@@ -770,8 +791,13 @@ always @(posedge clk) begin
       j = st_index[ST_WB];
       if (st_fault[ST_WB] != `RDN_FILL_GOOD) begin
         wb_flush = 1;
-        if (st_fault[ST_WB] == `RDN_FILL_BUS_ERROR) bus_errors++;
-        else machine_checks++;
+        if (st_fault[ST_WB] == `RDN_FILL_BUS_ERROR) begin
+          bus_errors++;
+          wb_bus_fault <= 1'b1;
+          report_expect.push_back(st_fault_line[ST_WB]);
+        end else begin
+          machine_checks++;
+        end
       end else if (!flushed.exists(
               j
           ) && (tr_flush[j] || ($urandom_range(
@@ -1408,7 +1434,10 @@ task automatic test_bus_error(input int unsigned base);
     l2_fault_kind[(head>>6)+3]  = `RDN_FILL_BUS_ERROR;
     start_core(base);
     wait_trace_done("bus error");
+    repeat (4) @(posedge clk);
     if (bus_errors == 0) fail("bus error: no faulted bundle");
+    if (bus_reports != bus_errors)
+      fail($sformatf("bus error: %0d reports for %0d machine checks", bus_reports, bus_errors));
   end
 endtask
 

@@ -238,6 +238,10 @@ Program                 What it shows
 ``prefetch_error``      with next-line prefetch on, the only SLVERR answer on
                         a line goes to its prefetch: no event, no bundle sees
                         it, and the line is read again before its code runs
+``aperture_return``     a return in the last line of code, followed by a line
+                        that answers SLVERR: the prefetch and the fetch past
+                        the return read that line, no bundle takes it, and
+                        the run logs no event and takes no exception
 ``inject_wrong_path``   a double-bit error in the L2 copy of a line that only
                         a flushed fetch reads (past a branch that waits for a
                         divide): ``L2_DATA`` logged, no machine check, the
@@ -259,7 +263,8 @@ Program                 What it shows
                         missing (with next-line prefetch on, two SLVERR
                         answers, of which the prefetch and flushed fetches
                         may take both, so the bundle takes one bus error or
-                        none), poisoned in L2
+                        none, and a bus error that it takes is logged once),
+                        poisoned in L2
                         behind an L1 check bit error, and dropped from L1 by a
                         double-bit tag error
 ``fir64``               64-tap FIR kernel, two outputs a pass, in a zero-overhead

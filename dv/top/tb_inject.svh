@@ -574,15 +574,13 @@
     if (ok) $display("inject: cycle %0d kind %0d at %08h", cycle, kind, addr);
   endtask
 
-  // An AXI read error on an instruction fill is logged by L2 once per burst.
-  function automatic void expect_bus_errors(input logic [31:0] addr, input int count, input int optional);
+  // An AXI read error on an instruction demand fill is logged once, when a
+  // bundle takes it. A prefetch or a fetch on a flushed path logs nothing.
+  function automatic void expect_bus_errors(input logic [31:0] addr, input int count);
     for (int i = 0; i < count; i++) begin
       new_record(0, ARRAY_AXI, CLASS_DOUBLE, {addr[31:6], 6'b0}, 1);
       expect_event(`RDN_ERR_L2_BUS, 1, 8'h00, 1, {addr[31:6], 6'b0}, 32'hFFFF_FFFF);
     end
-    inj_optional = 1;
-    for (int i = 0; i < optional; i++) expect_event(`RDN_ERR_L2_BUS, 1, 8'h00, 1, {addr[31:6], 6'b0}, 32'hFFFF_FFFF);
-    inj_optional = 0;
   endfunction
 
   // ===========================================================================
@@ -676,6 +674,7 @@
         iss_force(`RDN_CAUSE_FETCH_BUS, trace_pc);
         $display("inject: cycle %0d bus error at %08h for line %08h", cycle, trace_pc, either_bus_line);
         new_record(0, ARRAY_AXI, CLASS_DOUBLE, either_bus_line, 1);
+        expect_event(`RDN_ERR_L2_BUS, 1, 8'h00, 1, either_bus_line, 32'hFFFF_FFFF);
         either_bus_left--;
       end
       return;

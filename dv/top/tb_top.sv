@@ -973,15 +973,15 @@ module tb_top;
 
     // The model learns which line answers bus errors, and how often. The
     // program lays out its code so that the first answers go to reads that
-    // no bundle sees: prefetches, which are never logged, or reads that are
-    // either prefetches or fetches on a flushed path, which L2 logs.
+    // no bundle takes: prefetches or fetches on a flushed path. Neither is
+    // logged, and every answer that a bundle takes is logged once.
     if (error_addr_given) begin
       faults_allowed = 1;
       if (!$value$plusargs("axi_error_prefetched=%d", prefetched_errors)) prefetched_errors = 0;
       if (!$value$plusargs("axi_error_flushed=%d", flushed_errors)) flushed_errors = 0;
       // With +axi_error_either any answer may go to a read that no bundle
-      // sees; a bus error taken at a bundle that touches the line is then
-      // given to the model, and every event is optional.
+      // takes. A bus error taken at a bundle that touches the line is then
+      // given to the model, which expects its event.
       if ($test$plusargs("axi_error_either")) begin
         flushed_errors  = error_count;
         either_bus_line = error_addr & ~32'h3F;
@@ -993,7 +993,7 @@ module tb_top;
         $error("ISS has no room for the bus-error line");
         $finish;
       end
-      expect_bus_errors(error_addr, error_count - prefetched_errors - flushed_errors, flushed_errors);
+      expect_bus_errors(error_addr, error_count - prefetched_errors - flushed_errors);
     end
     read_line_given = $value$plusargs("line_reads=%h", read_line);
     if (!$value$plusargs("line_reads_min=%d", read_line_min)) read_line_min = 2;

@@ -392,9 +392,9 @@ Phase  Checks
        the next demand reads the line again; a reported demand or refetch
        answer logs one event; a failed L1 lock preload logs at completion; an
        L1 demand joined to a failed walker fill logs one event, its report
-       none, and a new read of the line logs its own; a report that meets a
-       completion event in the same cycle (report delay swept over 12
-       cycles) is logged in the next cycle
+       none, and a new read of the line logs its own; a report driven in the
+       cycle of a completion event, and reports at 0 to 11 cycles after the
+       failed burst, each logged once with its line
 =====  ======================================================================
 
 ``rdn_l2_sva`` checks the L1, command and AXI handshakes, one line per ID,
@@ -426,7 +426,10 @@ full. Sixteen one-line faults were planted in the L2, its decision logic,
 the slice and the master (ignoring locks, pins, joins, cancels or refetches,
 dropping write-backs, tag writes or eviction invalidates, passing poisoned
 data as good, lifting the outstanding limit or the lock limit, and a slice
-that never stalls), and the testbench fails on each.
+that never stalls), and the testbench fails on each. Three more were planted
+in the bus error events of a copy (a report lost when it meets a completion
+event, every failed fill logged at completion, and the report of a shared
+error logged again), and seed 1 fails on each.
 
 Known limitations
 -----------------

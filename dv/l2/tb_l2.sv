@@ -1733,18 +1733,27 @@ module tb_l2;
       settle();
       if (ev_bus != bus_before + 2) `TB_FAIL(("new read after a shared error: %0d events, expected 2", ev_bus - bus_before))
 
-      // a report that meets a completion event waits a cycle and is not lost
+      // A report that meets a completion event waits a cycle and is not
+      // lost. Delay -1 drives the report in the cycle of the completion
+      // event, the others count from the last beat of the failed burst.
       collided = 1'b0;
-      for (int delay = 0; delay < 12; delay++) begin
+      for (int delay = -1; delay < 12; delay++) begin
         other = conflict_line(365, 90);
         line_fail[other] = 1;
         expect_status(other, `RDN_L1_REQ_DEMAND, `RDN_FILL_BUS_ERROR, "demand to report");
-        line = conflict_line(366 + delay, 90);
+        line = conflict_line(367 + delay, 90);
         line_fail[line] = 1;
         bus_before = ev_bus;
         fork
           cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
-          begin
+          if (delay < 0) begin
+            do @(negedge clk); while (dut.u_l2.cpl_log !== 1'b1);
+            l1_fault_valid = 1'b1;
+            l1_fault_line  = other;
+            reports_sent++;
+            @(negedge clk);
+            l1_fault_valid = 1'b0;
+          end else begin
             do @(posedge clk); while (!(rvalid && rready && rlast && (rresp != `RDN_AXI_RESP_OKAY)));
             repeat (delay) @(posedge clk);
             report_fault(other);

@@ -212,7 +212,12 @@ README's known issues.
      - medium
      - Log a bus error on an L1 demand fill only when a bundle takes the
        faulted packet.
-     - open, no test
+     - fixed: L1 reports the line when a bundle takes the instruction bus
+       error at WB, and L2 logs the report. ``top/tb_top:aperture_return``
+       passes in Verilator, the four-state simulator and from a random
+       start, and fails on the design before the fix (unexpected ``L2_BUS``
+       event at line ``0x5040``). ``l2/tb_l2`` (phases 3, 14 and 15) and
+       ``fetch/tb_fetch`` pass in the same three runs.
    * - AR-5
      - A converter channel reset acknowledged while one of its samples is on
        offer at the group endpoint changes the payload under valid, against

@@ -764,8 +764,10 @@ always @(posedge clk) begin
   // bus error reports follow the machine check, in order
   if (rst_n && l1_fault_valid) begin
     bus_reports++;
-    if (report_expect.size() == 0) fail($sformatf("bus error report for line %h without a machine check", l1_fault_line));
-    else if (report_expect.pop_front() != l1_fault_line) fail($sformatf("bus error report for line %h, not the faulted line", l1_fault_line));
+    if (report_expect.size() == 0)
+      fail($sformatf("bus error report for line %h without a machine check", l1_fault_line));
+    else if (report_expect.pop_front() != l1_fault_line)
+      fail($sformatf("bus error report for line %h, not the faulted line", l1_fault_line));
   end
 
   if (!rst_n || core_soft_reset) begin

@@ -11,13 +11,13 @@ Redondo-DSP Design Review
 Findings
 ========
 
-The plan was reviewed before design work against the requirements alone, and
-a second set of cases was read against it later. Each finding below was shown with a concrete failing case, and the
-plan or the specification now carries the fix. Severity is high where the
-fault gives a silent wrong result, a lost lock, a hang or a missed target.
-The last column names the test or run that covers the finding and what it
-showed on the design as it stands; the results are those of ``make test``
-unless another target is named.
+The plan was reviewed before design work against the requirements alone,
+and a second set of cases was read against it later. Each finding below was
+shown with a concrete failing case, and the plan or the specification now
+carries the fix. Severity is high where the fault gives a silent wrong
+result, a lost lock, a hang or a missed target. The last column names the
+test or run that covers the finding and the result it gave when it was
+last run, in ``make test`` unless another target is named.
 
 The table below lists the findings.
 
@@ -72,7 +72,7 @@ The table below lists the findings.
      - Locked ways keep tag and lock as refetch-pending; a matching fill
        goes into that way; a failed refetch is requested again; only a
        forced invalidate unlocks; L1 tags carry SECDED.
-     - ``fetch/tb_fetch`` (parity error on a locked line whose refetch comes back poisoned: the fault reaches the bundle and the line returns to its locked way) and ``l2/tb_l2`` (refetch of a poisoned locked line); both pass. At the top level, ``top/tb_top:inject_lock`` (``make test``, in Verilator, the four-state simulator and from a random start, and in ``make campaign``) locks a line into L1, flips one parity bit of its second packet and two bits of its L2 copy, and checks the instruction machine check at the first bundle of that packet (cause, EPC and BADADDR against the ISS), the two logged events, the return of the handler, and that the line is valid and locked in its own way after two other lines of its set have been fetched twice; passes.
+     - ``fetch/tb_fetch`` (parity error on a locked line whose refetch comes back poisoned: the fault reaches the bundle and the line returns to its locked way) and ``l2/tb_l2`` (refetch of a poisoned locked line); both pass. At the top level, ``top/tb_top:inject_lock`` (``make test``, in Verilator, the four-state simulator and from a random start, and in ``make campaign``) locks a line into L1, flips one check bit of its second packet and two bits of its L2 copy, and checks the instruction machine check at the first bundle of that packet (cause, EPC and BADADDR against the ISS), the two logged events, the return of the handler, and that the line is valid and locked in its own way after two other lines of its set have been fetched twice; passes.
    * - DR-6
      - L1 hits never touch L2, so L2 aged out locked L1 lines and their
        parity repair went to AXI, far beyond 40 cycles.
@@ -137,10 +137,12 @@ The table below lists the findings.
      - A bit flip in a sample held in a port FIFO passed to DMEM, where new
        check bits covered the wrong value.
      - high
-     - Every sample in the port FIFOs and DMA buffers carries parity,
-       checked on read; an error mutes the frame and is reported as
-       uncorrectable.
-     - ``tdm/tb_tdm_port`` (a stored bit flipped in each FIFO: frame muted, logged uncorrectable) and ``dma/tb_dma`` (a bit flipped in a DMA frame buffer); both pass.
+     - Every sample in the port FIFOs and DMA buffers is stored with seven
+       SECDED check bits, and its frame is judged before its first sample
+       leaves. A single-bit error is corrected and logged as correctable,
+       and a double-bit error mutes the frame and is logged as
+       uncorrectable (the first design used one parity bit per sample).
+     - ``tdm/tb_tdm_port`` (one and then two stored bits of a sample flipped in each FIFO: the frame corrected or muted, each with its log entry) passes. ``system/tb_system_secded`` (one data bit, one check bit, one bit in each of two samples, two data bits and a data and a check bit, twice each, in the TDM RX and TX FIFOs and the DMA frame buffer in both directions) passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start.
    * - SR-4
      - A partial store to a word with a double-bit error committed before
        the drain found the error, so no precise machine check was possible.
@@ -164,29 +166,38 @@ The specification changes that came with the converter's form rule, the
 one-direction TDM ports, the DMA endpoint rule, the L2 answer to a failed
 prefetch, the wrong-path fill, the 32x32 multiply forwarded from EX3 and
 the SDOUT enable were reviewed on paper against the requirements, with the
-same method. The RTL was not read for this review. The findings below are
-open unless the last column names a fix, and the open ones stand in the
-README's known issues.
+same method. The RTL was not read for this review. The fixes of AR-1,
+AR-3, AR-5 and AR-6 were built afterwards, and the last column names the
+tests that check them. A test said to pass passed its three runs of
+``make test`` (Verilator, the four-state simulator and the four-state
+simulator from a random start) on the design as it stands. A finding that
+is still open stands in the README's known issues. The findings are
+listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 8 28 24
+   :widths: 6 30 8 30 26
 
    * - Ref
      - Failing case
      - Severity
      - Fix
-     - Status
+     - Status and covering test
    * - AR-1
      - A port reset lands while the DMA offers a TX sample to port 0, and
        software leaves the port without TX slots. A port without TX keeps
        its sink closed, the offered sample is held, and the DMA, which
        offers one sink at a time, stops serving every channel.
      - high (hang)
-     - A port without TX keeps its sink ready and discards whole frames, or
-       a port leaving reset takes and discards the rest of a sink frame in
-       progress.
-     - open, no test
+     - A TX sink in port reset raises ``closed``. The DMA withdraws its
+       offer in the next cycle and drops the rest of the frame, which is
+       counted in ``SUBST``, sets ``SLIP``, raises the channel interrupt
+       and is not logged, and no TX job is issued to a closed sink. A port
+       without TX takes and discards frames paced by its frame events. An
+       RX source whose port is reset drops ``valid`` at once, and the DMA
+       ends the fill as a cut frame, written as zeros in its ring slot and
+       counted like a dropped TX frame.
+     - fixed. ``tdm/tb_tdm_port`` (the sink's ``closed`` flag and its paced ``ready`` checked in every cycle, port resets in the middle of a TX frame) passes. ``system/tb_system_hang`` (30 port resets aimed across the TX offer with the port left without TX, 5 of them on an offered sample, and 20 with TX kept) and ``system/tb_system_cut`` (33 RX port resets swept across the offer, 3 in the middle of a frame and 3 on an offered frame) pass in the four-state simulator from reset and from a random start, and were not run in Verilator, because their Verilator builds exceeded the 1,200 s limit of the test runner on the loaded machine. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start (README, known issues).
    * - AR-2
      - The timing budget table of the microarchitecture document reported
        the core clock as met, while the synthesis results gave a later run
@@ -201,9 +212,13 @@ README's known issues.
        the channel locks in the direct form at 88.2 to 48 kHz, where input
        content folds into the audio band with no report.
      - high (silent wrong result)
-     - Bound the direct form below a ratio of one by the form rule at the
-       lock decision, and keep the wide band for LOCKED only.
-     - open, no test
+     - A direct-form channel whose step is past the locked threshold (the
+       form rule applied to the step less ``H_LOCK``) is refused the lock at
+       the lock decision, sets ``RANGE`` and returns to WAIT, where the
+       form is chosen again. A locked direct-form channel that drifts past
+       the threshold enters MUTE with ``UNLOCK``. Within the hysteresis the
+       direct form is kept (README, known issues).
+     - fixed. ``asrc/tb_asrc_fsync`` (an 88.2 kHz input that loses one FSYNC in WAIT is refused the lock with ``RANGE`` and locks in the transposed form, and a locked 48 to 44.1 kHz channel mutes when its output drifts past the threshold) and ``asrc/tb_asrc_rules`` (the same loss against a 48 kHz output, and a direct-form drift that stays locked and then unlocks once); both pass.
    * - AR-4
      - A subroutine return at the last line of a code aperture lets fetch
        miss on the next line before the redirect. The L2 logs the decode
@@ -212,29 +227,220 @@ README's known issues.
      - medium
      - Log a bus error on an L1 demand fill only when a bundle takes the
        faulted packet.
-     - open, no test
+     - open, fix in progress
    * - AR-5
      - A converter channel reset acknowledged while one of its samples is on
        offer at the group endpoint changes the payload under valid, against
        the handshake rule of the unit interfaces.
      - medium (contradiction between documents)
-     - Mask only positions not yet on offer, or state the exception in the
-       unit interfaces.
-     - open
+     - A position already on offer keeps its payload, ``last`` included,
+       until the DMA takes it, and the take pops nothing. Positions not yet
+       on offer carry zero. A frame carries the channels that were active
+       when it was offered.
+     - fixed. ``asrc/tb_asrc_offer`` (channels reset while their position is on offer keep the payload until it is taken) and ``asrc/tb_asrc_rules`` (a channel reset and released while its sample is on offer, and a channel enabled inside a held frame); both pass.
    * - AR-6
      - A group frame accepted during the 64 clearing cycles after a channel
        leaves reset can be read as pushed or as discarded, so the first
        sample of the channel is not fixed by the converter document.
      - medium (lost sample or model mismatch)
-     - State that the FIFOs are empty on release and that the channel takes
-       samples from the cycle after its clearing ends.
-     - open
+     - The channel's FIFOs are empty in the cycle in which the write that
+       enables it or releases its reset is acknowledged. The channel is
+       active at the group endpoints from that cycle and takes every input
+       sample accepted from it on, also while it clears.
+     - fixed. ``asrc/tb_asrc_offer`` (both frames accepted during the clearing after a release are taken, and the first samples match the model) and ``asrc/tb_asrc_rules`` (frames accepted just before and during the clearing, FIFOs empty in the acknowledge cycle); both pass.
    * - AR-7
      - The ISA gave a 32x32 multiply result two cycles after issue in one
        section and three in another.
      - low
      - The ISA now gives three cycles in both.
      - fixed in the documents
+
+Review of the changes for release
+=================================
+
+The changes made for the release were reviewed on paper with the same
+method: the closed sink and the cut frame at the stream endpoints, the
+seven-bit storage code of the L1 syllables, the TDM frame FIFOs, the DMA
+frame buffers and the converter's storage, the DMEM poison mask, the
+converter's lock refusal, held offer and activation rules, and coverage
+taken from the runs of ``make test``. The review read the specification
+and the build scripts, not the RTL, and ran no simulation. The syndrome
+counts of CR-4 and CR-14 were computed by a short script from the code as
+the documents define it. The tests in the last column were run afterwards
+in the three runs of ``make test``, with the results given there. Open
+findings are being fixed and stand in the README's known issues. The
+findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Status and covering test
+   * - CR-1
+     - A port reset lands while the DMA sends a TX frame to the port. The
+       sink in reset is not ready, the DMA keeps offering the rest of the
+       frame, and every channel stops, for good on a slave port whose BCLK
+       has stopped. A reset of the TX channel cannot complete either.
+     - high (hang)
+     - A sink in reset raises ``closed``, and the DMA withdraws its offer
+       and drops the rest of the frame (AR-1).
+     - fixed. ``tdm/tb_tdm_port`` passes. ``system/tb_system_hang`` passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start.
+   * - CR-2
+     - A port without TX whose sink is ready in every cycle, as first
+       proposed for AR-1, lets a TX channel release its frames at DMA
+       speed. Its ring runs dry at once, and each frame without an owned
+       descriptor then counts a substitution, raises the channel interrupt
+       and polls the ring, on the descriptor engine that every channel
+       shares.
+     - medium
+     - Without TX the sink may take four frames after the port reset and
+       one more at every frame event, holding up to four, so a channel
+       sending to it runs at the frame rate and never waits in the middle
+       of a frame.
+     - fixed. ``tdm/tb_tdm_port`` (the sink's ``ready`` equals a model of the frame count in every cycle) passes. ``system/tb_system_hang`` (the TX channel keeps moving frames to the port left without TX) passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine.
+   * - CR-3
+     - The DMA document stated that a frame never logs both a data error
+       and an AXI error, but a write burst answers after the frame's check,
+       so one frame can meet both.
+     - low (text)
+     - A frame can log a data error at its check and an AXI error of its
+       write burst at retire. Every AXI error and data error is logged. A
+       data error that meets an AXI error in one cycle waits in a one-entry
+       queue and is logged in the next cycle that logs no AXI error, and no
+       further frame is drained while it waits.
+     - fixed. ``system/tb_system_errmeet`` (96 trials that sweep the delay between the two errors, the AXI error logged first in 85) passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine. ``dma/tb_dma`` (a frame muted by an AXI read error retires in the cycle in which a poisoned frame is checked, and both are logged, the AXI error first) passes that case in all three runs, and fails later in Verilator at its closed-sink check.
+   * - CR-4
+     - A sample stored with bad endpoint parity was marked by inverting
+       check bits 0 and 1. One more flip in the stored word read back as a
+       single-bit error in 32 of its 39 positions, and the sample was
+       delivered as corrected.
+     - high (silent wrong result)
+     - The mark inverts all seven check bits (``0x7F``). With one more flip
+       the syndrome has weight 2, 4 or 6, which is never correctable.
+     - fixed. ``tdm/tb_tdm_port`` (a TX sample marked for bad parity, with one check bit flipped, is sent muted) passes. ``asrc/tb_asrc_edc`` (every single flip of 16 marked 40-bit words reads as uncorrectable) passes.
+   * - CR-5
+     - (1) A sample that became uncorrectable after its frame was judged
+       left the FIFO or frame buffer with fresh parity, so a wrong sample
+       passed on. (2) An RX frame judged clean waits to be taken, for
+       instance because its DMA channel is enabled late, and one bit of a
+       sample flips before it is read. The read corrects it, but no event,
+       count or status bit records it. The TX FIFOs and the DMA entries
+       being drained behave the same way.
+     - high for (1), medium for (2)
+     - (1) Every sample is decoded again as it is read. One that reads as
+       uncorrectable leaves with inverted parity, so the store it enters
+       marks it. The TX serial side sends it and the rest of its frame as
+       zeros with ``TX_PAR``, and a DMA memory write writes zero and logs a
+       data error. (2) Open.
+     - (1) fixed. ``tdm/tb_tdm_port`` (two flips in a sample after its frame was judged, in each direction) passes. ``system/tb_system_secded`` (two flips in the last sample after the judgement, two trials in each of the RX and TX FIFOs) passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine. (2) open, fix in progress.
+   * - CR-6
+     - A corrected DMA frame checked in a cycle that logged an AXI error or
+       a data error was never logged.
+     - medium
+     - A corrected frame waits in a one-entry queue of its own and is
+       logged in the next cycle that logs neither, and no further frame is
+       drained while it waits.
+     - fixed. ``dma/tb_dma`` checks that a corrected entry is logged exactly once. No test arranges its meeting with an AXI or data error. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start.
+   * - CR-7
+     - A converter channel enabled while its group's output frame was on
+       offer popped its empty output FIFO when the DMA took its position.
+     - high (silent wrong result)
+     - A frame carries the channels that were active when it was offered.
+       A channel enabled during the frame carries zero and pops nothing.
+     - fixed. ``asrc/tb_asrc_rules`` (a channel enabled inside a held output frame carries zero and pops nothing); passes.
+   * - CR-8
+     - A channel reset and released while its position was on offer met two
+       rules that disagreed on whether the take pops a sample.
+     - medium (contradiction between documents)
+     - The take pops nothing, also after the release or a new enable.
+     - fixed. ``asrc/tb_asrc_rules`` and ``asrc/tb_asrc_offer``; both pass.
+   * - CR-9
+     - One of the two converter changes kept the earlier text in which a
+       position already on offer carries zero after a channel reset, so
+       taking it as written would have reopened AR-5.
+     - low (merge)
+     - The converter document keeps the held offer and the carried channel
+       set, and adds the check bits, the known-bad mark and the decode at
+       the offer register.
+     - resolved in the documents
+   * - CR-10
+     - A converter group sink without an active channel was never ready, so
+       a DMA TX channel feeding it held the DMA, and with it every channel.
+     - high (hang)
+     - Such a group is ready and discards whole frames. This opens CR-18.
+     - fixed. ``asrc/tb_asrc_rules`` (a group without an active channel takes input frames); passes.
+   * - CR-11
+     - A lock confirmation, a second form choice of up to 42 cycles at the
+       lock event, took a simultaneous lock of 16 channels past the event
+       latency limit of 1,000 cycles.
+     - high (missed target)
+     - The confirmation is removed. The lock decision uses the
+       locked-threshold compare, which is registered with the range
+       compare and adds no cycle.
+     - fixed. ``asrc/tb_asrc_smoke`` measures the event latency of 16 channels whose events arrive together (894 cycles in the converter document), but only after they have locked, so the lock event is not measured. Not run for this review.
+   * - CR-12
+     - The confirmation had no hysteresis, so a 32 kHz pair at a ratio of
+       one reported ``RANGE`` on about half of its acquisitions.
+     - high (lost lock)
+     - A lock is refused only past the locked threshold, which carries the
+       hysteresis ``H_LOCK`` (a step of 1/64).
+     - fixed. ``asrc/tb_asrc_rules`` (32 kHz direct-form channels at ratios 1 and 0.875 stay locked); passes.
+   * - CR-13
+     - A transposed-form spread reads a partial sum with two flipped bits
+       and writes it back marked, leaving the log to its emission. If the
+       channel enters WAIT before the entry is emitted (lost output events,
+       the end of a mute ramp, a disable or a reset), the clearing erases
+       the mark. The error is contained but never logged or counted.
+     - medium
+     - Open.
+     - open, fix in progress
+   * - CR-14
+     - The DMEM poison mask ``0x03`` with one more flipped bit read as a
+       single-bit error in 52 of 72 positions, so a poisoned word could be
+       delivered as corrected data (the pattern of DR-8).
+     - high (silent wrong result)
+     - The mask is ``0x7F``, of weight seven. With one more flip it never
+       reads as correctable, and no double-bit error gives its syndrome.
+     - fixed. ``common/tb_secded`` (the mask alone and with each of the 72 single flips reads as uncorrectable, and no double-bit error gives its syndrome) and ``dmem/tb_dmem`` (a double-bit error under a partial merge, then loads, DMA reads and scrubber passes all report poison); both pass.
+   * - CR-15
+     - The L1 check-bit arrays were missing from the RAM budget, and the
+       documents did not say that an L1 double-bit error raises no machine
+       check.
+     - low (documents)
+     - The budget holds four 128 x 64 register files, and the interface
+       states that an L1 double-bit error is repaired from the clean L2
+       copy. The layout figures were taken before the check bits.
+     - fixed in the documents
+   * - CR-16
+     - Coverage built into every test run was expected to push the CI time
+       further past its aim.
+     - none (withdrawn)
+     - Only the hot code of a coverage build is optimized, and no time had
+       been measured, so no failing case could be shown.
+     - withdrawn
+   * - CR-17
+     - The converter's implementation text evaluated the locked threshold
+       without its ``S' > 2^32`` term, which would mute direct-form channels
+       at 32 kHz and from 28 to 32 kHz.
+     - high (lost lock)
+     - Both terms are evaluated.
+     - fixed. ``asrc/tb_asrc_rules``, as for CR-12; passes.
+   * - CR-18
+     - A converter group sink without an active channel is ready and
+       discards (CR-10), so a TX channel that feeds it before its
+       converter channels are enabled, or after they are disabled, releases
+       its frames at DMA speed. Its ring runs dry in about a microsecond,
+       and every frame without an owned descriptor then counts a
+       substitution, raises the channel interrupt and polls the ring, as
+       in CR-2.
+     - medium
+     - Open.
+     - open, fix in progress
+
 
 Protocol model findings
 =======================

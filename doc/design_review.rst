@@ -197,7 +197,7 @@ listed below.
        RX source whose port is reset drops ``valid`` at once, and the DMA
        ends the fill as a cut frame, written as zeros in its ring slot and
        counted like a dropped TX frame.
-     - fixed. ``tdm/tb_tdm_port`` (the sink's ``closed`` flag and its paced ``ready`` checked in every cycle, port resets in the middle of a TX frame) passes. ``system/tb_system_hang`` (30 port resets aimed across the TX offer with the port left without TX, 5 of them on an offered sample, and 20 with TX kept) and ``system/tb_system_cut`` (33 RX port resets swept across the offer, 3 in the middle of a frame and 3 on an offered frame) pass in the four-state simulator from reset and from a random start, and were not run in Verilator, because their Verilator builds exceeded the 1,200 s limit of the test runner on the loaded machine. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start (README, known issues).
+     - fixed. ``tdm/tb_tdm_port`` (the sink's ``closed`` flag and its paced ``ready`` checked in every cycle, port resets in the middle of a TX frame) passes. ``system/tb_system_hang`` (30 port resets aimed across the TX offer with the port left without TX, 5 of them on an offered sample, and 20 with TX kept) and ``system/tb_system_cut`` (33 RX port resets swept across the offer, 3 in the middle of a frame and 3 on an offered frame) pass in the four-state simulator from reset and from a random start, and in Verilator, run apart by ``make sim`` (``make sim-run`` on the model of ``make test`` for the cut test) because their Verilator builds in ``make test`` exceeded the test runner's limit of 1,200 s on the loaded machine. In Verilator 4 of the 30 resets land on an offered sample. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start (README, known issues).
    * - AR-2
      - The timing budget table of the microarchitecture document reported
        the core clock as met, while the synthesis results gave a later run
@@ -288,7 +288,7 @@ findings are listed below.
      - high (hang)
      - A sink in reset raises ``closed``, and the DMA withdraws its offer
        and drops the rest of the frame (AR-1).
-     - fixed. ``tdm/tb_tdm_port`` passes. ``system/tb_system_hang`` passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start.
+     - fixed. ``tdm/tb_tdm_port`` passes. ``system/tb_system_hang`` passes in the four-state simulator from reset and from a random start, and in Verilator by ``make sim``, run apart because its Verilator build in ``make test`` exceeded the test runner's limit of 1,200 s on the loaded machine. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start.
    * - CR-2
      - A port without TX whose sink is ready in every cycle, as first
        proposed for AR-1, lets a TX channel release its frames at DMA
@@ -301,7 +301,7 @@ findings are listed below.
        one more at every frame event, holding up to four, so a channel
        sending to it runs at the frame rate and never waits in the middle
        of a frame.
-     - fixed. ``tdm/tb_tdm_port`` (the sink's ``ready`` equals a model of the frame count in every cycle) passes. ``system/tb_system_hang`` (the TX channel keeps moving frames to the port left without TX) passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine.
+     - fixed. ``tdm/tb_tdm_port`` (the sink's ``ready`` equals a model of the frame count in every cycle) passes. ``system/tb_system_hang`` (the TX channel keeps moving frames to the port left without TX) passes in the four-state simulator from reset and from a random start, and in Verilator by ``make sim``, run apart because its Verilator build in ``make test`` exceeded the test runner's limit of 1,200 s on the loaded machine.
    * - CR-3
      - The DMA document stated that a frame never logs both a data error
        and an AXI error, but a write burst answers after the frame's check,
@@ -312,7 +312,7 @@ findings are listed below.
        data error that meets an AXI error in one cycle waits in a one-entry
        queue and is logged in the next cycle that logs no AXI error, and no
        further frame is drained while it waits.
-     - fixed. ``system/tb_system_errmeet`` (96 trials that sweep the delay between the two errors, the AXI error logged first in 85) passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine. ``dma/tb_dma`` (a frame muted by an AXI read error retires in the cycle in which a poisoned frame is checked, and both are logged, the AXI error first) passes that case in all three runs, and fails later in Verilator at its closed-sink check.
+     - fixed. ``system/tb_system_errmeet`` (96 trials that sweep the delay between the two errors, the AXI error logged first in 85) passes in the four-state simulator from reset and from a random start, and in Verilator by ``make sim``, run apart because its Verilator build in ``make test`` exceeded the test runner's limit of 1,200 s on the loaded machine. ``dma/tb_dma`` (a frame muted by an AXI read error retires in the cycle in which a poisoned frame is checked, and both are logged, the AXI error first) passes that case in all three runs, and fails later in Verilator at its closed-sink check.
    * - CR-4
      - A sample stored with bad endpoint parity was marked by inverting
        check bits 0 and 1. One more flip in the stored word read back as a

@@ -142,7 +142,7 @@ The table below lists the findings.
        leaves. A single-bit error is corrected and logged as correctable,
        and a double-bit error mutes the frame and is logged as
        uncorrectable (the first design used one parity bit per sample).
-     - ``tdm/tb_tdm_port`` (one and then two stored bits of a sample flipped in each FIFO: the frame corrected or muted, each with its log entry) passes. ``system/tb_system_secded`` (one data bit, one check bit, one bit in each of two samples, two data bits and a data and a check bit, twice each, in the TDM RX and TX FIFOs and the DMA frame buffer in both directions) passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start.
+     - ``tdm/tb_tdm_port`` (one and then two stored bits of a sample flipped in each FIFO: the frame corrected or muted, each with its log entry) passes. ``system/tb_system_secded`` (one data bit, one check bit, one bit in each of two samples, two data bits and a data and a check bit, twice each, in the TDM RX and TX FIFOs and the DMA frame buffer in both directions) passes in the four-state simulator from reset and from a random start, and in Verilator by ``make sim``, run apart because its Verilator build in ``make test`` exceeded the test runner's limit of 1,200 s on the loaded machine. ``dma/tb_dma`` fails in Verilator at its closed-sink check (the descriptor reports two substituted frames and the sink sees none missing) and passes in the four-state simulator from reset and from a random start.
    * - SR-4
      - A partial store to a word with a double-bit error committed before
        the drain found the error, so no precise machine check was possible.
@@ -336,7 +336,7 @@ findings are listed below.
        marks it. The TX serial side sends it and the rest of its frame as
        zeros with ``TX_PAR``, and a DMA memory write writes zero and logs a
        data error. (2) Open.
-     - (1) fixed. ``tdm/tb_tdm_port`` (two flips in a sample after its frame was judged, in each direction) passes. ``system/tb_system_secded`` (two flips in the last sample after the judgement, two trials in each of the RX and TX FIFOs) passes in the four-state simulator from reset and from a random start, and was not run in Verilator, because its Verilator build exceeded the 1,200 s limit of the test runner on the loaded machine. (2) open, fix in progress.
+     - (1) fixed. ``tdm/tb_tdm_port`` (two flips in a sample after its frame was judged, in each direction) passes. ``system/tb_system_secded`` (two flips in the last sample after the judgement, two trials in each of the RX and TX FIFOs) passes in the four-state simulator from reset and from a random start, and in Verilator by ``make sim``, run apart because its Verilator build in ``make test`` exceeded the test runner's limit of 1,200 s on the loaded machine. (2) open, fix in progress.
    * - CR-6
      - A corrected DMA frame checked in a cycle that logged an AXI error or
        a data error was never logged.

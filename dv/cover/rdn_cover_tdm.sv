@@ -120,5 +120,5 @@ bind rdn_tdm_serial rdn_cover_tdm_serial u_cover (
     .srst_n    (srst_n),
     .sync_miss (sync_miss),
     .sync_early(sync_early),
-    .locked    (locked)
+    .locked    (passing)
 );

@@ -50,7 +50,7 @@ module rdn_tdm_serial (
     output reg  tx_unf_pulse,
     output reg  tx_par_pulse,
     output reg  tx_corr_pulse,
-    output wire locked,
+    output reg  locked,
     output reg  alive_toggle
 );
 
@@ -150,7 +150,14 @@ module rdn_tdm_serial (
     end
   end
 
-  assign locked = passing;
+  // The lock flag crosses to the core clock, so it leaves from a register.
+  always @(posedge sclk) begin
+    if (!srst_n) begin
+      locked <= 1'b0;
+    end else begin
+      locked <= passing;
+    end
+  end
 
   // ===========================================================================
   // Directions

@@ -654,8 +654,10 @@ inverted parity, so that the store it enters marks it and mutes its frame
 there. The TX serial side sends such a sample and the rest of its frame as
 zeros and logs ``TX_PAR``. A memory write of the DMA writes it as zero, and
 the frame sets ``DATA_ERR`` and is logged once as a data error. A single
-flip that arises after the judgement is corrected on read but is not
-logged.
+flip that arises after the judgement is corrected as the sample is read. A
+frame that was judged clean and had such a read is logged once as corrected
+when it is released (``RX_CORR`` or ``TX_CORR`` of the port, syndrome
+``0x04`` of the DMA) and counts as one event like a frame judged corrected.
 
 Cache control window
 --------------------

@@ -151,6 +151,15 @@ uncorrectable after the judgement is read with inverted parity. On the RX
 side it leaves so, and the store it enters mutes it. The TX serial side
 sends it and the rest of the frame as zeros and pulses ``TX_PAR``.
 
+A single-bit error that arises after the judgement is corrected as the
+sample is read, and ``rd_fixed`` flags it for the slot read. The reader of a
+frame that was judged clean keeps a flag for such a read and logs the frame
+once as corrected when it releases it: the RX side after the DMA takes the
+``last`` sample, the TX serial side at the start of the last slot. The
+frame is counted in ``PAR_CNT`` like a frame judged corrected. A frame that
+leaves muted, or a TX frame cut by a late uncorrectable sample, is not
+logged as corrected as well.
+
 The rules at the FIFO ends of an enabled direction are listed below.
 
 ===========================  ============================================
@@ -165,9 +174,12 @@ RX uncorrectable sample      frame delivered as zeros, ``PAR_CNT`` + 1,
 TX uncorrectable sample      frame sent as zeros, ``PAR_CNT`` + 1,
                              ``TX_PAR`` event, logged uncorrectable
 RX single-bit errors only    frame delivered corrected, ``PAR_CNT`` + 1,
-                             logged correctable as ``RX_CORR``
+                             logged correctable as ``RX_CORR``, at the
+                             judgement or, for an error found only as
+                             the sample is read, at the release
 TX single-bit errors only    frame sent corrected, ``PAR_CNT`` + 1,
-                             logged correctable as ``TX_CORR``
+                             logged correctable as ``TX_CORR``, at the
+                             judgement or at the release
 ===========================  ============================================
 
 The RX space check is made on bit 2 of slot 0, after the commit of the
@@ -405,7 +417,9 @@ a sample in each FIFO and checks the corrected and the muted frame with
 their log entries, marks a TX sample with bad parity and flips one of its
 check bits, flips two bits of a sample after its frame was judged in each
 direction and checks the bad parity on the RX endpoint and the TX frame sent
-as zeros from that sample on, stops BCLK in mid-frame and checks that sync
+as zeros from that sample on, flips one bit of a sample after its frame was
+judged in each direction and checks the corrected frame with one
+``RX_CORR`` or ``TX_CORR`` entry and one step of ``PAR_CNT``, stops BCLK in mid-frame and checks that sync
 loss comes before clock loss, and then resets the port with BCLK
 stopped, configures it as master and reads ``STATUS`` in the first cycle
 after the reset ends. The test passes in Verilator and in the four-state

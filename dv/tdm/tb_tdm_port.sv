@@ -1142,6 +1142,7 @@ module tb_tdm_port;
     int mark;
     int mark_corr;
     int late_pos;
+    int late_par;
 
     c_master = 1'b0;
     c_slots = 2;
@@ -1401,6 +1402,60 @@ module tb_tdm_port;
       $display("TX late sample at position %0d: %0d frame cut", late_pos, tx_late_seen);
       if (tx_late_pending != 0 || tx_late_seen != 1) begin errors++; $error("TX sample uncorrectable after the judgement was sent"); end
       if (err_uncorr_count != mark + 4) begin errors++; $error("late TX uncorrectable sample not logged"); end
+    end
+
+    $display("%0t phase: RX single flip after the judgement", $time);
+    // One flip in a later sample of the head frame once its first sample is
+    // on offer: the sample is corrected and the frame logged once as RX_CORR.
+    if (c_rx_ch > 1) begin
+      counters(sync_cnt, ovf, unf, par);
+      mark = err_uncorr_count;
+      mark_corr = err_count[`RDN_TDM_SYND_RX_CORR];
+      rx_ready_pct = 0;
+      codec_frames(3);
+      do @(posedge clk); while (!(m_rx_valid && dut.u_core.rx_send_reg));
+      begin
+        int index;
+        int pos;
+        index = int'(dut.u_rx_fifo.rd_bin_reg) % 4;
+        pos = c_rx_ch - 1;
+        dut.u_rx_fifo.store_reg[index*16+pos][9] = !dut.u_rx_fifo.store_reg[index*16+pos][9];
+      end
+      rx_ready_pct = 70;
+      codec_stream(4);
+      late_par = par;
+      counters(sync_cnt, ovf, unf, par);
+      if (par != late_par + 1) begin errors++; $error("RX frame corrected after the judgement not counted (%0d)", par - late_par); end
+      if (err_uncorr_count != mark || err_count[`RDN_TDM_SYND_RX_CORR] != mark_corr + 1) begin
+        errors++;
+        $error("RX frame corrected after the judgement logged %0d times as correctable",
+               err_count[`RDN_TDM_SYND_RX_CORR] - mark_corr);
+      end
+    end
+
+    $display("%0t phase: TX single flip after the judgement", $time);
+    // One flip in the last position of the head frame once its slot 1 is on
+    // the wire: the frame is sent corrected and logged once as TX_CORR.
+    if (late_pos >= 0) begin
+      counters(sync_cnt, ovf, unf, par);
+      mark = err_uncorr_count;
+      mark_corr = err_count[`RDN_TDM_SYND_TX_CORR];
+      codec_frames(2);
+      do @(posedge clk); while (!(dut.u_serial.tx_held_reg && dut.u_serial.slot_reg == 4'd1));
+      begin
+        int index;
+        index = int'(dut.u_tx_fifo.rd_bin_reg) % 4;
+        dut.u_tx_fifo.store_reg[index*16+late_pos][9] = !dut.u_tx_fifo.store_reg[index*16+late_pos][9];
+      end
+      codec_stream(6);
+      late_par = par;
+      counters(sync_cnt, ovf, unf, par);
+      if (par != late_par + 1) begin errors++; $error("TX frame corrected after the judgement not counted (%0d)", par - late_par); end
+      if (err_uncorr_count != mark || err_count[`RDN_TDM_SYND_TX_CORR] != mark_corr + 1) begin
+        errors++;
+        $error("TX frame corrected after the judgement logged %0d times as correctable",
+               err_count[`RDN_TDM_SYND_TX_CORR] - mark_corr);
+      end
     end
 
     reg_read(`RDN_TDM_STATUS, value);

@@ -23,6 +23,7 @@ module rdn_frame_fifo #(
     input  wire              rd_rst_n,
     input  wire [SLOT_W-1:0] rd_slot,
     output wire [  DATA_W:0] rd_data,
+    output wire              rd_fixed,
     input  wire [ SLOTS-1:0] rd_check,
     output wire              rd_check_err,
     output wire              rd_check_corr,
@@ -167,7 +168,10 @@ module rdn_frame_fifo #(
     end
   endgenerate
 
+  // rd_fixed flags a single-bit error in the slot read, also one that
+  // arose after the judgement, which the reader logs itself.
   assign rd_data       = head_samples[rd_slot*SAMPLE_W+:SAMPLE_W];
+  assign rd_fixed      = slot_corr[rd_slot];
   assign rd_check_err  = |slot_err;
   assign rd_check_corr = |slot_corr && !rd_check_err;
 

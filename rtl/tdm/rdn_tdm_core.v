@@ -46,6 +46,7 @@ module rdn_tdm_core #(
     // RX FIFO read side
     output wire [ 3:0] rx_rd_slot,
     input  wire [32:0] rx_rd_data,
+    input  wire        rx_rd_fixed,
     output reg  [15:0] rx_rd_check,
     input  wire        rx_rd_err,
     input  wire        rx_rd_corr,
@@ -302,6 +303,12 @@ module rdn_tdm_core #(
   reg        rx_par_event;
   reg        rx_corr_event;
 
+  // A single-bit error that arises after the judgement is corrected as it is
+  // read, and the frame is logged as corrected once, at its release.
+  reg        rx_judged_reg;
+  reg        rx_fixed_reg;
+  wire       rx_late_fix = rx_send_reg && rx_load && rx_keep && rx_rd_fixed && !rx_judged_reg;
+
   assign rx_rd_slot = rx_pos_reg;
 
   // The source closes on the reset request, one cycle ahead of the other
@@ -316,6 +323,8 @@ module rdn_tdm_core #(
       rx_release    <= 1'b0;
       rx_par_event  <= 1'b0;
       rx_corr_event <= 1'b0;
+      rx_judged_reg <= 1'b0;
+      rx_fixed_reg  <= 1'b0;
       m_rx_valid    <= 1'b0;
       m_rx_data     <= 32'd0;
       m_rx_par      <= 1'b0;
@@ -332,6 +341,11 @@ module rdn_tdm_core #(
         rx_mute_reg   <= rx_rd_err;
         rx_par_event  <= rx_rd_err;
         rx_corr_event <= rx_rd_corr;
+        rx_judged_reg <= rx_rd_err || rx_rd_corr;
+        rx_fixed_reg  <= 1'b0;
+      end
+      if (rx_late_fix) begin
+        rx_fixed_reg <= 1'b1;
       end
 
       if (rx_load) begin
@@ -342,8 +356,9 @@ module rdn_tdm_core #(
           m_rx_last  <= rx_pos_last;
           rx_pos_reg <= rx_pos_reg + 4'd1;
           if (rx_pos_last) begin
-            rx_release  <= 1'b1;
-            rx_send_reg <= 1'b0;
+            rx_release    <= 1'b1;
+            rx_send_reg   <= 1'b0;
+            rx_corr_event <= rx_fixed_reg || rx_late_fix;
           end
         end
       end

@@ -84,6 +84,7 @@ module rdn_tdm_port #(
   wire [15:0] rx_rd_check;
   wire        rx_rd_err;
   wire        rx_rd_corr;
+  wire        rx_rd_fixed;
   wire        rx_empty;
   wire        rx_release;
   wire        tx_wr_en;
@@ -137,6 +138,7 @@ module rdn_tdm_port #(
       .rx_rd_check     (rx_rd_check),
       .rx_rd_err       (rx_rd_err),
       .rx_rd_corr      (rx_rd_corr),
+      .rx_rd_fixed     (rx_rd_fixed),
       .rx_empty        (rx_empty),
       .rx_release      (rx_release),
       .tx_wr_en        (tx_wr_en),
@@ -299,6 +301,7 @@ module rdn_tdm_port #(
   wire [15:0] tx_rd_check;
   wire        tx_rd_err;
   wire        tx_rd_corr;
+  wire        tx_rd_fixed;
   wire        tx_empty;
   wire        tx_release;
   wire        frame_pulse;
@@ -341,6 +344,7 @@ module rdn_tdm_port #(
       .tx_rd_check     (tx_rd_check),
       .tx_rd_err       (tx_rd_err),
       .tx_rd_corr      (tx_rd_corr),
+      .tx_rd_fixed     (tx_rd_fixed),
       .tx_empty        (tx_empty),
       .tx_release      (tx_release),
       .frame_pulse     (frame_pulse),
@@ -384,6 +388,7 @@ module rdn_tdm_port #(
       .rd_rst_n     (fifo_rst_n),
       .rd_slot      (rx_rd_slot),
       .rd_data      (rx_rd_data),
+      .rd_fixed     (rx_rd_fixed),
       .rd_check     (rx_rd_check),
       .rd_check_err (rx_rd_err),
       .rd_check_corr(rx_rd_corr),
@@ -409,6 +414,7 @@ module rdn_tdm_port #(
       .rd_rst_n     (srst_n),
       .rd_slot      (tx_rd_slot),
       .rd_data      (tx_rd_data),
+      .rd_fixed     (tx_rd_fixed),
       .rd_check     (tx_rd_check),
       .rd_check_err (tx_rd_err),
       .rd_check_corr(tx_rd_corr),

@@ -40,6 +40,7 @@ module rdn_tdm_serial (
     output wire [15:0] tx_rd_check,
     input  wire        tx_rd_err,
     input  wire        tx_rd_corr,
+    input  wire        tx_rd_fixed,
     input  wire        tx_empty,
     output reg         tx_release,
 
@@ -81,6 +82,8 @@ module rdn_tdm_serial (
   reg         tx_live_reg;
   reg         tx_bad_reg;
   reg         tx_held_reg;
+  reg         tx_judged_reg;
+  reg         tx_fixed_reg;
   reg  [30:0] shift_reg;
   reg  [31:0] tx_word_reg;
   reg         tx_oe_reg;
@@ -259,12 +262,21 @@ module rdn_tdm_serial (
   // with bad parity. It and the rest of the frame are sent as zeros.
   wire tx_late_bad = tx_slot_start && tx_live_next && !tx_bad_next && tx_slot_used && (^tx_rd_data);
 
+  // A single-bit error that arises after the judgement is corrected as it is
+  // read, and the frame is logged as corrected once, at its release.
+  wire tx_judged_next = tx_frame_start ? (tx_rd_err || tx_rd_corr) : tx_judged_reg;
+  wire tx_late_fix = tx_slot_start && tx_live_next && !tx_bad_next && tx_slot_used &&
+      !tx_late_bad && tx_rd_fixed && !tx_judged_next;
+  wire tx_fixed_next = (!tx_frame_start && tx_fixed_reg) || tx_late_fix;
+
   always @(posedge sclk) begin
     if (!srst_n) begin
       tx_on_reg    <= 1'b0;
       tx_live_reg  <= 1'b0;
       tx_bad_reg   <= 1'b0;
       tx_held_reg  <= 1'b0;
+      tx_judged_reg <= 1'b0;
+      tx_fixed_reg  <= 1'b0;
       tx_word_reg  <= 32'd0;
       tx_oe_reg    <= 1'b0;
       tx_release    <= 1'b0;
@@ -275,6 +287,8 @@ module rdn_tdm_serial (
       tx_on_reg    <= tx_on_next;
       tx_live_reg  <= tx_live_next;
       tx_bad_reg   <= tx_bad_next || tx_late_bad;
+      tx_judged_reg <= tx_judged_next;
+      tx_fixed_reg  <= tx_fixed_next;
       tx_release    <= 1'b0;
       tx_unf_pulse  <= 1'b0;
       tx_par_pulse  <= 1'b0;
@@ -286,6 +300,9 @@ module rdn_tdm_serial (
         tx_corr_pulse <= passing_next && !tx_empty && tx_rd_corr;
       end
       if (tx_late_bad) tx_par_pulse <= 1'b1;
+      if (tx_frame_last && tx_live_next && tx_fixed_next && !tx_bad_next && !tx_late_bad) begin
+        tx_corr_pulse <= 1'b1;
+      end
 
       if (tx_slot_start) begin
         tx_oe_reg <= tx_on_next && cfg_tx_en[slot_next];

@@ -224,7 +224,8 @@ entry's ID, the first up to the boundary and the second from it. The second
 address is issued once the first has been taken, also when the channel is
 being reset, and the beats of the second write burst wait until its address
 has been taken. A frame has at most five beats, so it crosses at most one
-boundary.
+boundary. A DMEM read response is registered before its
+check bits are computed and it is written into the entry.
 
 Errors and channel reset
 ------------------------

@@ -372,6 +372,14 @@ module rdn_dma_mover (
   wire [31:0] rsp_word = src_addr_reg[rsp_entry][2] ^ rsp_index[0] ? mem_rsp_data[63:32] :
       mem_rsp_data[31:0];
 
+  // A DMEM response is registered before its check bits are computed,
+  // because the DMEM correction and the encoder do not fit in one cycle.
+  reg        rsp_valid_reg;
+  reg [ 1:0] rsp_entry_reg;
+  reg [ 3:0] rsp_index_reg;
+  reg [31:0] rsp_word_reg;
+  reg        rsp_uncorr_reg;
+
   wire fill_ep_done = fill_ep_take && fill_ep_last;
   wire fill_dmem_done = fill_dmem && read_issue && (fill_index_reg == count_reg[fill_entry]);
   wire fill_axi_done = fill_busy && (fill_src == `RDN_DMA_END_AXI) && dma_ar_valid && dma_ar_ready &&
@@ -418,7 +426,7 @@ module rdn_dma_mover (
   rdn_secded7_enc #(
       .DATA_W(32)
   ) u_rsp_enc (
-      .data (rsp_word),
+      .data (rsp_word_reg),
       .check(rsp_check)
   );
 
@@ -455,6 +463,11 @@ module rdn_dma_mover (
       r_split_reg     <= {ENTRIES{1'b0}};
       tag_wr_reg      <= 4'd0;
       tag_rd_reg      <= 4'd0;
+      rsp_valid_reg   <= 1'b0;
+      rsp_entry_reg   <= 2'd0;
+      rsp_index_reg   <= 4'd0;
+      rsp_word_reg    <= 32'd0;
+      rsp_uncorr_reg  <= 1'b0;
       silent_reg      <= {ENTRIES{1'b0}};
       axi_err_reg     <= {ENTRIES{1'b0}};
       data_err_reg    <= {ENTRIES{1'b0}};
@@ -567,12 +580,19 @@ module rdn_dma_mover (
         end
       end
 
-      // DMEM read responses
+      // DMEM read responses, stored one cycle later
+      rsp_valid_reg <= mem_rsp_valid;
       if (mem_rsp_valid) begin
-        tag_rd_reg                           <= tag_rd_reg + 4'd1;
-        buf_reg[rsp_entry*SAMPLES+rsp_index] <= {rsp_check, rsp_word};
-        if (mem_rsp_err == `RDN_DMEM_ERR_UNCORR) data_err_reg[rsp_entry] <= 1'b1;
-        if (rsp_index == count_reg[rsp_entry]) filled_reg[rsp_entry] <= 1'b1;
+        tag_rd_reg     <= tag_rd_reg + 4'd1;
+        rsp_entry_reg  <= rsp_entry;
+        rsp_index_reg  <= rsp_index;
+        rsp_word_reg   <= rsp_word;
+        rsp_uncorr_reg <= (mem_rsp_err == `RDN_DMEM_ERR_UNCORR);
+      end
+      if (rsp_valid_reg) begin
+        buf_reg[rsp_entry_reg*SAMPLES+rsp_index_reg] <= {rsp_check, rsp_word_reg};
+        if (rsp_uncorr_reg) data_err_reg[rsp_entry_reg] <= 1'b1;
+        if (rsp_index_reg == count_reg[rsp_entry_reg]) filled_reg[rsp_entry_reg] <= 1'b1;
       end
 
       // AXI read data

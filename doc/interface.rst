@@ -914,8 +914,9 @@ channel interrupt. A frame that is muted for another reason, or that carries
 no data (a substituted frame), logs no correctable event. A corrected frame
 is logged in the cycle it is checked when no AXI error or data error is
 logged in that cycle. Otherwise it waits in a one-entry queue and is logged
-in the next cycle that logs neither, and no further frame is checked while
-it waits.
+in the next cycle that logs neither. No further frame is checked while
+either queue holds an event or an event of the previous frame is on its way
+to them, so no event ever finds its queue full.
 
 Converter window
 ----------------

@@ -238,7 +238,11 @@ entry has a decoder of its own, so a frame is checked as a whole before its
 drain starts, and the drain and the AXI write lanes only select corrected
 samples. A sample that becomes uncorrectable after the judgement goes to a
 sink with inverted parity, and to memory as zero, in which case the frame
-sets ``DATA_ERR`` and a data error is logged once.
+sets ``DATA_ERR`` and a data error is logged once. A single-bit error that
+arises after the judgement is corrected as it is read. A frame that was
+judged clean and met such an error in its drain is logged once as corrected
+(syndrome 0x04) at the end of the drain, unless the frame logs a data error
+or is dropped or aborted.
 
 An uncorrectable sample in the entry, a DMEM read with an uncorrectable
 error or a frame whose ``last`` flag disagrees with the descriptor width
@@ -260,22 +264,25 @@ Every AXI error and every data error is logged, one event a cycle, in the
 order listed below.
 
 1. An AXI error is logged in the cycle its frame retires.
-2. A data error is logged in the cycle its frame is checked when no AXI
-   error is logged in that cycle. Otherwise it waits in a one-entry queue
-   and is logged in the next cycle that logs no AXI error, ahead of any
-   later data error. While the queue is full the drain of the next frame
-   does not start, so a data error never finds the queue full.
-3. A corrected frame is logged in the cycle its frame is checked when
-   neither an AXI error nor a data error is logged in that cycle. Otherwise
-   it waits in a one-entry queue of its own and is logged in the next cycle
-   that logs neither, and the drain of the next frame does not start while
-   it waits.
+2. A data error is logged in the cycle it is found when no AXI error is
+   logged in that cycle. Otherwise it waits in a one-entry queue and is
+   logged in the next cycle that logs no AXI error, ahead of any later data
+   error.
+3. A corrected frame is logged in the cycle it is found when neither an AXI
+   error nor a data error is logged in that cycle. Otherwise it waits in a
+   one-entry queue of its own and is logged in the next cycle that logs
+   neither.
 4. A refused ``CH_CTRL`` write is held in one register and logged in the
    first cycle that logs none of the above. A refusal
    that comes while another is still held replaces it, so the two are logged
    as one event, with the channel number of the later write. A refusal that
    comes in the cycle the held one is logged is held in turn and logged as
    its own event.
+
+A frame finds at most one data error and one corrected event. The drain of
+the next frame does not start while either queue holds an event or an event
+of the previous frame is on its way to the queues, so no event ever finds its
+queue full.
 
 Each event keeps its own syndrome, class and address. A frame that has met
 an AXI error on its read is logged as an AXI error only, because that error
@@ -372,9 +379,9 @@ random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
 channels for valid held and payload stable (on a sink unless it is
 closed), an offer to a closed sink withdrawn in the next cycle, beat-aligned
-bursts inside 4 KiB, and the job handshake. They check that a data error never finds the
-error queue full and that every AXI error, and every data error that meets
-none, is logged in the next cycle. In the mover they check that the registered
+bursts inside 4 KiB, and the job handshake. They check that a data error or a corrected
+frame never finds its queue full and that every AXI error, and every data
+error that meets none, is logged in the next cycle. In the mover they check that the registered
 source ``ready`` matches the entry being filled in every cycle, that at most
 one sink is offered a sample, that the spare stage is never full while the
 main stage is empty, and that the drain of a frame ends with its ``last``

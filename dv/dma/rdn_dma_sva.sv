@@ -43,6 +43,8 @@ module rdn_dma_sva (
     input logic [ 15:0] cur_valid_reg,
     input logic         data_err_event,
     input logic         data_pend_reg,
+    input logic         data_fix_event,
+    input logic         fix_pend_reg,
     input logic         axi_err_logged,
     input logic         err_valid,
     input logic [  7:0] err_synd
@@ -87,9 +89,10 @@ module rdn_dma_sva (
   a_job_hold : assert property (job_valid_reg && !job_ready |=> job_valid_reg);
   a_reset_quiet : assert property ($fell(resetting_reg[0]) |-> !busy_reg[0] && !cur_valid_reg[0]);
 
-  // error events: a data error never finds the queue full, and every event
-  // is logged in its own cycle or waits for the next free one
+  // error events: neither queue is ever found full, and every event is
+  // logged in its own cycle or waits for the next free one
   a_data_queue_free : assert property (!(data_err_event && data_pend_reg));
+  a_fix_queue_free : assert property (!(data_fix_event && fix_pend_reg));
   a_axi_logged : assert property (axi_err_logged |=> err_valid && (err_synd == `RDN_DMA_SYND_AXI));
   a_data_logged : assert property ((data_err_event || data_pend_reg) && !axi_err_logged |=>
       err_valid && (err_synd == `RDN_DMA_SYND_DATA));
@@ -136,6 +139,8 @@ bind rdn_dma rdn_dma_sva u_sva (
     .cur_valid_reg (cur_valid_reg),
     .data_err_event(data_err_event),
     .data_pend_reg (data_pend_reg),
+    .data_fix_event(data_fix_event),
+    .fix_pend_reg  (fix_pend_reg),
     .axi_err_logged(axi_err_logged),
     .err_valid     (err_valid),
     .err_synd      (err_synd)

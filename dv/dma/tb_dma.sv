@@ -794,6 +794,7 @@ module tb_dma;
     int flip_addr;
     int flip_mark;
     int fix_addr;
+    int late_fix_addr;
     int fix_mark;
     bit flip_dst_axi;
 
@@ -1116,6 +1117,24 @@ module tb_dma;
         end
       end
       if (fix_addr < 0) begin errors++; $error("no second filled entry waited for the drain"); end
+
+      // one flip in the last sample of a clean frame once its drain has begun
+      late_fix_addr = -1;
+      while (late_fix_addr < 0 && waited < 200000) begin
+        automatic int e = int'(dut.u_mover.drain_ptr_reg[1:0]);
+        @(posedge clk);
+        waited++;
+        e = int'(dut.u_mover.drain_ptr_reg[1:0]);
+        if (dut.u_mover.drain_go_reg && dut.u_mover.drain_index_reg == 4'd0 &&
+            dut.u_mover.w_beat_reg == 4'd0 && !dut.u_mover.drain_mute_reg &&
+            !dut.u_mover.drain_corr_reg && !dut.u_mover.silent_reg[e] &&
+            dut.u_mover.count_reg[e] == 4'd15 &&
+            int'(dut.u_mover.dst_addr_reg[e]) != flip_addr && int'(dut.u_mover.dst_addr_reg[e]) != fix_addr) begin
+          late_fix_addr = int'(dut.u_mover.dst_addr_reg[e]);
+          dut.u_mover.buf_reg[e*16+15][21] = !dut.u_mover.buf_reg[e*16+15][21];
+        end
+      end
+      if (late_fix_addr < 0) begin errors++; $error("no clean frame found in its drain"); end
       waited = 0;
       while (((dmem_word32(32'h0504) | dmem_word32(32'h0524) | dmem_word32(32'h0544) |
                dmem_word32(32'h0564)) & 32'h8000_0000) && waited < 200000) begin
@@ -1145,7 +1164,8 @@ module tb_dma;
       $display("%0t copies done, AXI outstanding peak %0d, flipped frame at 0x%05h", $time,
                axi_max_outstanding, flip_addr);
       if (err_events[`RDN_DMA_SYND_DATA] != flip_mark + 1) begin errors++; $error("entry double-bit error not logged once"); end
-      if (err_events[`RDN_DMA_SYND_CORR] != fix_mark + 1) begin errors++; $error("corrected entry not logged once"); end
+      if (err_events[`RDN_DMA_SYND_CORR] != fix_mark + 2)
+        begin errors++; $error("%0d corrected entries logged, expected 2 (one judged, one after the judgement)", err_events[`RDN_DMA_SYND_CORR] - fix_mark); end
       if (axi_max_outstanding < 3 || axi_max_outstanding > 4) begin errors++; $error("AXI outstanding peak %0d", axi_max_outstanding); end
       for (int k = 0; k < 4; k++) ch_write(12 + k, `RDN_DMA_CH_CTRL, 32'h2);
     end

@@ -227,7 +227,7 @@ module rdn_dma #(
       .ret_cut       (ret_cut),
       .chan_kill     (resetting_reg),
       .src_pending   (src_pending),
-      .check_hold    (data_pend_reg || fix_pend_reg),
+      .check_hold    (data_pend_reg || fix_pend_reg || data_err_event || data_fix_event),
       .s_ep_valid    (s_ep_valid),
       .s_ep_ready    (s_ep_ready),
       .s_ep_data     (s_ep_data),

@@ -289,6 +289,12 @@ module rdn_dma_mover (
   wire drain_late_bad = drain_go_reg && !drain_zero && drain_to_mem && |drain_uncorr &&
       !data_err_reg[drain_entry] && !axi_err_reg[drain_entry];
   wire drain_mem_zero = drain_zero || (drain_to_mem && drain_uncorr[drain_index_reg]);
+
+  // A single-bit error that arises after the judgement is corrected as it is
+  // read, and the frame is logged as corrected once, at the end of its drain.
+  reg  drain_corr_reg;
+  reg  drain_late_reg;
+  wire drain_late_fix = drain_go_reg && !drain_zero && !drain_corr_reg && |drain_fixed;
   wire [31:0] drain_value = drain_mem_zero ? 32'd0 : drain_sample[31:0];
   wire drain_par_bit = drain_zero ? 1'b0 : drain_sample[32];
   wire [17:2] drain_byte_addr = dst_addr_reg[drain_entry][17:2] + {12'd0, drain_index_reg};
@@ -455,6 +461,8 @@ module rdn_dma_mover (
       drain_go_reg    <= 1'b0;
       drain_skip_reg  <= 1'b0;
       drain_sent_reg  <= 1'b0;
+      drain_corr_reg  <= 1'b0;
+      drain_late_reg  <= 1'b0;
       out_kill_reg    <= 1'b0;
       aw_done_reg     <= 1'b0;
       w_beat_reg      <= 4'd0;
@@ -619,6 +627,8 @@ module rdn_dma_mover (
         drain_mute_reg  <= drain_par_err || data_err_reg[drain_entry] || axi_err_reg[drain_entry];
         drain_skip_reg  <= drain_kill;
         drain_sent_reg  <= 1'b0;
+        drain_corr_reg  <= drain_corr;
+        drain_late_reg  <= 1'b0;
         aw_done_reg     <= 1'b0;
         aw_rest_reg     <= 1'b0;
         w_beat_reg      <= 4'd0;
@@ -678,10 +688,18 @@ module rdn_dma_mover (
       if (drain_ep_closed) begin
         cut_reg[drain_entry] <= 1'b1;
       end
+      if (drain_late_fix) begin
+        drain_late_reg <= 1'b1;
+      end
       if (drain_done) begin
         drain_go_reg             <= 1'b0;
         drain_ptr_reg            <= drain_ptr_reg + 3'd1;
         drained_reg[drain_entry] <= 1'b1;
+        if ((drain_late_reg || drain_late_fix) && !drain_kill && !drain_ep_closed &&
+            !drain_late_bad && !data_err_reg[drain_entry] && !axi_err_reg[drain_entry]) begin
+          data_fix_event <= 1'b1;
+          data_err_addr  <= dst_addr_reg[drain_entry];
+        end
       end
 
       // write responses, counted against the addresses sent

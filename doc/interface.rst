@@ -881,8 +881,9 @@ operation.
 A source endpoint that is reset drops its offer. A frame of an RX channel
 whose source drops ``valid`` before its ``last`` sample is taken, or before
 its first, is a cut frame. The channel takes no more of it and starts its
-next frame with the source's next offer. A withdrawn first sample is seen
-only if the channel's fill reaches the frame before the source offers again
+next frame with the source's next offer. A first sample withdrawn while
+the channel's job waits for it is counted in the same way, also when the
+source offers again before the job fills and the job takes that next frame
 (Audio DMA, section Channel operation). When the channel owns a descriptor,
 WIDTH + 1 zeros are written at the frame's buffer position. A cut frame is
 counted in ``CH_SUBST`` and not in ``CH_FRAMES``, sets SLIP in ``CH_STATUS``

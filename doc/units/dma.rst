@@ -177,12 +177,24 @@ not a data error. It sets no ``DATA_ERR`` and is not logged, and the check
 of its parity and ``last`` flag is skipped, because its missing samples were
 never written.
 
-The DMA sees a withdrawn offer only if the fill reaches the job while the
-source still offers nothing. A source that offers its next frame before
-that gives the job a whole frame, and the withdrawn frame is lost with no
-report from the DMA. A TDM port offers no frame for at least two frame
-periods after its reset, so on its endpoints this needs a fill stage held
-that long by the memory buses.
+A job may wait behind the fill of another entry when its source withdraws
+the offer. The DMA notes the withdrawal for that source. If the source is
+still silent when the fill reaches the job, the frame ends as a cut frame
+as above. If the source offers its next frame first, the job takes that
+frame whole, and the withdrawn frame is counted in ``SUBST``, sets ``SLIP``
+and raises the channel interrupt, without a place in the buffer, so the
+frames after it move up by one place. Every withdrawn frame that a job
+waits for is therefore counted once. An offer withdrawn before a job for it
+has reached the mover is discarded by the source reset together with the
+frames still queued in the source, and the DMA does not count it.
+
+A source that lets ``valid`` fall in the middle of a frame without a reset
+breaks the rule that a frame is offered only when it is whole. The DMA
+cannot tell this from a reset, so the frame is cut, written as zeros and
+counted in ``SUBST`` with ``SLIP`` as above. The rest of the frame, when the
+source offers it, starts a new job. Its ``last`` flag comes before the
+descriptor width, so that frame is muted, sets ``DATA_ERR`` and is logged
+as a data error.
 
 While a job waits to fill from a source, a new offer of that source starts
 no job. A channel that takes over an endpoint therefore never gets a job
@@ -357,14 +369,22 @@ second TX channel on a served sink and the move of an enabled channel onto
 it (``rb_err``, ``CH_CTRL`` unchanged, one correctable event each with the
 channel number), accepts an RX channel on the same endpoint number, a reset
 with the refused fields, and the second channel once the first is
-disabled, after which the first is refused, flips a
-stored bit in a filled mover entry and checks the muted frame, and poisons
-DMEM words under TX frames. Its sources cut an RX frame after its second
-sample, withdraw an offer that a job already waits for, and cut a frame and
-then stay silent, and the test checks that each cut frame lies in the ring
-as zeros in its own place, that ``SUBST``, ``SLIP`` and the interrupt count
+disabled, after which the first is refused, flips a stored bit in a filled
+mover entry and checks the muted frame, flips one bit of a waiting entry and
+one bit of the last sample of a clean frame in its drain and requires two
+corrected events with the data intact, and poisons DMEM words under TX
+frames. Its sources cut an RX frame after its second sample, withdraw an
+offer that a job already waits for, withdraw an offer whose job waits behind
+a copy held by DMEM stalls and offer the next frame two cycles later, and
+cut a frame and then stay silent. The test checks that each cut frame lies
+in the ring as zeros in its own place, or is missing from the ring when its
+job took the next frame, that ``SUBST``, ``SLIP`` and the interrupt count
 it, that nothing is logged, and that a copy channel completes within 5,000
-cycles while the source stays silent. It makes a frame muted by an AXI
+cycles while the source stays silent. A source that then drops ``valid``
+after the second sample of a frame without a reset must leave one zero frame
+counted in ``SUBST`` and, for the rest of that frame, one muted frame with
+``DATA_ERR`` and one data error logged.
+It makes a frame muted by an AXI
 read error retire in the cycle in which a poisoned frame is checked, up to
 eight attempts until they meet, and requires both events, the AXI error
 first. It closes a sink while the DMA offers the second sample of a TX

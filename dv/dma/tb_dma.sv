@@ -219,8 +219,13 @@ module tb_dma;
   dmem_rsp_t dmem_q[$];
   int dmem_ready_pct = 80;
 
+  // dmem_hold stalls every request for that many cycles
+  int dmem_hold = 0;
+
   always @(posedge clk) begin
-    dma_req_ready <= (rnd(1, 100) <= dmem_ready_pct);
+    automatic bit ready = (rnd(1, 100) <= dmem_ready_pct);
+    dma_req_ready <= ready && (dmem_hold == 0);
+    if (dmem_hold > 0) dmem_hold--;
   end
 
   always @(posedge clk) begin
@@ -396,6 +401,12 @@ module tb_dma;
   // of that frame is lost and the source offers nothing for a while.
   int src_cut_at[8];
   int src_withdraw_chan[8];
+  int src_withdraw_quiet[8];
+  bit src_withdraw_behind[8];
+
+  // A source that breaks the endpoint rule drops valid for a while after the
+  // sample at src_starve_at, with no reset, and then offers the rest.
+  int src_starve_at[8];
   int src_quiet[8];
   int src_cuts[8];
   int src_cut_ids[8][$];
@@ -408,6 +419,16 @@ module tb_dma;
           dut.u_mover.chan_reg[e] == 4'(ch))
         return 1'b1;
     end
+    return 1'b0;
+  endfunction
+
+  // a job of the channel waits behind an entry that fills from DMEM
+  function automatic bit job_waits_behind(int ch);
+    automatic int fill_e = int'(dut.u_mover.fill_ptr_reg[1:0]);
+    automatic int queued = int'(3'(dut.u_mover.alloc_ptr_reg - dut.u_mover.fill_ptr_reg));
+    if (queued < 2 || dut.u_mover.src_reg[fill_e] != `RDN_DMA_END_DMEM) return 1'b0;
+    for (int k = 1; k < queued; k++)
+      if (dut.u_mover.chan_reg[(fill_e + k) % 4] == 4'(ch)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -451,12 +472,18 @@ module tb_dma;
             if (src_cut_at[ep] == src_pos[ep] - 1) begin
               src_cut_at[ep] = -1;
               src_lose_frame(ep);
+            end else if (src_starve_at[ep] == src_pos[ep] - 1) begin
+              src_starve_at[ep] = -1;
+              src_quiet[ep] = 20;
             end
           end
         end else if (src_withdraw_chan[ep] >= 0 && s_ep_valid[ep] && src_pos[ep] == 0 &&
-                     job_waits_fill(src_withdraw_chan[ep])) begin
+                     (src_withdraw_behind[ep] ? job_waits_behind(src_withdraw_chan[ep]) :
+                                                job_waits_fill(src_withdraw_chan[ep]))) begin
           src_withdraw_chan[ep] = -1;
           src_lose_frame(ep);
+          src_quiet[ep] = src_withdraw_quiet[ep];
+          if (src_withdraw_behind[ep]) dmem_hold = 100;
         end
         if (src_quiet[ep] > 0) begin
           src_quiet[ep]--;
@@ -695,8 +722,16 @@ module tb_dma;
   endtask
 
   // RX with cut frames: every frame of the ring is whole or all zeros, a
-  // zero frame stands for a frame that the source cut, and the descriptor
-  // counts exactly its zero frames in SUBST.
+  // zero frame stands for a frame that the source cut, a cut frame may also
+  // be missing when its job took the next frame, and the descriptor counts
+  // exactly its zero and missing frames in SUBST.
+  int ring_skipped = 0;
+
+  function automatic bit was_cut_id(int ep, int id);
+    foreach (src_cut_ids[ep][i]) if (src_cut_ids[ep][i] == id) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic rx_cut_check(int ch, int ep, int ring, int bufs[2], int frames, int width,
                               int count, ref int next_id, output int zero_frames);
     int slot;
@@ -721,6 +756,12 @@ module tb_dma;
         for (int p = 0; p < width; p++) begin
           int a = bufs[slot] + (f * width + p) * 4;
           if (dmem_word32(a) != 0) zero = 1'b0;
+        end
+        while (!zero && was_cut_id(ep, next_id) &&
+               dmem_word32(bufs[slot] + f * width * 4) == sample_word(ep, next_id + 1, 0)) begin
+          next_id++;
+          desc_zero++;
+          ring_skipped++;
         end
         if (zero) begin
           automatic bit was_cut = 1'b0;
@@ -817,6 +858,9 @@ module tb_dma;
       src_next_id[ep] = 0;
       src_cut_at[ep] = -1;
       src_withdraw_chan[ep] = -1;
+      src_withdraw_quiet[ep] = 200;
+      src_withdraw_behind[ep] = 1'b0;
+      src_starve_at[ep] = -1;
       src_quiet[ep] = 0;
       src_cuts[ep] = 0;
       src_width[ep] = 1;
@@ -1370,6 +1414,7 @@ module tb_dma;
       automatic int zero_frames = 0;
       automatic int zeros;
       automatic int cut_mark = src_cuts[0];
+      automatic int skip_mark;
       automatic int err_mark = err_log_synd.size();
       automatic int irq_mark;
       automatic int waited;
@@ -1403,6 +1448,28 @@ module tb_dma;
       zero_frames += zeros;
       if (src_cut_at[0] >= 0 || src_withdraw_chan[0] >= 0) begin errors++; $error("source 0 was never cut"); end
 
+      // A withdrawn offer whose job waits behind a copy stalled on DMEM, with
+      // the source offering again at once: the job takes the next frame, and
+      // the withdrawn one is counted without a place in the ring.
+      for (int i = 0; i < 256; i++) dmem_put32(32'h3400 + i * 4, 32'h0C08_0000 + i);
+      put_desc(32'h07C0, 32'h3400, 16, 16, 1'b0, 1'b1, 32'hB400);
+      put_desc(32'h07D0, 0, 1, 1, 1'b0, 1'b0);
+      ch_write(12, `RDN_DMA_CH_RING, 32'h07C0);
+      src_withdraw_quiet[0] = 2;
+      src_withdraw_behind[0] = 1'b1;
+      src_withdraw_chan[0] = 0;
+      skip_mark = ring_skipped;
+      ch_write(12, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16));
+      rx_cut_check(0, 0, 32'h0780, bufs_e, 4, 4, 2, next_id, zeros);
+      zero_frames += zeros;
+      if (src_withdraw_chan[0] >= 0) begin errors++; $error("source 0 never withdrew an offer behind a stalled fill"); end
+      if (ring_skipped != skip_mark + 1) begin errors++; $error("withdrawn frame behind a stalled fill: %0d frames missing from the ring, expected 1", ring_skipped - skip_mark); end
+      src_withdraw_quiet[0] = 200;
+      src_withdraw_behind[0] = 1'b0;
+      src_withdraw_chan[0] = -1;
+      ch_write(12, `RDN_DMA_CH_CTRL, 32'h2);
+      do ch_read(12, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+
       // cut, and the source stays silent while a copy must complete
       for (int i = 0; i < 16; i++) dmem_put32(32'h3000 + i * 4, 32'h0C07_0000 + i);
       put_desc(32'h0680, 32'h3000, 1, 16, 1'b0, 1'b1, 32'hB000);
@@ -1429,16 +1496,65 @@ module tb_dma;
       rx_cut_check(0, 0, 32'h0780, bufs_e, 4, 4, 2, next_id, zeros);
       zero_frames += zeros;
 
-      if (src_cuts[0] - cut_mark != 3 || zero_frames != 3)
+      if (src_cuts[0] - cut_mark != 4 || zero_frames != 4)
         begin errors++; $error("%0d frames cut, %0d zero frames in the ring", src_cuts[0] - cut_mark, zero_frames); end
       ch_read(0, `RDN_DMA_CH_STATUS, value);
       if (!value[`RDN_DMA_ST_SLIP] || value[`RDN_DMA_ST_DATA_ERR])
         begin errors++; $error("channel 0 status after cut frames 0x%08h", value); end
       ch_read(0, `RDN_DMA_CH_SUBST, value);
-      if (value != 3) begin errors++; $error("channel 0 counted %0d substituted frames, expected 3", value); end
-      if (irq_events[0] - irq_mark < 3) begin errors++; $error("cut frames raised %0d interrupts", irq_events[0] - irq_mark); end
+      if (value != 4) begin errors++; $error("channel 0 counted %0d substituted frames, expected 4", value); end
+      if (irq_events[0] - irq_mark < 4) begin errors++; $error("cut frames raised %0d interrupts", irq_events[0] - irq_mark); end
       if (err_log_synd.size() != err_mark) begin errors++; $error("cut frames logged %0d error events", err_log_synd.size() - err_mark); end
-      $display("%0t cut frames: %0d, each written as zeros and counted", $time, zero_frames);
+      $display("%0t cut frames: %0d, each written as zeros or skipped, and counted", $time, zero_frames);
+
+      // A source that starves after the second sample of a frame, with no
+      // reset: the frame is cut and counted, and its rest, offered later, is
+      // a frame whose last flag comes early, muted and logged as a data error.
+      begin
+        automatic int slot = ring_slot[0];
+        automatic int id = next_id;
+        automatic int zeros_seen = 0;
+        automatic int subst_seen = 0;
+        automatic bit data_err_seen = 1'b0;
+        automatic int data_mark = err_events[`RDN_DMA_SYND_DATA];
+        src_starve_at[0] = 1;
+        for (int d = 0; d < 2; d++) begin
+          automatic int desc = 32'h0780 + slot * 16;
+          automatic int waited = 0;
+          logic [31:0] status;
+          while ((dmem_word32(desc + 4) & 32'h8000_0000) && waited < 100000) begin
+            @(posedge clk);
+            waited++;
+          end
+          status = dmem_word32(desc + 12);
+          subst_seen += int'(status[`RDN_DMA_DSTAT_SUBST]);
+          if (status[`RDN_DMA_DSTAT_DATA_ERR]) data_err_seen = 1'b1;
+          for (int f = 0; f < 4; f++) begin
+            bit zero = 1'b1;
+            for (int p = 0; p < 4; p++) if (dmem_word32(bufs_e[slot] + (f * 4 + p) * 4) != 0) zero = 1'b0;
+            if (zero) begin
+              zeros_seen++;
+              if (zeros_seen == 2) id++;
+            end else begin
+              for (int p = 0; p < 4; p++) begin
+                automatic logic [31:0] got = dmem_word32(bufs_e[slot] + (f * 4 + p) * 4);
+                if (got !== sample_word(0, id, p)) begin errors++; $error("starved source: buffer %0d frame %0d sample %0d 0x%08h, expected 0x%08h", slot, f, p, got, sample_word(0, id, p)); end
+              end
+              id++;
+            end
+          end
+          put_desc(desc, bufs_e[slot], 4, 4, slot == 1, 1'b1);
+          slot = 1 - slot;
+          ring_slot[0] = slot;
+        end
+        next_id = id;
+        if (src_starve_at[0] >= 0) begin errors++; $error("source 0 never starved"); end
+        if (zeros_seen != 2 || subst_seen != 1 || !data_err_seen)
+          begin errors++; $error("starved source: %0d zero frames, SUBST %0d, DATA_ERR %0d", zeros_seen, subst_seen, data_err_seen); end
+        if (err_events[`RDN_DMA_SYND_DATA] != data_mark + 1)
+          begin errors++; $error("starved source: %0d data errors logged", err_events[`RDN_DMA_SYND_DATA] - data_mark); end
+        $display("%0t starved source: cut frame counted, its rest muted and logged", $time);
+      end
       src_on[0] = 1'b0;
       ch_write(0, `RDN_DMA_CH_CTRL, 32'h2);
       ch_write(12, `RDN_DMA_CH_CTRL, 32'h2);

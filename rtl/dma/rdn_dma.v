@@ -194,6 +194,7 @@ module rdn_dma #(
   wire ret_axi_err;
   wire ret_data_err;
   wire ret_cut;
+  wire ret_lost;
   wire [7:0] src_pending;
   reg data_pend_reg;
   reg fix_pend_reg;
@@ -225,6 +226,7 @@ module rdn_dma #(
       .ret_axi_err   (ret_axi_err),
       .ret_data_err  (ret_data_err),
       .ret_cut       (ret_cut),
+      .ret_lost      (ret_lost),
       .chan_kill     (resetting_reg),
       .src_pending   (src_pending),
       .check_hold    (data_pend_reg || fix_pend_reg || data_err_event || data_fix_event),
@@ -722,7 +724,7 @@ module rdn_dma #(
         busy_reg[ret_chan] <= 1'b0;
         if (!subst_job_reg[ret_chan] && !ret_cut)
           frames_reg[ret_chan] <= frames_reg[ret_chan] + 16'd1;
-        if (ret_cut && !subst_job_reg[ret_chan]) begin
+        if ((ret_cut && !subst_job_reg[ret_chan]) || ret_lost) begin
           subst_pend_reg[ret_chan]  <= subst_pend_reg[ret_chan] + 16'd1;
           subst_total_reg[ret_chan] <= subst_total_reg[ret_chan] + 16'd1;
           desc_slip_reg[ret_chan]   <= 1'b1;

@@ -25,6 +25,7 @@ module rdn_dma_mover (
     output reg         ret_axi_err,
     output reg         ret_data_err,
     output reg         ret_cut,
+    output reg         ret_lost,
     input  wire [15:0] chan_kill,
 
     // sources with a frame still to fill, and a hold on frame checks
@@ -111,6 +112,7 @@ module rdn_dma_mover (
   reg  [ENTRIES-1:0] filled_reg;
   reg  [ENTRIES-1:0] drained_reg;
   reg  [ENTRIES-1:0] cut_reg;
+  reg  [ENTRIES-1:0] lost_reg;
   reg  [        1:0] b_open_reg                                      [        0:ENTRIES-1];
   reg  [ENTRIES-1:0] r_split_reg;
 
@@ -394,6 +396,14 @@ module rdn_dma_mover (
       (fill_kill && (fill_src == `RDN_DMA_END_AXI) && !dma_ar_valid));
   wire fill_done = fill_ep_done || fill_ep_cut || fill_dmem_done || fill_axi_done || fill_skip;
 
+  // A source that withdraws an offer while its job waits behind the fill of
+  // another entry may offer its next frame before the job fills. The job then
+  // takes a whole frame, so the withdrawn one is marked lost on the entry.
+  reg  [7:0] offer_wait_reg;
+  reg  [7:0] src_gone_reg;
+  wire [7:0] src_withdrawn = offer_wait_reg & ~s_ep_valid & ~s_ep_ready & src_pending;
+  wire [7:0] fill_ep_end = (fill_done && (fill_src == `RDN_DMA_END_EP)) ? (8'd1 << fill_ep) : 8'd0;
+
   integer entry_index;
   integer lane;
   integer r_lane;
@@ -494,7 +504,11 @@ module rdn_dma_mover (
       ret_axi_err     <= 1'b0;
       ret_data_err    <= 1'b0;
       ret_cut         <= 1'b0;
+      ret_lost        <= 1'b0;
       cut_reg         <= {ENTRIES{1'b0}};
+      lost_reg        <= {ENTRIES{1'b0}};
+      offer_wait_reg  <= 8'd0;
+      src_gone_reg    <= 8'd0;
       data_err_event  <= 1'b0;
       data_fix_event  <= 1'b0;
       data_err_addr   <= 32'd0;
@@ -528,9 +542,14 @@ module rdn_dma_mover (
         filled_reg[alloc_entry]   <= 1'b0;
         drained_reg[alloc_entry]  <= 1'b0;
         cut_reg[alloc_entry]      <= 1'b0;
+        lost_reg[alloc_entry]     <= 1'b0;
         r_split_reg[alloc_entry]  <= 1'b0;
         r_beat_reg[alloc_entry]   <= 4'd0;
       end
+
+      // offers withdrawn while a job waits behind another fill
+      offer_wait_reg <= s_ep_valid & ~s_ep_ready;
+      src_gone_reg   <= (src_gone_reg | src_withdrawn) & ~fill_ep_end;
 
       // fill from an endpoint, counting samples against the frame width
       if (fill_ep_take) begin
@@ -585,6 +604,9 @@ module rdn_dma_mover (
           cut_reg[fill_entry]      <= 1'b1;
           silent_reg[fill_entry]   <= 1'b1;
           data_err_reg[fill_entry] <= 1'b0;
+        end
+        if (fill_src == `RDN_DMA_END_EP && src_gone_reg[fill_ep] && !fill_ep_cut) begin
+          lost_reg[fill_entry] <= 1'b1;
         end
       end
 
@@ -721,6 +743,7 @@ module rdn_dma_mover (
         ret_axi_err    <= axi_err_reg[retire_entry];
         ret_data_err   <= data_err_reg[retire_entry];
         ret_cut        <= cut_reg[retire_entry];
+        ret_lost       <= lost_reg[retire_entry];
       end
     end
   end

@@ -664,8 +664,10 @@ inverted parity, so that the store it enters marks it and mutes its frame
 there. The TX serial side sends such a sample and the rest of its frame as
 zeros and logs ``TX_PAR``. A memory write of the DMA writes it as zero, and
 the frame sets ``DATA_ERR`` and is logged once as a data error. A single
-flip that arises after the judgement is corrected on read but is not
-logged.
+flip that arises after the judgement is corrected as the sample is read. A
+frame that was judged clean and had such a read is logged once as corrected
+when it is released (``RX_CORR`` or ``TX_CORR`` of the port, syndrome
+``0x04`` of the DMA) and counts as one event like a frame judged corrected.
 
 Cache control window
 --------------------
@@ -889,8 +891,9 @@ operation.
 A source endpoint that is reset drops its offer. A frame of an RX channel
 whose source drops ``valid`` before its ``last`` sample is taken, or before
 its first, is a cut frame. The channel takes no more of it and starts its
-next frame with the source's next offer. A withdrawn first sample is seen
-only if the channel's fill reaches the frame before the source offers again
+next frame with the source's next offer. A first sample withdrawn while
+the channel's job waits for it is counted in the same way, also when the
+source offers again before the job fills and the job takes that next frame
 (Audio DMA, section Channel operation). When the channel owns a descriptor,
 WIDTH + 1 zeros are written at the frame's buffer position. A cut frame is
 counted in ``CH_SUBST`` and not in ``CH_FRAMES``, sets SLIP in ``CH_STATUS``
@@ -922,8 +925,9 @@ channel interrupt. A frame that is muted for another reason, or that carries
 no data (a substituted frame), logs no correctable event. A corrected frame
 is logged in the cycle it is checked when no AXI error or data error is
 logged in that cycle. Otherwise it waits in a one-entry queue and is logged
-in the next cycle that logs neither, and no further frame is checked while
-it waits.
+in the next cycle that logs neither. No further frame is checked while
+either queue holds an event or an event of the previous frame is on its way
+to them, so no event ever finds its queue full.
 
 Converter window
 ----------------

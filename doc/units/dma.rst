@@ -177,12 +177,24 @@ not a data error. It sets no ``DATA_ERR`` and is not logged, and the check
 of its parity and ``last`` flag is skipped, because its missing samples were
 never written.
 
-The DMA sees a withdrawn offer only if the fill reaches the job while the
-source still offers nothing. A source that offers its next frame before
-that gives the job a whole frame, and the withdrawn frame is lost with no
-report from the DMA. A TDM port offers no frame for at least two frame
-periods after its reset, so on its endpoints this needs a fill stage held
-that long by the memory buses.
+A job may wait behind the fill of another entry when its source withdraws
+the offer. The DMA notes the withdrawal for that source. If the source is
+still silent when the fill reaches the job, the frame ends as a cut frame
+as above. If the source offers its next frame first, the job takes that
+frame whole, and the withdrawn frame is counted in ``SUBST``, sets ``SLIP``
+and raises the channel interrupt, without a place in the buffer, so the
+frames after it move up by one place. Every withdrawn frame that a job
+waits for is therefore counted once. An offer withdrawn before a job for it
+has reached the mover is discarded by the source reset together with the
+frames still queued in the source, and the DMA does not count it.
+
+A source that lets ``valid`` fall in the middle of a frame without a reset
+breaks the rule that a frame is offered only when it is whole. The DMA
+cannot tell this from a reset, so the frame is cut, written as zeros and
+counted in ``SUBST`` with ``SLIP`` as above. The rest of the frame, when the
+source offers it, starts a new job. Its ``last`` flag comes before the
+descriptor width, so that frame is muted, sets ``DATA_ERR`` and is logged
+as a data error.
 
 While a job waits to fill from a source, a new offer of that source starts
 no job. A channel that takes over an endpoint therefore never gets a job
@@ -224,7 +236,8 @@ entry's ID, the first up to the boundary and the second from it. The second
 address is issued once the first has been taken, also when the channel is
 being reset, and the beats of the second write burst wait until its address
 has been taken. A frame has at most five beats, so it crosses at most one
-boundary.
+boundary. A DMEM read response is registered before its
+check bits are computed and it is written into the entry.
 
 Errors and channel reset
 ------------------------
@@ -237,7 +250,11 @@ entry has a decoder of its own, so a frame is checked as a whole before its
 drain starts, and the drain and the AXI write lanes only select corrected
 samples. A sample that becomes uncorrectable after the judgement goes to a
 sink with inverted parity, and to memory as zero, in which case the frame
-sets ``DATA_ERR`` and a data error is logged once.
+sets ``DATA_ERR`` and a data error is logged once. A single-bit error that
+arises after the judgement is corrected as it is read. A frame that was
+judged clean and met such an error in its drain is logged once as corrected
+(syndrome 0x04) at the end of the drain, unless the frame logs a data error
+or is dropped or aborted.
 
 An uncorrectable sample in the entry, a DMEM read with an uncorrectable
 error or a frame whose ``last`` flag disagrees with the descriptor width
@@ -259,22 +276,25 @@ Every AXI error and every data error is logged, one event a cycle, in the
 order listed below.
 
 1. An AXI error is logged in the cycle its frame retires.
-2. A data error is logged in the cycle its frame is checked when no AXI
-   error is logged in that cycle. Otherwise it waits in a one-entry queue
-   and is logged in the next cycle that logs no AXI error, ahead of any
-   later data error. While the queue is full the drain of the next frame
-   does not start, so a data error never finds the queue full.
-3. A corrected frame is logged in the cycle its frame is checked when
-   neither an AXI error nor a data error is logged in that cycle. Otherwise
-   it waits in a one-entry queue of its own and is logged in the next cycle
-   that logs neither, and the drain of the next frame does not start while
-   it waits.
+2. A data error is logged in the cycle it is found when no AXI error is
+   logged in that cycle. Otherwise it waits in a one-entry queue and is
+   logged in the next cycle that logs no AXI error, ahead of any later data
+   error.
+3. A corrected frame is logged in the cycle it is found when neither an AXI
+   error nor a data error is logged in that cycle. Otherwise it waits in a
+   one-entry queue of its own and is logged in the next cycle that logs
+   neither.
 4. A refused ``CH_CTRL`` write is held in one register and logged in the
    first cycle that logs none of the above. A refusal
    that comes while another is still held replaces it, so the two are logged
    as one event, with the channel number of the later write. A refusal that
    comes in the cycle the held one is logged is held in turn and logged as
    its own event.
+
+A frame finds at most one data error and one corrected event. The drain of
+the next frame does not start while either queue holds an event or an event
+of the previous frame is on its way to the queues, so no event ever finds its
+queue full.
 
 Each event keeps its own syndrome, class and address. A frame that has met
 an AXI error on its read is logged as an AXI error only, because that error
@@ -349,14 +369,22 @@ second TX channel on a served sink and the move of an enabled channel onto
 it (``rb_err``, ``CH_CTRL`` unchanged, one correctable event each with the
 channel number), accepts an RX channel on the same endpoint number, a reset
 with the refused fields, and the second channel once the first is
-disabled, after which the first is refused, flips a
-stored bit in a filled mover entry and checks the muted frame, and poisons
-DMEM words under TX frames. Its sources cut an RX frame after its second
-sample, withdraw an offer that a job already waits for, and cut a frame and
-then stay silent, and the test checks that each cut frame lies in the ring
-as zeros in its own place, that ``SUBST``, ``SLIP`` and the interrupt count
+disabled, after which the first is refused, flips a stored bit in a filled
+mover entry and checks the muted frame, flips one bit of a waiting entry and
+one bit of the last sample of a clean frame in its drain and requires two
+corrected events with the data intact, and poisons DMEM words under TX
+frames. Its sources cut an RX frame after its second sample, withdraw an
+offer that a job already waits for, withdraw an offer whose job waits behind
+a copy held by DMEM stalls and offer the next frame two cycles later, and
+cut a frame and then stay silent. The test checks that each cut frame lies
+in the ring as zeros in its own place, or is missing from the ring when its
+job took the next frame, that ``SUBST``, ``SLIP`` and the interrupt count
 it, that nothing is logged, and that a copy channel completes within 5,000
-cycles while the source stays silent. It makes a frame muted by an AXI
+cycles while the source stays silent. A source that then drops ``valid``
+after the second sample of a frame without a reset must leave one zero frame
+counted in ``SUBST`` and, for the rest of that frame, one muted frame with
+``DATA_ERR`` and one data error logged.
+It makes a frame muted by an AXI
 read error retire in the cycle in which a poisoned frame is checked, up to
 eight attempts until they meet, and requires both events, the AXI error
 first. It closes a sink while the DMA offers the second sample of a TX
@@ -371,9 +399,9 @@ random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
 channels for valid held and payload stable (on a sink unless it is
 closed), an offer to a closed sink withdrawn in the next cycle, beat-aligned
-bursts inside 4 KiB, and the job handshake. They check that a data error never finds the
-error queue full and that every AXI error, and every data error that meets
-none, is logged in the next cycle. In the mover they check that the registered
+bursts inside 4 KiB, and the job handshake. They check that a data error or a corrected
+frame never finds its queue full and that every AXI error, and every data
+error that meets none, is logged in the next cycle. In the mover they check that the registered
 source ``ready`` matches the entry being filled in every cycle, that at most
 one sink is offered a sample, that the spare stage is never full while the
 main stage is empty, and that the drain of a frame ends with its ``last``

@@ -25,6 +25,7 @@ module rdn_dma_mover (
     output reg         ret_axi_err,
     output reg         ret_data_err,
     output reg         ret_cut,
+    output reg         ret_lost,
     input  wire [15:0] chan_kill,
 
     // sources with a frame still to fill, and a hold on frame checks
@@ -111,6 +112,7 @@ module rdn_dma_mover (
   reg  [ENTRIES-1:0] filled_reg;
   reg  [ENTRIES-1:0] drained_reg;
   reg  [ENTRIES-1:0] cut_reg;
+  reg  [ENTRIES-1:0] lost_reg;
   reg  [        1:0] b_open_reg                                      [        0:ENTRIES-1];
   reg  [ENTRIES-1:0] r_split_reg;
 
@@ -289,6 +291,12 @@ module rdn_dma_mover (
   wire drain_late_bad = drain_go_reg && !drain_zero && drain_to_mem && |drain_uncorr &&
       !data_err_reg[drain_entry] && !axi_err_reg[drain_entry];
   wire drain_mem_zero = drain_zero || (drain_to_mem && drain_uncorr[drain_index_reg]);
+
+  // A single-bit error that arises after the judgement is corrected as it is
+  // read, and the frame is logged as corrected once, at the end of its drain.
+  reg  drain_corr_reg;
+  reg  drain_late_reg;
+  wire drain_late_fix = drain_go_reg && !drain_zero && !drain_corr_reg && |drain_fixed;
   wire [31:0] drain_value = drain_mem_zero ? 32'd0 : drain_sample[31:0];
   wire drain_par_bit = drain_zero ? 1'b0 : drain_sample[32];
   wire [17:2] drain_byte_addr = dst_addr_reg[drain_entry][17:2] + {12'd0, drain_index_reg};
@@ -372,6 +380,14 @@ module rdn_dma_mover (
   wire [31:0] rsp_word = src_addr_reg[rsp_entry][2] ^ rsp_index[0] ? mem_rsp_data[63:32] :
       mem_rsp_data[31:0];
 
+  // A DMEM response is registered before its check bits are computed,
+  // because the DMEM correction and the encoder do not fit in one cycle.
+  reg        rsp_valid_reg;
+  reg [ 1:0] rsp_entry_reg;
+  reg [ 3:0] rsp_index_reg;
+  reg [31:0] rsp_word_reg;
+  reg        rsp_uncorr_reg;
+
   wire fill_ep_done = fill_ep_take && fill_ep_last;
   wire fill_dmem_done = fill_dmem && read_issue && (fill_index_reg == count_reg[fill_entry]);
   wire fill_axi_done = fill_busy && (fill_src == `RDN_DMA_END_AXI) && dma_ar_valid && dma_ar_ready &&
@@ -379,6 +395,14 @@ module rdn_dma_mover (
   wire       fill_skip = fill_busy && !ar_rest_reg && ((fill_src == `RDN_DMA_END_NONE) ||
       (fill_kill && (fill_src == `RDN_DMA_END_AXI) && !dma_ar_valid));
   wire fill_done = fill_ep_done || fill_ep_cut || fill_dmem_done || fill_axi_done || fill_skip;
+
+  // A source that withdraws an offer while its job waits behind the fill of
+  // another entry may offer its next frame before the job fills. The job then
+  // takes a whole frame, so the withdrawn one is marked lost on the entry.
+  reg  [7:0] offer_wait_reg;
+  reg  [7:0] src_gone_reg;
+  wire [7:0] src_withdrawn = offer_wait_reg & ~s_ep_valid & ~s_ep_ready & src_pending;
+  wire [7:0] fill_ep_end = (fill_done && (fill_src == `RDN_DMA_END_EP)) ? (8'd1 << fill_ep) : 8'd0;
 
   integer entry_index;
   integer lane;
@@ -418,7 +442,7 @@ module rdn_dma_mover (
   rdn_secded7_enc #(
       .DATA_W(32)
   ) u_rsp_enc (
-      .data (rsp_word),
+      .data (rsp_word_reg),
       .check(rsp_check)
   );
 
@@ -447,6 +471,8 @@ module rdn_dma_mover (
       drain_go_reg    <= 1'b0;
       drain_skip_reg  <= 1'b0;
       drain_sent_reg  <= 1'b0;
+      drain_corr_reg  <= 1'b0;
+      drain_late_reg  <= 1'b0;
       out_kill_reg    <= 1'b0;
       aw_done_reg     <= 1'b0;
       w_beat_reg      <= 4'd0;
@@ -455,6 +481,11 @@ module rdn_dma_mover (
       r_split_reg     <= {ENTRIES{1'b0}};
       tag_wr_reg      <= 4'd0;
       tag_rd_reg      <= 4'd0;
+      rsp_valid_reg   <= 1'b0;
+      rsp_entry_reg   <= 2'd0;
+      rsp_index_reg   <= 4'd0;
+      rsp_word_reg    <= 32'd0;
+      rsp_uncorr_reg  <= 1'b0;
       silent_reg      <= {ENTRIES{1'b0}};
       axi_err_reg     <= {ENTRIES{1'b0}};
       data_err_reg    <= {ENTRIES{1'b0}};
@@ -473,7 +504,11 @@ module rdn_dma_mover (
       ret_axi_err     <= 1'b0;
       ret_data_err    <= 1'b0;
       ret_cut         <= 1'b0;
+      ret_lost        <= 1'b0;
       cut_reg         <= {ENTRIES{1'b0}};
+      lost_reg        <= {ENTRIES{1'b0}};
+      offer_wait_reg  <= 8'd0;
+      src_gone_reg    <= 8'd0;
       data_err_event  <= 1'b0;
       data_fix_event  <= 1'b0;
       data_err_addr   <= 32'd0;
@@ -507,9 +542,14 @@ module rdn_dma_mover (
         filled_reg[alloc_entry]   <= 1'b0;
         drained_reg[alloc_entry]  <= 1'b0;
         cut_reg[alloc_entry]      <= 1'b0;
+        lost_reg[alloc_entry]     <= 1'b0;
         r_split_reg[alloc_entry]  <= 1'b0;
         r_beat_reg[alloc_entry]   <= 4'd0;
       end
+
+      // offers withdrawn while a job waits behind another fill
+      offer_wait_reg <= s_ep_valid & ~s_ep_ready;
+      src_gone_reg   <= (src_gone_reg | src_withdrawn) & ~fill_ep_end;
 
       // fill from an endpoint, counting samples against the frame width
       if (fill_ep_take) begin
@@ -565,14 +605,24 @@ module rdn_dma_mover (
           silent_reg[fill_entry]   <= 1'b1;
           data_err_reg[fill_entry] <= 1'b0;
         end
+        if (fill_src == `RDN_DMA_END_EP && src_gone_reg[fill_ep] && !fill_ep_cut) begin
+          lost_reg[fill_entry] <= 1'b1;
+        end
       end
 
-      // DMEM read responses
+      // DMEM read responses, stored one cycle later
+      rsp_valid_reg <= mem_rsp_valid;
       if (mem_rsp_valid) begin
-        tag_rd_reg                           <= tag_rd_reg + 4'd1;
-        buf_reg[rsp_entry*SAMPLES+rsp_index] <= {rsp_check, rsp_word};
-        if (mem_rsp_err == `RDN_DMEM_ERR_UNCORR) data_err_reg[rsp_entry] <= 1'b1;
-        if (rsp_index == count_reg[rsp_entry]) filled_reg[rsp_entry] <= 1'b1;
+        tag_rd_reg     <= tag_rd_reg + 4'd1;
+        rsp_entry_reg  <= rsp_entry;
+        rsp_index_reg  <= rsp_index;
+        rsp_word_reg   <= rsp_word;
+        rsp_uncorr_reg <= (mem_rsp_err == `RDN_DMEM_ERR_UNCORR);
+      end
+      if (rsp_valid_reg) begin
+        buf_reg[rsp_entry_reg*SAMPLES+rsp_index_reg] <= {rsp_check, rsp_word_reg};
+        if (rsp_uncorr_reg) data_err_reg[rsp_entry_reg] <= 1'b1;
+        if (rsp_index_reg == count_reg[rsp_entry_reg]) filled_reg[rsp_entry_reg] <= 1'b1;
       end
 
       // AXI read data
@@ -599,6 +649,8 @@ module rdn_dma_mover (
         drain_mute_reg  <= drain_par_err || data_err_reg[drain_entry] || axi_err_reg[drain_entry];
         drain_skip_reg  <= drain_kill;
         drain_sent_reg  <= 1'b0;
+        drain_corr_reg  <= drain_corr;
+        drain_late_reg  <= 1'b0;
         aw_done_reg     <= 1'b0;
         aw_rest_reg     <= 1'b0;
         w_beat_reg      <= 4'd0;
@@ -658,10 +710,18 @@ module rdn_dma_mover (
       if (drain_ep_closed) begin
         cut_reg[drain_entry] <= 1'b1;
       end
+      if (drain_late_fix) begin
+        drain_late_reg <= 1'b1;
+      end
       if (drain_done) begin
         drain_go_reg             <= 1'b0;
         drain_ptr_reg            <= drain_ptr_reg + 3'd1;
         drained_reg[drain_entry] <= 1'b1;
+        if ((drain_late_reg || drain_late_fix) && !drain_kill && !drain_ep_closed &&
+            !drain_late_bad && !data_err_reg[drain_entry] && !axi_err_reg[drain_entry]) begin
+          data_fix_event <= 1'b1;
+          data_err_addr  <= dst_addr_reg[drain_entry];
+        end
       end
 
       // write responses, counted against the addresses sent
@@ -683,6 +743,7 @@ module rdn_dma_mover (
         ret_axi_err    <= axi_err_reg[retire_entry];
         ret_data_err   <= data_err_reg[retire_entry];
         ret_cut        <= cut_reg[retire_entry];
+        ret_lost       <= lost_reg[retire_entry];
       end
     end
   end

@@ -182,7 +182,6 @@ module rdn_mac_alu #(
   // ===========================================================================
   reg [2:0] ex2_kind_reg;
   reg [2:0] ex2_ex3_kind_reg;
-  reg ex2_dual_reg;
   reg ex2_frac_reg;
   reg ex2_sub_reg;
   reg ex2_set_reg;
@@ -191,6 +190,7 @@ module rdn_mac_alu #(
   reg [PP_W-1:0] ex2_pp_lh_reg;
   reg [PP_W-1:0] ex2_pp_hl_reg;
   reg [PP_W-1:0] ex2_pp_hh_reg;
+  reg [PP_W-1:0] ex2_pp_dual_reg;
   reg [ACC_W-1:0] ex2_aext_reg;
   reg ex2_aext_carry_reg;
   reg ex2_aext_sat_reg;
@@ -200,7 +200,6 @@ module rdn_mac_alu #(
     if (!rst_n) begin
       ex2_kind_reg <= EX2_NONE;
       ex2_ex3_kind_reg <= EX3_NONE;
-      ex2_dual_reg <= 1'b0;
       ex2_frac_reg <= 1'b0;
       ex2_sub_reg <= 1'b0;
       ex2_set_reg <= 1'b0;
@@ -210,7 +209,6 @@ module rdn_mac_alu #(
     end else if (ex1_en) begin
       ex2_kind_reg <= ex2_kind_d;
       ex2_ex3_kind_reg <= ex3_kind_d;
-      ex2_dual_reg <= mac_dual;
       ex2_frac_reg <= is_mac && ex1_syl[`RDN_MAC_FRAC];
       ex2_sub_reg <= is_mac && ex1_syl[`RDN_MAC_SUB];
       ex2_set_reg <= is_mac && ex1_syl[`RDN_MAC_SET];
@@ -225,7 +223,8 @@ module rdn_mac_alu #(
       ex2_pp_ll_reg <= pp_ll;
       ex2_pp_lh_reg <= pp_lh;
       ex2_pp_hl_reg <= pp_hl;
-      ex2_pp_hh_reg <= pp_hh;
+      ex2_pp_hh_reg <= mac_dual ? {PP_W{1'b0}} : pp_hh;
+      ex2_pp_dual_reg <= mac_dual ? pp_hh : {PP_W{1'b0}};
       ex2_aext_reg <= aext_wide[ACC_W:1] ^ {ACC_W{aext_wrap}};
       ex2_a_reg <= ex1_a;
     end
@@ -235,16 +234,20 @@ module rdn_mac_alu #(
   // EX2 product sum
   // ===========================================================================
   wire [ACC_W-1:0] term_ll = {{(ACC_W - PP_W) {ex2_pp_ll_reg[PP_W-1]}}, ex2_pp_ll_reg};
+  wire [ACC_W-1:0] term_dual = {{(ACC_W - PP_W) {ex2_pp_dual_reg[PP_W-1]}}, ex2_pp_dual_reg};
   wire [ACC_W-1:0] term_hh_raw = {{(ACC_W - PP_W) {ex2_pp_hh_reg[PP_W-1]}}, ex2_pp_hh_reg};
   wire [ACC_W-1:0] term_lh_raw = {{(ACC_W - PP_W) {ex2_pp_lh_reg[PP_W-1]}}, ex2_pp_lh_reg};
   wire [ACC_W-1:0] term_hl_raw = {{(ACC_W - PP_W) {ex2_pp_hl_reg[PP_W-1]}}, ex2_pp_hl_reg};
 
-  wire [ACC_W-1:0] term_hh = ex2_dual_reg ? term_hh_raw : (term_hh_raw << WORD_W);
-  wire [ACC_W-1:0] term_lh = ex2_dual_reg ? {ACC_W{1'b0}} : (term_lh_raw << HALF_W);
-  wire [ACC_W-1:0] term_hl = ex2_dual_reg ? {ACC_W{1'b0}} : (term_hl_raw << HALF_W);
+  // The high product of a dual MAC is kept in a register of its own at the
+  // low end, so no select on the dual flag sits ahead of the sum. The cross
+  // products are zero for a dual MAC and need no select either.
+  wire [ACC_W-1:0] term_hh = term_hh_raw << WORD_W;
+  wire [ACC_W-1:0] term_lh = term_lh_raw << HALF_W;
+  wire [ACC_W-1:0] term_hl = term_hl_raw << HALF_W;
   wire [ACC_W-1:0] term_round = (ex2_kind_reg == EX2_MULQ) ? MULQ_ROUND : {ACC_W{1'b0}};
 
-  wire [ACC_W-1:0] product = term_ll + term_hh + term_lh + term_hl + term_round;
+  wire [ACC_W-1:0] product = term_ll + term_dual + term_hh + term_lh + term_hl + term_round;
 
   // ===========================================================================
   // EX2 multiply and extract results

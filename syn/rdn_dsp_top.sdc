@@ -59,6 +59,64 @@ for {set p 0} {$p < $ports} {incr p} {
 }
 
 # =============================================================================
+# Synchronizer inputs
+# =============================================================================
+# Every path into the first flop of a synchronizer is cut. That flop samples
+# a signal of another clock and the second flop resolves it, so no time is
+# owed there in silicon. The clock groups above already keep these paths out
+# of the path report, but the layout estimate does not see the serial clocks
+# behind the kept clock mux and times the paths against clk, so each cut is
+# named by its endpoint.
+#
+# The same-domain terms of these flops (the synchronous reset, and the other
+# branch's seen flag in a clock mux) are one gate deep and are cut with
+# them. A late value there delays the handshake by one receiving cycle.
+#
+# The FIFO pointers are Gray coded and move once per frame, so skew between
+# their bits cannot show a false pointer.
+
+# level, acknowledge and event synchronizers into clk, FIFO pointers both
+# ways, port reset request into the serial clock, and mclk_rst_n into the
+# slave bit clocks
+set sync_stages {
+  u_level_sync.stage_reg[0]*
+  u_core.u_ack_sync.stage_reg[0]*
+  u_frame_sync.u_sync.stage_reg[0]*
+  u_sync_err_sync.u_sync.stage_reg[0]*
+  u_ovf_sync.u_sync.stage_reg[0]*
+  u_unf_sync.u_sync.stage_reg[0]*
+  u_par_sync.u_sync.stage_reg[0]*
+  u_corr_sync.u_sync.stage_reg[0]*
+  u_rx_fifo.u_rd_sync.stage_reg[0]*
+  u_rx_fifo.u_wr_sync.stage_reg[0]*
+  u_tx_fifo.u_rd_sync.stage_reg[0]*
+  u_tx_fifo.u_wr_sync.stage_reg[0]*
+  u_serial_rst0.stage_reg[0]*
+  u_rise_rst.stage_reg[0]*
+  u_fall_rst.stage_reg[0]*
+  u_slave_rst.stage_reg[0]*
+}
+
+# handshakes between the two branches of each clock mux
+set mux_stages {
+  u_edge_mux/enable0_meta_reg*
+  u_edge_mux/enable1_meta_reg*
+  u_edge_mux/enable0_seen_meta_reg*
+  u_edge_mux/enable1_seen_meta_reg*
+  u_clk_mux/enable0_meta_reg*
+  u_clk_mux/enable1_meta_reg*
+  u_clk_mux/enable0_seen_meta_reg*
+  u_clk_mux/enable1_seen_meta_reg*
+}
+
+for {set p 0} {$p < $ports} {incr p} {
+  set port_path "g_tdm\[$p\].u_tdm"
+  foreach stage [concat $sync_stages $mux_stages] {
+    set_false_path -to [get_cells "$port_path.$stage"]
+  }
+}
+
+# =============================================================================
 # Core-domain ports
 # =============================================================================
 # 30% of the period outside the block for setup, 10% for hold

@@ -72,6 +72,47 @@ if {$tdm_port} {
   set_clock_groups -asynchronous -group clk \
     -group {mclk bclk_div bclk_pin sclk_master} -group {bclk sclk_slave}
   set_clock_groups -physically_exclusive -group sclk_master -group sclk_slave
+
+  # Paths into the first flop of each synchronizer are cut, for the reasons
+  # given in the subsystem's constraints. Synthesis names the flops of the
+  # kept muxes below the mux port and the flat layout netlist beside it, so
+  # either separator is taken, and a name that matches neither stops the run.
+  set sync_stages {
+    u_level_sync.stage_reg[0]*
+    u_core.u_ack_sync.stage_reg[0]*
+    u_frame_sync.u_sync.stage_reg[0]*
+    u_sync_err_sync.u_sync.stage_reg[0]*
+    u_ovf_sync.u_sync.stage_reg[0]*
+    u_unf_sync.u_sync.stage_reg[0]*
+    u_par_sync.u_sync.stage_reg[0]*
+    u_corr_sync.u_sync.stage_reg[0]*
+    u_rx_fifo.u_rd_sync.stage_reg[0]*
+    u_rx_fifo.u_wr_sync.stage_reg[0]*
+    u_tx_fifo.u_rd_sync.stage_reg[0]*
+    u_tx_fifo.u_wr_sync.stage_reg[0]*
+    u_serial_rst0.stage_reg[0]*
+    u_rise_rst.stage_reg[0]*
+    u_fall_rst.stage_reg[0]*
+    u_slave_rst.stage_reg[0]*
+    u_edge_mux@enable0_meta_reg*
+    u_edge_mux@enable1_meta_reg*
+    u_edge_mux@enable0_seen_meta_reg*
+    u_edge_mux@enable1_seen_meta_reg*
+    u_clk_mux@enable0_meta_reg*
+    u_clk_mux@enable1_meta_reg*
+    u_clk_mux@enable0_seen_meta_reg*
+    u_clk_mux@enable1_seen_meta_reg*
+  }
+  foreach stage $sync_stages {
+    set stage_cells {}
+    foreach separator {/ .} {
+      if {![llength $stage_cells]} {
+        set stage_cells [get_cells -quiet [string map [list @ $separator] $stage]]
+      }
+    }
+    if {![llength $stage_cells]} { error "no synchronizer flop matches $stage" }
+    set_false_path -to $stage_cells
+  }
 }
 
 # =============================================================================

@@ -12,9 +12,11 @@ Design
 ======
 
 ``rdn_core`` holds the instruction fetch unit (``rdn_fetch``), the bundle
-decoder (``rdn_decode``), the issue logic (``rdn_issue``, with the EX1
-control-transfer unit ``rdn_branch`` and the WB unit ``rdn_commit``), the
-register files with their bypass network
+decoder (``rdn_decode``), the issue logic (``rdn_issue``, with the divide
+scoreboard and interlocks ``rdn_issue_lock``, the operand steering
+``rdn_issue_steer``, the EX2 to WB stages and bypass sources
+``rdn_issue_stages``, the EX1 control-transfer unit ``rdn_branch`` and the
+WB unit ``rdn_commit``), the register files with their bypass network
 (``rdn_regfile``), two MAC/ALU slots (``rdn_mac_alu``) and the load-store unit
 (``rdn_lsu``). Fetch presents one aligned bundle a cycle on the fetch-to-decode
 interface. The bundle is decoded in D and then moves through IS, EX1, EX2, EX3

@@ -70,7 +70,7 @@ module rdn_issue (
     output wire [                     3*`RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] rf_fly_acc_idx,
     output wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] rf_ex2_acc_idx,
     output wire                                                              rf_ex3_acc_load,
-    output reg  [                                    2*`RDN_CORE_ACC_WP-1:0] rf_ex3_acc_fwd,
+    output wire [                                    2*`RDN_CORE_ACC_WP-1:0] rf_ex3_acc_fwd,
     output wire [                                      `RDN_CORE_ACC_WP-1:0] rf_wb_acc_we,
     output wire [                       `RDN_CORE_ACC_WP*`RDN_ACC_IDX_W-1:0] rf_wb_acc_idx,
     output wire [                           `RDN_CORE_ACC_WP*`RDN_ACC_W-1:0] rf_wb_acc_data,
@@ -173,13 +173,11 @@ module rdn_issue (
   localparam integer RI = `RDN_AREG_IDX_W;
   localparam integer LW = `RDN_LOOP_ST_W;
   localparam integer XW = `RDN_CAUSE_W;
-  localparam integer GPR_N = 32;
   localparam integer SLOT3 = 3;
   localparam integer MUL_HALF_W = GW / 2 + 1;
   localparam integer MUL_OP_W = 8 * MUL_HALF_W;
   localparam integer AREG_KINDS = 4;
 
-  genvar g;
   integer i;
 
   // ===========================================================================
@@ -294,36 +292,6 @@ module rdn_issue (
   assign rf_rd_acc_idx = is_acc_rd_idx;
   assign rf_rd_areg_n  = {is_syl[3*32+16+:3], is_syl[2*32+16+:3]};
 
-  // ===========================================================================
-  // Interlocks
-  // ===========================================================================
-  reg  [GPR_N-1:0] div_pend_reg;
-  reg              div_active_reg;
-  reg              div_committed_reg;
-  reg              div_res_valid_reg;
-  wire             div_done_now;
-  wire             div_write;
-  reg              src_wait;
-  reg              dst_wait;
-
-  always @* begin
-    src_wait = 1'b0;
-    dst_wait = 1'b0;
-    for (i = 0; i < GSRC; i = i + 1) begin
-      if (is_src_en[i] && (!rf_rd_gpr_ready[i] || (div_pend_reg[is_src_idx[i*GI+:GI]] && !div_write)))
-        src_wait = 1'b1;
-    end
-    for (i = 0; i < AWP; i = i + 1) begin
-      if (is_acc_rd_en[i] && !rf_rd_acc_ready[i]) src_wait = 1'b1;
-    end
-    for (i = 0; i < GWP; i = i + 1) begin
-      if (is_gpr_we[i] && div_pend_reg[is_gpr_idx[i*GI+:GI]] && !div_write) dst_wait = 1'b1;
-    end
-    if (is_div && div_active_reg) dst_wait = 1'b1;
-  end
-
-  assign interlock = is_valid && (src_wait || dst_wait);
-
   // branch target formed at IS to keep EX1 short
   wire [4:0] is_op3 = is_syl[SLOT3*32+26+:5];
   wire [25:0] is_imm26 = is_syl[SLOT3*32+:26];
@@ -333,48 +301,9 @@ module rdn_issue (
   wire [31:0] is_br_target = is_pc + is_br_off;
   wire [31:0] is_loop_end = is_pc + {18'd0, is_imm26[11:0], 2'b00};
 
-  // Multiplier operands of slots 0 and 1, one copy for each of the four
-  // products: {b_lo, a_hi, b_hi, a_lo} of the cross products, then
-  // {b_hi, b_lo, a_hi, a_lo}. A dual MAC leaves the cross products unused.
-  wire [2*MUL_OP_W-1:0] is_mul_op;
-
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_mul_op
-      wire [4:0] mul_opcode = is_syl[g*32+26+:5];
-      wire [5:0] mul_func = is_syl[g*32+:6];
-      wire [GW-1:0] mul_a = rf_rd_gpr_data[(2*g)*GW+:GW];
-      wire [GW-1:0] mul_b = rf_rd_gpr_data[(2*g+1)*GW+:GW];
-      wire mul_op = (mul_opcode == `RDN_OP_MUL);
-      wire mac_op = (mul_opcode == `RDN_OP_MAC);
-      wire mul_used = is_slot_valid[g] && (mul_op || mac_op);
-      wire mul_dual = mac_op && mul_func[`RDN_MAC_DUAL];
-      wire mul_unsigned = (mac_op && mul_func[`RDN_MAC_UNS]) ||
-                          (mul_op && (mul_func == `RDN_MUL_MULHU));
-      wire [MUL_OP_W/2-1:0] mul_fields = {
-        !mul_unsigned && mul_b[GW-1],
-        mul_b[GW-1:GW/2],
-        mul_dual && !mul_unsigned && mul_b[GW/2-1],
-        mul_b[GW/2-1:0],
-        !mul_unsigned && mul_a[GW-1],
-        mul_a[GW-1:GW/2],
-        mul_dual && !mul_unsigned && mul_a[GW/2-1],
-        mul_a[GW/2-1:0]
-      };
-      wire [MUL_OP_W/2-1:0] cross_fields = {
-        mul_fields[2*MUL_HALF_W+:MUL_HALF_W],
-        mul_fields[1*MUL_HALF_W+:MUL_HALF_W],
-        mul_fields[3*MUL_HALF_W+:MUL_HALF_W],
-        mul_fields[0*MUL_HALF_W+:MUL_HALF_W]
-      };
-      assign is_mul_op[g*MUL_OP_W+:MUL_OP_W] = {
-        cross_fields & {(MUL_OP_W / 2) {mul_used && !mul_dual}},
-        mul_fields & {(MUL_OP_W / 2) {mul_used}}
-      };
-    end
-  endgenerate
-
-  // select of address-register forwarding, formed below
-  reg     [2*AREG_KINDS*RWP-1:0] is_areg_fwd;
+  // operands formed at IS by the steering below
+  wire [    2*MUL_OP_W-1:0] is_mul_op;
+  wire [2*AREG_KINDS*RWP-1:0] is_areg_fwd;
 
   // ===========================================================================
   // EX1 stage
@@ -408,7 +337,6 @@ module rdn_issue (
   reg ex1_redir_done;
   reg ex1_div_started;
   reg [2*AREG_KINDS*RWP-1:0] ex1_areg_fwd;
-  reg [2*AREG_KINDS*32-1:0] ex1_areg_val;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -453,30 +381,6 @@ module rdn_issue (
     end
   end
 
-  // Address registers written by the bundle in EX1 reach the next bundle
-  // from the EX2 register, beside the address units. The select is built
-  // here from registered indices, and port 1 wins as in the bypass.
-  reg     [              RI-1:0] areg_fwd_idx;
-  reg                            areg_fwd_taken;
-  integer                        areg_slot;
-  integer                        areg_kind;
-  integer                        areg_port;
-
-  always @* begin
-    for (areg_slot = 0; areg_slot < 2; areg_slot = areg_slot + 1) begin
-      for (areg_kind = 0; areg_kind < AREG_KINDS; areg_kind = areg_kind + 1) begin
-        areg_fwd_idx   = {areg_kind[1:0], is_syl[(2+areg_slot)*32+16+:3]};
-        areg_fwd_taken = 1'b0;
-        for (areg_port = RWP - 1; areg_port >= 0; areg_port = areg_port - 1) begin
-          is_areg_fwd[(areg_slot*AREG_KINDS+areg_kind)*RWP+areg_port] =
-              ex1_valid && ex1_areg_we[areg_port] && !areg_fwd_taken &&
-              (ex1_areg_idx[areg_port*RI+:RI] == areg_fwd_idx);
-          if (is_areg_fwd[(areg_slot*AREG_KINDS+areg_kind)*RWP+areg_port]) areg_fwd_taken = 1'b1;
-        end
-      end
-    end
-  end
-
   // redirect and divide start are issued once per bundle, even when EX1 holds
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -491,30 +395,51 @@ module rdn_issue (
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // execution slot operands
-  // ---------------------------------------------------------------------------
+  // ===========================================================================
+  // Operand steering
+  // ===========================================================================
   wire ex1_clean = ex1_valid && (ex1_cause == `RDN_CAUSE_NONE);
 
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_mac_ops
-      assign mac_ex1_syl[g*32+:32] = ex1_syl[g*32+:32];
-      assign mac_ex1_a[g*32+:32] = ex1_op[(2*g)*GW+:GW];
-      assign mac_ex1_b[g*32+:32] = ex1_op[(2*g+1)*GW+:GW];
-      assign mac_ex1_mul_op[g*MUL_OP_W+:MUL_OP_W] = ex1_mul_op[g*MUL_OP_W+:MUL_OP_W];
-      assign mac_ex1_acc[g*AW+:AW] = ex1_acc_op[g*AW+:AW];
-    end
-    for (g = 0; g < 2; g = g + 1) begin : g_lsu_ops
-      assign lsu_ex1_valid[g]        = ex1_clean && ex1_ls[g];
-      assign lsu_ex1_syl[g*32+:32]   = ex1_syl[(2+g)*32+:32];
-      assign lsu_ex1_p[g*32+:32]     = ex1_areg_val[(g*4+0)*32+:32];
-      assign lsu_ex1_m[g*32+:32]     = ex1_areg_val[(g*4+1)*32+:32];
-      assign lsu_ex1_b[g*32+:32]     = ex1_areg_val[(g*4+2)*32+:32];
-      assign lsu_ex1_l[g*32+:32]     = ex1_areg_val[(g*4+3)*32+:32];
-      assign lsu_ex1_gpr[g*32+:32]   = ex1_op[(4+2*g)*GW+:GW];
-      assign lsu_ex1_sdata[g*64+:64] = {ex1_op[(5+2*g)*GW+:GW], ex1_op[(4+2*g)*GW+:GW]};
-    end
-  endgenerate
+  wire [    RWP*32-1:0] ex2_areg_data;
+  wire [           1:0] ex1_st_we;
+  wire [         127:0] ex1_st_data;
+  wire [           5:0] ex1_st_size;
+
+  rdn_issue_steer u_steer (
+      .is_syl        (is_syl),
+      .is_slot_valid (is_slot_valid[1:0]),
+      .rf_rd_gpr_data(rf_rd_gpr_data[4*GW-1:0]),
+      .is_mul_op     (is_mul_op),
+      .is_areg_fwd   (is_areg_fwd),
+      .ex1_valid     (ex1_valid),
+      .ex1_clean     (ex1_clean),
+      .ex1_ls        (ex1_ls),
+      .ex1_syl       (ex1_syl),
+      .ex1_op        (ex1_op),
+      .ex1_mul_op    (ex1_mul_op),
+      .ex1_acc_op    (ex1_acc_op),
+      .ex1_areg_op   (ex1_areg_op),
+      .ex1_areg_fwd  (ex1_areg_fwd),
+      .ex1_areg_we   (ex1_areg_we),
+      .ex1_areg_idx  (ex1_areg_idx),
+      .ex2_areg_data (ex2_areg_data),
+      .mac_ex1_syl   (mac_ex1_syl),
+      .mac_ex1_a     (mac_ex1_a),
+      .mac_ex1_b     (mac_ex1_b),
+      .mac_ex1_mul_op(mac_ex1_mul_op),
+      .mac_ex1_acc   (mac_ex1_acc),
+      .lsu_ex1_valid (lsu_ex1_valid),
+      .lsu_ex1_syl   (lsu_ex1_syl),
+      .lsu_ex1_p     (lsu_ex1_p),
+      .lsu_ex1_m     (lsu_ex1_m),
+      .lsu_ex1_b     (lsu_ex1_b),
+      .lsu_ex1_l     (lsu_ex1_l),
+      .lsu_ex1_gpr   (lsu_ex1_gpr),
+      .lsu_ex1_sdata (lsu_ex1_sdata),
+      .ex1_st_we     (ex1_st_we),
+      .ex1_st_data   (ex1_st_data),
+      .ex1_st_size   (ex1_st_size)
+  );
 
   assign mac_ex1_en  = adv_ex;
   assign mac_ex2_en  = adv_ex;
@@ -604,287 +529,114 @@ module rdn_issue (
     end
   end
 
-  // store trace fields
-  reg [  1:0] ex1_st_we;
-  reg [127:0] ex1_st_data;
-  reg [  5:0] ex1_st_size;
-  reg [ 63:0] st_raw;
-  reg [  2:0] st_sz;
-  always @* begin
-    for (i = 0; i < 2; i = i + 1) begin
-      st_sz = ex1_syl[(2+i)*32+13+:3];
-      st_raw = lsu_ex1_sdata[i*64+:64];
-      ex1_st_we[i] = lsu_ex1_valid[i] && (ex1_syl[(2+i)*32+26+:5] == `RDN_OP_ST);
-      ex1_st_size[i*3+:3] = st_sz;
-      case (st_sz)
-        `RDN_LS_B: ex1_st_data[i*64+:64] = {56'd0, st_raw[7:0]};
-        `RDN_LS_H: ex1_st_data[i*64+:64] = {48'd0, st_raw[15:0]};
-        `RDN_LS_W: ex1_st_data[i*64+:64] = {32'd0, st_raw[31:0]};
-        default:   ex1_st_data[i*64+:64] = st_raw;
-      endcase
-    end
-  end
-
   // ===========================================================================
-  // EX2, EX3 and WB stages
+  // Late stages
   // ===========================================================================
-  reg ex2_valid;
-  reg ex3_valid;
-  reg wb_valid;
-  reg [31:0] ex2_pc, ex3_pc, wb_pc;
-  reg [31:0] ex2_seq_pc, ex3_seq_pc, wb_seq_pc;
-  reg [31:0] ex2_syl3, ex3_syl3, wb_syl3;
-  reg ex2_ctrl, ex3_ctrl, wb_ctrl;
-  reg [GWP-1:0] ex2_gpr_we, ex3_gpr_we, wb_gpr_we;
-  reg [GWP*GI-1:0] ex2_gpr_idx, ex3_gpr_idx, wb_gpr_idx;
-  reg [GWP*CW-1:0] ex2_gpr_cls, ex3_gpr_cls, wb_gpr_cls;
-  reg [GWP*GW-1:0] ex2_gpr_data, ex3_gpr_data, wb_gpr_data;
-  reg [AWP-1:0] ex2_acc_we, ex3_acc_we, wb_acc_we;
-  reg [AWP*AI-1:0] ex2_acc_idx, ex3_acc_idx, wb_acc_idx;
-  reg [AWP*AW-1:0] wb_acc_data;
-  reg [AWP-1:0] ex2_mac, ex3_mac, wb_mac;
-  reg [RWP-1:0] ex2_areg_we, ex3_areg_we, wb_areg_we;
-  reg [RWP*RI-1:0] ex2_areg_idx, ex3_areg_idx, wb_areg_idx;
-  reg [RWP*32-1:0] ex2_areg_data, ex3_areg_data, wb_areg_data;
-  reg [XW-1:0] ex2_cause, ex3_cause, wb_cause;
-  reg [31:0] ex2_badaddr, ex3_badaddr, wb_badaddr;
-  reg ex2_taken, ex3_taken, wb_taken;
-  reg [31:0] ex2_target, ex3_target, wb_target;
-  reg [31:0] ex2_ctrl_data, ex3_ctrl_data, wb_ctrl_data;
-  reg [1:0] ex2_mmio, ex3_mmio, wb_mmio;
-  reg [63:0] ex2_ea, ex3_ea, wb_ea;
-  reg [1:0] ex2_st_we, ex3_st_we, wb_st_we;
-  reg [127:0] ex2_st_data, ex3_st_data, wb_st_data;
-  reg [5:0] ex2_st_size, ex3_st_size, wb_st_size;
-  reg ex2_div, ex3_div, wb_div;
+  wire           wb_valid;
+  wire [   31:0] wb_pc;
+  wire [   31:0] wb_seq_pc;
+  wire [   31:0] wb_syl3;
+  wire           wb_ctrl;
+  wire [ XW-1:0] wb_cause;
+  wire [   31:0] wb_badaddr;
+  wire           wb_taken;
+  wire [   31:0] wb_target;
+  wire [   31:0] wb_ctrl_data;
+  wire [    1:0] wb_mmio;
+  wire [   63:0] wb_ea;
+  wire [AWP-1:0] wb_mac;
+  wire           wb_div;
+  wire [   31:0] wb_late_data;
 
-  // address-register operands of EX1, forwarded or as read at IS
-  integer op_index;
-  integer op_port;
-
-  always @* begin
-    for (op_index = 0; op_index < 2 * AREG_KINDS; op_index = op_index + 1) begin
-      ex1_areg_val[op_index*32+:32] = ex1_areg_op[op_index*32+:32] &
-                                      {32{!(|ex1_areg_fwd[op_index*RWP+:RWP])}};
-      for (op_port = 0; op_port < RWP; op_port = op_port + 1) begin
-        ex1_areg_val[op_index*32+:32] = ex1_areg_val[op_index*32+:32] |
-            (ex2_areg_data[op_port*32+:32] & {32{ex1_areg_fwd[op_index*RWP+op_port]}});
-      end
-    end
-  end
-
-  // EX2 and EX3 results
-  reg [GWP*GW-1:0] ex2_gpr_out;
-  reg [GWP*GW-1:0] ex3_gpr_out;
-  always @* begin
-    ex2_gpr_out = ex2_gpr_data;
-    for (i = 0; i < 2; i = i + 1) begin
-      if (ex2_gpr_cls[i*CW+:CW] == `RDN_CLS_EX2) ex2_gpr_out[i*GW+:GW] = mac_ex2_result[i*32+:32];
-    end
-    ex3_gpr_out = ex3_gpr_data;
-    for (i = 0; i < 2; i = i + 1) begin
-      if (ex3_gpr_cls[(2+2*i)*CW+:CW] == `RDN_CLS_EX3)
-        ex3_gpr_out[(2+2*i)*GW+:GW] = lsu_ex3_ld_data[i*64+:32];
-      if (ex3_gpr_cls[(3+2*i)*CW+:CW] == `RDN_CLS_EX3)
-        ex3_gpr_out[(3+2*i)*GW+:GW] = lsu_ex3_ld_data[i*64+32+:32];
-    end
-  end
-
-  reg [XW-1:0] ex3_cause_out;
-  reg [  31:0] ex3_badaddr_out;
-  always @* begin
-    ex3_cause_out   = ex3_cause;
-    ex3_badaddr_out = ex3_badaddr;
-    if (ex3_cause == `RDN_CAUSE_NONE) begin
-      if (lsu_ex3_mc[0]) begin
-        ex3_cause_out   = `RDN_CAUSE_DATA_MC;
-        ex3_badaddr_out = ex3_ea[31:0];
-      end else if (lsu_ex3_mc[1]) begin
-        ex3_cause_out   = `RDN_CAUSE_DATA_MC;
-        ex3_badaddr_out = ex3_ea[63:32];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex2_valid <= 1'b0;
-      ex3_valid <= 1'b0;
-      wb_valid  <= 1'b0;
-    end else if (wb_flush) begin
-      ex2_valid <= 1'b0;
-      ex3_valid <= 1'b0;
-      wb_valid  <= 1'b0;
-    end else begin
-      if (adv_ex) ex2_valid <= ex1_valid;
-      if (adv_ex) ex3_valid <= ex2_valid;
-      else if (adv_wb) ex3_valid <= 1'b0;
-      if (adv_wb) wb_valid <= ex3_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adv_ex) begin
-      ex2_pc        <= ex1_pc;
-      ex2_seq_pc    <= ex1_seq_pc;
-      ex2_syl3      <= ex1_syl3;
-      ex2_ctrl      <= ex1_ctrl;
-      ex2_gpr_we    <= ex1_gpr_we;
-      ex2_gpr_idx   <= ex1_gpr_idx;
-      ex2_gpr_cls   <= ex1_cls_out;
-      ex2_gpr_data  <= ex1_gpr_data;
-      ex2_acc_we    <= ex1_acc_we;
-      ex2_acc_idx   <= ex1_acc_idx;
-      ex2_mac       <= ex1_mac;
-      ex2_areg_we   <= ex1_areg_we;
-      ex2_areg_idx  <= ex1_areg_idx;
-      ex2_areg_data <= lsu_ex1_aux_data;
-      ex2_cause     <= ex1_cause_out;
-      ex2_badaddr   <= ex1_badaddr_out;
-      ex2_taken     <= ex1_taken;
-      ex2_target    <= ex1_target;
-      ex2_ctrl_data <= ctl_a;
-      ex2_mmio      <= lsu_ex1_mmio & lsu_ex1_valid;
-      ex2_ea        <= lsu_ex1_badaddr;
-      ex2_st_we     <= ex1_st_we;
-      ex2_st_data   <= ex1_st_data;
-      ex2_st_size   <= ex1_st_size;
-      ex2_div       <= ex1_div;
-
-      ex3_pc        <= ex2_pc;
-      ex3_seq_pc    <= ex2_seq_pc;
-      ex3_syl3      <= ex2_syl3;
-      ex3_ctrl      <= ex2_ctrl;
-      ex3_gpr_we    <= ex2_gpr_we;
-      ex3_gpr_idx   <= ex2_gpr_idx;
-      ex3_gpr_cls   <= ex2_gpr_cls;
-      ex3_gpr_data  <= ex2_gpr_out;
-      ex3_acc_we    <= ex2_acc_we;
-      ex3_acc_idx   <= ex2_acc_idx;
-      ex3_mac       <= ex2_mac;
-      ex3_areg_we   <= ex2_areg_we;
-      ex3_areg_idx  <= ex2_areg_idx;
-      ex3_areg_data <= ex2_areg_data;
-      ex3_cause     <= ex2_cause;
-      ex3_badaddr   <= ex2_badaddr;
-      ex3_taken     <= ex2_taken;
-      ex3_target    <= ex2_target;
-      ex3_ctrl_data <= ex2_ctrl_data;
-      ex3_mmio      <= ex2_mmio;
-      ex3_ea        <= ex2_ea;
-      ex3_st_we     <= ex2_st_we;
-      ex3_st_data   <= ex2_st_data;
-      ex3_st_size   <= ex2_st_size;
-      ex3_div       <= ex2_div;
-    end
-  end
-
-  // The bundle in WB while a bundle sits in EX3 is the one that was in EX3
-  // when it entered, so its accumulator match is registered on entry.
-  integer fwd_slot;
-  integer fwd_port;
-  always @(posedge clk) begin
-    if (adv_ex) begin
-      for (fwd_slot = 0; fwd_slot < AWP; fwd_slot = fwd_slot + 1) begin
-        for (fwd_port = 0; fwd_port < AWP; fwd_port = fwd_port + 1) begin
-          rf_ex3_acc_fwd[fwd_slot*AWP+fwd_port] <= ex3_valid && ex3_acc_we[fwd_port] &&
-                                     (ex3_acc_idx[fwd_port*AI+:AI] == ex2_acc_idx[fwd_slot*AI+:AI]);
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adv_wb) begin
-      wb_pc        <= ex3_pc;
-      wb_seq_pc    <= ex3_seq_pc;
-      wb_syl3      <= ex3_syl3;
-      wb_ctrl      <= ex3_ctrl;
-      wb_gpr_we    <= ex3_gpr_we;
-      wb_gpr_idx   <= ex3_gpr_idx;
-      wb_gpr_cls   <= ex3_gpr_cls;
-      wb_gpr_data  <= ex3_gpr_out;
-      wb_acc_we    <= ex3_acc_we;
-      wb_acc_idx   <= ex3_acc_idx;
-      wb_acc_data  <= mac_ex3_acc_result;
-      wb_mac       <= ex3_mac;
-      wb_areg_we   <= ex3_areg_we;
-      wb_areg_idx  <= ex3_areg_idx;
-      wb_areg_data <= ex3_areg_data;
-      wb_cause     <= ex3_cause_out;
-      wb_badaddr   <= ex3_badaddr_out;
-      wb_taken     <= ex3_taken;
-      wb_target    <= ex3_target;
-      wb_ctrl_data <= ex3_ctrl_data;
-      wb_mmio      <= ex3_mmio;
-      wb_ea        <= ex3_ea;
-      wb_st_we     <= ex3_st_we;
-      wb_st_data   <= ex3_st_data;
-      wb_st_size   <= ex3_st_size;
-      wb_div       <= ex3_div;
-    end
-  end
-
-  // ===========================================================================
-  // Bypass sources
-  // ===========================================================================
-  wire [GWP*GW-1:0] wb_late_gpr;
-  wire [      31:0] wb_late_data;
-
-  // An MFSR always writes through slot 3's first port, and a register-space
-  // load in the same bundle then sits in slot 2, so only that port takes the
-  // system-register value.
-  generate
-    for (g = 0; g < GWP; g = g + 1) begin : g_late
-      if (g == `RDN_WP_SLOT3_LO) begin : g_sys
-        assign wb_late_gpr[g*GW+:GW] = (wb_gpr_cls[g*CW+:CW] == `RDN_CLS_LATE) ?
-                                       wb_late_data : wb_gpr_data[g*GW+:GW];
-      end else begin : g_mmio
-        assign wb_late_gpr[g*GW+:GW] = (wb_gpr_cls[g*CW+:CW] == `RDN_CLS_LATE) ?
-                                       lsu_wb_mmio_rdata : wb_gpr_data[g*GW+:GW];
-      end
-    end
-  endgenerate
-
-  assign rf_byp_gpr_we = {
-    wb_valid ? wb_gpr_we : {GWP{1'b0}},
-    ex3_valid ? ex3_gpr_we : {GWP{1'b0}},
-    ex2_valid ? ex2_gpr_we : {GWP{1'b0}},
-    ex1_valid ? ex1_gpr_we : {GWP{1'b0}}
-  };
-  assign rf_byp_gpr_idx = {wb_gpr_idx, ex3_gpr_idx, ex2_gpr_idx, ex1_gpr_idx};
-  // A load is never ready in EX1, so the MMIO class change is left out of the
-  // EX1 bypass entry to keep the address decode off the interlock path.
-  assign rf_byp_gpr_cls = {wb_gpr_cls, ex3_gpr_cls, ex2_gpr_cls, ex1_gpr_cls};
-  // An EX2 result is forwarded from the EX3 register only, because the
-  // product sum and the bypass select do not fit one cycle together.
-  assign rf_byp_gpr_data = {wb_gpr_data, ex3_gpr_out, ex2_gpr_data, ex1_gpr_data};
-
-  assign rf_fly_acc_we = {
-    ex3_valid ? ex3_acc_we : {AWP{1'b0}},
-    ex2_valid ? ex2_acc_we : {AWP{1'b0}},
-    ex1_valid ? ex1_acc_we : {AWP{1'b0}}
-  };
-  assign rf_fly_acc_idx = {ex3_acc_idx, ex2_acc_idx, ex1_acc_idx};
-  assign rf_ex2_acc_idx = ex2_acc_idx;
-  assign rf_ex3_acc_load = adv_ex;
-  assign rf_wb_acc_we = wb_valid ? wb_acc_we : {AWP{1'b0}};
-  assign rf_wb_acc_idx = wb_acc_idx;
-  assign rf_wb_acc_data = wb_acc_data;
-  assign rf_wb_commit = wb_commit;
-
-  assign rf_byp_areg_we = {
-    wb_valid ? wb_areg_we : {RWP{1'b0}},
-    ex3_valid ? ex3_areg_we : {RWP{1'b0}},
-    ex2_valid ? ex2_areg_we : {RWP{1'b0}},
-    ex1_valid ? ex1_areg_we : {RWP{1'b0}}
-  };
-  assign rf_byp_areg_idx = {wb_areg_idx, ex3_areg_idx, ex2_areg_idx, ex1_areg_idx};
-  assign rf_byp_areg_data = {wb_areg_data, ex3_areg_data, ex2_areg_data, lsu_ex1_aux_data};
-
-  assign rf_wr_gpr_we = wb_commit ? wb_gpr_we : {GWP{1'b0}};
-  assign rf_wr_gpr_idx = wb_gpr_idx;
-  assign rf_wr_gpr_data = wb_late_gpr;
+  rdn_issue_stages u_stages (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .adv_ex            (adv_ex),
+      .adv_wb            (adv_wb),
+      .wb_flush          (wb_flush),
+      .wb_commit         (wb_commit),
+      .ex1_valid         (ex1_valid),
+      .ex1_pc            (ex1_pc),
+      .ex1_seq_pc        (ex1_seq_pc),
+      .ex1_syl3          (ex1_syl3),
+      .ex1_ctrl          (ex1_ctrl),
+      .ex1_gpr_we        (ex1_gpr_we),
+      .ex1_gpr_idx       (ex1_gpr_idx),
+      .ex1_gpr_cls       (ex1_gpr_cls),
+      .ex1_cls_out       (ex1_cls_out),
+      .ex1_gpr_data      (ex1_gpr_data),
+      .ex1_acc_we        (ex1_acc_we),
+      .ex1_acc_idx       (ex1_acc_idx),
+      .ex1_mac           (ex1_mac),
+      .ex1_areg_we       (ex1_areg_we),
+      .ex1_areg_idx      (ex1_areg_idx),
+      .ex1_cause_out     (ex1_cause_out),
+      .ex1_badaddr_out   (ex1_badaddr_out),
+      .ex1_taken         (ex1_taken),
+      .ex1_target        (ex1_target),
+      .ctl_a             (ctl_a),
+      .ex1_st_we         (ex1_st_we),
+      .ex1_st_data       (ex1_st_data),
+      .ex1_st_size       (ex1_st_size),
+      .ex1_div           (ex1_div),
+      .lsu_ex1_valid     (lsu_ex1_valid),
+      .lsu_ex1_mmio      (lsu_ex1_mmio),
+      .lsu_ex1_badaddr   (lsu_ex1_badaddr),
+      .lsu_ex1_aux_data  (lsu_ex1_aux_data),
+      .mac_ex2_result    (mac_ex2_result),
+      .lsu_ex3_ld_data   (lsu_ex3_ld_data),
+      .lsu_ex3_mc        (lsu_ex3_mc),
+      .mac_ex3_acc_result(mac_ex3_acc_result),
+      .lsu_wb_mmio_rdata (lsu_wb_mmio_rdata),
+      .wb_late_data      (wb_late_data),
+      .wb_valid          (wb_valid),
+      .ex2_areg_data     (ex2_areg_data),
+      .wb_pc             (wb_pc),
+      .wb_seq_pc         (wb_seq_pc),
+      .wb_syl3           (wb_syl3),
+      .wb_ctrl           (wb_ctrl),
+      .wb_cause          (wb_cause),
+      .wb_badaddr        (wb_badaddr),
+      .wb_taken          (wb_taken),
+      .wb_target         (wb_target),
+      .wb_ctrl_data      (wb_ctrl_data),
+      .wb_mmio           (wb_mmio),
+      .wb_ea             (wb_ea),
+      .wb_mac            (wb_mac),
+      .wb_div            (wb_div),
+      .rf_byp_gpr_we     (rf_byp_gpr_we),
+      .rf_byp_gpr_idx    (rf_byp_gpr_idx),
+      .rf_byp_gpr_cls    (rf_byp_gpr_cls),
+      .rf_byp_gpr_data   (rf_byp_gpr_data),
+      .rf_wr_gpr_we      (rf_wr_gpr_we),
+      .rf_wr_gpr_idx     (rf_wr_gpr_idx),
+      .rf_wr_gpr_data    (rf_wr_gpr_data),
+      .rf_fly_acc_we     (rf_fly_acc_we),
+      .rf_fly_acc_idx    (rf_fly_acc_idx),
+      .rf_ex2_acc_idx    (rf_ex2_acc_idx),
+      .rf_ex3_acc_load   (rf_ex3_acc_load),
+      .rf_ex3_acc_fwd    (rf_ex3_acc_fwd),
+      .rf_wb_acc_we      (rf_wb_acc_we),
+      .rf_wb_acc_idx     (rf_wb_acc_idx),
+      .rf_wb_acc_data    (rf_wb_acc_data),
+      .rf_wb_commit      (rf_wb_commit),
+      .rf_byp_areg_we    (rf_byp_areg_we),
+      .rf_byp_areg_idx   (rf_byp_areg_idx),
+      .rf_byp_areg_data  (rf_byp_areg_data),
+      .trace_gpr_we      (trace_gpr_we),
+      .trace_gpr_idx     (trace_gpr_idx),
+      .trace_gpr_data    (trace_gpr_data),
+      .trace_acc_we      (trace_acc_we),
+      .trace_acc_idx     (trace_acc_idx),
+      .trace_acc_data    (trace_acc_data),
+      .trace_areg_we     (trace_areg_we),
+      .trace_areg_idx    (trace_areg_idx),
+      .trace_areg_data   (trace_areg_data),
+      .trace_st_we       (trace_st_we),
+      .trace_st_addr     (trace_st_addr),
+      .trace_st_data     (trace_st_data),
+      .trace_st_size     (trace_st_size)
+  );
 
   // ===========================================================================
   // Commit
@@ -937,55 +689,44 @@ module rdn_issue (
   // ===========================================================================
   // Divider
   // ===========================================================================
-  // A committed divide finishes on its own and writes through the divider
-  // port; one that is flushed before commit is killed. Its destination stays
-  // pending from issue to the write, which blocks readers and writers at IS.
-  reg [  31:0] div_res_reg;
-  reg [GI-1:0] div_idx_reg;
-
-  assign div_start = ex1_valid && ex1_div && !ex1_div_started && (ex1_cause == `RDN_CAUSE_NONE);
   assign div_syl = ex1_syl3;
   assign div_a = ctl_a;
   assign div_b = ctl_b;
-  assign div_kill  = wb_flush && div_active_reg && !div_committed_reg &&
-                     !(wb_commit && wb_valid && wb_div);
 
-  // a result that arrives after commit is written in the same cycle
-  assign div_done_now = div_done && div_active_reg && !div_res_valid_reg;
-  assign div_write = div_committed_reg && (div_res_valid_reg || div_done_now);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      div_pend_reg      <= {GPR_N{1'b0}};
-      div_active_reg    <= 1'b0;
-      div_committed_reg <= 1'b0;
-      div_res_valid_reg <= 1'b0;
-      div_idx_reg       <= {GI{1'b0}};
-      div_res_reg       <= 32'd0;
-    end else if (div_kill || div_write) begin
-      div_pend_reg      <= {GPR_N{1'b0}};
-      div_active_reg    <= 1'b0;
-      div_committed_reg <= 1'b0;
-      div_res_valid_reg <= 1'b0;
-    end else begin
-      if (is_issue && is_div && (is_div_idx != 5'd0)) begin
-        div_pend_reg[is_div_idx] <= 1'b1;
-      end
-      if (is_issue && is_div) begin
-        div_active_reg <= 1'b1;
-        div_idx_reg    <= is_div_idx;
-      end
-      if (wb_commit && wb_div) div_committed_reg <= 1'b1;
-      if (div_done_now) begin
-        div_res_valid_reg <= 1'b1;
-        div_res_reg       <= div_result;
-      end
-    end
-  end
-
-  assign rf_div_we       = div_write;
-  assign rf_div_idx      = div_idx_reg;
-  assign rf_div_data     = div_res_valid_reg ? div_res_reg : div_result;
+  rdn_issue_lock u_lock (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .is_valid       (is_valid),
+      .is_issue       (is_issue),
+      .is_src_en      (is_src_en),
+      .is_src_idx     (is_src_idx),
+      .is_acc_rd_en   (is_acc_rd_en),
+      .is_gpr_we      (is_gpr_we),
+      .is_gpr_idx     (is_gpr_idx),
+      .is_div         (is_div),
+      .is_div_idx     (is_div_idx),
+      .rf_rd_gpr_ready(rf_rd_gpr_ready),
+      .rf_rd_acc_ready(rf_rd_acc_ready),
+      .interlock      (interlock),
+      .ex1_valid      (ex1_valid),
+      .ex1_div        (ex1_div),
+      .ex1_div_started(ex1_div_started),
+      .ex1_cause      (ex1_cause),
+      .wb_valid       (wb_valid),
+      .wb_div         (wb_div),
+      .wb_commit      (wb_commit),
+      .wb_flush       (wb_flush),
+      .div_start      (div_start),
+      .div_kill       (div_kill),
+      .div_done       (div_done),
+      .div_result     (div_result),
+      .rf_div_we      (rf_div_we),
+      .rf_div_idx     (rf_div_idx),
+      .rf_div_data    (rf_div_data),
+      .trace_div_we   (trace_div_we),
+      .trace_div_idx  (trace_div_idx),
+      .trace_div_data (trace_div_data)
+  );
 
   // ===========================================================================
   // Trace
@@ -994,22 +735,5 @@ module rdn_issue (
   assign trace_pc        = wb_pc;
   assign trace_exc       = wb_exc;
   assign trace_cause     = wb_exc ? wb_exc_cause : `RDN_CAUSE_NONE;
-  assign trace_gpr_we    = rf_wr_gpr_we;
-  assign trace_gpr_idx   = wb_gpr_idx;
-  assign trace_gpr_data  = wb_late_gpr;
-  assign trace_acc_we    = wb_commit ? wb_acc_we : 2'b00;
-  assign trace_acc_idx   = wb_acc_idx;
-  assign trace_acc_data  = wb_acc_data;
-  assign trace_areg_we   = wb_commit ? wb_areg_we : 2'b00;
-  assign trace_areg_idx  = wb_areg_idx;
-  assign trace_areg_data = wb_areg_data;
-  assign trace_st_we     = wb_commit ? wb_st_we : 2'b00;
-  assign trace_st_addr   = wb_ea;
-  assign trace_st_data   = wb_st_data;
-  assign trace_st_size   = wb_st_size;
-  // the write in the first cycle of a core soft reset is discarded
-  assign trace_div_we    = div_write && rst_n && (div_idx_reg != 5'd0);
-  assign trace_div_idx   = div_idx_reg;
-  assign trace_div_data  = rf_div_data;
 
 endmodule

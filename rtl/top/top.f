@@ -21,6 +21,9 @@ rtl/core/rdn_decode.v
 rtl/core/rdn_regfile.v
 rtl/core/rdn_branch.v
 rtl/core/rdn_commit.v
+rtl/core/rdn_issue_lock.v
+rtl/core/rdn_issue_steer.v
+rtl/core/rdn_issue_stages.v
 rtl/core/rdn_issue.v
 rtl/core/rdn_core.v
 rtl/l2/rdn_l2_tags.v

@@ -14,19 +14,21 @@ Run
 ``make synth`` synthesizes ``rdn_dsp_top`` at full size, with every unit,
 from ``rtl/top/top.f`` and times the netlist against
 ``syn/rdn_dsp_top.sdc``. It writes the netlist, the cell and area reports,
-the slack of every endpoint (``endpoints.txt``) and the worst path of each
-unit (``units.txt``, with one ``unit_*.txt`` report per unit) into
-``$(BUILD)/synth``. The synthesis tool, its script and its version are
-described in ``tools/README.rst``. A whole run takes about three minutes on
-eight cores and 1.8 GB of memory. No layout is run by this target.
+the layout estimate (``estimate.txt``), the slack of every endpoint
+(``endpoints.txt``) and the worst path of each unit (``units.txt``, with one
+``unit_*.txt`` report per unit) into ``$(BUILD)/synth``. The synthesis
+tool, its script and its version are described in ``tools/README.rst``. A
+whole run takes 220 to 540 s of processor time and about 2.1 GB of memory.
+Its wall time was 4 to 9 minutes on eight cores, and 50 minutes on a
+heavily loaded machine. No layout is run by this target.
 
-Synthesis builds for 90 % of each clock period. The path report, from
+Synthesis builds for 85 % of each clock period. The path report, from
 which the slacks below come, times large nets without the buffers that the
 layout estimate counts on. Built for the full period, every path was given
 up to area until the layout estimate had nothing to spare, and the path
 report then read 100 to 250 ps short of the core clock on paths that the
-estimate met. Both reports still count slack against the full period of
-the constraints.
+estimate met. At 90 % single core paths still read up to 162 ps short.
+Both reports count slack against the full period of the constraints.
 
 The standard cells are the ASAP7 RVT libraries at the slow corner (SS). The
 SRAM and register-file macros are read as the kit's Liberty models, and
@@ -37,10 +39,10 @@ well. The library set is in ``syn/asap7.mk``. The clock mux
 serial clocks.
 
 The target fails when a library is missing, when synthesis stops, when a
-constraint does not apply, when a register is reached by no clock, or when a
-timing report is missing. Negative slack is reported and does not fail the
-target. Synthesis times setup only, so the minimum delays below serve
-layout.
+constraint does not apply or names no object, when a register is reached by
+no clock, or when a timing report is missing. Negative slack is reported
+and does not fail the target. Synthesis times setup only, so the minimum
+delays below serve layout.
 
 Constraints
 ===========
@@ -66,8 +68,9 @@ Clock               Source                           Period (ps)  Note
 Exceptions
 ----------
 
-The constraints hold no false path, multicycle path or delay limit. The
-clock groups below are the only exceptions.
+The constraints hold two kinds of exception, clock groups and false paths
+into the first flop of a synchronizer. They hold no multicycle path and no
+delay limit. The clock groups are listed below.
 
 ====================  ====================================================  ====================================
 Kind                  Groups                                                Reason
@@ -82,6 +85,46 @@ The same groups leave the paths from ``clk`` to the serial outputs untimed.
 These carry static configuration and the run flag that gates
 ``tdm_sdout_oe[p]``. The flag rises only while the serial enable is low,
 and its fall only releases the pin, so neither needs a time.
+
+The clock groups keep every crossing out of the path report, but the
+layout estimate does not see the serial clocks behind the kept clock mux.
+It timed the serial registers into the synchronizers of the core clock as
+paths of ``clk`` and missed them by up to 88 ps, and because those paths
+were out of reach, synthesis built every other path for what it could
+reach. The crossings are therefore also cut by endpoint, with
+``set_false_path -to`` the first flop of each synchronizer, in every TDM
+port. The endpoints are listed below.
+
+=======================================  ==============================  =========================================
+First flop (below ``g_tdm[p].u_tdm``)    Crossing                        Reason the cut holds in silicon
+=======================================  ==============================  =========================================
+``u_level_sync.stage_reg[0]``            serial clock into ``clk``       a two-flop synchronizer of two single-bit
+                                                                         levels (alive toggle and lock)
+``u_core.u_ack_sync.stage_reg[0]``       serial clock into ``clk``       a two-flop synchronizer of the serial
+                                                                         reset level
+``u_*_sync.u_sync.stage_reg[0]``         serial clock into ``clk``       toggle synchronizers of the six event
+(frame, sync_err, ovf, unf, par, corr)                                   pulses
+``u_rx_fifo`` and ``u_tx_fifo``,         both ways between ``clk`` and   Gray frame pointers that move once per
+``u_rd_sync`` and ``u_wr_sync``          the serial clock                frame, so bit skew cannot show a false
+                                                                         pointer
+``u_serial_rst0.stage_reg[0]``           ``clk`` into the serial clock   the port reset request, held for many
+                                                                         serial cycles
+``u_rise_rst``, ``u_fall_rst`` and       ``mclk`` into the slave bit     ``mclk_rst_n``, held for many bit clocks
+``u_slave_rst``, ``stage_reg[0]``        clock
+``u_edge_mux`` and ``u_clk_mux``,        one mux branch into the other,  the enable handshakes of a glitch-free
+``enable0_meta_reg``,                    and the select from ``clk``     mux, each a two-flop synchronizer
+``enable1_meta_reg``,
+``enable0_seen_meta_reg`` and
+``enable1_seen_meta_reg``
+=======================================  ==============================  =========================================
+
+A false path by endpoint also cuts the same-domain terms of these flops,
+which are the synchronous reset and, in the clock muxes, the seen flag of
+the other branch. Each is one gate deep, and a late value there only
+delays the handshake by one cycle of the receiving clock. The layout
+constraints (``syn/pnr/unit.sdc``) cut the same flops in the TDM unit.
+No delay limit (``set_max_delay -datapath_only``) is used, because the
+timer of synthesis takes no ``-datapath_only`` option.
 
 Port delays
 -----------
@@ -107,82 +150,117 @@ serial outputs  ``tdm_fsync_o[p]``, ``tdm_sdout[p]``, ``tdm_sdout_oe[p]``  risin
 Results
 =======
 
-The figures in this section were measured by ``make synth`` on the design
-as committed, after the third round of cuts in the core. The path report
-gives the slacks of the netlist under ideal clocks, with wires estimated
-from fan-out and with no buffers added on large nets. Synthesis also gives
-an estimate that includes the buffers, wires and clock tree of a layout.
-Synthesis builds for 90 % of each period, as described with the flow
-tools, and every slack below counts against the full period of the
-constraints. Runs after small RTL changes elsewhere in the design have
-moved single paths by 50 to 250 ps, so a margin below that is not firm.
-The timing after routing is measured by the layout flow and is not given
-here.
+Every figure in this section was measured by ``make synth`` on the design
+as committed. The path report gives the slacks of the netlist under ideal
+clocks, with wires estimated from fan-out and with no buffers added on
+large nets. Synthesis also gives an estimate that includes the buffers,
+wires and clock tree of a layout. Every slack counts against the full
+period of the constraints. Runs after small RTL changes elsewhere in the
+design have moved single paths by 50 to 250 ps, so a margin below that is
+not firm. The timing after routing is measured by the layout flow and is
+not given here.
 
 Totals
 ------
 
-The totals of the whole design are listed below. The macros are 48 of
-2048x39, 2 of 256x256, 8 of 256x32 and 8 register files of 128x64 (the
-converter's sample buffer).
+The totals of the whole design, measured by ``make synth``, are listed
+below.
 
 =================================  ==============================================
 Figure                             Value
 =================================  ==============================================
-cells                              476,973
-registers                          90,390
-area, all cells and macros         238,024 µm²
-worst slack, ``clk``               +42 ps
+cells                              502,713
+registers                          91,225
+area, all cells and macros         242,455 µm²
+worst slack, ``clk``               +183 ps
 total negative slack, ``clk``      0 ps
 failing endpoints, ``clk``         0
-worst slack, estimate with layout  -31 ps, TDM serial clocks (reset pins of the
-                                   clock muxes, see `Serial clock estimate`_)
-clock miss of the estimate         128 ps, see `Serial clock estimate`_
+layout estimate, ``clk``           met with 250 ps to spare
 =================================  ==============================================
 
-The path report meets the core clock at every endpoint, but the worst
-margin, 42 ps on the address-register loop, is below the spread that runs
-have shown, so the core clock is not closed with a firm margin.
+The macros, measured by ``make synth``, are listed below.
 
-A later run of ``make synth`` on the design with the TDM, DMA and L2
-changes merged, and with the same core RTL, gave -162 ps on the same path
-group (``u_issue.ex1_areg_fwd`` through the post-modify adders into
-``u_issue.ex2_areg_data``) and a total negative slack of -1,033 ps. The
-core clock is therefore not met, and the tables below are those of the
-earlier run.
+=======================  =====
+Macro                    Count
+=======================  =====
+``fakeram7_2048x39``     48
+``fakeram7_256x256``     2
+``fakeram7_256x32``      8
+``fakeregfile_128x64``   12
+=======================  =====
+
+Of the register files, 8 hold the converter's sample buffer and 4 build the
+two 256x56 L1 check arrays.
+
+The path report meets the core clock at every endpoint with at least
+183 ps, which is inside the spread that runs have shown. Every unit
+therefore meets with some margin, but no unit holds the full 250 ps.
 
 Worst path per unit
 -------------------
 
-The worst path that ends in each unit is listed below. A unit owns the paths
-that end in its registers and macro pins, so a path that starts in another
-unit is counted where it ends. Names inside the core leave out ``u_core``.
-Depth is the number of cells after the launching register. ``u_decode``
-holds no register, and its logic appears in the paths that end in
-``u_issue``.
+The worst path that ends in each unit, measured by ``make synth``, is
+listed below. A unit owns the paths that end in its registers and macro
+pins, so a path that starts in another unit is counted where it ends. Names
+inside the core leave out ``u_core``. Depth is the number of cells after
+the launching register. ``u_decode`` holds no register, and its logic
+appears in the paths that end in ``u_issue``.
 
-====================  ==========  =====  =======================================================  =======================================================
-Unit                  Slack (ps)  Depth  Start                                                    End
-====================  ==========  =====  =======================================================  =======================================================
-``u_core.u_issue``    +42         49     ``u_issue.ex1_areg_fwd[0]``                              ``u_issue.ex2_areg_data[4]``
-``u_core.u_divsqrt``  +106        54     ``u_divsqrt.carry_reg[0]``                               ``u_divsqrt.result_reg[1]``
-``u_core.g_mac``      +115        42     ``u_issue.ex1_mul_op[18]``                               ``g_mac[0].u_mac_alu.ex2_pp_hh_reg[32]``
-``u_asrc``            +235        43     ``u_asrc.u_proc.output_reg``                             ``u_asrc.u_proc.period_reg[31]``
-``u_core.u_lsu``      +311        42     ``u_issue.ex1_areg_fwd[0]``                              ``u_lsu.g_slot[0].u_slot.ex2_mmio_write_reg``
-``u_core.u_fetch``    +312        40     ``u_fetch.u_align.loop_state_reg[34]``                   ``u_fetch.f1_word_reg[29]``
-``u_dma``             +400        33     ``u_dma.sched_pick_reg[2]``                              ``u_dma.cur_ptr2_reg[2][31]``
-``u_ctrl``            +416        47     ``u_ctrl.u_irq.pending_reg[1]``                          ``u_ctrl.u_irq.claim_id_reg[0]``
-``u_dmem``            +503        34     ``u_dmem.g_bank[6].u_bank.u_ram.g_macros.read_row_reg``  ``u_dmem.u_load_evq.entry_reg[0][40]``
-``u_l2``              +558        24     ``u_l2.u_data.g_bank[1].u_ram.g_macros.read_done_reg``   ``u_l2.e_synd_reg[0]``
-``u_core.u_regfile``  +702        22     ``u_lsu.u_sb.count_reg[2]``                              ``u_regfile.gpr_reg[26][1]``
-``u_axi``             +863        22     ``u_dma.u_mover.drain_ptr_reg[0]``                       ``u_axi.u_w_slice.main_data_reg[5]``
-``g_tdm``             +950        16     ``u_ctrl.addr_reg[7]``                                   ``g_tdm[2].u_tdm.u_core.tx_map_reg[32]``
-====================  ==========  =====  =======================================================  =======================================================
+====================  ==========  =====  ============================================================  =========================================================
+Unit                  Slack (ps)  Depth  Start                                                         End
+====================  ==========  =====  ============================================================  =========================================================
+``u_core.u_issue``    +183        29     ``u_issue.ex1_syl[12]``                                       ``u_issue.ex1_mul_op[187]``
+``u_core.g_mac``      +197        47     ``u_issue.ex1_mul_op[1]``                                     ``g_mac[0].u_mac_alu.ex2_pp_ll_reg[32]``
+``u_asrc``            +220        35     ``u_asrc.g_lane[0].u_lane.u_mac.s1_b_reg[0]``                 ``u_asrc.g_lane[0].u_lane.u_mac.s2_pp_reg[4][20]``
+``u_core.u_fetch``    +233        30     ``u_issue.is_src_idx[30]``                                    ``u_fetch.u_align.win_pred_offset_reg[1]``
+``u_l2``              +256        30     ``u_l2.c_line_reg[2]``                                        ``u_l2.valid_reg[65][0]``
+``u_core.u_divsqrt``  +302        47     ``u_divsqrt.sum_reg[1]``                                      ``u_divsqrt.result_reg[23]``
+``u_core.u_lsu``      +303        35     ``u_lsu.u_sb.count_reg[2]``                                   ``u_lsu.u_sb.data_reg[1][24]``
+``u_dma``             +451        37     ``u_dmem.g_bank[3].u_bank.u_ram.g_macros.read_row_reg``       ``u_dma.u_mover.buf_reg[7][38]``
+``u_dmem``            +459        34     ``u_dmem.u_scrub_evq.rd_ptr_reg``                             ``u_dmem.u_csr.uncorr_count_reg[2]``
+``u_axi``             +468        29     ``u_dma.u_mover.drain_ptr_reg[1]``                            ``u_axi.u_w_slice.main_data_reg[91]``
+``u_ctrl``            +516        42     ``u_ctrl.u_irq.pending_reg[8]``                               ``u_ctrl.u_irq.claim_id_reg[0]``
+``g_tdm``             +626        30     ``g_tdm[0].u_tdm.u_rx_fifo.rd_bin_reg[0]``                    ``g_tdm[0].u_tdm.u_core.m_rx_par``
+``u_core.u_regfile``  +835        26     ``u_lsu.g_slot[1].u_slot.ex2_ea_reg[11]``                     ``u_regfile.ex3_base_reg[72]``
+====================  ==========  =====  ============================================================  =========================================================
+
+The estimate names the address-register loop (``u_issue.ex1_areg_fwd``
+through the post-modify adders into ``u_issue.u_stages.ex2_areg_data``) as
+its latest path. It is the core path with the least margin by the
+estimate, and runs before this one read it between -162 and +73 ps in the
+path report.
 
 Cuts
 ----
 
-The cuts of the third round are listed below with the slack that
+The changes of the latest round are listed below with the slack that
+``make synth`` gave each path on the design before them. That run met the
+core clock in the path report by 2.5 ps (in ``u_core.u_fetch``), and its
+layout estimate missed by 87 ps on 11 crossing paths and reported a miss
+of 967 ps for the whole clock.
+
+====================================  ==========  =================================================================
+Path                                  Slack (ps)  Change
+====================================  ==========  =================================================================
+TDM serial registers into             -87 (est.)  false paths to the first flop of every synchronizer, see
+``u_level_sync`` and                              `Exceptions`_. With these paths out of reach, synthesis had
+``u_ack_sync``                                    built the whole design for what it could reach, so every path
+                                                  of the core gained with this change.
+dual MAC flag (``ex2_dual_reg``)      +80         the high product of a dual MAC is kept in a register of its own
+into the product sum and                          at the low end of the sum, so no select on the dual flag sits
+``ex3_gpr_data``                                  ahead of the sum. The cross products are zero for a dual MAC and
+                                                  need no select. Built in ``rdn_mac_alu``.
+dual MAC flag into                    +107        the same change
+``ex3_operand_reg``
+====================================  ==========  =================================================================
+
+The other core paths below 150 ps in that run were the address-register
+loop (+73 ps), the accumulator forward into ``wb_acc_data`` (+84 ps) and
+the F1 fetch address loop (+2.5 ps, ``u_fetch.f1_word_reg``). They were
+not changed in the RTL, and the run after the changes above read them
+above 183 ps.
+
+The cuts of the round before are listed below with the slack that
 ``make synth`` gave each path on the design before them. That run missed
 the core clock by 164 ps in the path report over 146 endpoints.
 
@@ -236,34 +314,23 @@ EX1 operands into the divider start   -23         the leading zeros are counted 
                                                   ``rdn_divsqrt`` with the latency kept at 20 cycles
 ====================================  ==========  =================================================================
 
-The run between the cuts (the divider with one last cycle but the sign
-still applied by an incrementer) left 14 ps short in the F1 fetch address
-loop (``u_fetch.f1_word_reg``) and 20 ps of margin in the divider's last
-cycle, both below the spread of runs.
-
 Serial clock estimate
 ---------------------
 
-The layout estimate reports its worst paths in the serial clock domains,
-from the slave reset synchronizers (``u_slave_rst`` and ``u_fall_rst``)
-into the ``rst1_n`` pins of the clock muxes, short by 30 to 31 ps. The
-clock muxes are built apart, so the estimate gives their pins a time of
-their own. The path report times the same nets at the data pins of the
-mux registers, at the half period of the slave bit clock through the
-inverted branch of the edge mux, and there they meet by 20.1 ns. The path
-from ``u_fall_rst`` into ``u_edge_mux`` has one clock net at both ends,
-so no pair of edges through a mux is involved in it. These are reset nets
-timed before placement, which buffers them, and before placement only
-data pins are timed. They were not changed, and the estimate is reported
-as the tool gives it.
+The layout estimate still lists two kinds of path in the serial clock
+domains that miss. Neither counts in its figure for the clock, which is
+met.
 
-The estimate's clock summary reports a miss of 128 ps, and its path
-note names the path behind that figure: the handshake from
-``enable0_reg`` to ``enable0_seen_meta_reg`` inside ``rdn_clk_mux``,
-between a falling and a rising edge. In ``u_edge_mux`` of each TDM port,
-``clk1`` is the inverse of ``clk0``, so this handshake, which is meant as
-a crossing between two unrelated clocks, is timed from one edge of the
-slave bit clock to the same edge seen through the inverter. That is a
-real structure of the serial clock path and was not changed in this
-round. The same figure of 128 ps was reported before and after every cut
-in the core.
+The reset synchronizers ``u_slave_rst`` and ``u_fall_rst`` reach the
+``rst1_n`` pins of the clock muxes 30 to 31 ps late. The clock muxes are
+built apart, so the estimate gives their pins a time of their own. These
+are same-domain reset nets timed before placement, which buffers them. The
+path report times the same nets at the data pins of the mux registers,
+where they meet by 20.1 ns.
+
+Inside ``rdn_clk_mux`` the estimate times the branch enable
+(``enable0_reg``, on the falling edge of ``clk0``) into the clock gate at
+``clk_out`` and misses by 49 ps, against a period of 2778 ps that it
+takes for the module. The enable changes only while its clock is low, so
+the gate has half a bit clock (20.3 ns) in silicon. The TDM RTL was not
+changed in this round, and the estimate is reported as the tool gives it.

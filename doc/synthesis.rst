@@ -89,7 +89,7 @@ and its fall only releases the pin, so neither needs a time.
 The clock groups keep every crossing out of the path report, but the
 layout estimate does not see the serial clocks behind the kept clock mux.
 It timed the serial registers into the synchronizers of the core clock as
-paths of ``clk`` and missed them by up to 88 ps, and because those paths
+paths of ``clk`` and missed them by up to 87 ps, and because those paths
 were out of reach, synthesis built every other path for what it could
 reach. The crossings are therefore also cut by endpoint, with
 ``set_false_path -to`` the first flop of each synchronizer, in every TDM

@@ -24,6 +24,9 @@ SUMMARY = re.compile(r"^inject: (\d+) marks, (\d+) injections, (\d+) skipped, (\
 POISONED = re.compile(r"^inject: poisoned lines of random injections: (\d+) machine checks, (\d+) read first by "
                       r"a flushed fetch$")
 TRIGGER = re.compile(r"^inject: trigger (\S+)\s+injected (\d+), skipped (\d+)$")
+KIND = re.compile(r"^inject: cycle \d+ kind (\d+) at [0-9a-f]{8}$")
+# kinds of the random draw, each of which must be drawn somewhere in the campaign
+RANDOM_KINDS = list(range(1, 12)) + [14]
 
 
 def make(args, log):
@@ -71,6 +74,7 @@ def main():
     triggers = {}
     poisoned = {sim: [0, 0] for sim in SIMS}
     banks = {sim: [0] * 8 for sim in SIMS}
+    kinds = {sim: {} for sim in SIMS}
     failures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         jobs = [pool.submit(run_one, case, sim, build) for sim in SIMS for case in cases]
@@ -84,6 +88,10 @@ def main():
                 counts = triggers.setdefault((sim, match.group(1)), [0, 0])
                 counts[0] += int(match.group(2))
                 counts[1] += int(match.group(3))
+            if case.startswith("inj"):
+                for match in filter(None, (KIND.match(line) for line in lines)):
+                    kind = int(match.group(1))
+                    kinds[sim][kind] = kinds[sim].get(kind, 0) + 1
             for match in filter(None, (POISONED.match(line) for line in lines)):
                 poisoned[sim][0] += int(match.group(1))
                 poisoned[sim][1] += int(match.group(2))
@@ -109,7 +117,14 @@ def main():
                      "fetch" % (sim, poisoned[sim][0], poisoned[sim][1]))
     for sim in SIMS:
         lines.append("%-12s DMEM injections per bank: %s" % (sim, " ".join(str(hits) for hits in banks[sim])))
-    lines.append("%d runs, %d failed" % (len(cases) * len(SIMS), len(failures)))
+    failed_runs = len(failures)
+    for sim in SIMS:
+        lines.append("%-12s random injections per kind: %s" % (
+            sim, " ".join("%d:%d" % (kind, kinds[sim].get(kind, 0)) for kind in RANDOM_KINDS)))
+        missing = [kind for kind in RANDOM_KINDS if kinds[sim].get(kind, 0) == 0]
+        if missing and (args.seeds.split() or args.cycle_seeds.split()):
+            failures.append("%s: kinds %s never drawn" % (sim, " ".join(str(kind) for kind in missing)))
+    lines.append("%d runs, %d failed" % (len(cases) * len(SIMS), failed_runs))
     lines += ["FAIL " + failure for failure in failures]
     text = "\n".join(lines) + "\n"
     print(text, end="")

@@ -619,6 +619,17 @@
     endcase
   endfunction
 
+  // One of the kinds first to last. A range that holds every L1 packet kind
+  // also draws the two-flip syllable case, whose code lies past the range.
+  function automatic int random_kind(input int first, input int last);
+    int span;
+    span = last - first + 1;
+    if (first <= KIND_L1_DATA && last >= KIND_L1_DOUBLE) begin
+      if (inj_random(span + 1) == span) return KIND_L1_SYLLABLE2;
+    end
+    return first + inj_random(span);
+  endfunction
+
   // targets of a group whose function is none of count functions from first
   function automatic void eligible_targets(input int group, input int first, input int count,
                                            ref logic [31:0] eligible[$]);
@@ -647,7 +658,7 @@
     if (!inj_table_read) read_table();
     if (inj_passes == 0 || pass < 1 || pass > inj_passes - 3 || !injection_settled()) return;
     if (inj_random(100) >= inj_percent) return;
-    kind  = KIND_L1_DATA + inj_random(KIND_DMEM2);
+    kind  = random_kind(KIND_L1_DATA, KIND_DMEM2);
     group = group_of(kind);
     next  = option - 1;
     eligible_targets(group, next, 2, eligible);
@@ -1044,7 +1055,7 @@
     logic [31:0] eligible[$];
     logic [31:0] same_bank[$];
     ok   = 0;
-    kind = first + inj_random(last - first + 1);
+    kind = random_kind(first, last);
     if (!kind_allowed(kind)) return;
     group = group_of(kind);
     eligible_targets(group, cyc_function, 3, eligible);

@@ -50,6 +50,7 @@ module tb_axi_mem #(
   localparam int BYTES      = DATA_W / 8;
   localparam logic [1:0] RESP_OKAY   = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   int unsigned latency_min    = 4;
   int unsigned latency_max    = 40;
@@ -61,6 +62,12 @@ module tb_axi_mem #(
   int unsigned error_count;
   logic [31:0] error_addr;
   int unsigned errors_sent;
+
+  // lines from hole_addr that lie outside every aperture answer DECERR to
+  // every read
+  logic [31:0] hole_addr;
+  int unsigned hole_lines;
+  int unsigned hole_answers;
 
   // statistics
   int unsigned reads;
@@ -170,6 +177,11 @@ module tb_axi_mem #(
           burst.resp = RESP_SLVERR;
           error_count--;
           errors_sent++;
+        end
+        if (hole_lines != 0 && s_axi_araddr < hole_addr + 64 * hole_lines &&
+            s_axi_araddr + (s_axi_arlen + 1) * BYTES > hole_addr) begin
+          burst.resp = RESP_DECERR;
+          hole_answers++;
         end
         if (line_reads.exists(s_axi_araddr & ~32'h3F)) line_reads[s_axi_araddr & ~32'h3F]++;
         else line_reads[s_axi_araddr & ~32'h3F] = 1;

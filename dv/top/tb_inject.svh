@@ -1184,7 +1184,8 @@
     string       names[ARRAYS];
     // a run with a bus-error line checks the window even when no bundle
     // may see the error
-    if (inj_records.size() == 0 && inj_marks == 0 && !$test$plusargs("axi_error=")) return;
+    if (inj_records.size() == 0 && inj_marks == 0 && !$test$plusargs("axi_error=") && !$test$plusargs("axi_hole="))
+      return;
     names = '{"l1_data", "l1_parity", "l1_tag", "l2_data", "l2_tag", "dmem", "axi_read", "dmem_scrub", "l2_wrong"};
 
     // events still awaited get one more look

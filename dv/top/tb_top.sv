@@ -768,6 +768,11 @@ module tb_top;
   int          flushed_errors;
   bit          read_line_given;
   logic [31:0] read_line;
+  bit          hole_given;
+  int          hole_addr;
+  int          hole_lines;
+  int          hole_taken;
+  int          hole_reads_min;
   int          read_line_min;
   longint      host_irq_cycle;
   longint      reset_cycle;
@@ -995,6 +1000,26 @@ module tb_top;
       end
       expect_bus_errors(error_addr, error_count - prefetched_errors - flushed_errors, flushed_errors);
     end
+    // Lines outside every code aperture answer DECERR to every read. Only
+    // the first hole_taken bundles that run into the first line take the bus
+    // error, and each is logged once. Reads that no bundle takes must log
+    // nothing, so faults stay forbidden unless a bundle takes one.
+    hole_given = $value$plusargs("axi_hole=%h", hole_addr);
+    if (hole_given) begin
+      if (!$value$plusargs("axi_hole_lines=%d", hole_lines)) hole_lines = 1;
+      if (!$value$plusargs("axi_hole_taken=%d", hole_taken)) hole_taken = 0;
+      if (!$value$plusargs("axi_hole_reads_min=%d", hole_reads_min)) hole_reads_min = 1;
+      u_memory.hole_addr  = hole_addr & ~32'h3F;
+      u_memory.hole_lines = hole_lines;
+      if (hole_taken != 0) begin
+        faults_allowed = 1;
+        if (iss_code_fault(hole_addr & ~32'h3F, 64, `RDN_CAUSE_FETCH_BUS, hole_taken) != 0) begin
+          $error("ISS has no room for the hole line");
+          $finish;
+        end
+        expect_bus_errors(hole_addr, hole_taken, 0);
+      end
+    end
     read_line_given = $value$plusargs("line_reads=%h", read_line);
     if (!$value$plusargs("line_reads_min=%d", read_line_min)) read_line_min = 2;
 
@@ -1068,6 +1093,15 @@ module tb_top;
     if (error_addr_given && u_memory.error_count != 0) begin
       $error("%0d SLVERR answers for line %08h were never given", u_memory.error_count, error_addr & ~32'h3F);
       test_failed = 1;
+    end
+    if (hole_given) begin
+      $display("tb_top: %0d reads answered DECERR in the %0d lines from %08h", u_memory.hole_answers, hole_lines,
+               hole_addr & ~32'h3F);
+      if (u_memory.hole_answers < hole_reads_min) begin
+        $error("%0d reads of the lines outside the apertures, expected at least %0d", u_memory.hole_answers,
+               hole_reads_min);
+        test_failed = 1;
+      end
     end
     if (read_line_given) begin
       $display("tb_top: line %08h read %0d times from system memory", read_line & ~32'h3F,

@@ -483,6 +483,202 @@ module tb_system_secded;
   endtask
 
   // ===========================================================================
+  // One flip in the last sample of a frame after its judgement
+  // ===========================================================================
+  // The frame was judged clean, so the flipped sample is corrected as it is
+  // read and the frame is logged once as corrected when it is released.
+  localparam int LATE_SINGLE = 4;
+
+  string       late_single_name[LATE_SINGLE] = '{"RX FIFO", "TX FIFO", "DMA buffer, RX", "DMA buffer, TX"};
+  int unsigned late_single_injected[LATE_SINGLE];
+  int unsigned late_single_passed[LATE_SINGLE];
+
+  wire        ep_tx_offer = dut.u_dma.m_ep_valid[TX_PORT];
+  wire [31:0] ep_tx_data  = dut.u_dma.m_ep_data[32*TX_PORT+:32];
+  logic       ep_tx_offer_q;
+
+  always @(posedge clk) ep_tx_offer_q <= ep_tx_offer;
+
+  function automatic int late_bit();
+    return $urandom_range(CHECK_LSB + CHECK_BITS - 1);
+  endfunction
+
+  // entry of the mover holding a frame, by its first and last samples
+  function automatic int buffer_entry(input logic [31:0] first, input logic [31:0] last);
+    for (int i = 0; i + WIDTH <= BUFFER_WORDS; i += 16) begin
+      if (`SECDED_BUFFER[i][31:0] == first && `SECDED_BUFFER[i+WIDTH-1][31:0] == last) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic late_single_check(input int source, input logic [7:0] synd, input bit check_addr,
+                                   input logic [31:0] addr, input string what);
+    bit seen;
+    wait_logs(16'h1 << source, 4 * FRAME_CYCLES, seen);
+    check(seen, $sformatf("%s: never logged", what));
+    wait_cycles(2 * FRAME_CYCLES);
+    expect_log(source, 0, synd, check_addr, addr, 1, 1);
+    expect_valid(16'h1 << source, what);
+    expect_fault_pins(1, 0, what);
+    expect_pending(32'h1 << `RDN_IRQ_ERR_CORR, 32'h1 << `RDN_IRQ_ERR_UNCORR, what);
+  endtask
+
+  task automatic late_single_rx_fifo();
+    int unsigned frame;
+    int unsigned delivered;
+    logic [1:0]  index;
+    int          bit_index;
+    logic [31:0] value;
+    string       what;
+    int unsigned failed_before;
+
+    what          = "RX FIFO, one bit of the last sample after the judgement";
+    failed_before = fail_count;
+    bit_index     = late_bit();
+    do @(posedge clk);
+    while (!(ep_rx_valid === 1'b1 && ep_rx_ready === 1'b1 && ep_rx_data[15:8] == 8'd0));
+    frame = rx_next + 32'(8'(ep_rx_data[23:16] - 8'(rx_next)));
+    index = `SECDED_RX_FIFO.rd_bin_reg[1:0];
+    delivered = rx_samples_checked;
+    rx_muted_slot_seen = 0;
+    @(negedge clk);
+    `SECDED_RX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][bit_index] =
+        ~`SECDED_RX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][bit_index];
+    late_single_injected[0]++;
+
+    late_single_check(`RDN_ERR_TDM0 + RX_PORT, SYND_RX_CORR, 0, 0, what);
+    check(rx_next > frame && rx_samples_checked > delivered + WIDTH,
+          $sformatf("%s: frame %0d not delivered whole", what, frame));
+    check(!rx_muted_slot_seen, $sformatf("%s: frame %0d stored muted", what, frame));
+    read_and_clear(tdm_reg(RX_PORT, `RDN_TDM_PAR_CNT), value);
+    check(value == 1, $sformatf("%s: PAR_CNT %0d", what, value));
+    read_and_clear(tdm_reg(RX_PORT, `RDN_TDM_STATUS), value);
+    check(value[`RDN_TDM_EVENTS] == 8'h0, $sformatf("%s: STATUS %08h", what, value));
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) late_single_passed[0]++;
+  endtask
+
+  task automatic late_single_tx_fifo();
+    logic [1:0]  index;
+    int          bit_index;
+    int unsigned checked;
+    int unsigned silent;
+    logic [31:0] value;
+    string       what;
+    int unsigned failed_before;
+
+    what          = "TX FIFO, one bit of the last sample after the judgement";
+    failed_before = fail_count;
+    bit_index     = late_bit();
+    checked       = tx_frames_checked;
+    silent        = tx_silent + tx_muted + tx_partial;
+    while (!(u_sink.bit_position >= 40 && u_sink.bit_position < 60)) @(negedge clk);
+    index = `SECDED_TX_FIFO.rd_bin_reg[1:0];
+    `SECDED_TX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][bit_index] =
+        ~`SECDED_TX_FIFO.store_reg[{index, 4'(WIDTH - 1)}][bit_index];
+    late_single_injected[1]++;
+
+    late_single_check(`RDN_ERR_TDM0 + TX_PORT, SYND_TX_CORR, 0, 0, what);
+    check(tx_frames_checked > checked + 1, $sformatf("%s: frames not checked on the wire", what));
+    check(tx_silent + tx_muted + tx_partial == silent, $sformatf("%s: a frame left silent or cut", what));
+    read_and_clear(tdm_reg(TX_PORT, `RDN_TDM_PAR_CNT), value);
+    check(value == 1, $sformatf("%s: PAR_CNT %0d", what, value));
+    read_and_clear(tdm_reg(TX_PORT, `RDN_TDM_STATUS), value);
+    check(value[`RDN_TDM_EVENTS] == 8'h0, $sformatf("%s: STATUS %08h", what, value));
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) late_single_passed[1]++;
+  endtask
+
+  // RX: flipped once the first sample of the frame is written to DMEM
+  task automatic late_single_buffer_rx();
+    logic [31:0] addr;
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] last;
+    int unsigned stored;
+    int          entry;
+    int          bit_index;
+    string       what;
+    int unsigned failed_before;
+
+    what          = "DMA buffer RX, one bit of the last sample after the judgement";
+    failed_before = fail_count;
+    bit_index     = late_bit();
+    entry         = -1;
+    while (entry < 0) begin
+      @(posedge clk);
+      if (!(dma_req_valid === 1'b1 && dma_req_ready === 1'b1 && dma_req_write === 1'b1)) continue;
+      for (int half = 0; half < 2; half++) begin
+        if (dma_req_mask[4*half+:4] == 0) continue;
+        addr  = {14'h0, dma_req_addr, 3'b000} + 4 * half;
+        value = dma_req_wdata[32*half+:32];
+        if (addr < RX_BUF || addr >= RX_BUF + DESCS * BUF_STRIDE || ((addr - RX_BUF) % (4 * WIDTH)) != 0) continue;
+        // sample 0 of a frame, and the last sample of the same frame
+        last = rx_sample(0, WIDTH - 1);
+        last[31:16] = value[31:16];
+        if (value[15:8] == 8'd0 && value[7:0] == last[7:0]) entry = buffer_entry(value, last);
+      end
+    end
+    stored = rx_dma_frames;
+    @(negedge clk);
+    `SECDED_BUFFER[entry+WIDTH-1][bit_index] = ~`SECDED_BUFFER[entry+WIDTH-1][bit_index];
+    rx_muted_slot_seen = 0;
+    late_single_injected[2]++;
+
+    late_single_check(`RDN_ERR_DMA, SYND_CORR, 1, addr, what);
+    check(rx_dma_frames > stored && !rx_muted_slot_seen, $sformatf("%s: frame at %08h not stored whole", what, addr));
+    apb_read(dma_reg(RX_CH, `RDN_DMA_CH_STATUS), status);
+    check(!status[`RDN_DMA_ST_DATA_ERR], $sformatf("%s: CH_STATUS %08h", what, status));
+    apb_write(dma_reg(RX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) late_single_passed[2]++;
+  endtask
+
+  // TX: flipped in the cycle the first sample of the frame is offered
+  task automatic late_single_buffer_tx();
+    logic [31:0] status;
+    logic [31:0] first;
+    int unsigned checked;
+    int unsigned silent;
+    int          entry;
+    int          bit_index;
+    string       what;
+    int unsigned failed_before;
+
+    what          = "DMA buffer TX, one bit of the last sample after the judgement";
+    failed_before = fail_count;
+    bit_index     = late_bit();
+    entry         = -1;
+    while (entry < 0) begin
+      @(posedge clk);
+      if (!(ep_tx_offer === 1'b1 && ep_tx_offer_q !== 1'b1)) continue;
+      first = ep_tx_data;
+      foreach (tx_expected[i]) begin
+        if (entry < 0 && tx_expected[i].samples[0] == first)
+          entry = buffer_entry(first, tx_expected[i].samples[WIDTH-1]);
+      end
+    end
+    checked = tx_frames_checked;
+    silent  = tx_silent + tx_muted + tx_partial;
+    @(negedge clk);
+    `SECDED_BUFFER[entry+WIDTH-1][bit_index] = ~`SECDED_BUFFER[entry+WIDTH-1][bit_index];
+    late_single_injected[3]++;
+
+    late_single_check(`RDN_ERR_DMA, SYND_CORR, 0, 0, what);
+    check(tx_frames_checked > checked + 1, $sformatf("%s: frames not checked on the wire", what));
+    check(tx_silent + tx_muted + tx_partial == silent, $sformatf("%s: a frame left silent or cut", what));
+    apb_read(dma_reg(TX_CH, `RDN_DMA_CH_STATUS), status);
+    check(!status[`RDN_DMA_ST_DATA_ERR], $sformatf("%s: CH_STATUS %08h", what, status));
+    apb_write(dma_reg(TX_CH, `RDN_DMA_CH_STATUS), 32'hFFFF_FFFF);
+    clear_errors();
+    quiet_check($sformatf("after %s", what));
+    if (fail_count == failed_before) late_single_passed[3]++;
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
@@ -528,6 +724,13 @@ module tb_system_secded;
       late_rx_fifo();
       late_tx_fifo();
     end
+    for (int round = 0; round < 2; round++) begin
+      $display("tb_system_secded: single flips after the judgement from cycle %0d", cycle);
+      late_single_rx_fifo();
+      late_single_tx_fifo();
+      late_single_buffer_rx();
+      late_single_buffer_tx();
+    end
 
     check(rx_mute.size() == 0 && rx_dma_mute.size() == 0 && tx_mute.size() == 0, "a muted frame never came out");
     check(rx_samples_checked > 0 && tx_samples_checked > 0, "no sample was checked");
@@ -541,6 +744,12 @@ module tb_system_secded;
     end
     $display("tb_system_secded: after the judgement: RX FIFO %0d injected, %0d as specified; TX FIFO %0d, %0d",
              late_injected[0], late_passed[0], late_injected[1], late_passed[1]);
+    for (int k = 0; k < LATE_SINGLE; k++) begin
+      $display("tb_system_secded: one bit after the judgement, %s: %0d injected, %0d as specified",
+               late_single_name[k], late_single_injected[k], late_single_passed[k]);
+      check(late_single_injected[k] == 2, $sformatf("one bit after the judgement, %s: injected %0d times of 2",
+                                                    late_single_name[k], late_single_injected[k]));
+    end
     $display("tb_system_secded: RX: %0d frames at the endpoint, %0d samples checked; TX: %0d frames, %0d samples checked",
              rx_frames_seen, rx_samples_checked, tx_frames_checked, tx_samples_checked);
     $display("tb_system_secded: %0d checks, %0d cycles", checks, cycle);

@@ -23,3 +23,7 @@ TESTS         += system/tb_system_parity
 # port resets on the DMA endpoints, DMA error events that meet, stored-sample
 # errors corrected or muted
 TESTS         += system/tb_system_hang system/tb_system_cut system/tb_system_errmeet system/tb_system_secded
+
+# DMA TX channel on a converter group sink, closed while the group has no
+# active channel
+TESTS         += system/tb_system_group

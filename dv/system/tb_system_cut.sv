@@ -19,10 +19,11 @@ module tb_system_cut;
   // ===========================================================================
   // The source keeps valid until its last sample is taken, except when its
   // port is reset. A fall of valid without the last sample is a cut.
-  int  rx_taken;
-  bit  rx_offered;
-  bit  cut_seen;
-  int  cut_taken;
+  int     rx_taken;
+  bit     rx_offered;
+  bit     cut_seen;
+  int     cut_taken;
+  longint rx_offer_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -36,6 +37,7 @@ module tb_system_cut;
         // the endpoint model of the environment starts its next frame afresh
         rx_position = 0;
       end
+      if (!rx_offered && ep_rx_valid === 1'b1) rx_offer_start = cycle;
       rx_offered = ep_rx_valid === 1'b1;
       if (ep_rx_valid === 1'b1 && ep_rx_ready === 1'b1) begin
         if (ep_rx_last === 1'b1) begin
@@ -109,11 +111,38 @@ module tb_system_cut;
   end
 
   // ===========================================================================
+  // Aim at a frame being taken
+  // ===========================================================================
+  // An aimed reset should cut the frame after taken samples. Each aimed
+  // trial moves the aim by the error it saw: the samples taken at a cut,
+  // or, with no cut, the distance from the start of the offer, or a step
+  // later when the reset closed the port before the offer.
+  localparam int AIM_STEP     = 6;
+  localparam int AIMED_TRIALS = 24;
+
+  int     write_latency;
+  int     aim_bias;
+  longint aim_offer;
+
+  function automatic void learn_aim(input int taken, input longint ack);
+    int error;
+    if (cut_seen && cut_taken > 0) error = cut_taken - taken;
+    else if (cut_seen) error = -taken;
+    else if (rx_offer_start > aim_offer + FRAME_CYCLES / 2 && rx_offer_start <= ack) error = int'(ack - rx_offer_start);
+    else error = -2;
+    if (error > AIM_STEP) error = AIM_STEP;
+    if (error < -AIM_STEP) error = -AIM_STEP;
+    aim_bias -= error;
+  endfunction
+
+  // ===========================================================================
   // One trial: port reset aimed offset cycles after the next RX offer
   // ===========================================================================
   localparam int AFTER_FRAMES = 10;
 
   int unsigned trials;
+  int unsigned aimed_trials;
+  int unsigned aimed_mid;
   int unsigned cuts_mid;
   int unsigned cuts_offered;
   int unsigned cuts_none;
@@ -139,7 +168,7 @@ module tb_system_cut;
     wait_cycles(200);
   endtask
 
-  task automatic trial(input int offset);
+  task automatic trial(input int offset, input bit aimed);
     logic [31:0] value;
     logic [31:0] ctrl;
     logic [15:0] valid;
@@ -152,7 +181,7 @@ module tb_system_cut;
     int unsigned frame_low;
     int unsigned frame_high;
     int          tries;
-    longint      offer_cycle;
+    longint      ack;
     string       kind;
 
     wait_clear_of_store();
@@ -167,14 +196,17 @@ module tb_system_cut;
     undriven_before = tx_undriven;
 
     // aim at the offer of the next frame
+    apb_reserve();
     do @(posedge clk);
     while (!(ep_rx_valid === 1'b1 && rx_taken == 0));
-    offer_cycle = cycle;
-    while (cycle < offer_cycle + FRAME_CYCLES + offset) @(posedge clk);
+    aim_offer   = cycle;
     cut_seen    = 0;
     cut_allowed = 1;
-    apb_write(tdm_reg(RX_PORT, `RDN_TDM_CTRL), 32'h1);
+    apb_write_at(tdm_reg(RX_PORT, `RDN_TDM_CTRL), 32'h1, aim_offer + FRAME_CYCLES + offset + (aimed ? aim_bias : 0),
+                 write_latency);
+    ack = last_ready_cycle;
     wait_serial_reset(RX_PORT);
+    if (aimed) learn_aim(offset, ack);
     frame_low = u_codec.frames;
     apb_write(tdm_reg(RX_PORT, `RDN_TDM_CTRL), 32'h0);
     tries = 0;
@@ -208,12 +240,14 @@ module tb_system_cut;
     end else begin
       kind = $sformatf("after %0d samples of a frame", cut_taken);
       cuts_mid++;
+      if (aimed) aimed_mid++;
       check(cut_stored - cut_before == 1, $sformatf("offset %0d: cut after %0d samples, %0d frames of zeros stored",
                                                     offset, cut_taken, cut_stored - cut_before));
     end
     cut_allowed = 0;
-    $display("tb_system_cut: trial %0d at offset %0d: reset %s, %0d cut frames stored", trials, offset, kind,
-             cut_stored - cut_before);
+    $display("tb_system_cut: trial %0d at offset %0d%s: reset %s, %0d cut frames stored", trials, offset,
+             aimed ? $sformatf(" and correction %0d", aim_bias) : "", kind, cut_stored - cut_before);
+    if (aimed && offset > 0) aimed_trials++;
 
     // the report: SUBST and SLIP, neither DATA_ERR nor a log
     wait_clear_of_store();
@@ -261,11 +295,16 @@ module tb_system_cut;
     rx_dma_checking = 0;
     wait_stored(6, "at start");
     clear_errors();
+    apb_write_latency(tdm_reg(RX_PORT, `RDN_TDM_STATUS), 32'h0, write_latency);
 
-    // the sweep crosses the offer; codec jitter moves each aim by a cycle or two
-    for (int offset = -16; offset <= 16; offset++) trial(offset);
+    // Aimed at one to three samples taken, with every fourth aim at the
+    // first sample on offer. A few coarse steps before the offer reset the
+    // port between frames.
+    for (int index = 0; index < AIMED_TRIALS; index++) trial(index % 4 == 3 ? 0 : 1 + index % 4, 1);
+    for (int step = 1; step <= 3; step++) trial(-step * FRAME_CYCLES / 4, 0);
 
-    check(cuts_mid > 0, "no port reset landed in the middle of a frame taken by the DMA");
+    check(aimed_mid * 2 >= aimed_trials, $sformatf("%0d of %0d resets aimed inside a frame cut it in the middle",
+                                                   aimed_mid, aimed_trials));
     check(samples_stored > 0 && tx_samples_checked > 0, "no sample was checked");
     $display("tb_system_cut: %0d trials: %0d cut in the middle, %0d on an offered frame, %0d between frames",
              trials, cuts_mid, cuts_offered, cuts_none);

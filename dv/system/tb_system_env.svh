@@ -344,6 +344,36 @@
     if (err) fail($sformatf("APB read %05h answered PSLVERR", addr));
   endtask
 
+  // ===========================================================================
+  // Writes acknowledged in a chosen cycle
+  // ===========================================================================
+  // The bus is held from the caller's reservation to the write, so no other
+  // access delays it. The latency from the start of a write to its
+  // acknowledge is measured once per window.
+  task automatic apb_reserve();
+    while (apb_busy) @(posedge clk);
+    apb_busy = 1;
+  endtask
+
+  task automatic apb_write_latency(input logic [19:0] addr, input logic [31:0] data, output int latency);
+    longint start;
+    apb_reserve();
+    @(posedge clk);
+    start    = cycle;
+    apb_busy = 0;
+    apb_write(addr, data);
+    latency = int'(last_ready_cycle - start);
+  endtask
+
+  // the bus must be reserved; the write is acknowledged in cycle ack_at
+  task automatic apb_write_at(input logic [19:0] addr, input logic [31:0] data, input longint ack_at,
+                              input int latency);
+    do @(posedge clk);
+    while (cycle < ack_at - latency);
+    apb_busy = 0;
+    apb_write(addr, data);
+  endtask
+
   function automatic logic [19:0] tdm_reg(input int port, input logic [11:0] offset);
     return {4'h0, 4'(`RDN_WIN_TDM0 + port), offset};
   endfunction

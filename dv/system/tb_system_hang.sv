@@ -114,11 +114,12 @@ module tb_system_hang;
   // TX sink offers while the port is held
   // ===========================================================================
   // A frame withdrawn from the closed sink starts the count afresh.
-  int  tx_taken;
-  bit  tx_offered;
-  bit  watch_held;
-  bit  held_seen;
-  int  held_taken;
+  int     tx_taken;
+  bit     tx_offered;
+  bit     watch_held;
+  bit     held_seen;
+  int     held_taken;
+  longint tx_offer_start;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,6 +131,7 @@ module tb_system_hang;
         held_taken = tx_taken;
       end
       if (tx_offered && ep_tx_valid !== 1'b1) tx_taken = 0;
+      if (!tx_offered && ep_tx_valid === 1'b1) tx_offer_start = cycle;
       tx_offered = ep_tx_valid === 1'b1;
       if (ep_tx_valid === 1'b1 && ep_tx_ready === 1'b1) begin
         if (dut.u_dma.m_ep_last[TX_PORT] === 1'b1) begin
@@ -143,6 +145,50 @@ module tb_system_hang;
   end
 
   // ===========================================================================
+  // Aim at a TX frame on the sink
+  // ===========================================================================
+  // The reset is acknowledged position cycles after the first TX sample of
+  // the next frame period is offered, so one of the samples 0 to 3 is on
+  // offer. Each aimed trial moves the aim by the error seen at its own
+  // frame, which takes up the constant delays and the drift of the push.
+  localparam int AIM_STEP     = 6;
+  localparam int AIMED_TRIALS = 20;
+  localparam int AIMED_TX_ON  = 12;
+
+  int     write_latency;
+  int     aim_bias;
+  longint aim_push;
+
+  task automatic aim_reset(input int position, input bit aimed, output longint ack);
+    apb_reserve();
+    do @(posedge clk);
+    while (!(ep_tx_valid === 1'b1 && tx_taken == 0));
+    aim_push = cycle;
+    do @(posedge clk);
+    while (cycle < aim_push + FRAME_CYCLES + position + (aimed ? aim_bias : 0) - write_latency);
+    held_seen    = 0;
+    held_taken   = 0;
+    watch_held   = 1;
+    tx_stream_on = 0;
+    apb_busy     = 0;
+    apb_write(tdm_reg(TX_PORT, `RDN_TDM_CTRL), 32'h1);
+    ack = last_ready_cycle;
+  endtask
+
+  // an offer that starts before the acknowledge gives the error; none at
+  // all means the reset came first and closed the sink
+  task automatic learn_aim(input int position, input longint ack);
+    int error;
+    if (tx_offer_start > aim_push + FRAME_CYCLES / 2 && tx_offer_start <= ack) begin
+      error = int'(ack - tx_offer_start) - position;
+      if (error > AIM_STEP) error = AIM_STEP;
+      aim_bias -= error;
+    end else begin
+      aim_bias += 2;
+    end
+  endtask
+
+  // ===========================================================================
   // One trial
   // ===========================================================================
   localparam int WINDOW_FRAMES = 8;
@@ -150,6 +196,8 @@ module tb_system_hang;
   int unsigned trials;
   int unsigned held_at_start;
   int unsigned held_mid_frame;
+  int unsigned aimed_trials;
+  int unsigned aimed_held;
 
   task automatic wait_frames(input int frames, input string what);
     int unsigned rx_before;
@@ -191,7 +239,7 @@ module tb_system_hang;
   // The request is aimed offset cycles after the TX push of the next frame
   // period, with the channel one frame period into a steady stream. The
   // port is then held in reset for hold frame periods.
-  task automatic trial(input int offset, input int hold);
+  task automatic trial(input int offset, input int hold, input bit aimed);
     logic [31:0] value;
     logic [31:0] ovf_before;
     logic [31:0] subst_before;
@@ -200,7 +248,7 @@ module tb_system_hang;
     logic [31:0] tx_moved;
     int unsigned dropped_before;
     int unsigned rounds_before;
-    longint      push_cycle;
+    longint      ack;
 
     wait_tx_flowing("before the trial");
     apb_read(tdm_reg(RX_PORT, `RDN_TDM_OVF_CNT), ovf_before);
@@ -209,16 +257,9 @@ module tb_system_hang;
     dropped_before = rx_dma_dropped;
     rounds_before  = copy_rounds;
 
-    // aim at the push of the next frame period
-    do @(posedge clk);
-    while (!(ep_tx_valid === 1'b1 && tx_taken == 0));
-    push_cycle = cycle;
-    while (cycle < push_cycle + FRAME_CYCLES + offset) @(posedge clk);
-    held_seen    = 0;
-    held_taken   = 0;
-    tx_stream_on = 0;
-    watch_held   = 1;
-    apb_write(tdm_reg(TX_PORT, `RDN_TDM_CTRL), 32'h1);
+    aim_reset(offset, aimed, ack);
+    if (aimed) learn_aim(offset, ack);
+    if (aimed) aimed_trials++;
 
     // port left without TX slots; the TX channel keeps its ring
     hold_tx = 1;
@@ -240,6 +281,7 @@ module tb_system_hang;
     leave_port_reset(TX_PORT);
     if (held_seen && held_taken == 0) held_at_start++;
     if (held_seen && held_taken != 0) held_mid_frame++;
+    if (held_seen && aimed) aimed_held++;
     $display("tb_system_hang: trial %0d at offset %0d, held %0d frames: %s", trials, offset, hold,
              !held_seen ? "no TX sample offered at the reset" :
              held_taken == 0 ? "first TX sample of a frame offered at the reset" :
@@ -299,23 +341,16 @@ module tb_system_hang;
   task automatic trial_with_tx(input int offset);
     logic [31:0] value;
     logic [31:0] tx_subst_before;
-    longint      push_cycle;
+    longint      ack;
 
     wait_tx_flowing("before the trial with TX kept");
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_UNF_CNT), 32'h0);
     apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), tx_subst_before);
 
-    do @(posedge clk);
-    while (!(ep_tx_valid === 1'b1 && tx_taken == 0));
-    push_cycle = cycle;
-    while (cycle < push_cycle + FRAME_CYCLES + offset) @(posedge clk);
-    held_seen    = 0;
-    held_taken   = 0;
-    tx_stream_on = 0;
-    tx_skip_ok   = 1;
-    watch_held   = 1;
-    apb_write(tdm_reg(TX_PORT, `RDN_TDM_CTRL), 32'h1);
+    tx_skip_ok = 1;
+    aim_reset(offset, 1, ack);
+    learn_aim(offset, ack);
     wait_serial_reset(TX_PORT);
     watch_held = 0;
     apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), value);
@@ -360,24 +395,28 @@ module tb_system_hang;
     start_copy();
     wait_frames(6, "at start");
     clear_errors();
+    apb_write_latency(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'h0, write_latency);
     progress_watch = 1;
 
-    // fine steps across the push, coarse steps over the rest of the frame
-    // every third trial holds the port in reset for longer than the RX
-    // port can buffer
-    for (int offset = -30; offset < -13; offset += 4) trial(offset, 0);
-    for (int offset = -13; offset <= 6; offset++) trial(offset, offset % 3 == 0 ? 6 : 0);
-    for (int step = 1; step < 6; step++) trial(step * FRAME_CYCLES / 6, 6);
-    for (int offset = -13; offset <= 6; offset++) trial_with_tx(offset);
+    // aimed at samples 0 to 3 of a frame, then coarse steps over the rest
+    // of the frame period; every third aimed trial holds the port in reset
+    // for longer than the RX port can buffer
+    for (int index = 0; index < AIMED_TRIALS; index++) trial(index % WIDTH, index % 3 == 0 ? 6 : 0, 1);
+    for (int step = 1; step < 5; step++) trial(step * FRAME_CYCLES / 5, 6, 0);
+    for (int index = 0; index < AIMED_TX_ON; index++) trial_with_tx(index % WIDTH);
 
     progress_watch = 0;
-    check(held_at_start + held_mid_frame > 0, "no trial held a TX sample at the port reset");
-    check(held_tx_on > 0, "no trial with TX kept held a TX sample at the port reset");
+    check(aimed_held * 2 >= aimed_trials, $sformatf("%0d of %0d aimed trials held a TX sample at the port reset",
+                                                        aimed_held, aimed_trials));
+    check(held_tx_on * 2 >= trials_tx_on, $sformatf("%0d of %0d trials with TX kept held a TX sample at the port reset",
+                                                        held_tx_on, trials_tx_on));
     read_valid(valid);
     check((valid & ~(16'h1 << (`RDN_ERR_TDM0 + TX_PORT))) == 0, $sformatf("logs %04h valid after the trials", valid));
     check(rx_samples_checked > 0 && tx_samples_checked > 0, "no sample was checked");
     $display("tb_system_hang: %0d trials, TX sample held at the reset in %0d (first sample) and %0d (mid-frame)",
              trials, held_at_start, held_mid_frame);
+    $display("tb_system_hang: %0d of %0d aimed trials held a TX sample, write latency %0d, final aim correction %0d",
+             aimed_held, aimed_trials, write_latency, aim_bias);
     $display("tb_system_hang: %0d trials with TX kept, TX sample held at the reset in %0d", trials_tx_on,
              held_tx_on);
     $display("tb_system_hang: RX: %0d frames stored, %0d samples checked; %0d copies of %0d words checked",

@@ -159,6 +159,16 @@ Plusarg                         Meaning
                                 a bus error that the design takes at a bundle
                                 touching the line is given to the ISS, at most
                                 one per answer, and every event is optional
+``+axi_hole=<hex>``             reads of the line and of ``+axi_hole_lines`` - 1
+                                lines after it, outside every code aperture,
+                                answer DECERR every time
+``+axi_hole_lines=<n>``         lines of the hole (default 1)
+``+axi_hole_taken=<n>``         bundles that run into the first hole line and
+                                take the bus error, each logged once on
+                                ``L2_BUS`` (default 0, nothing may be logged and
+                                no fault pin may rise)
+``+axi_hole_reads_min=<n>``     reads of the hole that the run must make
+                                (default 1)
 ``+line_reads=<hex>``           at the end, the line must have been read from
                                 system memory at least ``+line_reads_min`` times
                                 (default 2)
@@ -238,6 +248,16 @@ Program                 What it shows
 ``prefetch_error``      with next-line prefetch on, the only SLVERR answer on
                         a line goes to its prefetch: no event, no bundle sees
                         it, and the line is read again before its code runs
+``fetch_hole_return``   a return in the last word of a code aperture whose
+                        address waits for a divide, so fetch runs into the
+                        hole beyond it: the demand fill of the hole line
+                        answers DECERR on the flushed path, and nothing is
+                        logged, no exception is taken and neither fault pin
+                        rises; the hole must be read at least twice (the
+                        prefetch and the fetch)
+``fetch_hole``          a call into a line outside every code aperture: one
+                        instruction bus error at the line, logged once on
+                        ``L2_BUS``, and the handler resumes after the call
 ``inject_wrong_path``   a double-bit error in the L2 copy of a line that only
                         a flushed fetch reads (past a branch that waits for a
                         divide): ``L2_DATA`` logged, no machine check, the
@@ -760,7 +780,7 @@ Kind  Name                  Injection
 13    ``INJ_LOCK_CHECK``    no injection; the line of the last pair must be
                             valid and locked in the L1 way it was locked in
 14    ``INJ_L1_SYLLABLE2``  two bits of one syllable, two data bits or a data
-                            bit and a check bit (directed marks only)
+                            bit and a check bit
 ====  ====================  ====================================================
 
 Option 2 of ``INJ_L2_DATA2`` marks a line that only a flushed fetch will
@@ -788,8 +808,13 @@ lines, load words, store words) with the function that reads each one.
 A random mark is placed before every call. When no injection is
 outstanding and the pass is not one of the last two, the testbench
 injects at 60 % of the marks (``+inject_percent``). It chooses one of the
-kinds 1 to 11 and a target with a generator of its own, seeded from
+kinds 1 to 11 and 14 and a target with a generator of its own, seeded from
 ``+seed`` and the program seed, so both simulators make the same choices.
+Kind 14 is drawn with the weight of one kind among twelve. Its expected
+outcome is that of every L1 double: one correctable ``L1I_DATA`` event
+with the one syndrome bit of the syllable, a repair from L2 and no machine
+check. ``make campaign`` lists the random injections of each kind and
+fails when a kind of the draw was never drawn.
 The targets of the next function and of the one after it are left out,
 because fetch and the load pipe may already be reading them, and an L2
 target must not be held in L1. An injection is outstanding until its
@@ -815,15 +840,15 @@ inside the design.
 =========  ==============================================  =================================
 Trigger    Seen as                                         Injection
 =========  ==============================================  =================================
-time       the cycle drawn, with no injection outstanding  any kind 1 to 11
-fill       an AXI read burst accepted and its last beat    any kind 1 to 11
+time       the cycle drawn, with no injection outstanding  kind 1 to 11 or 14
+fill       an AXI read burst accepted and its last beat    kind 1 to 11 or 14
            not yet taken
 repair     ``fault_correctable`` rising after an L1        an L1 parity error first; then,
            parity injection, while the repair is in        1 to 3 cycles after the pin
            flight                                          rises, one of kinds 4 to 11
 drain      a store committed in the previous cycle, so     kind 10 or 11, in the store's
            the store buffer is writing it                  bank where a target allows
-DMA        an AXI write burst of the copy channel open     any kind 1 to 11
+DMA        an AXI write burst of the copy channel open     kind 1 to 11 or 14
 scrubber   the scrubber walk running                       one or two bits of a word 2 to 5
                                                            words ahead of ``SCRUB_POS``
 =========  ==============================================  =================================
@@ -1631,6 +1656,69 @@ behind the one on the wire (TX). Each error must be logged on its port's
 source as uncorrectable with syndrome 0x01 (RX) or 0x02 (TX) and a count
 of one, no other log may be valid, ``PAR_CNT`` must read 1 and ``STATUS``
 must hold ``RX_PAR`` or ``TX_PAR``. Three quiet frames must follow.
+
+Endpoint closing, late flips and aimed resets
+---------------------------------------------
+
+Four more testbenches in ``dv/system`` share the audio environment. Their
+checks and cover points are listed below.
+
+========================  ==========================================================
+Testbench                 Checks
+========================  ==========================================================
+``tb_system_group``       DMA TX channel 5 on the sink of converter group 1
+                          (endpoint 5) with no active converter channel for
+                          40,000 cycles: no offer at the sink, ``CH_SUBST``,
+                          ``CH_FRAMES``, ``SLIP``, ``DONE`` and the channel
+                          interrupt stay zero, ``CH_DESC`` stays at the ring and
+                          the descriptor keeps ``OWN`` with its status unwritten;
+                          then channel 4 enabled with rate generator 0 at 2,000
+                          cycles: at least eight frames taken whole in eight
+                          periods, in buffer order; then 16 trials that disable
+                          the channel 0 to 76 cycles after enabling it: a frame
+                          cut on the sink counts once or twice (with a job still
+                          in the mover) in ``CH_SUBST``, with ``SLIP`` and the
+                          channel interrupt, no offer more than four cycles and
+                          no sample taken more than two cycles after the
+                          disable, nothing counted in the next 6,000 cycles,
+                          at least one trial cuts a frame, and over the run
+                          ``CH_SUBST`` equals the frames cut plus the buffer
+                          frames passed over; no log and no fault pin at any
+                          point
+``tb_system_secded``      besides the injection cases above, one bit
+                          (data or check) in the last sample of a frame after
+                          its judgement, twice in each of the RX FIFO (once the
+                          first sample is taken at the endpoint), the TX FIFO
+                          (while slot 1 is on the wire), a DMA entry of an RX
+                          frame (once its first sample is written to DMEM) and
+                          a DMA entry of a TX frame (in the cycle its first
+                          sample is offered): the frame arrives whole and
+                          correct, one correctable event (``RX_CORR``,
+                          ``TX_CORR``, or DMA syndrome 0x04 with the frame's
+                          DMEM address for RX), ``fault_correctable`` only,
+                          ``PAR_CNT`` 1 and no ``STATUS`` event on a port, no
+                          ``DATA_ERR`` in the DMA
+``tb_system_hang``        20 TX port resets aimed at samples 0 to 3 of a TX
+                          frame on the sink and four coarse steps over the rest
+                          of the frame period, then 12 aimed resets with TX
+                          kept: at least half of the aimed resets of each kind
+                          must find a TX sample on offer
+``tb_system_cut``         24 RX port resets aimed at one to three samples taken
+                          (every fourth at the first sample on offer) and three
+                          between frames: at least half of the resets aimed
+                          inside a frame must cut it after one to three samples
+========================  ==========================================================
+
+An aimed reset is written with the APB bus held by the testbench from the
+frame before, so that no access of the software model delays it, and its
+start is placed from the write latency measured on the same window. Each
+aimed trial corrects the aim by the error it saw at its own frame.
+
+The late single flips in the frame FIFOs hit ``c_fifo_par_single`` and the
+aimed resets ``c_reset_tdm_port``. A correctable DMA event, a port reset
+with a frame on the endpoint and a closed group sink have no cover point of
+their own. The tables of section `Coverage results`_ were taken before
+these checks were added, so they do not list them.
 
 Sample-rate converter
 =====================

@@ -64,6 +64,7 @@ module tb_system_group;
   longint      last_offer_cycle;
   bit          last_cut;
   bit          fault_seen;
+  bit          sink_closed;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -82,17 +83,23 @@ module tb_system_group;
         position = int'(group_data[15:8]);
         taken_total++;
         last_take_cycle = cycle;
+        if (sink_closed && taken_total == 1) begin
+          fail($sformatf("closed group sink took %08h at cycle %0d", group_data, cycle));
+        end
         if (position == 0) begin
+          int skip;
           if (frame_now >= 0) begin
             cut_frames++;
             last_cut = 1;
           end
-          check(group_data == group_sample(frame, 0) && frame >= next_frame,
-                $sformatf("group sink took %08h, frame %0d or later was due", group_data, next_frame));
-          if (frame > next_frame) passed_frames += frame - next_frame;
+          // the ring is one descriptor with WRAP
+          skip = (frame - next_frame % GROUP_FRAMES + GROUP_FRAMES) % GROUP_FRAMES;
+          check(group_data == group_sample(frame, 0) && skip < 4,
+                $sformatf("group sink took %08h, buffer frame %0d was due", group_data, next_frame % GROUP_FRAMES));
+          passed_frames += skip;
           frame_now    = frame;
           position_now = 0;
-          next_frame   = frame + 1;
+          next_frame   = next_frame + skip + 1;
         end else begin
           check(frame_now >= 0 && group_data == group_sample(frame_now, position_now + 1),
                 $sformatf("group sink took %08h inside frame %0d after position %0d", group_data, frame_now,
@@ -181,7 +188,9 @@ module tb_system_group;
     logic [31:0] word;
     bit          pending;
 
+    sink_closed = 1;
     wait_cycles(CLOSED_WAIT);
+    sink_closed = 0;
     read_channel(subst, frames, status);
     check(offers == 0 && taken_total == 0, $sformatf("closed group sink: %0d offer cycles, %0d samples taken",
                                                      offers, taken_total));

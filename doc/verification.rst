@@ -1714,6 +1714,22 @@ frame before, so that no access of the software model delays it, and its
 start is placed from the write latency measured on the same window. Each
 aimed trial corrects the aim by the error it saw at its own frame.
 
+In ``make sim TB=system/tb_system_hang`` (Verilator) 18 of the 20 aimed
+resets and all 12 with TX kept found a TX sample on offer, against 5 of 30
+before the aim, and the run took 1,581,365 cycles instead of some 2.1
+million. In ``make sim TB=system/tb_system_cut`` 5 of the 18 resets aimed
+inside a frame cut it after one to three samples (3 of 33 before), and 14
+of the 24 aimed resets cut an offered frame before its first sample. That
+is short of the half that the test requires, because the first take of an
+RX frame moves by several cycles from frame to frame, so the test fails on
+its aim and is listed in ``dv/known_failures.txt``. Every design check of
+that run passed. ``tb_system_group`` and ``tb_system_secded`` fail in Verilator on
+the design as committed and are listed in ``dv/known_failures.txt``: the
+closed group sink took its first sample 29 cycles after the TX channel was
+enabled, and none of the eight late single flips was logged, although every
+frame arrived correct. None of these tests was run in the four-state
+simulator.
+
 The late single flips in the frame FIFOs hit ``c_fifo_par_single`` and the
 aimed resets ``c_reset_tdm_port``. A correctable DMA event, a port reset
 with a frame on the endpoint and a closed group sink have no cover point of

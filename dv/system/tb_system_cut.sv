@@ -23,7 +23,10 @@ module tb_system_cut;
   bit     rx_offered;
   bit     cut_seen;
   int     cut_taken;
+  longint cut_cycle;
   longint rx_offer_start;
+  longint rx_first_take;
+  int     take_delay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -32,6 +35,7 @@ module tb_system_cut;
     end else begin
       if (rx_offered && ep_rx_valid !== 1'b1) begin
         cut_seen  = 1;
+        cut_cycle = cycle;
         cut_taken = rx_taken;
         rx_taken  = 0;
         // the endpoint model of the environment starts its next frame afresh
@@ -40,7 +44,9 @@ module tb_system_cut;
       if (!rx_offered && ep_rx_valid === 1'b1) rx_offer_start = cycle;
       rx_offered = ep_rx_valid === 1'b1;
       if (ep_rx_valid === 1'b1 && ep_rx_ready === 1'b1) begin
+        if (rx_taken == 0) rx_first_take = cycle;
         if (ep_rx_last === 1'b1) begin
+          take_delay = int'(rx_first_take - rx_offer_start);
           rx_taken   = 0;
           rx_offered = 0;
         end else begin
@@ -113,26 +119,36 @@ module tb_system_cut;
   // ===========================================================================
   // Aim at a frame being taken
   // ===========================================================================
-  // An aimed reset should cut the frame after taken samples. Each aimed
-  // trial moves the aim by the error it saw: the samples taken at a cut,
-  // or, with no cut, the distance from the start of the offer, or a step
-  // later when the reset closed the port before the offer.
-  localparam int AIM_STEP     = 6;
+  // An aimed reset should cut the frame after taken samples. The valid of
+  // the port falls cut_delay cycles after the acknowledge, and the first
+  // sample of a frame is taken take_delay cycles after its offer. Each
+  // aimed trial moves the aim by the error of the fall against the sample
+  // it aimed at, from the takes of its own frame where there were any.
+  // The take delay varies from frame to frame, so half the error is taken
+  // to keep the aim from swinging.
+  localparam int AIM_STEP     = 12;
   localparam int AIMED_TRIALS = 24;
 
   int     write_latency;
   int     aim_bias;
+  int     cut_delay;
   longint aim_offer;
 
   function automatic void learn_aim(input int taken, input longint ack);
-    int error;
-    if (cut_seen && cut_taken > 0) error = cut_taken - taken;
-    else if (cut_seen) error = -taken;
-    else if (rx_offer_start > aim_offer + FRAME_CYCLES / 2 && rx_offer_start <= ack) error = int'(ack - rx_offer_start);
-    else error = -2;
+    longint fall;
+    longint first;
+    int     error;
+    if (cut_seen) cut_delay = int'(cut_cycle - ack);
+    fall = cut_seen ? cut_cycle : ack + cut_delay;
+    if (rx_offer_start > aim_offer + FRAME_CYCLES / 2 && rx_offer_start <= fall) begin
+      first = (cut_seen && cut_taken > 0) || !cut_seen ? rx_first_take : rx_offer_start + take_delay;
+      error = int'(fall - first) - taken;
+    end else begin
+      error = int'(fall - (aim_offer + FRAME_CYCLES + take_delay)) - taken;
+    end
     if (error > AIM_STEP) error = AIM_STEP;
     if (error < -AIM_STEP) error = -AIM_STEP;
-    aim_bias -= error;
+    aim_bias -= error / 2 != 0 ? error / 2 : error;
   endfunction
 
   // ===========================================================================

@@ -52,7 +52,8 @@ While the logic behind an interface is in reset, that interface accepts no
 transfer. During ``rst_n`` the APB slave holds PREADY low, and the AXI
 master holds every valid and ready low during reset and in the first cycle
 after it. A stream sink in reset reports not ready and raises ``closed``,
-and the DMA then withdraws its offer to it. A stream source in reset
+and the DMA then withdraws its offer to it. A converter group sink does
+the same while its group has no active channel. A stream source in reset
 withdraws its offer at once. Both are allowed also in the middle of a
 frame, as the exceptions to the handshake rule of the stream endpoints
 (Audio DMA, section Stream endpoints). A register window
@@ -143,7 +144,9 @@ The effect of each reset, applied alone, is listed below.
      - The channel stops processing events, its queued events are dropped,
        and both of its sample FIFOs are emptied. Its input positions of the
        group endpoint discard their samples and its output positions not
-       yet on offer carry zero. A position already on offer keeps its
+       yet on offer carry zero. A group left without an active channel
+       closes its input sink, and the DMA drops a TX frame in progress to
+       it. A position already on offer keeps its
        payload until the DMA takes it, and that take pops nothing. When
        ``CH_CTRL.RESET`` is cleared,
        the channel clears its 64 sample buffer entries (at least 64 cycles)
@@ -855,6 +858,9 @@ Endpoints 0 to 3 (``EP``) are the RX sources and TX sinks of TDM ports 0
 to 3. Endpoints 4 to 7 are the input sinks and output sources of converter
 groups 0 to 3, whose frames hold four samples, one for each channel of the
 group (Sample-Rate Converter, section Sample FIFOs and group endpoints).
+A converter input sink is closed while its group has no channel that is
+enabled and out of reset, so a TX channel that serves it waits between
+frames until such a channel exists.
 Setting ENABLE
 starts a descriptor fetch at ``CH_RING``.
 

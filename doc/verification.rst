@@ -1830,7 +1830,8 @@ Test                  What it shows
                       clearing (discarded, then pushed, FIFOs empty in the
                       acknowledge cycle); 32 kHz direct-form channels at
                       ratios 1 and 0.875 staying locked; a group without an
-                      active channel taking input frames
+                      active channel closed for the whole run, taking no
+                      input sample
 ``tb_asrc_smoke``     smoke test kept with the design
 ``tb_asrc_edc``       the script of ``tb_asrc``, with single flips added in
                       the sample buffer and both FIFOs of channels that the

@@ -454,9 +454,14 @@ acknowledged, including the register clearing that follows (section
 `Channel states`_).
 
 * Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when
-  every active channel of the group has a free entry in its input FIFO. A
-  group without an active channel is therefore ready and discards whole
-  frames, so a DMA channel that feeds it never waits on it. Each sample is
+  the group has an active channel and every active channel of the group
+  has a free entry in its input FIFO. A group without an active channel
+  holds ``ready`` low and raises ``closed`` in the next cycle, and lowers
+  ``closed`` in the cycle after a channel of the group becomes active. The
+  DMA therefore issues no TX job to the group while it has no active
+  channel, and a frame in progress when the last active channel leaves is
+  withdrawn and dropped by the DMA. The group's next frame starts at
+  position 0. Each sample is
   pushed with its check bits into the FIFO of an active channel, marked as
   known-bad if its endpoint parity fails (section `Storage protection`_),
   and is discarded for any other channel, so a channel that is not active

@@ -93,7 +93,8 @@ boundary. A sink with no reset of its own holds ``closed`` low.
 The DMA has eight source and eight sink endpoints, packed as vectors
 (``s_ep_*`` and ``m_ep_*``, endpoint e in bit e or bits 32e + 31 to 32e).
 The TDM ports drive ``closed`` of sinks 0 to 3 from their port reset, and
-``closed`` of sinks 4 to 7 is held low at the top level.
+the converter drives ``closed`` of sink ``4 + g`` while its group ``g`` has
+no active channel.
 The sink payload (``data``, ``par`` and ``last``) is the same on every sink,
 and only ``m_ep_valid`` selects the sink that is offered a sample, so a sink
 must not read the payload while its ``valid`` is low. At most one sink is

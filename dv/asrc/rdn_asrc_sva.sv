@@ -15,6 +15,7 @@ module rdn_asrc_sva (
     input logic         rb_err,
     input logic [  3:0] s_in_valid,
     input logic [  3:0] s_in_ready,
+    input logic [  3:0] s_in_closed,
     input logic [  3:0] s_in_last,
     input logic [  3:0] m_out_valid,
     input logic [  3:0] m_out_ready,
@@ -44,9 +45,10 @@ module rdn_asrc_sva (
   genvar group;
   generate
     for (group = 0; group < 4; group = group + 1) begin : g_group
-      // a sink that started a frame stays ready to its end
+      // a sink that started a frame stays ready to its end, unless it closes
       a_in_whole_frame : assert property (s_in_valid[group] && s_in_ready[group] &&
-          !s_in_last[group] |=> s_in_ready[group]);
+          !s_in_last[group] |=> s_in_ready[group] || s_in_closed[group]);
+      a_in_closed_not_ready : assert property (!(s_in_closed[group] && s_in_ready[group]));
 
       // a source holds its sample until taken, with good parity
       a_out_hold : assert property (m_out_valid[group] && !m_out_ready[group] |=>
@@ -74,6 +76,7 @@ bind rdn_asrc rdn_asrc_sva u_sva (
     .rb_err     (rb_err),
     .s_in_valid (s_in_valid),
     .s_in_ready (s_in_ready),
+    .s_in_closed(s_in_closed),
     .s_in_last  (s_in_last),
     .m_out_valid(m_out_valid),
     .m_out_ready(m_out_ready),
@@ -191,6 +194,7 @@ module rdn_asrc_fifo_sva (
     input logic        clk,
     input logic        rst_n,
     input logic [15:0] ch_active,
+    input logic [ 3:0] s_in_closed,
     input logic [15:0] in_full,
     input logic [15:0] in_push,
     input logic [15:0] out_pop,
@@ -206,17 +210,26 @@ module rdn_asrc_fifo_sva (
   a_out_active_only : assert property ((out_pop & ~ch_active) == 16'd0);
   a_err_hold : assert property (err_valid && !err_ready |=> err_valid);
 
+  // a group sink is closed exactly when its group had no active channel
+  genvar group;
+  generate
+    for (group = 0; group < 4; group = group + 1) begin : g_closed
+      a_in_closed_idle : assert property (s_in_closed[group] == $past(ch_active[group*4+:4] == 4'd0));
+    end
+  endgenerate
+
 endmodule
 
 bind rdn_asrc_fifo rdn_asrc_fifo_sva u_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ch_active (ch_active),
-    .in_full   (in_full),
-    .in_push   (in_push),
-    .out_pop   (out_pop),
-    .err_valid (err_valid),
-    .err_ready (err_ready)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ch_active  (ch_active),
+    .s_in_closed(s_in_closed),
+    .in_full    (in_full),
+    .in_push    (in_push),
+    .out_pop    (out_pop),
+    .err_valid  (err_valid),
+    .err_ready  (err_ready)
 );
 
 // =============================================================================

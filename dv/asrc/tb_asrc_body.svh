@@ -91,6 +91,7 @@
 
   logic [  3:0] s_in_valid = '0;
   logic [  3:0] s_in_ready;
+  logic [  3:0] s_in_closed;
   logic [127:0] s_in_data;
   logic [  3:0] s_in_par;
   logic [  3:0] s_in_last;
@@ -129,6 +130,7 @@
       .frame_time (frame_time),
       .s_in_valid (s_in_valid),
       .s_in_ready (s_in_ready),
+      .s_in_closed(s_in_closed),
       .s_in_data  (s_in_data),
       .s_in_par   (s_in_par),
       .s_in_last  (s_in_last),
@@ -228,7 +230,12 @@
       s_in_valid <= '0;
       in_busy    <= 1'b0;
     end else if (in_busy) begin
-      if (s_in_valid[in_group] && s_in_ready[in_group]) begin
+      // a sink that closes drops the rest of the frame, as the DMA does
+      if (s_in_closed[in_group]) begin
+        s_in_valid <= '0;
+        in_busy    <= 1'b0;
+        if (in_forced) fail($sformatf("group %0d: closed in a forced frame", in_group));
+      end else if (s_in_valid[in_group] && s_in_ready[in_group]) begin
         if (active[4*in_group+in_pos]) in_ptr[4*in_group+in_pos]++;
         if (in_pos == 3) begin
           s_in_valid <= '0;

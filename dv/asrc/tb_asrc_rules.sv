@@ -43,6 +43,7 @@ module tb_asrc_rules;
   logic [127:0] frame_time = '0;
   logic [  3:0] s_in_valid;
   logic [  3:0] s_in_ready;
+  logic [  3:0] s_in_closed;
   logic [127:0] s_in_data;
   logic [  3:0] s_in_par;
   logic [  3:0] s_in_last;
@@ -72,6 +73,7 @@ module tb_asrc_rules;
       .frame_time (frame_time),
       .s_in_valid (s_in_valid),
       .s_in_ready (s_in_ready),
+      .s_in_closed(s_in_closed),
       .s_in_data  (s_in_data),
       .s_in_par   (s_in_par),
       .s_in_last  (s_in_last),
@@ -175,8 +177,11 @@ module tb_asrc_rules;
       assign s_in_par[group]  = ^in_word;
       assign s_in_last[group] = in_pos[group] == 2'd3;
 
+      // a closed sink drops the frame in progress
       always @(posedge clk) begin
-        if (rst_n && s_in_valid[group] && s_in_ready[group]) begin
+        if (rst_n && s_in_closed[group]) begin
+          in_pos[group] <= 2'd0;
+        end else if (rst_n && s_in_valid[group] && s_in_ready[group]) begin
           in_pos[group] <= in_pos[group] + 2'd1;
         end
       end
@@ -218,10 +223,12 @@ module tb_asrc_rules;
     end
   end
 
-  // group 1 has no active channel and must take whole frames
+  // group 1 has no active channel, so its sink stays closed and takes nothing
   int group1_taken = 0;
+  int group1_closed = 0;
   always @(posedge clk) begin
     if (rst_n && s_in_valid[1] && s_in_ready[1]) group1_taken++;
+    if (rst_n && s_in_closed[1]) group1_closed++;
   end
 
   int err_count = 0;
@@ -552,9 +559,10 @@ module tb_asrc_rules;
     expect_status(9, ST_LOCK_FORM_UNLOCK | (32'h1 << `RDN_ASRC_ST_RANGE),
                   32'h1 << `RDN_ASRC_ST_LOCKED, "28 to 32 kHz");
 
-    if (group1_taken < 64) begin
+    if (group1_taken != 0 || group1_closed < cycles - 8) begin
       errors++;
-      $display("ERROR: group 1 without an active channel took %0d input samples", group1_taken);
+      $display("ERROR: group 1 without an active channel took %0d input samples, closed %0d of %0d cycles",
+               group1_taken, group1_closed, cycles);
     end
 
     $display("errors %0d, cycles %0d", errors, cycles);

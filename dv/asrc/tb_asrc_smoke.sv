@@ -43,6 +43,7 @@ module tb_asrc_smoke;
   logic [127:0] frame_time = '0;
   logic [  3:0] s_in_valid;
   logic [  3:0] s_in_ready;
+  logic [  3:0] s_in_closed;
   logic [127:0] s_in_data;
   logic [  3:0] s_in_par;
   logic [  3:0] s_in_last;
@@ -72,6 +73,7 @@ module tb_asrc_smoke;
       .frame_time (frame_time),
       .s_in_valid (s_in_valid),
       .s_in_ready (s_in_ready),
+      .s_in_closed(s_in_closed),
       .s_in_data  (s_in_data),
       .s_in_par   (s_in_par),
       .s_in_last  (s_in_last),
@@ -165,8 +167,11 @@ module tb_asrc_smoke;
       assign s_in_par[group] = (^in_word) ^ (bad_parity && (group == 0) && (in_pos[group] == 2'd0));
       assign s_in_last[group] = in_pos[group] == 2'd3;
 
+      // a closed sink drops the frame in progress
       always @(posedge clk) begin
-        if (rst_n && s_in_valid[group] && s_in_ready[group]) begin
+        if (rst_n && s_in_closed[group]) begin
+          in_pos[group] <= 2'd0;
+        end else if (rst_n && s_in_valid[group] && s_in_ready[group]) begin
           in_pos[group] <= in_pos[group] + 2'd1;
         end
       end

@@ -26,6 +26,7 @@ module rdn_asrc #(
     // group endpoints
     input  wire [  3:0] s_in_valid,
     output wire [  3:0] s_in_ready,
+    output wire [  3:0] s_in_closed,
     input  wire [127:0] s_in_data,
     input  wire [  3:0] s_in_par,
     input  wire [  3:0] s_in_last,
@@ -196,6 +197,7 @@ module rdn_asrc #(
       .ch_active         (ch_active),
       .s_in_valid        (s_in_valid),
       .s_in_ready        (s_in_ready),
+      .s_in_closed       (s_in_closed),
       .s_in_data         (s_in_data),
       .s_in_par          (s_in_par),
       .s_in_last         (s_in_last),

@@ -15,6 +15,7 @@ module rdn_asrc_fifo #(
     // group input endpoints (DMA sinks)
     input  wire [     GROUPS-1:0] s_in_valid,
     output wire [     GROUPS-1:0] s_in_ready,
+    output wire [     GROUPS-1:0] s_in_closed,
     input  wire [  GROUPS*32-1:0] s_in_data,
     input  wire [     GROUPS-1:0] s_in_par,
     input  wire [     GROUPS-1:0] s_in_last,
@@ -224,9 +225,10 @@ module rdn_asrc_fifo #(
       // ---------------------------------------------------------------------
       reg [1:0] in_pos_reg;
       reg in_ready_reg;
+      reg in_closed_reg;
       wire [PER_GROUP-1:0] in_room;
-      // a group without an active channel stays ready and discards
-      wire in_start = &(~active | in_room);
+      wire in_open = |active;
+      wire in_start = in_open && (&(~active | in_room));
       wire in_take = in_ready_reg && s_in_valid[group];
       wire in_end = s_in_last[group] || (in_pos_reg == 2'd3);
 
@@ -243,7 +245,8 @@ module rdn_asrc_fifo #(
       );
 
       assign in_push_entry[group] = {in_check ^ (in_marked ? BAD_MASK : {CHECK_W{1'b0}}), in_word};
-      assign s_in_ready[group] = in_ready_reg;
+      assign s_in_ready[group]  = in_ready_reg;
+      assign s_in_closed[group] = in_closed_reg;
 
       genvar slot;
       for (slot = 0; slot < PER_GROUP; slot = slot + 1) begin : g_slot
@@ -252,19 +255,30 @@ module rdn_asrc_fifo #(
             !in_full[FIRST+slot];
       end
 
+      // A group without an active channel closes its sink, so that the DMA
+      // waits between frames instead of feeding it at full rate. A frame cut
+      // by the close is dropped by the DMA, and the next one starts at 0.
       always @(posedge clk) begin
         if (!rst_n) begin
-          in_pos_reg   <= 2'd0;
-          in_ready_reg <= 1'b0;
-        end else if (in_take) begin
-          if (in_end) begin
-            in_pos_reg   <= 2'd0;
-            in_ready_reg <= 1'b0;
-          end else begin
-            in_pos_reg <= in_pos_reg + 2'd1;
+          in_pos_reg    <= 2'd0;
+          in_ready_reg  <= 1'b0;
+          in_closed_reg <= 1'b1;
+        end else if (!in_open) begin
+          in_pos_reg    <= 2'd0;
+          in_ready_reg  <= 1'b0;
+          in_closed_reg <= 1'b1;
+        end else begin
+          in_closed_reg <= 1'b0;
+          if (in_take) begin
+            if (in_end) begin
+              in_pos_reg   <= 2'd0;
+              in_ready_reg <= 1'b0;
+            end else begin
+              in_pos_reg <= in_pos_reg + 2'd1;
+            end
+          end else if (in_pos_reg == 2'd0) begin
+            in_ready_reg <= in_start;
           end
-        end else if (in_pos_reg == 2'd0) begin
-          in_ready_reg <= in_start;
         end
       end
 

@@ -700,6 +700,7 @@ module rdn_dsp_top (
   localparam GROUPS = 4;
 
   wire [GROUPS-1:0]       asrc_in_ready;
+  wire [GROUPS-1:0]       asrc_in_closed;
   wire [GROUPS-1:0]       asrc_out_valid;
   wire [GROUPS*32-1:0]    asrc_out_data;
   wire [GROUPS-1:0]       asrc_out_par;
@@ -750,7 +751,7 @@ module rdn_dsp_top (
       .s_ep_last    (ep_src_last),
       .m_ep_valid   (ep_snk_valid),
       .m_ep_ready   (ep_snk_ready),
-      .m_ep_closed  ({{GROUPS{1'b0}}, tx_closed}),
+      .m_ep_closed  ({asrc_in_closed, tx_closed}),
       .m_ep_data    (ep_snk_data),
       .m_ep_par     (ep_snk_par),
       .m_ep_last    (ep_snk_last),
@@ -815,6 +816,7 @@ module rdn_dsp_top (
       .frame_time (frame_time),
       .s_in_valid (ep_snk_valid[ENDPOINTS-1:PORTS]),
       .s_in_ready (asrc_in_ready),
+      .s_in_closed(asrc_in_closed),
       .s_in_data  ({GROUPS{ep_snk_data[PORTS*32+:32]}}),
       .s_in_par   ({GROUPS{ep_snk_par[PORTS]}}),
       .s_in_last  ({GROUPS{ep_snk_last[PORTS]}}),

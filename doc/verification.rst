@@ -1811,6 +1811,12 @@ Test                  What it shows
                       input frame, takes both frames accepted during the
                       clearing after its release, and its first samples
                       afterwards match the model (review case AR-6)
+``tb_asrc_mark``      partial sums of a transposed group (96 to 48 kHz)
+                      found uncorrectable by a spread, each logged exactly
+                      once: one channel disabled and one reset after the
+                      spread and before the emission, one emitting its
+                      marked entry, and one with the double flip in an
+                      entry already emitted
 ``tb_asrc_gen``       channels driven by the four rate generators, whose
                       timestamp differences do not depend on the cycle in
                       which the enable takes effect

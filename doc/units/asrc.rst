@@ -401,7 +401,7 @@ reads buffer entry ``(n - 3 + i) mod 64`` as ``x_i`` and uses piece
 
 If any of the eight entries is uncorrectable, ``y`` is zero and one
 uncorrectable error is logged, with the entry of the lowest failing tap
-``i``. At a
+``i`` that is not marked (section `Storage protection`_). At a
 reference (input) event the direct form only writes the history.
 
 Transposed form
@@ -418,7 +418,8 @@ q[31:8]``:
    2^16`` is between 1 and 63, and is discarded otherwise.
 
 An entry that was uncorrectable when read for the addition is written back
-marked as known-bad, so the error reaches the output.
+marked as known-bad, so the error reaches the output. The spread logs the
+error before that write, unless the entry was marked already.
 
 At a reference (output) event with index ``c`` in ACQ, LOCKED, MUTE and
 HOLD, entry ``j = (c - LAG) mod 2^16`` is emitted: the channel reads entry
@@ -427,8 +428,8 @@ computes
 
 ``y = sat24((((P x (S >>> 8)) >>> 24) + 32) >>> 6)``.
 
-If ``P`` is uncorrectable, ``y`` is zero and an uncorrectable error is
-logged.
+If ``P`` is uncorrectable, ``y`` is zero, and an uncorrectable error is
+logged unless ``P`` is marked.
 
 Gain ramp
 ---------
@@ -521,13 +522,22 @@ one in the sample buffer pushes zero, and a spread writes it back marked.
 An input FIFO entry gives the input sample zero. An output FIFO entry is
 sent as zero with good parity.
 
+In the sample buffer a mark means that the error has been logged, so each
+uncorrectable partial sum is logged exactly once. A spread logs every
+uncorrectable tap that it writes back and that is not marked, in tap order,
+each before the write that marks it. The error is therefore logged also
+when the channel enters WAIT, or is disabled or reset, before the entry is
+emitted. An uncorrectable tap outside the spread window is neither written
+nor logged, and the spread that next writes that entry logs it. An output
+job logs one error at most, its lowest uncorrectable tap that is not
+marked, or else its lowest corrected tap. A marked tap gives the output
+zero and is not logged again.
+
 A corrected entry keeps its flipped bit in storage until it is written
 again. A history entry is read by up to eight output jobs, and each of them
 logs the error. A spread writes its partial sums back with new check bits,
-which removes the flip. A lane job logs one error at most: the lowest
-uncorrectable tap of an output job, or else the lowest corrected tap. A
-spread logs only a corrected tap, because an uncorrectable one is logged by
-the job that reads its mark.
+which removes the flip, and logs its lowest corrected tap after its
+writes.
 
 Errors and interrupt
 --------------------

@@ -50,6 +50,12 @@ SYND_BUFFER = 0x01
 SYND_IN_FIFO = 0x02
 SYND_OUT_FIFO = 0x03
 
+# sample buffer entry: good, uncorrectable, or marked after its error was
+# logged by a spread
+CLEAN = 0
+FRESH = 1
+LOGGED = 2
+
 M16 = (1 << 16) - 1
 M32 = (1 << 32) - 1
 M34 = (1 << 34) - 1
@@ -197,7 +203,7 @@ class Channel:
         self.seen_in = 0
         self.seen_out = 0
         self.buffer = [0] * DEPTH
-        self.buffer_bad = [False] * DEPTH
+        self.buffer_bad = [CLEAN] * DEPTH
         self.in_fifo = Fifo()
         self.out_fifo = Fifo()
         # observed by the testbench
@@ -246,7 +252,7 @@ class Channel:
     def enter_wait(self):
         self.state = WAIT
         self.buffer = [0] * DEPTH
-        self.buffer_bad = [False] * DEPTH
+        self.buffer_bad = [CLEAN] * DEPTH
         self.gain = 0
         self.seen_in = 0
         self.seen_out = 0
@@ -307,7 +313,7 @@ class Channel:
 
         if self.form == 0 or self.state == WAIT:
             self.buffer[k % DEPTH] = x & M40
-            self.buffer_bad[k % DEPTH] = False
+            self.buffer_bad[k % DEPTH] = CLEAN
 
         if self.form == 1 and self.state in (ACQ, LOCKED, MUTE):
             self.run_loop(t, self.out_t, self.out_cnt)
@@ -354,7 +360,7 @@ class Channel:
             self.enter_wait()
         if clear_after:
             self.buffer = [0] * DEPTH
-            self.buffer_bad = [False] * DEPTH
+            self.buffer_bad = [CLEAN] * DEPTH
 
         if self.state == WAIT:
             self.seen_out += 1
@@ -392,7 +398,7 @@ class Channel:
         self.state = ACQ
         if form == 1:
             self.buffer = [0] * DEPTH
-            self.buffer_bad = [False] * DEPTH
+            self.buffer_bad = [CLEAN] * DEPTH
             self.last_emit = (self.out_cnt - LAG - 1) & M16
 
     def periods(self):
@@ -460,9 +466,10 @@ class Channel:
         n = self.pos >> 32
         mu = (self.pos >> 8) & 0xFF_FFFF
         entries = [(n - 3 + i) % DEPTH for i in range(TAPS)]
-        bad = [entry for entry in entries if self.buffer_bad[entry]]
-        if bad:
-            self.parity_error(SYND_BUFFER, bad[0])
+        fresh = [entry for entry in entries if self.buffer_bad[entry] == FRESH]
+        if fresh:
+            self.parity_error(SYND_BUFFER, fresh[0])
+        if any(self.buffer_bad[entry] for entry in entries):
             return 0
         x = [signed(self.buffer[entry], 40) for entry in entries]
         v = []
@@ -491,6 +498,9 @@ class Channel:
                 continue
             b = sum(coef[m][TAPS - 1 - i] * u[m] for m in range(DEGREE + 1))
             entry = j % DEPTH
+            if self.buffer_bad[entry] == FRESH:
+                self.parity_error(SYND_BUFFER, entry)
+                self.buffer_bad[entry] = LOGGED
             self.buffer[entry] = (self.buffer[entry] + (b >> 24)) & M40
 
     def emit(self, c):
@@ -499,10 +509,11 @@ class Channel:
         p = signed(self.buffer[entry], 40)
         bad = self.buffer_bad[entry]
         self.buffer[entry] = 0
-        self.buffer_bad[entry] = False
+        self.buffer_bad[entry] = CLEAN
         self.last_emit = j
-        if bad:
+        if bad == FRESH:
             self.parity_error(SYND_BUFFER, entry)
+        if bad:
             return 0
         return sat24((((p * (self.s >> 8)) >> 24) + 32) >> 6)
 
@@ -774,7 +785,7 @@ class Unit:
     # -------------------------------------------------------------------------
     def flip_buffer(self, channel, entry):
         ch = self.channels[channel]
-        ch.buffer_bad[entry] = not ch.buffer_bad[entry]
+        ch.buffer_bad[entry] = FRESH if ch.buffer_bad[entry] == CLEAN else CLEAN
 
     def flip_out_fifo(self, channel, slot):
         self.channels[channel].out_fifo.flip(slot)

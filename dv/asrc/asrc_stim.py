@@ -1288,6 +1288,66 @@ def scenario_offer(stim, length):
                "channel %d did not lock again after its reset" % channel)
 
 
+def scenario_marks(stim, length):
+    """Partial sums of the transposed form that a spread finds
+    uncorrectable. Group 0 converts 96 kHz on port 0 to 48 kHz on port 1.
+    Channel 0 is disabled and channel 1 reset after the spread that finds
+    its error and before the entry is emitted. Channel 2 emits its marked
+    entry, and channel 3 gets a double flip in an entry already emitted,
+    which the next spread into that entry finds."""
+    p48 = 7500.0
+    p96 = CLOCK / 96000.0
+    t1 = stamps(500, [p48] * length)
+    t0 = stamps(1000, [p96] * (2 * length))
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 96000))
+    stim.wait(200)
+    ordered = sorted(port_events(0, t0) + port_events(1, t1), key=lambda e: (e[0], e[1]))
+    n = len(ordered)
+
+    def flip(channel, ahead):
+        def hook(s):
+            ch = s.unit.channels[channel]
+            entry = (ch.last_emit + ahead) % am.DEPTH
+            s.wait(SETTLE)
+            s.record(OP_FLIP_RAM, channel * am.DEPTH + entry, 11)
+            s.unit.flip_buffer(channel, entry)
+        return hook
+
+    def disable(s):
+        s.wait(SETTLE)
+        s.channel_ctrl(0, ctrl(False, False, 0, 1))
+
+    def reset_on(s):
+        s.wait(SETTLE)
+        s.channel_ctrl(1, ctrl(True, True, 0, 1))
+
+    def reset_off(s):
+        s.wait(SETTLE)
+        s.channel_ctrl(1, ctrl(True, False, 0, 1))
+
+    first = int(n * 0.45)
+    hooks = {
+        first: flip(0, 5),
+        first + 2: disable,
+        first + 9: flip(1, 5),
+        first + 11: reset_on,
+        first + 30: reset_off,
+        first + 45: flip(2, 5),
+        first + 60: flip(3, 64),
+    }
+    stim.run_events(ordered, hooks=hooks)
+    stim.check_all()
+    stim.end()
+    unit = stim.unit
+    for channel in range(4):
+        expect([e[0] for e in unit.channels[channel].errors] == [am.SYND_BUFFER],
+               "channel %d: one partial sum error" % channel)
+    expect(not unit.channels[0].active, "channel 0 still enabled")
+    expect(states_of(stim, 1)[-1] == "LOCKED" and unit.channels[1].form == 1,
+           "channel 1 did not lock again in the transposed form")
+    expect(all(unit.channels[c].state == am.LOCKED for c in (2, 3)), "channels 2 and 3 not locked")
+
+
 SCENARIOS = {
     "tb_asrc": (scenario_faults, 370),
     "tb_asrc_ratios": (scenario_ratios, 640),
@@ -1302,6 +1362,7 @@ SCENARIOS = {
     "tb_asrc_loss": (scenario_loss, 700),
     "tb_asrc_fsync": (scenario_fsync, 900),
     "tb_asrc_offer": (scenario_offer, 700),
+    "tb_asrc_mark": (scenario_marks, 400),
     "tb_asrc_thdn": (scenario_thdn, 18800),
     "tb_asrc_thdn_high": (scenario_thdn_high, 6400),
     "tb_asrc_relock": (scenario_relock, 1400),

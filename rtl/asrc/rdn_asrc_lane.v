@@ -112,6 +112,7 @@ module rdn_asrc_lane (
   reg [ WIDE_W-1:0] t_reg;
   reg [SAMPLE_W-1:0] y_reg;
   reg [   TAPS-1:0] bad_reg;
+  reg [   TAPS-1:0] fresh_reg;
 
   // loop counters: issue, returned, outer and inner
   reg [3:0] issue_reg;
@@ -170,7 +171,12 @@ module rdn_asrc_lane (
       .check(write_check)
   );
 
-  assign wr_req  = (state_reg == L_WRITE) && (spread_write || emit_write);
+  // A spread logs a failed tap before it writes the tap back marked, so
+  // that an entry cleared before its emission still has its error logged.
+  // The mark then stands for an error already logged.
+  wire write_log = (state_reg == L_WRITE) && spread_write && fresh_reg[inner_reg];
+
+  assign wr_req  = (state_reg == L_WRITE) && (spread_write || emit_write) && !write_log;
   assign wr_addr = {channel_reg, wr_entry};
   assign wr_data = {write_check ^ write_mark, write_value};
 
@@ -326,19 +332,20 @@ module rdn_asrc_lane (
       ($signed(rounded) > SAMPLE_MAX) ? SAMPLE_MAX[SAMPLE_W-1:0] :
       ($signed(rounded) < SAMPLE_MIN) ? SAMPLE_MIN[SAMPLE_W-1:0] : rounded[SAMPLE_W-1:0];
 
-  // first failing tap, for the error address
+  // first failing tap not yet logged, for the error address
   reg [2:0] bad_tap;
   integer   scan;
   always @* begin
     bad_tap = 3'd0;
     for (scan = TAPS - 1; scan >= 0; scan = scan - 1) begin
-      if (bad_reg[scan]) begin
+      if (fresh_reg[scan]) begin
         bad_tap = scan[2:0];
       end
     end
   end
 
   wire any_bad = |bad_reg;
+  wire any_fresh = |fresh_reg;
   wire [5:0] bad_entry = base_reg[5:0] + tap_offset + {3'd0, bad_tap};
   wire [5:0] fix_entry = base_reg[5:0] + tap_offset + {3'd0, fix_tap_reg};
 
@@ -360,6 +367,7 @@ module rdn_asrc_lane (
       t_reg           <= {WIDE_W{1'b0}};
       y_reg           <= {SAMPLE_W{1'b0}};
       bad_reg         <= {TAPS{1'b0}};
+      fresh_reg       <= {TAPS{1'b0}};
       issue_reg       <= 4'd0;
       returned_reg    <= 4'd0;
       outer_reg       <= 3'd0;
@@ -411,7 +419,8 @@ module rdn_asrc_lane (
       end
       if (check_reg) begin
         tap_reg[check_tap_reg] <= read_value;
-        bad_reg[check_tap_reg] <= read_double;
+        bad_reg[check_tap_reg]   <= read_double;
+        fresh_reg[check_tap_reg] <= read_double && (read_synd != BAD_MASK);
         returned_reg           <= returned_reg + 4'd1;
         if (read_single && !fix_reg) begin
           fix_reg      <= 1'b1;
@@ -450,6 +459,7 @@ module rdn_asrc_lane (
             issue_reg     <= 4'd0;
             returned_reg  <= 4'd0;
             bad_reg       <= {TAPS{1'b0}};
+            fresh_reg     <= {TAPS{1'b0}};
             fix_reg       <= 1'b0;
             outer_reg     <= 3'd0;
             inner_reg     <= 3'd0;
@@ -523,7 +533,11 @@ module rdn_asrc_lane (
 
         // spread results back, or the emitted entry cleared
         L_WRITE: begin
-          if (!wr_req || wr_gnt) begin
+          if (write_log) begin
+            if (err_ready) begin
+              fresh_reg[inner_reg] <= 1'b0;
+            end
+          end else if (!wr_req || wr_gnt) begin
             if (!is_spread) begin
               state_reg <= L_SCALE;
             end else if (inner_reg == 3'd7) begin
@@ -558,7 +572,7 @@ module rdn_asrc_lane (
           if (res_valid) begin
             push_valid      <= 1'b1;
             push_channel    <= channel_reg;
-            err_pending_reg <= any_bad || fix_reg;
+            err_pending_reg <= any_fresh || fix_reg;
             state_reg       <= L_FINISH;
           end
         end
@@ -579,12 +593,13 @@ module rdn_asrc_lane (
     end
   end
 
+  // error of the job: a spread logs its failed taps as it writes them and a
+  // corrected one at the end, an output job its first failed tap or else
+  // its first corrected one
   assign idle      = state_reg == L_IDLE;
-  // A spread carries its failed taps forward marked, so it logs only a
-  // corrected one. The emission or output that reads the mark logs it.
-  assign err_valid = (state_reg == L_FINISH) && err_pending_reg;
-  assign err_corr  = is_spread || !any_bad;
+  assign err_valid = write_log || ((state_reg == L_FINISH) && err_pending_reg);
+  assign err_corr  = !write_log && (is_spread || !any_fresh);
   assign err_synd  = fix_synd_reg;
-  assign err_addr  = {channel_reg, 2'd0, err_corr ? fix_entry : bad_entry};
+  assign err_addr  = {channel_reg, 2'd0, write_log ? wr_entry : err_corr ? fix_entry : bad_entry};
 
 endmodule

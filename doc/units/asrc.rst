@@ -648,9 +648,12 @@ Module                  Contents
                         storage error log, interrupt
 ``rdn_asrc_events``     cycle count, rate generators, source stage and the
                         two-entry event queue of every channel
-``rdn_asrc_proc``       event processor: working copy of one channel,
-                        event sequence, loss and drop handling, lock
-                        decision, buffer clearing and job issue
+``rdn_asrc_proc``       event processor: the three parts below
+``rdn_asrc_seq``        sequencer: working copy of one channel, event
+                        sequence, loss and drop handling, lock decision,
+                        buffer clearing and job issue
+``rdn_asrc_track``      arithmetic of the processor: loop, shared divider,
+                        form choice, input word decode and history code
 ``rdn_asrc_store``      per-channel state records, busy and clearing flags,
                         round-robin channel choice, register view
 ``rdn_asrc_acq``        form choice and acquisition step ``S0``

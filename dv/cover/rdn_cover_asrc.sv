@@ -74,11 +74,11 @@ endmodule
 bind rdn_asrc_proc rdn_cover_asrc_state u_cover (
     .clk      (clk),
     .rst_n    (rst_n),
-    .store    (pstate_reg == P_STORE && (!err_pending_reg || err_ready)),
-    .old_state(ch_state[channel_reg*3+:3]),
-    .new_state(state_reg),
-    .old_form (ch_form[channel_reg]),
-    .new_form (form_reg)
+    .store    (store_en),
+    .old_state(ch_state[job_channel*3+:3]),
+    .new_state(state),
+    .old_form (ch_form[job_channel]),
+    .new_form (form)
 );
 
 module rdn_cover_asrc_reset (

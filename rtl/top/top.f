@@ -56,6 +56,8 @@ rtl/asrc/rdn_asrc_events.v
 rtl/asrc/rdn_asrc_fifo.v
 rtl/asrc/rdn_asrc_store.v
 rtl/asrc/rdn_asrc_acq.v
+rtl/asrc/rdn_asrc_track.v
+rtl/asrc/rdn_asrc_seq.v
 rtl/asrc/rdn_asrc_proc.v
 rtl/asrc/rdn_asrc_sched.v
 rtl/asrc/rdn_asrc_regs.v

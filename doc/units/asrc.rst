@@ -854,14 +854,18 @@ sum alone exceeds the 2,778 ps period. The loop update is split so that
 each cycle holds one shift or one sum, and the range and threshold compares
 are registered before the lock decision.
 
-The last run of ``make synth`` that included the converter was made before
-the processor was split and before the form choice below one, the drop
-marks, the given-sample count and the masked output slot were added. In
+The last run of ``make synth`` of the whole design that included the
+converter was made on the design with its storage code and its form choice
+below one, before the group sinks were closed, the spread logged its
+uncorrectable taps and the processor was split into its three modules. In
 that run the converter met the 2,778 ps period at the slow corner with no
-failing endpoint, and its worst path ran from the processor's event kind
-register through the 32-bit gap subtraction of the loss check, with a
-logic depth of 43 and a slack of +124.5 ps. The design as it stands has not
-been synthesized as a whole.
+failing endpoint. Its worst path ran from the processor's event kind
+register, which drives 77 loads, through the 32-bit period subtraction of
+the loss check into the loop's period register, with a logic depth of 48
+and a slack of +153.6 ps. The path from the input channel select to the
+input head, which misses the period in the FIFO unit alone, had a slack
+of +1,292 ps in that run, because there it starts at a register of the
+processor.
 
 With the check bits in place, the lane and the FIFO unit were synthesized
 alone at the slow corner by ``make pnr UNIT=<unit> PNR_STEPS=synth``, beside

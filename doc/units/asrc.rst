@@ -878,6 +878,14 @@ which crosses the unit's boundary and is timed with half the period. The
 processor unit could not be synthesized alone, because its state records
 exceed the synthesis memory limit.
 
+The lane now registers the spread window of its eight taps one cycle after
+the job starts, from the job's base and last emission, so the window
+subtractions feed neither the buffer write request nor the error log of a
+spread. With that register and the spread's own error log, the lane alone
+has a worst slack of +365.9 ps at the slow corner (``make pnr
+UNIT=asrc_lane PNR_STEPS=synth``). That step reports the slack only, so
+the path is not named here.
+
 Measured figures
 ~~~~~~~~~~~~~~~~
 

@@ -154,10 +154,31 @@ module rdn_asrc_lane (
   // ===========================================================================
   // Spread window
   // ===========================================================================
-  wire [15:0] spread_index = base_reg - 16'd3 + {13'd0, inner_reg};
-  wire [15:0] since_emit = spread_index - last_emit_reg;
-  wire in_window = (since_emit != 16'd0) && (since_emit[15:6] == 10'd0);
-  wire spread_write = is_spread && in_window;
+  // The window of every tap is registered from the base and the last
+  // emission, which hold for the whole job, to keep the subtractions off the
+  // write request and the error log. A spread writes many cycles after its
+  // start, so the register is settled by then.
+  wire [TAPS-1:0] in_window;
+  reg  [TAPS-1:0] window_reg;
+
+  genvar tap;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_window
+      localparam [15:0] OFFSET = tap - 3;
+      wire [15:0] since_emit = base_reg + OFFSET - last_emit_reg;
+      assign in_window[tap] = (since_emit != 16'd0) && (since_emit[15:6] == 10'd0);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_reg <= {TAPS{1'b0}};
+    end else begin
+      window_reg <= in_window;
+    end
+  end
+
+  wire spread_write = is_spread && window_reg[inner_reg];
   wire emit_write = !is_spread;
 
   wire [DATA_W-1:0] write_value = emit_write ? {DATA_W{1'b0}} : tap_reg[inner_reg];

@@ -2007,6 +2007,12 @@ Test                  What it shows
                       input frame, takes both frames accepted during the
                       clearing after its release, and its first samples
                       afterwards match the model (review case AR-6)
+``tb_asrc_mark``      partial sums of a transposed group (96 to 48 kHz)
+                      found uncorrectable by a spread, each logged exactly
+                      once: one channel disabled and one reset after the
+                      spread and before the emission, one emitting its
+                      marked entry, and one with the double flip in an
+                      entry already emitted
 ``tb_asrc_gen``       channels driven by the four rate generators, whose
                       timestamp differences do not depend on the cycle in
                       which the enable takes effect
@@ -2026,7 +2032,8 @@ Test                  What it shows
                       clearing (discarded, then pushed, FIFOs empty in the
                       acknowledge cycle); 32 kHz direct-form channels at
                       ratios 1 and 0.875 staying locked; a group without an
-                      active channel taking input frames
+                      active channel closed for the whole run, taking no
+                      input sample
 ``tb_asrc_smoke``     smoke test kept with the design
 ``tb_asrc_edc``       the script of ``tb_asrc``, with single flips added in
                       the sample buffer and both FIFOs of channels that the

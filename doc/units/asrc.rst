@@ -401,7 +401,7 @@ reads buffer entry ``(n - 3 + i) mod 64`` as ``x_i`` and uses piece
 
 If any of the eight entries is uncorrectable, ``y`` is zero and one
 uncorrectable error is logged, with the entry of the lowest failing tap
-``i``. At a
+``i`` that is not marked (section `Storage protection`_). At a
 reference (input) event the direct form only writes the history.
 
 Transposed form
@@ -418,7 +418,8 @@ q[31:8]``:
    2^16`` is between 1 and 63, and is discarded otherwise.
 
 An entry that was uncorrectable when read for the addition is written back
-marked as known-bad, so the error reaches the output.
+marked as known-bad, so the error reaches the output. The spread logs the
+error before that write, unless the entry was marked already.
 
 At a reference (output) event with index ``c`` in ACQ, LOCKED, MUTE and
 HOLD, entry ``j = (c - LAG) mod 2^16`` is emitted: the channel reads entry
@@ -427,8 +428,8 @@ computes
 
 ``y = sat24((((P x (S >>> 8)) >>> 24) + 32) >>> 6)``.
 
-If ``P`` is uncorrectable, ``y`` is zero and an uncorrectable error is
-logged.
+If ``P`` is uncorrectable, ``y`` is zero, and an uncorrectable error is
+logged unless ``P`` is marked.
 
 Gain ramp
 ---------
@@ -454,9 +455,14 @@ acknowledged, including the register clearing that follows (section
 `Channel states`_).
 
 * Input (DMA sink ``4 + g``): ``ready`` is high, for a whole frame, when
-  every active channel of the group has a free entry in its input FIFO. A
-  group without an active channel is therefore ready and discards whole
-  frames, so a DMA channel that feeds it never waits on it. Each sample is
+  the group has an active channel and every active channel of the group
+  has a free entry in its input FIFO. A group without an active channel
+  holds ``ready`` low and raises ``closed`` in the next cycle, and lowers
+  ``closed`` in the cycle after a channel of the group becomes active. The
+  DMA therefore issues no TX job to the group while it has no active
+  channel, and a frame in progress when the last active channel leaves is
+  withdrawn and dropped by the DMA. The group's next frame starts at
+  position 0. Each sample is
   pushed with its check bits into the FIFO of an active channel, marked as
   known-bad if its endpoint parity fails (section `Storage protection`_),
   and is discarded for any other channel, so a channel that is not active
@@ -516,13 +522,22 @@ one in the sample buffer pushes zero, and a spread writes it back marked.
 An input FIFO entry gives the input sample zero. An output FIFO entry is
 sent as zero with good parity.
 
+In the sample buffer a mark means that the error has been logged, so each
+uncorrectable partial sum is logged exactly once. A spread logs every
+uncorrectable tap that it writes back and that is not marked, in tap order,
+each before the write that marks it. The error is therefore logged also
+when the channel enters WAIT, or is disabled or reset, before the entry is
+emitted. An uncorrectable tap outside the spread window is neither written
+nor logged, and the spread that next writes that entry logs it. An output
+job logs one error at most, its lowest uncorrectable tap that is not
+marked, or else its lowest corrected tap. A marked tap gives the output
+zero and is not logged again.
+
 A corrected entry keeps its flipped bit in storage until it is written
 again. A history entry is read by up to eight output jobs, and each of them
 logs the error. A spread writes its partial sums back with new check bits,
-which removes the flip. A lane job logs one error at most: the lowest
-uncorrectable tap of an output job, or else the lowest corrected tap. A
-spread logs only a corrected tap, because an uncorrectable one is logged by
-the job that reads its mark.
+which removes the flip, and logs its lowest corrected tap after its
+writes.
 
 Errors and interrupt
 --------------------
@@ -633,9 +648,12 @@ Module                  Contents
                         storage error log, interrupt
 ``rdn_asrc_events``     cycle count, rate generators, source stage and the
                         two-entry event queue of every channel
-``rdn_asrc_proc``       event processor: working copy of one channel,
-                        event sequence, loss and drop handling, lock
-                        decision, buffer clearing and job issue
+``rdn_asrc_proc``       event processor: the three parts below
+``rdn_asrc_seq``        sequencer: working copy of one channel, event
+                        sequence, loss and drop handling, lock decision,
+                        buffer clearing and job issue
+``rdn_asrc_track``      arithmetic of the processor: loop, shared divider,
+                        form choice, input word decode and history code
 ``rdn_asrc_store``      per-channel state records, busy and clearing flags,
                         round-robin channel choice, register view
 ``rdn_asrc_acq``        form choice and acquisition step ``S0``
@@ -836,14 +854,18 @@ sum alone exceeds the 2,778 ps period. The loop update is split so that
 each cycle holds one shift or one sum, and the range and threshold compares
 are registered before the lock decision.
 
-The last run of ``make synth`` that included the converter was made before
-the processor was split and before the form choice below one, the drop
-marks, the given-sample count and the masked output slot were added. In
+The last run of ``make synth`` of the whole design that included the
+converter was made on the design with its storage code and its form choice
+below one, before the group sinks were closed, the spread logged its
+uncorrectable taps and the processor was split into its three modules. In
 that run the converter met the 2,778 ps period at the slow corner with no
-failing endpoint, and its worst path ran from the processor's event kind
-register through the 32-bit gap subtraction of the loss check, with a
-logic depth of 43 and a slack of +124.5 ps. The design as it stands has not
-been synthesized as a whole.
+failing endpoint. Its worst path ran from the processor's event kind
+register, which drives 77 loads, through the 32-bit period subtraction of
+the loss check into the loop's period register, with a logic depth of 48
+and a slack of +153.6 ps. The path from the input channel select to the
+input head, which misses the period in the FIFO unit alone, had a slack
+of +1,292 ps in that run, because there it starts at a register of the
+processor.
 
 With the check bits in place, the lane and the FIFO unit were synthesized
 alone at the slow corner by ``make pnr UNIT=<unit> PNR_STEPS=synth``, beside
@@ -855,6 +877,14 @@ same combinational path from the input channel select to the input head,
 which crosses the unit's boundary and is timed with half the period. The
 processor unit could not be synthesized alone, because its state records
 exceed the synthesis memory limit.
+
+The lane now registers the spread window of its eight taps one cycle after
+the job starts, from the job's base and last emission, so the window
+subtractions feed neither the buffer write request nor the error log of a
+spread. With that register and the spread's own error log, the lane alone
+has a worst slack of +365.9 ps at the slow corner (``make pnr
+UNIT=asrc_lane PNR_STEPS=synth``). That step reports the slack only, so
+the path is not named here.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

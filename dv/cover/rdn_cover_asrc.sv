@@ -87,15 +87,16 @@ endmodule
 bind rdn_asrc_proc rdn_cover_asrc_state u_cover (
     .clk         (clk),
     .rst_n       (rst_n),
-    .store       (pstate_reg == P_STORE && (!err_pending_reg || err_ready)),
-    .old_state   (ch_state[channel_reg*3+:3]),
-    .new_state   (state_reg),
-    .old_form    (ch_form[channel_reg]),
-    .new_form    (form_reg),
-    .output_event(output_reg),
+    .store       (store_en),
+    .old_state   (ch_state[job_channel*3+:3]),
+    .new_state   (state),
+    .old_form    (ch_form[job_channel]),
+    .new_form    (form),
+    .output_event(u_seq.output_reg),
     .loss        (status_bits[`RDN_ASRC_EV_LOSS]),
     .range_set   (status_bits[`RDN_ASRC_EV_RANGE]),
-    .refused     (pstate_reg == P_ACQUIRE && acq_step < S0_MIN)
+    // P_ACQUIRE and S0_MIN of the sequencer
+    .refused     (u_seq.pstate_reg == 5'd23 && acq_step < 25'h040_0000)
 );
 
 module rdn_cover_asrc_reset (

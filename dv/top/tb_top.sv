@@ -1017,7 +1017,7 @@ module tb_top;
           $error("ISS has no room for the hole line");
           $finish;
         end
-        expect_bus_errors(hole_addr, hole_taken, 0);
+        expect_bus_errors(hole_addr, hole_taken);
       end
     end
     read_line_given = $value$plusargs("line_reads=%h", read_line);

@@ -1033,8 +1033,9 @@
 
   // A second error goes only to a source with no awaited event, so each
   // log holds one. A double-bit L2 tag error invalidates every unlocked L1
-  // line once it is read, which would take away an L1 error not yet read,
-  // so the two are never outstanding together.
+  // line once it is read, and a double-bit L1 tag error its own line, either
+  // of which would take away an L1 error not yet read, so neither is ever
+  // outstanding together with one.
   function automatic bit kind_allowed(input int kind);
     bit l1_kind;
     l1_kind = kind <= KIND_L1_TAG2 || kind == KIND_L1_SYLLABLE2;
@@ -1043,6 +1044,8 @@
       if (i < 0 || inj_records[i].events_left == 0) continue;
       if (kind == KIND_L2_TAG2 && inj_records[i].array inside {ARRAY_L1_DATA, ARRAY_L1_PARITY, ARRAY_L1_TAG}) return 0;
       if (l1_kind && inj_records[i].kind == KIND_L2_TAG2) return 0;
+      if (kind == KIND_L1_TAG2 && inj_records[i].array inside {ARRAY_L1_DATA, ARRAY_L1_PARITY}) return 0;
+      if (l1_kind && kind != KIND_L1_TAG && kind != KIND_L1_TAG2 && inj_records[i].kind == KIND_L1_TAG2) return 0;
     end
     return 1;
   endfunction

@@ -167,12 +167,11 @@ one-direction TDM ports, the DMA endpoint rule, the L2 answer to a failed
 prefetch, the wrong-path fill, the 32x32 multiply forwarded from EX3 and
 the SDOUT enable were reviewed on paper against the requirements, with the
 same method. The RTL was not read for this review. The fixes of AR-1,
-AR-3, AR-5 and AR-6 were built afterwards, and the last column names the
-tests that check them. A test said to pass passed its three runs of
+AR-3, AR-4, AR-5 and AR-6 were built afterwards, and the last column names
+the tests that check them. A test said to pass passed its three runs of
 ``make test`` (Verilator, the four-state simulator and the four-state
-simulator from a random start) on the design as it stands. A finding that
-is still open stands in the README's known issues. The findings are
-listed below.
+simulator from a random start) on the design as it stands. Every finding
+below is closed.
 
 .. list-table::
    :header-rows: 1
@@ -272,9 +271,8 @@ taken from the runs of ``make test``. The review read the specification
 and the build scripts, not the RTL, and ran no simulation. The syndrome
 counts of CR-4 and CR-14 were computed by a short script from the code as
 the documents define it. The tests in the last column were run afterwards
-in the three runs of ``make test``, with the results given there. Open
-findings are being fixed and stand in the README's known issues. The
-findings are listed below.
+in the three runs of ``make test``, with the results given there. Every
+finding below is closed.
 
 .. list-table::
    :header-rows: 1
@@ -340,8 +338,12 @@ findings are listed below.
        uncorrectable leaves with inverted parity, so the store it enters
        marks it. The TX serial side sends it and the rest of its frame as
        zeros with ``TX_PAR``, and a DMA memory write writes zero and logs a
-       data error. (2) Open.
-     - (1) fixed. ``tdm/tb_tdm_port`` (two flips in a sample after its frame was judged, in each direction) passes. ``system/tb_system_secded`` (two flips in the last sample after the judgement, two trials in each of the RX and TX FIFOs) passes in the four-state simulator from reset and from a random start, and in Verilator by ``make sim``, run apart because its Verilator build in ``make test`` exceeded the test runner's limit of 1,200 s on the loaded machine. (2) open, fix in progress.
+       data error. (2) The frame FIFO reports a correction found as a
+       sample is read, and a frame judged clean that has one is logged once
+       as ``RX_CORR`` or ``TX_CORR`` at its release and counted in
+       ``PAR_CNT``. A DMA entry that has one logs its frame once with
+       syndrome 0x04 when the drain ends.
+     - (1) fixed. ``tdm/tb_tdm_port`` (two flips in a sample after its frame was judged, in each direction) passes. ``system/tb_system_secded`` (two flips in the last sample after the judgement, two trials in each of the RX and TX FIFOs) passes in the four-state simulator from reset and from a random start, and in Verilator by ``make sim``, run apart because its Verilator build in ``make test`` exceeded the test runner's limit of 1,200 s on the loaded machine. (2) fixed. ``system/tb_system_secded`` (one flip in the last sample after the judgement, twice in each of the RX FIFO, the TX FIFO, an RX DMA entry and a TX DMA entry) fails on the design before the fix, with nothing logged in all eight cases, and passes in Verilator, the four-state simulator and from a random start. ``tdm/tb_tdm_port`` (late single flips in both directions) and ``dma/tb_dma`` (late correction in the drain) pass in the same three runs.
    * - CR-6
      - A corrected DMA frame checked in a cycle that logged an AXI error or
        a data error was never logged.
@@ -401,8 +403,15 @@ findings are listed below.
        the end of a mute ramp, a disable or a reset), the clearing erases
        the mark. The error is contained but never logged or counted.
      - medium
-     - Open.
-     - open, fix in progress
+     - A spread logs an uncorrectable partial sum before it writes the
+       entry back marked, and a mark now means that the error was logged.
+       Emissions and output jobs read a marked entry as zero and do not
+       log it again.
+     - fixed. ``asrc/tb_asrc_mark`` (a channel disabled and one reset
+       between the spread and the emission, one that emits its marked
+       entry, and a double flip in an entry already emitted) fails on the
+       design before the fix and passes in Verilator, the four-state
+       simulator and from a random start.
    * - CR-14
      - The DMEM poison mask ``0x03`` with one more flipped bit read as a
        single-bit error in 52 of 72 positions, so a poisoned word could be
@@ -443,8 +452,17 @@ findings are listed below.
        substitution, raises the channel interrupt and polls the ring, as
        in CR-2.
      - medium
-     - Open.
-     - open, fix in progress
+     - The converter drives ``closed`` of sink 4 + g while group g has no
+       active channel, so the DMA gives the channel no job and it waits
+       between frames. A frame in progress when the group closes is
+       dropped, as at a TDM port in reset.
+     - fixed. ``system/tb_system_group`` (a DMA TX channel enabled on a
+       group with no active channel takes no descriptor and counts
+       nothing, then flows when a channel is enabled, and drops its frame
+       when the channel is disabled under it) fails on the design before
+       the fix and passes in Verilator, the four-state simulator and from
+       a random start. ``asrc/tb_asrc_rules`` checks the closed sink at the
+       unit.
 
 
 Protocol model findings

@@ -169,13 +169,13 @@ below.
 =================================  ==============================================
 Figure                             Value
 =================================  ==============================================
-cells                              502,713
-registers                          91,225
-area, all cells and macros         242,455 µm²
+cells                              502,825
+registers                          91,456
+area, all cells and macros         242,496 µm²
 worst slack, ``clk``               +183 ps
 total negative slack, ``clk``      0 ps
 failing endpoints, ``clk``         0
-layout estimate, ``clk``           met with 250 ps to spare
+layout estimate, ``clk``           met with 259 ps to spare
 =================================  ==============================================
 
 The macros, measured by ``make synth``, are listed below.
@@ -193,8 +193,15 @@ Of the register files, 8 hold the converter's sample buffer and 4 build the
 two 256x56 L1 check arrays.
 
 The path report meets the core clock at every endpoint with at least
-183 ps, which is inside the spread that runs have shown. Every unit
-therefore meets with some margin, but no unit holds the full 250 ps.
+183 ps (the store buffer of the LSU), which is inside the spread that runs
+have shown. Every unit therefore meets with some margin, but no unit of the
+core holds the full 250 ps. The layout estimate meets the clock with
+259 ps to spare. It still lists the reset nets of the slave bit clock into
+the ``rst1_n`` pins of each TDM clock mux (-30 ps, same-domain nets that
+the path report meets by 20.1 ns) and the enable-to-gate path inside the
+mux (-49 ps, timed by the estimate at the core period although the gate has
+half a bit clock in silicon), neither of which counts in its clock
+figure.
 
 Worst path per unit
 -------------------
@@ -209,19 +216,19 @@ appears in the paths that end in ``u_issue``.
 ====================  ==========  =====  ============================================================  =========================================================
 Unit                  Slack (ps)  Depth  Start                                                         End
 ====================  ==========  =====  ============================================================  =========================================================
-``u_core.u_issue``    +183        29     ``u_issue.ex1_syl[12]``                                       ``u_issue.ex1_mul_op[187]``
-``u_core.g_mac``      +197        47     ``u_issue.ex1_mul_op[1]``                                     ``g_mac[0].u_mac_alu.ex2_pp_ll_reg[32]``
-``u_asrc``            +220        35     ``u_asrc.g_lane[0].u_lane.u_mac.s1_b_reg[0]``                 ``u_asrc.g_lane[0].u_lane.u_mac.s2_pp_reg[4][20]``
-``u_core.u_fetch``    +233        30     ``u_issue.is_src_idx[30]``                                    ``u_fetch.u_align.win_pred_offset_reg[1]``
-``u_l2``              +256        30     ``u_l2.c_line_reg[2]``                                        ``u_l2.valid_reg[65][0]``
-``u_core.u_divsqrt``  +302        47     ``u_divsqrt.sum_reg[1]``                                      ``u_divsqrt.result_reg[23]``
-``u_core.u_lsu``      +303        35     ``u_lsu.u_sb.count_reg[2]``                                   ``u_lsu.u_sb.data_reg[1][24]``
-``u_dma``             +451        37     ``u_dmem.g_bank[3].u_bank.u_ram.g_macros.read_row_reg``       ``u_dma.u_mover.buf_reg[7][38]``
-``u_dmem``            +459        34     ``u_dmem.u_scrub_evq.rd_ptr_reg``                             ``u_dmem.u_csr.uncorr_count_reg[2]``
-``u_axi``             +468        29     ``u_dma.u_mover.drain_ptr_reg[1]``                            ``u_axi.u_w_slice.main_data_reg[91]``
-``u_ctrl``            +516        42     ``u_ctrl.u_irq.pending_reg[8]``                               ``u_ctrl.u_irq.claim_id_reg[0]``
-``g_tdm``             +626        30     ``g_tdm[0].u_tdm.u_rx_fifo.rd_bin_reg[0]``                    ``g_tdm[0].u_tdm.u_core.m_rx_par``
-``u_core.u_regfile``  +835        26     ``u_lsu.g_slot[1].u_slot.ex2_ea_reg[11]``                     ``u_regfile.ex3_base_reg[72]``
+``u_core.u_lsu``      +183        35     ``u_lsu.u_sb.count_reg[2]``                                   ``u_lsu.u_sb.data_reg[4][29]``
+``u_core.u_issue``    +187        42     ``u_issue.ex1_areg_fwd[10]``                                  ``u_issue.u_stages.ex2_areg_data[61]``
+``u_core.g_mac``      +187        41     ``u_issue.ex1_mul_op[121]``                                   ``g_mac[0].u_mac_alu.ex2_pp_hl_reg[32]``
+``u_dmem``            +213        38     ``u_dmem.u_scrub_evq.rd_ptr_reg``                             ``u_dmem.u_csr.uncorr_count_reg[2]``
+``u_core.u_fetch``    +280        39     ``u_fetch.f1_word_reg[1]``                                    ``u_fetch.f1_word_reg[0]``
+``u_core.u_divsqrt``  +283        44     ``u_divsqrt.carry_reg[0]``                                    ``u_divsqrt.result_reg[5]``
+``u_asrc``            +415        33     ``u_asrc.g_lane[0].u_lane.u_mac.s1_b_reg[1]``                 ``u_asrc.g_lane[0].u_lane.u_mac.s2_pp_reg[0][20]``
+``u_axi``             +437        30     ``u_dma.u_mover.drain_ptr_reg[0]``                            ``u_axi.u_w_slice.main_data_reg[105]``
+``u_dma``             +468        34     ``u_dma.sched_pick_reg[1]``                                   ``u_dma.cur_ptr2_reg[15][30]``
+``g_tdm``             +502        28     ``g_tdm[1].u_tdm.u_rx_fifo.rd_bin_reg[0]``                    ``g_tdm[1].u_tdm.u_core.m_rx_par``
+``u_ctrl``            +516        38     ``u_ctrl.u_irq.pending_reg[16]``                              ``u_ctrl.u_irq.claim_id_reg[0]``
+``u_l2``              +666        24     ``u_l2.e_line_reg[4]``                                        ``wd_in[30]`` of a data macro of bank 4
+``u_core.u_regfile``  +949        18     ``u_lsu.u_sb.count_reg[2]``                                   ``u_regfile.areg_reg[21][0]``
 ====================  ==========  =====  ============================================================  =========================================================
 
 The estimate names the address-register loop (``u_issue.ex1_areg_fwd``

@@ -1125,7 +1125,9 @@ module tb_dma;
         ch_write(12 + k, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 16, k >= 2));
 
       // flip two stored bits of one sample of a filled entry that waits
-      // behind the drain, then one bit of a later entry
+      // behind the drain, then one bit of a later entry. The double flip goes
+      // to channel 13 or 15, whose completion interrupts are off, so the
+      // interrupt of the muted frame is seen alone.
       flip_mark = err_events[`RDN_DMA_SYND_DATA];
       fix_mark = err_events[`RDN_DMA_SYND_CORR];
       flip_addr = -1;
@@ -1136,7 +1138,8 @@ module tb_dma;
         for (int k = 1; k < 4; k++) begin
           automatic int e = (int'(dut.u_mover.drain_ptr_reg) + k) % 4;
           if (flip_addr < 0 && k < int'(3'(dut.u_mover.fill_ptr_reg - dut.u_mover.drain_ptr_reg)) &&
-              dut.u_mover.filled_reg[e] && !dut.u_mover.silent_reg[e]) begin
+              dut.u_mover.filled_reg[e] && !dut.u_mover.silent_reg[e] &&
+              dut.u_mover.chan_reg[e][0]) begin
             flip_addr = int'(dut.u_mover.dst_addr_reg[e]);
             flip_chan = int'(dut.u_mover.chan_reg[e]);
             flip_dst_axi = (dut.u_mover.dst_reg[e] == `RDN_DMA_END_AXI);

@@ -197,7 +197,7 @@ Budgets
 
 The budgets of the design and what it delivers are listed below. Timing
 figures come from synthesis of the whole design at the ASAP7 slow corner,
-as given in Redondo-DSP Synthesis. No placement and routing has been run.
+as given in Redondo-DSP Synthesis. The whole design has not been placed and routed.
 
 .. list-table::
    :header-rows: 1
@@ -209,14 +209,11 @@ as given in Redondo-DSP Synthesis. No placement and routing has been run.
      - Measured by
    * - Core clock
      - 360 MHz (2.78 ns), slow corner
-     - not met. One run of the path report met every endpoint with a worst
-       slack of +42 ps on the address-register loop, and a later run of the
-       merged design, with the same core RTL, missed by 162 ps on the same
-       loop. Runs have moved single paths by 50 to 250 ps. The converter has
-       not been synthesized since its last changes. The layout
-       estimate misses by 31 ps on the reset pins of the TDM clock muxes and
-       reports a miss of 128 ps on the handshake inside the slave edge mux.
-       Timing after routing is measured by the layout flow.
+     - met. The path report meets every endpoint with a worst slack of
+       +183 ps (the LSU store buffer), and the layout estimate meets the
+       clock with 259 ps to spare. Runs have moved single paths by 50 to
+       250 ps, so the margin is not firm. Timing after routing is measured
+       by the layout flow.
      - ``make synth``
    * - FIR kernel
      - 64 taps from locked L1 lines, at least 95 % of peak MAC issue

@@ -352,9 +352,7 @@ the preponed region in both simulators.
 
 ``make coverage`` (section `Coverage`_) requires every point below to be
 hit in Verilator at seed 1, and lists the tests that hit each one. The
-tables give the tests of the runs of section `Coverage results`_. A point
-marked "not run" was added after the full run and was not hit by the
-tests run since, and "not hit" means that the full run missed it.
+tables give the tests of the runs of section `Coverage results`_. Every point was hit in the run of that section.
 
 The points of ``tb_top`` are listed below.
 
@@ -442,7 +440,7 @@ Cover point                  Hit by
 ``c_fifo_par_double``        tb_system_faults, tb_system_parity
 ``c_fifo_par_single``        tb_system_faults, tb_system_parity, tb_tdm_port
 ``c_err_dma_corr``           tb_system_secded (B)
-``c_err_dma_refused``        not hit
+``c_err_dma_refused``        tb_dma
 ``c_err_tdm0_rx_corr``       tb_system_secded (B)
 ``c_err_tdm0_tx_corr``       tb_system_parity (B)
 ``c_err_tdm1_rx_corr``       tb_system_parity (B)
@@ -675,81 +673,42 @@ lines, and no simulation can hit them.
 Coverage results
 ----------------
 
-The design as merged (commit ``f02c436``) was run with the full CI
-command, ``make lint elab test coverage formal mutants`` with ``JOBS=6``,
-on a clean clone on the shared machine, at a load average of 30 to 150.
-Its ``make test`` had built 26 of its 48 Verilator models in its first
-63 minutes, and had run no test when this plan was written. No
-figure of that run is given, and the wall time of its ``make test`` and
-``make coverage`` is not known.
+The figures below come from ``make coverage`` in a run of the full test
+command on a clean clone of the design as released, with ``JOBS`` left at
+the eight cores of the machine. Every test passed in all three runs but
+``system/tb_system_cut`` in Verilator, a known failure of its own aim
+check listed in ``dv/known_failures.txt``, whose Verilator run writes no
+coverage data. The figures therefore cover every Verilator run of ``make test`` but
+that one. The fourteen exclusions of ``dv/coverage_exclusions.txt``, each
+with its reason, cover functions that run at elaboration only.
 
-The figures below therefore come from two partial runs, A and B, and
-neither is a figure over every test:
-
-* Run A is the earlier run of ``make coverage`` with ``JOBS=3`` on an
-  older design, at a load average of 50 to 75. Its 33 coverage builds
-  took 73 minutes, and the figures were taken from the 67 of its 71
-  tests that had written their data (all 67 passed). ``tb_system_rst``
-  failed in that pass and was run again with coverage after the fix of
-  section `Resets`_. The converter tests ``tb_asrc_switch``,
-  ``tb_asrc_smoke``, ``tb_asrc_form`` and ``tb_asrc_top`` are missing
-  from it.
-* Run B is ``make coverage JOBS=2`` with the ten tests that reach the
-  cover points added with the present plan: ``tb_dma``,
-  ``tb_cover_asrc``, ``tb_asrc_rules``, ``tb_asrc_loss``,
-  ``tb_asrc_edc``, ``tb_system_secded``, ``tb_system_parity``,
-  ``tb_system_cut`` and the programs ``inject_l1_syllable`` and
-  ``inject_lock``. It was made in two calls, of nine tests and of
-  ``tb_asrc_edc``, which built five models and ran the ten tests in 44.5
-  minutes at a load average of 30 to 150. ``tb_dma`` failed (section
-  `Open points of coverage`_) and wrote no data. The other nine passed.
-
-In the tables of section `Cover points`_ a test list is that of run A,
-and a list marked (B) is that of run B, given where run A did not hit the
-point or did not have it.
-
-The line and branch coverage of run A is listed below per unit. Run B
-covers only its ten tests, so its figures (88.3 % of lines and 85.3 % of
-branches over its first nine tests) say nothing of the design and are
-not a result against the goal.
+The line and branch coverage is listed below per unit, as measured by
+``make coverage``.
 
 ===========  =====================  =====================
 Unit         Lines                  Branches
 ===========  =====================  =====================
-``asrc``     97.7 % (1029 of 1053)  96.8 % (1214 of 1254)
+``asrc``     98.4 % (1120 of 1138)  97.8 % (1339 of 1369)
 ``axi``      100.0 % (33 of 33)     100.0 % (42 of 42)
-``common``   100.0 % (133 of 133)   100.0 % (150 of 150)
-``core``     99.7 % (724 of 726)    99.3 % (844 of 850)
+``common``   100.0 % (133 of 133)   100.0 % (144 of 144)
+``core``     99.7 % (729 of 731)    99.3 % (850 of 856)
 ``ctrl``     100.0 % (253 of 253)   100.0 % (301 of 301)
-``div``      100.0 % (112 of 112)   100.0 % (149 of 149)
-``dma``      99.5 % (584 of 587)    99.0 % (719 of 726)
+``div``      100.0 % (114 of 114)   100.0 % (154 of 154)
+``dma``      98.7 % (682 of 691)    98.2 % (836 of 851)
 ``dmem``     100.0 % (334 of 334)   99.3 % (412 of 415)
-``exec``     100.0 % (440 of 440)   100.0 % (524 of 524)
-``fetch``    99.3 % (449 of 452)    99.1 % (581 of 586)
+``exec``     100.0 % (436 of 436)   100.0 % (521 of 521)
+``fetch``    100.0 % (462 of 462)   99.8 % (601 of 602)
 ``include``  100.0 % (20 of 20)     100.0 % (24 of 24)
-``l2``       97.8 % (672 of 687)    96.8 % (817 of 844)
-``tdm``      98.7 % (380 of 385)    97.9 % (473 of 483)
-all          99.0 % (5163 of 5215)  98.5 % (6250 of 6348)
+``l2``       97.9 % (700 of 715)    97.2 % (854 of 879)
+``tdm``      99.1 % (433 of 437)    98.5 % (536 of 544)
+all          99.1 % (5449 of 5497)  98.7 % (6614 of 6702)
 ===========  =====================  =====================
 
-The plan holds 147 cover points. Of these, 146 were hit in run A or
-run B, and one was hit in neither, as marked in the tables.
-
-Open points of coverage
------------------------
-
-The open points are listed below.
-
-* ``tb_dma`` fails in Verilator at seed 1 in its closed-sink case, where
-  the DMA reports two dropped frames and the testbench finds none missing
-  at the sink. It fails in the same way on the merged design without the
-  cover points of the present plan, built with coverage. Its data is
-  therefore missing from run B, and ``c_err_dma_refused`` is hit by no
-  run, although the log of ``tb_dma`` reports three refusals logged before
-  the failure.
-* A run of ``make coverage`` over every test has not been made to its end
-  on the present design, so the goal of 90 % of lines and branches is not
-  shown to be met on it.
+The plan holds 147 cover points, and ``make coverage`` found every one hit
+by at least one test. The tests that hit each point are listed in the
+tables of section `Cover points`_, where a list marked (B) came from an
+earlier partial run of the points added last, and each of those points was
+hit again in the run above.
 
 Time of the checks
 ------------------
@@ -771,31 +730,25 @@ cores, so the work is cut in CPU time and not only spread over cores:
   test fails, by a check, an assertion or the cycle watchdog of the
   testbench, and never by a build error or a time-out.
 
-The last full run of the checks on a clean clone took 41 minutes on an
-eight-core machine with no other load, with the older test command
-``make lint elab test formal mutants``. ``make test`` took about 22
-minutes (240 runs), ``make mutants`` 14 and ``make formal`` 5, so ``make
-test`` takes the most time. In that run every testbench was built without
-coverage and ``make mutants`` built every fault in Verilator.
+A clean clone of the design as released ran ``.ci/run`` to its end in
+37 minutes of wall time (2,245 s) on the eight-core machine with no other
+load, with ``JOBS`` left at the eight cores. The package installs and
+``make lint`` took about 1 minute, ``make elab`` 10 seconds, ``make test``
+about 28.5 minutes (287 runs passed and the one known failure),
+``make coverage`` about 1.5 minutes, ``make formal`` about 3 minutes and
+``make mutants`` about 2.5 minutes. The command runs past the half hour it
+aims at, and ``make test`` takes the time: its Verilator builds with
+coverage and its longest runs, ``system/tb_system_hang``,
+``system/tb_system_secded`` and ``system/tb_system_cut`` at 140 to 190 s
+each in Verilator.
 
-The present test command has not been timed to its end. A clean clone
-was started with ``JOBS=4`` on the shared machine at a load average of 60
-to 110. Lint took 12 minutes and elaboration 13 seconds, and ``make
-test`` had built 8 of its 38 models in 30 minutes when the run was
-stopped. A second clean clone, run with ``JOBS=6`` at a load average of
-30 to 150, had not finished the model builds of its ``make test`` after
-an hour (section `Coverage results`_). No figure for the whole command, in
-wall or CPU time, at eight or at two cores, is therefore given.
-
-``make mutants`` with ``JOBS=2`` passed all 36 faults in 54 minutes and
-13 minutes of CPU, at a load average of 40 to 110. Each of the 11 tests
+In the same run ``make mutants`` passed all 36 faults. Each of the tests
 named in the table passed on its unmutated copy. Of the 36 faults, 30 are
-killed by the four-state run of their test. m11 and m14 survive it under their waivers, m20,
-m35 and m37 are decided by their proofs, and m21 survives it and is
-killed in Verilator. The test of m21 (``tb_dma``) can see the missing
-interrupt only when its random flip falls on a copy channel whose
-completion interrupts are off. In Verilator at seed 1 it falls on channel
-15, and the four-state simulator, whose random numbers differ, passes.
+killed by the four-state run of their test, m11 and m14 survive it under
+their waivers, and m20, m35, m36 and m37 are decided by their proofs. The
+test of m21 (``tb_dma``) now puts its double flip on a copy channel whose
+completion interrupts are off, so the missing interrupt of the muted frame
+is seen on every seed.
 
 Error injection
 ===============
@@ -1042,18 +995,16 @@ directed programs, ``inj_1``, ``inj_2`` and ``injc_1`` in all three ways. A
 run takes about 1 s in Verilator and 5 to 10 s in the four-state simulator,
 without the builds.
 
-The counts below come from ``make campaign JOBS=3`` on commit ``016cd9f``
-(the design with the wrong-path and prefetch bus-error changes). Of the 172
-runs, 171 passed. ``inject_straddle`` failed in Verilator: neither SLVERR
-answer reached its loop end bundle, and two optional ``L2_BUS`` events that
-never came kept the testbench from clearing ``FAULT.UNCORR``, so the
-program's wait for a clean window never ended and the cycle watchdog
-stopped the run. The testbench was at fault, not the design. Commits
-``4caae57`` and ``c455442`` let only required events hold the fault bits
-and no longer ask an optional event to find them set, and the program then
-passes in both simulators. The campaign was not run again on those
-commits. The failed run printed no counts, so its injections are
-missing from the Verilator column.
+The counts below come from ``make campaign JOBS=2`` on the design as
+released, whose RTL and testbench are those of the commit that adds the
+equivalence proof of mutant m36. Every one of the 172 runs passed, in 537 s
+of wall time on the eight-core machine while the checks of CI ran beside
+it. The run before it, on the same RTL, failed once in Verilator
+(``injc_15``): a double-bit L1 tag error and a two-flip syllable error
+went into the same line in one cycle, the tag error took the line away,
+and the syllable error was never read. The testbench now keeps a
+double-bit L1 tag error and an L1 data or check-bit error from being
+outstanding together, as it already did for a double-bit L2 tag error.
 
 The two simulators draw the AXI model's latencies differently, so the runs
 differ in timing and the random choices that follow, and the counts are
@@ -1068,40 +1019,40 @@ Array       Class   Injected and         Injected and       Machine checks
                     recovered in         recovered in
                     Verilator            four-state
 ==========  ======  ===================  =================  =============================
-L1 data     single  234                  239                none expected
-L1 data     double  254                  252                none expected
-L1 parity   single  311                  305                none expected
-L1 tags     single  277                  260                none expected
-L1 tags     double  227                  239                none expected
-L2 data     single  230                  230                none expected
-L2 data     double  261                  257                cause 4 at a bundle touching
+L1 data     single  238                  233                none expected
+L1 data     double  464                  464                none expected
+L1 check    single  296                  306                none expected
+bits
+L1 tags     single  261                  258                none expected
+L1 tags     double  198                  184                none expected
+L2 data     single  218                  228                none expected
+L2 data     double  242                  246                cause 4 at a bundle touching
                                                             the line, see below
 L2 data,    double  1                    1                  none, line read again
 flushed
 fetch
-L2 tags     single  248                  247                none expected
-L2 tags     double  211                  202                none expected
-DMEM        single  308                  306                none expected
-DMEM        double  325                  323                cause 7 at the bundle the ISS
+L2 tags     single  227                  222                none expected
+L2 tags     double  198                  199                none expected
+DMEM        single  288                  306                none expected
+DMEM        double  295                  311                cause 7 at the bundle the ISS
                                                             gave, except the hidden one
-DMEM,       single  34                   44                 none expected
+DMEM,       single  40                   38                 none expected
 scrubber
-DMEM,       double  44                   46                 none expected
+DMEM,       double  27                   31                 none expected
 scrubber
 AXI read    SLVERR  2                    3                  cause 3 at the bundle the ISS
                                                             gave
 ==========  ======  ===================  =================  =============================
 
-Every injection was also checked, in both simulators: 2,967 in Verilator
-and 2,954 in the four-state simulator, at 19,211 and 19,213 marks, with 122
-and 118 random marks or triggers that found no eligible target. Of the
-double-bit L2 errors of the random programs, 259 (Verilator) and 255
-(four-state) took their machine check, and one in Verilator was read
-first by a fetch on a flushed path and took none, its line read again. The
-SLVERR rows count the bus errors that reached bundles: two in
-``fetch_error`` and, in the four-state simulator, one in
-``inject_straddle``. The answer of ``prefetch_error`` reached none, as
-required. Every ``L2_TAG`` event named its target line exactly.
+Every injection was also checked, in both simulators: 2,995 in Verilator
+and 3,030 in the four-state simulator. The L1 data doubles hold both kinds
+of two-flip injection, one flip in each of two syllables of a packet and
+two flips in one syllable (drawn 243 and 241 times at random). Of the
+double-bit L2 errors of the random programs, 240 (Verilator) and 243
+(four-state) took their machine check, and one in the four-state simulator
+was read first by a fetch on a flushed path and took none, its line read
+again. The SLVERR rows count the bus errors that reached bundles. Every
+``L2_TAG`` event named its target line exactly.
 
 The injections at random cycles, by trigger, are listed below. The repair
 row counts both the L1 parity error and the second error.
@@ -1110,16 +1061,16 @@ row counts both the L1 parity error and the second error.
 Trigger   Injected,  Skipped,    Injected,   Skipped,
           Verilator  Verilator   four-state  four-state
 ========  =========  ==========  ==========  ===========
-time      90         4           99          1
-fill      52         22          52          20
-repair    163        23          145         20
-drain     82         9           86          7
-DMA       97         14          97          12
-scrubber  78         19          90          12
+time      82         6           81          6
+fill      43         18          55          17
+repair    146        28          143         26
+drain     84         8           88          10
+DMA       66         29          85          16
+scrubber  67         25          69          22
 ========  =========  ==========  ==========  ===========
 
-The DMEM injections fell on banks 0 to 7 as 111, 94, 77, 58, 76, 74, 73 and
-70 in Verilator and 116, 84, 67, 67, 76, 78, 70 and 71 in the four-state
+The DMEM injections fell on banks 0 to 7 as 89, 81, 66, 68, 64, 74, 69 and
+72 in Verilator and 89, 77, 68, 66, 82, 72, 81 and 82 in the four-state
 simulator. No run found a fault in the design.
 
 Before the fetch and L2 changes above, further Verilator runs were made
@@ -1662,8 +1613,7 @@ window during the walk, where it was refused with PSLVERR. Which of the
 waiting tasks the simulator resumed first on a clock edge decided the
 outcome, so the test passed in one Verilator build and failed in the
 coverage build. A first fix waited for one idle falling edge only, and
-failed in the coverage run of section `Coverage results`_ in the same
-way. The design follows the rule of section Accesses after a
+failed in an earlier coverage run in the same way. The design follows the rule of section Accesses after a
 reset of the Redondo-DSP Interface Specification, which now lists when each
 window accepts an access after ``rst_n``.
 
@@ -1825,8 +1775,8 @@ simulator.
 The late single flips in the frame FIFOs hit ``c_fifo_par_single`` and the
 aimed resets ``c_reset_tdm_port``. A correctable DMA event, a port reset
 with a frame on the endpoint and a closed group sink have no cover point of
-their own. The tables of section `Coverage results`_ were taken before
-these checks were added, so they do not list them.
+their own. The test lists of section `Cover points`_ were taken before
+these checks were added, so they do not name them.
 
 Sample-rate converter
 =====================
@@ -2139,9 +2089,17 @@ One-line faults
 ---------------
 
 Six one-line faults of the converter are in the table of ``make
-mutants``. m32, m33 and m36 are caught by ``tb_asrc``. m35 and m37 are
-decided equivalent by the proofs ``m35.sby`` and ``m37.sby``, which ``make
-mutants`` runs. The line of m34 left the design when the event processor
+mutants``. m32 and m33 are caught by ``tb_asrc``. m35, m36 and m37 are
+decided equivalent by the proofs ``m35.sby``, ``m36.sby`` and ``m37.sby``,
+which ``make mutants`` runs. m36 changes the reset value of the flag that
+sends a cleared channel on to its history step. An earlier run counted
+it killed, on the design before the processor was split and its clearing
+changed. On the design as released it survives both simulators, because
+every path into the clearing writes the flag first. Its proof is a miter of the
+sequencer against its fault that asks every output and internal register
+to match and the flag to match in the clearing state, proved by
+k-induction at depth 4 in about 8 s. The same proof fails on a copy whose
+clearing path sets the flag. The line of m34 left the design when the event processor
 was split, and m38 (the fire condition of a rate generator in
 ``rdn_asrc_events``) was drawn in its place. It runs against
 ``tb_asrc_gen``, which starts all four generators, stops them between two

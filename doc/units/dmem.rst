@@ -21,6 +21,22 @@ DMA port is shared by the DMA engine and the APB data window (``0x40000`` to
 ``0x7FFFF``). A request that waits on the port keeps its source until it is
 granted, and otherwise the two sources alternate.
 
+The modules of the unit are listed below.
+
+===================  =========================================================
+Module               Contents
+===================  =========================================================
+``rdn_dmem``         DMA port sources, wait counters, bank access muxes, B1
+                     routing, responses and error events
+``rdn_dmem_arb``     arbiter of one bank, one instance per bank, with the
+                     scrubber wait counter of that bank
+``rdn_dmem_bank``    one bank: RAM, SECDED, read-modify-write merge and the
+                     corrected write-back queue
+``rdn_dmem_csr``     registers, APB data window and scrubber walk
+``rdn_dmem_errq``    error event queue of one source
+``rdn_dmem_init``    zero-fill walk of initialization
+===================  =========================================================
+
 Pipeline
 --------
 

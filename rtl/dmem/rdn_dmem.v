@@ -60,7 +60,6 @@ module rdn_dmem #(
   localparam SLOTS = 2;
   localparam EVENT_W = 1 + 1 + SYND_W + 32;
   localparam [WAIT_W-1:0] RAISE_WAIT = 3'd7;
-  localparam [WAIT_W-1:0] GUARD_WAIT = 3'd6;
   localparam [MASK_W-1:0] FULL_MASK = 8'hFF;
 
   localparam SRC_LOAD = 0;
@@ -280,13 +279,12 @@ module rdn_dmem #(
   // ===========================================================================
   // Bank arbitration
   // ===========================================================================
-  wire [BANK_W-1:0] ld_bank       [0:SLOTS-1];
+  wire [BANK_W-1:0] ld_bank   [0:SLOTS-1];
   wire [ BANKS-1:0] held;
   wire [ BANKS-1:0] block;
   wire [ BANKS-1:0] fix_valid;
-  wire [ ROW_W-1:0] fix_row       [0:BANKS-1];
+  wire [ ROW_W-1:0] fix_row   [0:BANKS-1];
   wire [BANK_W-1:0] walk_bank;
-  reg  [WAIT_W-1:0] scrub_wait_reg[0:BANKS-1];
 
   assign ld_bank[0] = ld_req_addr[BANK_W-1:0];
   assign ld_bank[1] = ld_req_addr[WORD_W+:BANK_W];
@@ -299,7 +297,10 @@ module rdn_dmem #(
   wire [BANKS-1:0] gnt_port;
   wire [BANKS-1:0] gnt_scrub;
   wire [BANKS-1:0] scrub_rcw;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound assertions
   wire [BANKS-1:0] scrub_req;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Load grants see only registered state, the row compare against the
   // registered walk and the store buffer's raise, so they stay short. Any
@@ -313,88 +314,40 @@ module rdn_dmem #(
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_arb
-      localparam [BANK_W-1:0] BANK_INDEX = bank;
-
-      wire load0_here;
-      wire load1_here;
-      wire sb_here;
-      wire port_here;
-      wire scrub_here;
-      wire port_raise;
-      wire sb_raise;
-      wire scrub_raise;
-      wire init_raised;
-      wire atomic_ok;
-      wire sb_ok;
-      wire scrub_ok;
-      reg  win_load;
-      reg  win_sb;
-      reg  win_port;
-      reg  win_scrub;
-      reg  win_init;
-
-      assign load0_here = ld_valid[0] && (ld_bank[0] == BANK_INDEX);
-      assign load1_here = ld_valid[1] && (ld_bank[1] == BANK_INDEX);
-      assign sb_here = sb_valid && (sb_bank == BANK_INDEX);
-      assign port_here = port_valid && (port_bank == BANK_INDEX);
-      assign scrub_here = fix_valid[bank] ||
-          (walk_req && walk_reached && (walk_bank == BANK_INDEX));
-      assign scrub_rcw[bank] = fix_valid[bank];
-      assign scrub_req[bank] = scrub_here;
-
-      assign port_raise = (port_wait_reg == RAISE_WAIT) && (port_wait_bank_reg == BANK_INDEX);
-      assign scrub_raise = (scrub_wait_reg[bank] == RAISE_WAIT);
-      assign sb_raise = sb_here && (sb_req_urgent || (sb_wait_reg == RAISE_WAIT));
-      assign init_raised = init_raise && init_want[bank];
-      assign block[bank] = held[bank] || port_raise || init_raised || scrub_raise || sb_raise;
-
-      // no two-cycle sequence may start once the port has waited six cycles
-      assign atomic_ok = !((port_wait_reg >= GUARD_WAIT) && (port_wait_bank_reg == BANK_INDEX));
-      assign sb_ok = sb_here && (sb_full || atomic_ok);
-      assign scrub_ok = scrub_here && (!scrub_rcw[bank] || atomic_ok);
-
-      always @(*) begin
-        win_load  = 1'b0;
-        win_sb    = 1'b0;
-        win_port  = 1'b0;
-        win_scrub = 1'b0;
-        win_init  = 1'b0;
-        if (!rst_n || held[bank]) begin
-          win_port = 1'b0;
-        end else if (port_raise && port_here) begin
-          win_port = 1'b1;
-        end else if (init_raised) begin
-          win_init = 1'b1;
-        end else if (scrub_raise && scrub_ok) begin
-          win_scrub = 1'b1;
-        end else if (sb_raise && sb_ok) begin
-          win_sb = 1'b1;
-        end else if (!block[bank] && (load0_here || load1_here)) begin
-          win_load = 1'b1;
-        end else if (sb_ok) begin
-          win_sb = 1'b1;
-        end else if (port_here) begin
-          win_port = 1'b1;
-        end else if (scrub_ok) begin
-          win_scrub = 1'b1;
-        end else if (init_want[bank]) begin
-          win_init = 1'b1;
-        end
-      end
-
-      assign gnt_load0[bank] = win_load && load0_here;
-      assign gnt_load1[bank] = win_load && !load0_here;
-      assign gnt_sb[bank]    = win_sb;
-      assign gnt_port[bank]  = win_port;
-      assign gnt_scrub[bank] = win_scrub;
-      assign gnt_init[bank]  = win_init;
-
-      always @(posedge clk) begin
-        if (!rst_n) scrub_wait_reg[bank] <= {WAIT_W{1'b0}};
-        else if (!scrub_req[bank] || win_scrub) scrub_wait_reg[bank] <= {WAIT_W{1'b0}};
-        else if (scrub_wait_reg[bank] != RAISE_WAIT)
-          scrub_wait_reg[bank] <= scrub_wait_reg[bank] + 1'b1;
-      end
+      rdn_dmem_arb #(
+          .BANK  (bank),
+          .BANK_W(BANK_W),
+          .WAIT_W(WAIT_W)
+      ) u_arb (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ld_valid      (ld_valid),
+          .ld_bank       ({ld_bank[1], ld_bank[0]}),
+          .sb_valid      (sb_valid),
+          .sb_bank       (sb_bank),
+          .sb_full       (sb_full),
+          .sb_urgent     (sb_req_urgent),
+          .sb_wait       (sb_wait_reg),
+          .port_valid    (port_valid),
+          .port_bank     (port_bank),
+          .port_wait     (port_wait_reg),
+          .port_wait_bank(port_wait_bank_reg),
+          .fix_valid     (fix_valid[bank]),
+          .walk_valid    (walk_req && walk_reached),
+          .walk_bank     (walk_bank),
+          .init_raise    (init_raise),
+          .init_want     (init_want[bank]),
+          .held          (held[bank]),
+          .block         (block[bank]),
+          .scrub_rcw     (scrub_rcw[bank]),
+          .scrub_req     (scrub_req[bank]),
+          .gnt_load0     (gnt_load0[bank]),
+          .gnt_load1     (gnt_load1[bank]),
+          .gnt_sb        (gnt_sb[bank]),
+          .gnt_port      (gnt_port[bank]),
+          .gnt_scrub     (gnt_scrub[bank]),
+          .gnt_init      (gnt_init[bank])
+      );
     end
   endgenerate
 

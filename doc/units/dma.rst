@@ -24,6 +24,28 @@ has three parts:
   39-bit words (a sample and seven check bits) and runs them through fill,
   drain and retire stages in allocation order.
 
+The modules of the unit are listed below.
+
+=====================  =======================================================
+Module                 Contents
+=====================  =======================================================
+``rdn_dma``            channel state and its updates, job register, wiring
+``rdn_dma_csr``        register decode, endpoint check of ``CH_CTRL``,
+                       read-back and reply
+``rdn_dma_sched``      endpoint offer registers, channel pick and job issue
+``rdn_dma_desc``       descriptor engine: channel pick, fetch and write-back
+                       sequence, fetched words
+``rdn_dma_port``       DMEM port register and the read tags that return
+                       responses to the descriptor engine or the mover
+``rdn_dma_errq``       error events onto the error line, the data and
+                       corrected-frame queues and the refused-write event
+``rdn_dma_mover``      frame entries, fill, drain and retire stages, DMEM
+                       and AXI requests
+``rdn_dma_buf``        frame buffer, check bit encoders, drain decoders and
+                       AXI beat lanes
+``rdn_dma_sink``       skid buffer onto the sink endpoints
+=====================  =======================================================
+
 The scheduler picks a channel one cycle ahead and issues its job in the
 next cycle if the channel still wants one. The scan of that cycle leaves the
 picked channel out, so a job can still issue in every cycle. The pick adds

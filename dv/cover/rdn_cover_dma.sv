@@ -42,7 +42,7 @@ bind rdn_dma rdn_cover_dma u_cover (
     .issue        (issue),
     .pick_subst   (pick_subst),
     .pick_kind    (pick_kind),
-    .pick_slip    (desc_slip_reg[sched_pick_reg]),
+    .pick_slip    (desc_slip_reg[sched_pick]),
     .axi_stop     (ret_valid && ret_axi_err && !resetting_reg[ret_chan]),
     .reset_request(reset_request),
     .reset_kind   (ctrl_reg[reg_chan][`RDN_DMA_CTRL_KIND]),

@@ -138,10 +138,10 @@ bind rdn_dma rdn_dma_sva u_sva (
     .resetting_reg (resetting_reg),
     .cur_valid_reg (cur_valid_reg),
     .data_err_event(data_err_event),
-    .data_pend_reg (data_pend_reg),
+    .data_pend_reg (u_errq.data_pend_reg),
     .data_fix_event(data_fix_event),
-    .fix_pend_reg  (fix_pend_reg),
-    .axi_err_logged(axi_err_logged),
+    .fix_pend_reg  (u_errq.fix_pend_reg),
+    .axi_err_logged(u_errq.axi_err_logged),
     .err_valid     (err_valid),
     .err_synd      (err_synd)
 );
@@ -188,5 +188,5 @@ bind rdn_dma_mover rdn_dma_mover_sva u_sva (
     .fill_src          (fill_src),
     .fill_ep           (fill_ep),
     .drain_go_reg      (drain_go_reg),
-    .ep_spare_valid_reg(ep_spare_valid_reg)
+    .ep_spare_valid_reg(u_sink.ep_spare_valid_reg)
 );

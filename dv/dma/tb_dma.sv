@@ -653,8 +653,8 @@ module tb_dma;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_mover.data_err_event) found_data++;
-      if (dut.axi_err_logged) found_axi++;
-      if (dut.u_mover.data_err_event && dut.axi_err_logged) errors_met++;
+      if (dut.u_errq.axi_err_logged) found_axi++;
+      if (dut.u_mover.data_err_event && dut.u_errq.axi_err_logged) errors_met++;
       if (err_valid) begin
         err_log_synd.push_back(int'(err_synd));
         err_log_addr.push_back(int'(err_addr));
@@ -1143,8 +1143,8 @@ module tb_dma;
             flip_addr = int'(dut.u_mover.dst_addr_reg[e]);
             flip_chan = int'(dut.u_mover.chan_reg[e]);
             flip_dst_axi = (dut.u_mover.dst_reg[e] == `RDN_DMA_END_AXI);
-            dut.u_mover.buf_reg[e*16+3][5] = !dut.u_mover.buf_reg[e*16+3][5];
-            dut.u_mover.buf_reg[e*16+3][36] = !dut.u_mover.buf_reg[e*16+3][36];
+            dut.u_mover.u_buf.buf_reg[e*16+3][5] = !dut.u_mover.u_buf.buf_reg[e*16+3][5];
+            dut.u_mover.u_buf.buf_reg[e*16+3][36] = !dut.u_mover.u_buf.buf_reg[e*16+3][36];
           end
         end
       end
@@ -1159,7 +1159,7 @@ module tb_dma;
               dut.u_mover.filled_reg[e] && !dut.u_mover.silent_reg[e] &&
               int'(dut.u_mover.dst_addr_reg[e]) != flip_addr) begin
             fix_addr = int'(dut.u_mover.dst_addr_reg[e]);
-            dut.u_mover.buf_reg[e*16+9][17] = !dut.u_mover.buf_reg[e*16+9][17];
+            dut.u_mover.u_buf.buf_reg[e*16+9][17] = !dut.u_mover.u_buf.buf_reg[e*16+9][17];
           end
         end
       end
@@ -1178,7 +1178,7 @@ module tb_dma;
             dut.u_mover.count_reg[e] == 4'd15 &&
             int'(dut.u_mover.dst_addr_reg[e]) != flip_addr && int'(dut.u_mover.dst_addr_reg[e]) != fix_addr) begin
           late_fix_addr = int'(dut.u_mover.dst_addr_reg[e]);
-          dut.u_mover.buf_reg[e*16+15][21] = !dut.u_mover.buf_reg[e*16+15][21];
+          dut.u_mover.u_buf.buf_reg[e*16+15][21] = !dut.u_mover.u_buf.buf_reg[e*16+15][21];
         end
       end
       if (late_fix_addr < 0) begin errors++; $error("no clean frame found in its drain"); end

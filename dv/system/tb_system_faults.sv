@@ -252,16 +252,16 @@ module tb_system_faults;
       waited++;
       if (!mover_filling) continue;
       for (int i = 0; i + WIDTH <= 4 * 16; i++) begin
-        if (dut.u_dma.u_mover.buf_reg[i][31:0] == samples[0] &&
-            dut.u_dma.u_mover.buf_reg[i+WIDTH-1][31:0] != samples[WIDTH-1]) begin
+        if (dut.u_dma.u_mover.u_buf.buf_reg[i][31:0] == samples[0] &&
+            dut.u_dma.u_mover.u_buf.buf_reg[i+WIDTH-1][31:0] != samples[WIDTH-1]) begin
           entry = i;
         end
       end
     end
     if (entry < 0) return;
     // a data bit, and for a double-bit error a check bit, of sample 0
-    dut.u_dma.u_mover.buf_reg[entry][5] = ~dut.u_dma.u_mover.buf_reg[entry][5];
-    if (bits == 2) dut.u_dma.u_mover.buf_reg[entry][36] = ~dut.u_dma.u_mover.buf_reg[entry][36];
+    dut.u_dma.u_mover.u_buf.buf_reg[entry][5] = ~dut.u_dma.u_mover.u_buf.buf_reg[entry][5];
+    if (bits == 2) dut.u_dma.u_mover.u_buf.buf_reg[entry][36] = ~dut.u_dma.u_mover.u_buf.buf_reg[entry][36];
     done = 1;
   endtask
 

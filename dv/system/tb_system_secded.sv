@@ -13,7 +13,7 @@
 // bits above it
 `define SECDED_RX_FIFO dut.g_tdm[RX_PORT].u_tdm.u_rx_fifo
 `define SECDED_TX_FIFO dut.g_tdm[TX_PORT].u_tdm.u_tx_fifo
-`define SECDED_BUFFER  dut.u_dma.u_mover.buf_reg
+`define SECDED_BUFFER  dut.u_dma.u_mover.u_buf.buf_reg
 
 module tb_system_secded;
 

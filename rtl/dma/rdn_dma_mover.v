@@ -38,12 +38,12 @@ module rdn_dma_mover (
     input  wire [255:0] s_ep_data,
     input  wire [  7:0] s_ep_par,
     input  wire [  7:0] s_ep_last,
-    output reg  [  7:0] m_ep_valid,
+    output wire [  7:0] m_ep_valid,
     input  wire [  7:0] m_ep_ready,
     input  wire [  7:0] m_ep_closed,
-    output reg  [255:0] m_ep_data,
-    output reg  [  7:0] m_ep_par,
-    output reg  [  7:0] m_ep_last,
+    output wire [255:0] m_ep_data,
+    output wire [  7:0] m_ep_par,
+    output wire [  7:0] m_ep_last,
 
     // DMEM data requests, through the DMA arbiter
     output reg         mem_req_valid,
@@ -75,8 +75,8 @@ module rdn_dma_mover (
     output reg  [  7:0] dma_aw_len,
     output reg          dma_w_valid,
     input  wire         dma_w_ready,
-    output reg  [127:0] dma_w_data,
-    output reg  [ 15:0] dma_w_strb,
+    output wire [127:0] dma_w_data,
+    output wire [ 15:0] dma_w_strb,
     output reg          dma_w_last,
     input  wire         dma_b_valid,
     output wire         dma_b_ready,
@@ -92,13 +92,10 @@ module rdn_dma_mover (
   localparam ENTRIES = 4;
   localparam SAMPLES = 16;
   localparam TAG_DEPTH = 8;
-  localparam CHECK_W = 7;
-  localparam WORD_W = 32 + CHECK_W;
 
   // ===========================================================================
   // Entries
   // ===========================================================================
-  reg  [ WORD_W-1:0] buf_reg                                         [0:ENTRIES*SAMPLES-1];
   reg  [        3:0] chan_reg                                        [        0:ENTRIES-1];
   reg  [        1:0] src_reg                                         [        0:ENTRIES-1];
   reg  [        1:0] dst_reg                                         [        0:ENTRIES-1];
@@ -165,22 +162,6 @@ module rdn_dma_mover (
     input [3:0] count;
     begin
       burst_len = ((({6'd0, offset} + {4'd0, count} + 8'd4) >> 2) - 8'd1);
-    end
-  endfunction
-
-  // sample carried by one lane of a beat, as {valid, index}
-  function [4:0] lane_pick;
-    input [3:0] beat;
-    input [1:0] lane;
-    input [1:0] offset;
-    input [3:0] count;
-    reg [5:0] position;
-    begin
-      position = {beat, lane} - {4'd0, offset};
-      lane_pick = {
-        ({beat, lane} >= {4'd0, offset}) && (position[5:4] == 2'd0) && (position[3:0] <= count),
-        position[3:0]
-      };
     end
   endfunction
 
@@ -253,36 +234,6 @@ module rdn_dma_mover (
     end
   end
 
-  genvar sample_index;
-  generate
-    for (
-        sample_index = 0; sample_index < SAMPLES; sample_index = sample_index + 1
-    ) begin : g_drain_check
-      wire [ WORD_W-1:0] stored = buf_reg[drain_entry*SAMPLES+sample_index];
-      wire [       31:0] fixed_data;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CHECK_W-1:0] syndrome;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire               err_single;
-      wire               err_double;
-
-      rdn_secded7_dec #(
-          .DATA_W(32)
-      ) u_dec (
-          .data          (stored[31:0]),
-          .check         (stored[WORD_W-1:32]),
-          .data_corrected(fixed_data),
-          .syndrome      (syndrome),
-          .err_single    (err_single),
-          .err_double    (err_double)
-      );
-
-      assign drain_uncorr[sample_index] = drain_in_frame[sample_index] && err_double;
-      assign drain_fixed[sample_index] = drain_in_frame[sample_index] && err_single;
-      assign drain_words[sample_index*33+:33] = {^fixed_data ^ err_double, fixed_data};
-    end
-  endgenerate
-
   wire drain_par_err = |drain_uncorr && !silent_reg[drain_entry];
   wire drain_corr = |drain_fixed && !silent_reg[drain_entry];
   wire [32:0] drain_sample = drain_words[drain_index_reg*33+:33];
@@ -301,18 +252,15 @@ module rdn_dma_mover (
   wire drain_par_bit = drain_zero ? 1'b0 : drain_sample[32];
   wire [17:2] drain_byte_addr = dst_addr_reg[drain_entry][17:2] + {12'd0, drain_index_reg};
 
-  // The main stage of the sink skid buffer drives the endpoint pins, and the
-  // spare stage takes the sample pushed in the cycle the sink stalls.
-  reg ep_spare_valid_reg;
-  reg [33:0] ep_spare_reg;
-  reg [33:0] ep_main_reg;
-  wire ep_pop = |(m_ep_valid & m_ep_ready);
+  wire ep_spare_valid;
+  wire ep_pop;
+  wire ep_main_last;
   wire ep_push;
   wire [33:0] ep_push_sample;
 
   // A frame to a sink ends when the sink takes its last sample, so nothing of
   // the entry is left in the skid buffer once it retires.
-  wire drain_ep_done = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && ep_pop && ep_main_reg[33];
+  wire drain_ep_done = drain_go_reg && (drain_dst == `RDN_DMA_END_EP) && ep_pop && ep_main_last;
   wire        drain_dmem_step = drain_go_reg && (drain_dst == `RDN_DMA_END_DMEM) &&
       mem_req_valid && mem_req_write && mem_req_ready;
   wire        drain_dmem_done = drain_go_reg && (drain_dst == `RDN_DMA_END_DMEM) &&
@@ -405,58 +353,45 @@ module rdn_dma_mover (
   wire [7:0] fill_ep_end = (fill_done && (fill_src == `RDN_DMA_END_EP)) ? (8'd1 << fill_ep) : 8'd0;
 
   integer entry_index;
-  integer lane;
-  integer r_lane;
-  integer w_lane;
-  reg [4:0] r_pick[0:3];
-  reg [4:0] w_pick;
 
-  always @(*) begin
-    for (r_lane = 0; r_lane < 4; r_lane = r_lane + 1) begin
-      r_pick[r_lane] = lane_pick(r_beat_reg[dma_r_id], r_lane[1:0], src_addr_reg[dma_r_id][3:2],
-                                 count_reg[dma_r_id]);
-    end
-  end
+  wire [31:0] ep_word = s_ep_data[fill_ep*32+:32];
 
   // ===========================================================================
-  // Frame buffer check bits
+  // Frame buffer
   // ===========================================================================
-  wire [  CHECK_W-1:0] ep_check_calc;
-  wire [  CHECK_W-1:0] rsp_check;
-  wire [4*CHECK_W-1:0] r_check;
-  wire [         31:0] ep_word = s_ep_data[fill_ep*32+:32];
-  wire                 ep_par_bad = s_ep_par[fill_ep] ^ (^ep_word);
-
-  // An endpoint sample with bad parity is stored with all seven check bits
-  // inverted, so that it reads back as uncorrectable and its frame is muted,
-  // also after one more flip.
-  wire [  CHECK_W-1:0] ep_check = ep_check_calc ^ {CHECK_W{ep_par_bad}};
-
-  rdn_secded7_enc #(
-      .DATA_W(32)
-  ) u_ep_enc (
-      .data (ep_word),
-      .check(ep_check_calc)
+  rdn_dma_buf #(
+      .ENTRIES(ENTRIES),
+      .SAMPLES(SAMPLES)
+  ) u_buf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ep_we         (fill_ep_take && !fill_flush_reg && (fill_index_reg <= count_reg[fill_entry])),
+      .ep_index      ({fill_entry, fill_index_reg}),
+      .ep_word       (ep_word),
+      .ep_par        (s_ep_par[fill_ep]),
+      .rsp_we        (rsp_valid_reg),
+      .rsp_index     ({rsp_entry_reg, rsp_index_reg}),
+      .rsp_word      (rsp_word_reg),
+      .r_valid       (dma_r_valid),
+      .r_id          (dma_r_id),
+      .r_beat        (r_beat_reg[dma_r_id]),
+      .r_offset      (src_addr_reg[dma_r_id][3:2]),
+      .r_count       (count_reg[dma_r_id]),
+      .r_data        (dma_r_data),
+      .drain_entry   (drain_entry),
+      .drain_in_frame(drain_in_frame),
+      .drain_uncorr  (drain_uncorr),
+      .drain_fixed   (drain_fixed),
+      .drain_words   (drain_words),
+      .w_beat        (w_beat_reg),
+      .w_offset      (dst_addr_reg[drain_entry][3:2]),
+      .w_count       (count_reg[drain_entry]),
+      .w_zero        (drain_zero),
+      .w_kill        (out_kill_reg),
+      .w_data        (dma_w_data),
+      .w_strb        (dma_w_strb)
   );
 
-  rdn_secded7_enc #(
-      .DATA_W(32)
-  ) u_rsp_enc (
-      .data (rsp_word_reg),
-      .check(rsp_check)
-  );
-
-  genvar r_index;
-  generate
-    for (r_index = 0; r_index < 4; r_index = r_index + 1) begin : g_r_enc
-      rdn_secded7_enc #(
-          .DATA_W(32)
-      ) u_enc (
-          .data (dma_r_data[r_index*32+:32]),
-          .check(r_check[r_index*CHECK_W+:CHECK_W])
-      );
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -553,9 +488,6 @@ module rdn_dma_mover (
 
       // fill from an endpoint, counting samples against the frame width
       if (fill_ep_take) begin
-        if (!fill_flush_reg && (fill_index_reg <= count_reg[fill_entry])) begin
-          buf_reg[fill_entry*SAMPLES+fill_index_reg] <= {ep_check, ep_word};
-        end
         if ((fill_ep_last && (fill_index_reg != count_reg[fill_entry])) ||
             (!fill_ep_last && (fill_index_reg == count_reg[fill_entry]))) begin
           data_err_reg[fill_entry] <= 1'b1;
@@ -620,22 +552,12 @@ module rdn_dma_mover (
         rsp_uncorr_reg <= (mem_rsp_err == `RDN_DMEM_ERR_UNCORR);
       end
       if (rsp_valid_reg) begin
-        buf_reg[rsp_entry_reg*SAMPLES+rsp_index_reg] <= {rsp_check, rsp_word_reg};
         if (rsp_uncorr_reg) data_err_reg[rsp_entry_reg] <= 1'b1;
         if (rsp_index_reg == count_reg[rsp_entry_reg]) filled_reg[rsp_entry_reg] <= 1'b1;
       end
 
       // AXI read data
       if (dma_r_valid) begin
-        for (lane = 0; lane < 4; lane = lane + 1) begin
-          if (r_pick[lane][4]) begin
-            buf_reg[{
-              dma_r_id, r_pick[lane][3:0]
-            }] <= {
-              r_check[lane*CHECK_W+:CHECK_W], dma_r_data[lane*32+:32]
-            };
-          end
-        end
         r_beat_reg[dma_r_id] <= r_beat_reg[dma_r_id] + 4'd1;
         if (dma_r_resp != `RDN_AXI_RESP_OKAY) axi_err_reg[dma_r_id] <= 1'b1;
         if (dma_r_last) r_split_reg[dma_r_id] <= 1'b0;
@@ -788,42 +710,26 @@ module rdn_dma_mover (
   end
 
   // sample {last, parity, data} from the drain entry
-  assign ep_push = drain_to_ep && !drain_sent_reg && !ep_spare_valid_reg;
+  assign ep_push = drain_to_ep && !drain_sent_reg && !ep_spare_valid;
   assign ep_push_sample = {(drain_index_reg == count_reg[drain_entry]), drain_par_bit, drain_value};
 
-  // A reset zeroes every sample that reaches the main stage after it, so a
-  // sample already offered keeps its payload.
-  wire [33:0] ep_next_sample = ep_spare_valid_reg ? ep_spare_reg : ep_push_sample;
-  wire        ep_main_load = !(|m_ep_valid) || ep_pop;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_ep_valid         <= 8'd0;
-      ep_main_reg        <= 34'd0;
-      ep_spare_valid_reg <= 1'b0;
-      ep_spare_reg       <= 34'd0;
-    end else if (drain_ep_closed) begin
-      m_ep_valid         <= 8'd0;
-      ep_spare_valid_reg <= 1'b0;
-    end else if (ep_main_load) begin
-      m_ep_valid <= 8'd0;
-      if (ep_spare_valid_reg || ep_push) begin
-        m_ep_valid[drain_ep] <= 1'b1;
-        ep_main_reg          <= {ep_next_sample[33], drain_kill ? 33'd0 : ep_next_sample[32:0]};
-      end
-      ep_spare_valid_reg <= 1'b0;
-    end else if (ep_push) begin
-      ep_spare_valid_reg <= 1'b1;
-      ep_spare_reg       <= ep_push_sample;
-    end
-  end
-
-  // payload is shared by the sinks, and only the valid line selects one
-  always @(*) begin
-    m_ep_data = {8{ep_main_reg[31:0]}};
-    m_ep_par  = {8{ep_main_reg[32]}};
-    m_ep_last = {8{ep_main_reg[33]}};
-  end
+  rdn_dma_sink u_sink (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .push              (ep_push),
+      .push_sample       (ep_push_sample),
+      .drain_ep          (drain_ep),
+      .drain_kill        (drain_kill),
+      .drain_closed      (drain_ep_closed),
+      .ep_spare_valid_reg(ep_spare_valid),
+      .ep_pop            (ep_pop),
+      .ep_main_last      (ep_main_last),
+      .m_ep_valid        (m_ep_valid),
+      .m_ep_ready        (m_ep_ready),
+      .m_ep_data         (m_ep_data),
+      .m_ep_par          (m_ep_par),
+      .m_ep_last         (m_ep_last)
+  );
 
   // ===========================================================================
   // AXI write beats
@@ -832,17 +738,6 @@ module rdn_dma_mover (
     dma_w_valid = drain_go_reg && (drain_dst == `RDN_DMA_END_AXI) && aw_done_reg && !w_wait_rest;
     dma_w_last  = (w_beat_reg == drain_len[3:0]) ||
         (drain_split && (w_beat_reg == drain_first_len[3:0]));
-    dma_w_data  = 128'd0;
-    dma_w_strb  = 16'd0;
-    for (w_lane = 0; w_lane < 4; w_lane = w_lane + 1) begin
-      w_pick = lane_pick(w_beat_reg, w_lane[1:0], dst_addr_reg[drain_entry][3:2],
-                         count_reg[drain_entry]);
-      if (w_pick[4]) begin
-        dma_w_data[w_lane*32+:32] = (drain_zero || drain_uncorr[w_pick[3:0]]) ? 32'd0 :
-            drain_words[w_pick[3:0]*33+:32];
-        dma_w_strb[w_lane*4+:4] = out_kill_reg ? 4'h0 : 4'hF;
-      end
-    end
   end
 
 endmodule

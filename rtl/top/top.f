@@ -45,7 +45,14 @@ rtl/tdm/rdn_tdm_bclk_div.v
 rtl/tdm/rdn_tdm_serial.v
 rtl/tdm/rdn_tdm_core.v
 rtl/tdm/rdn_tdm_port.v
+rtl/dma/rdn_dma_buf.v
+rtl/dma/rdn_dma_sink.v
 rtl/dma/rdn_dma_mover.v
+rtl/dma/rdn_dma_csr.v
+rtl/dma/rdn_dma_port.v
+rtl/dma/rdn_dma_desc.v
+rtl/dma/rdn_dma_sched.v
+rtl/dma/rdn_dma_errq.v
 rtl/dma/rdn_dma.v
 rtl/div/rdn_divsqrt_step.v
 rtl/div/rdn_divsqrt.v

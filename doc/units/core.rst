@@ -12,15 +12,29 @@ Design
 ======
 
 ``rdn_core`` holds the instruction fetch unit (``rdn_fetch``), the bundle
-decoder (``rdn_decode``), the issue logic (``rdn_issue``, with the divide
-scoreboard and interlocks ``rdn_issue_lock``, the operand steering
-``rdn_issue_steer``, the EX2 to WB stages and bypass sources
-``rdn_issue_stages``, the EX1 control-transfer unit ``rdn_branch`` and the
-WB unit ``rdn_commit``), the register files with their bypass network
-(``rdn_regfile``), two MAC/ALU slots (``rdn_mac_alu``) and the load-store unit
-(``rdn_lsu``). Fetch presents one aligned bundle a cycle on the fetch-to-decode
-interface. The bundle is decoded in D and then moves through IS, EX1, EX2, EX3
-and WB, one stage a cycle when nothing interlocks.
+decoder (``rdn_decode``), the issue logic (``rdn_issue`` and the modules
+below it), the register files with their bypass network (``rdn_regfile``),
+two MAC/ALU slots (``rdn_mac_alu``) and the load-store unit (``rdn_lsu``).
+Fetch presents one aligned bundle a cycle on the fetch-to-decode interface.
+The bundle is decoded in D and then moves through IS, EX1, EX2, EX3 and WB,
+one stage a cycle when nothing interlocks.
+
+The issue logic is split into the modules listed below.
+
+======================  ======================================================
+Module                  Contents
+======================  ======================================================
+``rdn_issue``           pipeline control, IS and EX1 hand-over, wiring
+``rdn_issue_bundle``    IS and EX1 bundle registers, clean masks of a bundle
+                        with a cause, branch target add
+``rdn_issue_steer``     operand steering to the execution slots
+``rdn_issue_exc``       EX1 results, access exception priority, late class of
+                        MMIO loads
+``rdn_branch``          EX1 branch, jump and LOOP resolution
+``rdn_issue_lock``      divide scoreboard and issue interlocks
+``rdn_issue_stages``    EX2 to WB stages and bypass sources
+``rdn_commit``          WB commit, exceptions and system registers
+======================  ======================================================
 
 The stages do the work listed below.
 

@@ -10,5 +10,7 @@ rtl/core/rdn_commit.v
 rtl/core/rdn_issue_lock.v
 rtl/core/rdn_issue_steer.v
 rtl/core/rdn_issue_stages.v
+rtl/core/rdn_issue_bundle.v
+rtl/core/rdn_issue_exc.v
 rtl/core/rdn_issue.v
 rtl/core/rdn_core.v

@@ -178,8 +178,6 @@ module rdn_issue (
   localparam integer MUL_OP_W = 8 * MUL_HALF_W;
   localparam integer AREG_KINDS = 4;
 
-  integer i;
-
   // ===========================================================================
   // Pipeline control
   // ===========================================================================
@@ -195,7 +193,7 @@ module rdn_issue (
   wire adv_ex = !ex2_hold;
   wire is_adv = adv_ex && !interlock;
 
-  reg is_valid;
+  wire is_valid;
   wire ex_kill_is = ex_redirect_valid || wb_flush;
 
   // a bundle killed by an EX1 redirect in the same cycle never issues
@@ -207,193 +205,145 @@ module rdn_issue (
   // ===========================================================================
   // IS stage
   // ===========================================================================
-  reg  [        31:0] is_pc;
-  reg  [        31:0] is_seq_pc;
-  reg  [SLOTS*32-1:0] is_syl;
+  wire [SLOTS*32-1:0] is_syl;
   /* verilator lint_off UNUSEDSIGNAL */
   // slots 2 and 3 are qualified by is_ls and is_ctrl instead
-  reg  [   SLOTS-1:0] is_slot_valid;
+  wire [   SLOTS-1:0] is_slot_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [         1:0] is_ls;
-  reg                 is_ctrl;
-  reg  [    GSRC-1:0] is_src_en_raw;
-  reg  [ GSRC*GI-1:0] is_src_idx;
-  reg  [     AWP-1:0] is_acc_rd_en_raw;
-  reg  [  AWP*AI-1:0] is_acc_rd_idx;
-  reg  [     GWP-1:0] is_gpr_we_raw;
-  reg  [  GWP*GI-1:0] is_gpr_idx;
-  reg  [  GWP*CW-1:0] is_gpr_cls;
-  reg  [     AWP-1:0] is_acc_we_raw;
-  reg  [  AWP*AI-1:0] is_acc_idx;
-  reg  [     AWP-1:0] is_mac_raw;
-  reg  [     RWP-1:0] is_areg_we_raw;
-  reg  [  RWP*RI-1:0] is_areg_idx;
-  reg                 is_div_raw;
-  reg  [      GI-1:0] is_div_idx;
-  reg  [      XW-1:0] is_cause;
-  reg  [        31:0] is_next_pc;
-  reg                 is_pred_taken;
-  reg  [      LW-1:0] is_loop_state;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      is_valid <= 1'b0;
-    end else if (ex_kill_is) begin
-      is_valid <= 1'b0;
-    end else if (fd_ready) begin
-      is_valid <= fd_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fd_take) begin
-      is_pc         <= fd_pc;
-      is_seq_pc     <= dec_seq_pc;
-      is_syl        <= dec_slot_syl;
-      is_slot_valid <= dec_slot_valid;
-      is_ls         <= dec_ls;
-      is_ctrl       <= dec_ctrl;
-      is_src_en_raw <= dec_src_en;
-      is_src_idx    <= dec_src_idx;
-      is_acc_rd_en_raw <= dec_acc_rd_en;
-      is_acc_rd_idx <= dec_acc_rd_idx;
-      is_gpr_we_raw <= dec_gpr_we;
-      is_gpr_idx    <= dec_gpr_idx;
-      is_gpr_cls    <= dec_gpr_cls;
-      is_acc_we_raw <= dec_acc_we;
-      is_acc_idx    <= dec_acc_idx;
-      is_mac_raw    <= dec_mac;
-      is_areg_we_raw <= dec_areg_we;
-      is_areg_idx   <= dec_areg_idx;
-      is_div_raw    <= dec_div;
-      is_div_idx    <= dec_div_idx;
-      is_cause      <= dec_cause;
-      is_next_pc    <= fd_next_pc;
-      is_pred_taken <= fd_pred_taken;
-      is_loop_state <= fd_loop_state;
-    end
-  end
-
-  // a bundle with a cause reads and writes nothing, so it never interlocks
-  wire                is_clean = (is_cause == `RDN_CAUSE_NONE);
-  wire [    GSRC-1:0] is_src_en = is_src_en_raw & {GSRC{is_clean}};
-  wire [     AWP-1:0] is_acc_rd_en = is_acc_rd_en_raw & {AWP{is_clean}};
-  wire [     GWP-1:0] is_gpr_we = is_gpr_we_raw & {GWP{is_clean}};
-  wire [     AWP-1:0] is_acc_we = is_acc_we_raw & {AWP{is_clean}};
-  wire [     AWP-1:0] is_mac = is_mac_raw & {AWP{is_clean}};
-  wire [     RWP-1:0] is_areg_we = is_areg_we_raw & {RWP{is_clean}};
-  wire                is_div = is_div_raw && is_clean;
-
-  // the trap code stands in for the address of a TRAP
-  wire [        31:0] is_badaddr = (is_cause == `RDN_CAUSE_TRAP) ?
-                                   {20'd0, is_syl[SLOT3*32+4+:12]} : is_pc;
+  wire [    GSRC-1:0] is_src_en;
+  wire [ GSRC*GI-1:0] is_src_idx;
+  wire [     AWP-1:0] is_acc_rd_en;
+  wire [  AWP*AI-1:0] is_acc_rd_idx;
+  wire [     GWP-1:0] is_gpr_we;
+  wire [  GWP*GI-1:0] is_gpr_idx;
+  wire                is_div;
+  wire [      GI-1:0] is_div_idx;
 
   assign rf_rd_gpr_idx = is_src_idx;
   assign rf_rd_acc_idx = is_acc_rd_idx;
   assign rf_rd_areg_n  = {is_syl[3*32+16+:3], is_syl[2*32+16+:3]};
 
-  // branch target formed at IS to keep EX1 short
-  wire [4:0] is_op3 = is_syl[SLOT3*32+26+:5];
-  wire [25:0] is_imm26 = is_syl[SLOT3*32+:26];
-  wire [31:0] is_br_off = (is_op3 == `RDN_OP_BR) ?
-                          {{17{is_imm26[12]}}, is_imm26[12:0], 2'b00} :
-                          {{4{is_imm26[25]}}, is_imm26, 2'b00};
-  wire [31:0] is_br_target = is_pc + is_br_off;
-  wire [31:0] is_loop_end = is_pc + {18'd0, is_imm26[11:0], 2'b00};
-
   // operands formed at IS by the steering below
-  wire [    2*MUL_OP_W-1:0] is_mul_op;
+  wire [      2*MUL_OP_W-1:0] is_mul_op;
   wire [2*AREG_KINDS*RWP-1:0] is_areg_fwd;
 
   // ===========================================================================
-  // EX1 stage
+  // IS and EX1 bundle registers
   // ===========================================================================
-  reg ex1_valid;
-  reg [31:0] ex1_pc;
-  reg [31:0] ex1_seq_pc;
-  reg [SLOTS*32-1:0] ex1_syl;
-  reg [1:0] ex1_ls;
-  reg ex1_ctrl;
-  reg [GSRC*GW-1:0] ex1_op;
-  reg [2*MUL_OP_W-1:0] ex1_mul_op;
-  reg [AWP*AW-1:0] ex1_acc_op;
-  reg [2*128-1:0] ex1_areg_op;
-  reg [GWP-1:0] ex1_gpr_we;
-  reg [GWP*GI-1:0] ex1_gpr_idx;
-  reg [GWP*CW-1:0] ex1_gpr_cls;
-  reg [AWP-1:0] ex1_acc_we;
-  reg [AWP*AI-1:0] ex1_acc_idx;
-  reg [AWP-1:0] ex1_mac;
-  reg [RWP-1:0] ex1_areg_we;
-  reg [RWP*RI-1:0] ex1_areg_idx;
-  reg ex1_div;
-  reg [XW-1:0] ex1_cause;
-  reg [31:0] ex1_badaddr;
-  reg [31:0] ex1_next_pc;
-  reg ex1_pred_taken;
-  reg [LW-1:0] ex1_loop_state;
-  reg [31:0] ex1_br_target;
-  reg [31:0] ex1_loop_end;
-  reg ex1_redir_done;
-  reg ex1_div_started;
-  reg [2*AREG_KINDS*RWP-1:0] ex1_areg_fwd;
+  wire                        ex1_valid;
+  wire [                31:0] ex1_pc;
+  wire [                31:0] ex1_seq_pc;
+  wire [        SLOTS*32-1:0] ex1_syl;
+  wire [                 1:0] ex1_ls;
+  wire                        ex1_ctrl;
+  wire [         GSRC*GW-1:0] ex1_op;
+  wire [      2*MUL_OP_W-1:0] ex1_mul_op;
+  wire [          AWP*AW-1:0] ex1_acc_op;
+  wire [           2*128-1:0] ex1_areg_op;
+  wire [             GWP-1:0] ex1_gpr_we;
+  wire [          GWP*GI-1:0] ex1_gpr_idx;
+  wire [          GWP*CW-1:0] ex1_gpr_cls;
+  wire [             AWP-1:0] ex1_acc_we;
+  wire [          AWP*AI-1:0] ex1_acc_idx;
+  wire [             AWP-1:0] ex1_mac;
+  wire [             RWP-1:0] ex1_areg_we;
+  wire [          RWP*RI-1:0] ex1_areg_idx;
+  wire                        ex1_div;
+  wire [              XW-1:0] ex1_cause;
+  wire [                31:0] ex1_badaddr;
+  wire [                31:0] ex1_next_pc;
+  wire                        ex1_pred_taken;
+  wire [              LW-1:0] ex1_loop_state;
+  wire [                31:0] ex1_br_target;
+  wire [                31:0] ex1_loop_end;
+  wire                        ex1_redir_done;
+  wire                        ex1_div_started;
+  wire [2*AREG_KINDS*RWP-1:0] ex1_areg_fwd;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex1_valid <= 1'b0;
-    end else if (wb_flush) begin
-      ex1_valid <= 1'b0;
-    end else if (adv_ex) begin
-      ex1_valid <= is_issue;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (adv_ex && is_adv) begin
-      ex1_pc          <= is_pc;
-      ex1_seq_pc      <= is_seq_pc;
-      ex1_syl[127:64] <= is_syl[127:64];
-      ex1_syl[63:32]  <= is_slot_valid[1] ? is_syl[63:32] : 32'd0;
-      ex1_syl[31:0]   <= is_slot_valid[0] ? is_syl[31:0] : 32'd0;
-      ex1_ls          <= is_ls;
-      ex1_ctrl        <= is_ctrl;
-      ex1_op          <= rf_rd_gpr_data;
-      ex1_mul_op      <= is_mul_op;
-      ex1_acc_op      <= rf_rd_acc_data;
-      ex1_areg_op     <= rf_rd_areg_data;
-      ex1_areg_fwd    <= is_areg_fwd;
-      ex1_gpr_we      <= is_gpr_we;
-      ex1_gpr_idx     <= is_gpr_idx;
-      ex1_gpr_cls     <= is_gpr_cls;
-      ex1_acc_we      <= is_acc_we;
-      ex1_acc_idx     <= is_acc_idx;
-      ex1_mac         <= is_mac;
-      ex1_areg_we     <= is_areg_we;
-      ex1_areg_idx    <= is_areg_idx;
-      ex1_div         <= is_div;
-      ex1_cause       <= is_cause;
-      ex1_badaddr     <= is_badaddr;
-      ex1_next_pc     <= is_next_pc;
-      ex1_pred_taken  <= is_pred_taken;
-      ex1_loop_state  <= is_loop_state;
-      ex1_br_target   <= is_br_target;
-      ex1_loop_end    <= is_loop_end;
-    end
-  end
-
-  // redirect and divide start are issued once per bundle, even when EX1 holds
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex1_redir_done  <= 1'b0;
-      ex1_div_started <= 1'b0;
-    end else if (adv_ex || wb_flush) begin
-      ex1_redir_done  <= 1'b0;
-      ex1_div_started <= 1'b0;
-    end else begin
-      if (ex_redirect_valid || btb_upd_valid) ex1_redir_done <= 1'b1;
-      if (div_start) ex1_div_started <= 1'b1;
-    end
-  end
+  rdn_issue_bundle u_bundle (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .is_kill          (ex_kill_is),
+      .fd_ready         (fd_ready),
+      .fd_take          (fd_take),
+      .adv_ex           (adv_ex),
+      .is_adv           (is_adv),
+      .is_issue         (is_issue),
+      .wb_flush         (wb_flush),
+      .ex_redirect_valid(ex_redirect_valid),
+      .btb_upd_valid    (btb_upd_valid),
+      .div_start        (div_start),
+      .fd_valid         (fd_valid),
+      .fd_pc            (fd_pc),
+      .fd_next_pc       (fd_next_pc),
+      .fd_pred_taken    (fd_pred_taken),
+      .fd_loop_state    (fd_loop_state),
+      .dec_slot_valid   (dec_slot_valid),
+      .dec_slot_syl     (dec_slot_syl),
+      .dec_ls           (dec_ls),
+      .dec_ctrl         (dec_ctrl),
+      .dec_src_en       (dec_src_en),
+      .dec_src_idx      (dec_src_idx),
+      .dec_acc_rd_en    (dec_acc_rd_en),
+      .dec_acc_rd_idx   (dec_acc_rd_idx),
+      .dec_gpr_we       (dec_gpr_we),
+      .dec_gpr_idx      (dec_gpr_idx),
+      .dec_gpr_cls      (dec_gpr_cls),
+      .dec_acc_we       (dec_acc_we),
+      .dec_acc_idx      (dec_acc_idx),
+      .dec_mac          (dec_mac),
+      .dec_areg_we      (dec_areg_we),
+      .dec_areg_idx     (dec_areg_idx),
+      .dec_div          (dec_div),
+      .dec_div_idx      (dec_div_idx),
+      .dec_cause        (dec_cause),
+      .dec_seq_pc       (dec_seq_pc),
+      .rf_rd_gpr_data   (rf_rd_gpr_data),
+      .is_mul_op        (is_mul_op),
+      .rf_rd_acc_data   (rf_rd_acc_data),
+      .rf_rd_areg_data  (rf_rd_areg_data),
+      .is_areg_fwd      (is_areg_fwd),
+      .is_valid         (is_valid),
+      .is_syl           (is_syl),
+      .is_slot_valid    (is_slot_valid),
+      .is_src_en        (is_src_en),
+      .is_src_idx       (is_src_idx),
+      .is_acc_rd_en     (is_acc_rd_en),
+      .is_acc_rd_idx    (is_acc_rd_idx),
+      .is_gpr_we        (is_gpr_we),
+      .is_gpr_idx       (is_gpr_idx),
+      .is_div           (is_div),
+      .is_div_idx       (is_div_idx),
+      .ex1_valid        (ex1_valid),
+      .ex1_pc           (ex1_pc),
+      .ex1_seq_pc       (ex1_seq_pc),
+      .ex1_syl          (ex1_syl),
+      .ex1_ls           (ex1_ls),
+      .ex1_ctrl         (ex1_ctrl),
+      .ex1_op           (ex1_op),
+      .ex1_mul_op       (ex1_mul_op),
+      .ex1_acc_op       (ex1_acc_op),
+      .ex1_areg_op      (ex1_areg_op),
+      .ex1_gpr_we       (ex1_gpr_we),
+      .ex1_gpr_idx      (ex1_gpr_idx),
+      .ex1_gpr_cls      (ex1_gpr_cls),
+      .ex1_acc_we       (ex1_acc_we),
+      .ex1_acc_idx      (ex1_acc_idx),
+      .ex1_mac          (ex1_mac),
+      .ex1_areg_we      (ex1_areg_we),
+      .ex1_areg_idx     (ex1_areg_idx),
+      .ex1_div          (ex1_div),
+      .ex1_cause        (ex1_cause),
+      .ex1_badaddr      (ex1_badaddr),
+      .ex1_next_pc      (ex1_next_pc),
+      .ex1_pred_taken   (ex1_pred_taken),
+      .ex1_loop_state   (ex1_loop_state),
+      .ex1_br_target    (ex1_br_target),
+      .ex1_loop_end     (ex1_loop_end),
+      .ex1_redir_done   (ex1_redir_done),
+      .ex1_div_started  (ex1_div_started),
+      .ex1_areg_fwd     (ex1_areg_fwd)
+  );
 
   // ===========================================================================
   // Operand steering
@@ -487,47 +437,27 @@ module rdn_issue (
   // EX1 results
   // ---------------------------------------------------------------------------
   wire [GWP*GW-1:0] ex1_gpr_data;
-  assign ex1_gpr_data[0*GW+:GW] = mac_ex1_result[31:0];
-  assign ex1_gpr_data[1*GW+:GW] = mac_ex1_result[63:32];
-  assign ex1_gpr_data[2*GW+:GW] = lsu_ex1_gpr_data[31:0];
-  assign ex1_gpr_data[3*GW+:GW] = {GW{1'b0}};
-  assign ex1_gpr_data[4*GW+:GW] = ex1_ls[1] ? lsu_ex1_gpr_data[63:32] : ex1_seq_pc;
-  assign ex1_gpr_data[5*GW+:GW] = {GW{1'b0}};
+  wire [    XW-1:0] ex1_cause_out;
+  wire [      31:0] ex1_badaddr_out;
+  wire [GWP*CW-1:0] ex1_cls_out;
 
-  // misaligned outranks access fault, and the lower slot wins among equals
-  reg [XW-1:0] ex1_cause_out;
-  reg [  31:0] ex1_badaddr_out;
-  always @* begin
-    ex1_cause_out   = ex1_cause;
-    ex1_badaddr_out = ex1_badaddr;
-    if (ex1_cause == `RDN_CAUSE_NONE) begin
-      if (lsu_ex1_valid[0] && (lsu_ex1_exc[4:0] == `RDN_CAUSE_MISALIGN)) begin
-        ex1_cause_out   = `RDN_CAUSE_MISALIGN;
-        ex1_badaddr_out = lsu_ex1_badaddr[31:0];
-      end else if (lsu_ex1_valid[1] && (lsu_ex1_exc[9:5] == `RDN_CAUSE_MISALIGN)) begin
-        ex1_cause_out   = `RDN_CAUSE_MISALIGN;
-        ex1_badaddr_out = lsu_ex1_badaddr[63:32];
-      end else if (lsu_ex1_valid[0] && (lsu_ex1_exc[4:0] != `RDN_CAUSE_NONE)) begin
-        ex1_cause_out   = lsu_ex1_exc[4:0];
-        ex1_badaddr_out = lsu_ex1_badaddr[31:0];
-      end else if (lsu_ex1_valid[1] && (lsu_ex1_exc[9:5] != `RDN_CAUSE_NONE)) begin
-        ex1_cause_out   = lsu_ex1_exc[9:5];
-        ex1_badaddr_out = lsu_ex1_badaddr[63:32];
-      end
-    end
-  end
-
-  // an MMIO load lands only at commit
-  reg [GWP*CW-1:0] ex1_cls_out;
-  always @* begin
-    ex1_cls_out = ex1_gpr_cls;
-    for (i = 0; i < 2; i = i + 1) begin
-      if (lsu_ex1_mmio[i] && lsu_ex1_valid[i]) begin
-        ex1_cls_out[(2+2*i)*CW+:CW] = `RDN_CLS_LATE;
-        ex1_cls_out[(3+2*i)*CW+:CW] = `RDN_CLS_LATE;
-      end
-    end
-  end
+  rdn_issue_exc u_exc (
+      .ex1_ls_slot1    (ex1_ls[1]),
+      .ex1_seq_pc      (ex1_seq_pc),
+      .ex1_cause       (ex1_cause),
+      .ex1_badaddr     (ex1_badaddr),
+      .ex1_gpr_cls     (ex1_gpr_cls),
+      .mac_ex1_result  (mac_ex1_result),
+      .lsu_ex1_valid   (lsu_ex1_valid),
+      .lsu_ex1_gpr_data(lsu_ex1_gpr_data),
+      .lsu_ex1_exc     (lsu_ex1_exc),
+      .lsu_ex1_badaddr (lsu_ex1_badaddr),
+      .lsu_ex1_mmio    (lsu_ex1_mmio),
+      .ex1_gpr_data    (ex1_gpr_data),
+      .ex1_cause_out   (ex1_cause_out),
+      .ex1_badaddr_out (ex1_badaddr_out),
+      .ex1_cls_out     (ex1_cls_out)
+  );
 
   // ===========================================================================
   // Late stages

@@ -24,6 +24,8 @@ rtl/core/rdn_commit.v
 rtl/core/rdn_issue_lock.v
 rtl/core/rdn_issue_steer.v
 rtl/core/rdn_issue_stages.v
+rtl/core/rdn_issue_bundle.v
+rtl/core/rdn_issue_exc.v
 rtl/core/rdn_issue.v
 rtl/core/rdn_core.v
 rtl/l2/rdn_l2_tags.v

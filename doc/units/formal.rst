@@ -470,3 +470,47 @@ limit of 1 it failed 90 times and ``progress_stage_c`` 7 times. With the
 read limit lowered from 16 to 2, ``progress_read`` failed once, and with a
 limit of 3 it passed. The longest waits in ``tb_l2`` are therefore 2
 cycles for a grant and for the read of one ID, and 1 cycle in stage C.
+
+Equivalence of split units
+==========================
+
+The DMA, the data memory and the issue logic were split into smaller
+modules without a change of behaviour. Each unit top after the split is
+proved equal to the same top before it by ``dv/equiv/equiv_rtl.py``, which
+exports the earlier RTL from git and runs eqy on the two. Both designs are
+flattened and their arrays are taken apart into registers. The RAM macros
+and the unchanged modules named in the table stay black boxes, whose pins
+are compared. Every register of the earlier top is matched to one register
+of the new top, by name or by a rule of the unit's ``.rules`` file, and eqy
+cuts both designs at the matched nets. Each partition is proved by the
+``sat`` strategy, temporal induction of up to 8 steps, and the run passes
+only when every partition is proved.
+
+The proofs are listed below. The mover is proved on its own, and the DMA
+top keeps it as a black box.
+
+===================  ====================================  ==========  ======
+Top                  Black boxes                           Partitions  Result
+===================  ====================================  ==========  ======
+``rdn_dmem``         ``rdn_dmem_bank``, ``rdn_dmem_csr``,  213         pass
+                     ``rdn_dmem_errq``, ``rdn_dmem_init``,
+                     ``rdn_secded_enc``
+``rdn_dma``          ``rdn_dma_mover``                     411         pass
+``rdn_dma_mover``    none                                  332         pass
+``rdn_issue``        ``rdn_issue_steer``,                  75          pass
+                     ``rdn_issue_stages``,
+                     ``rdn_issue_lock``, ``rdn_commit``,
+                     ``rdn_branch``
+===================  ====================================  ==========  ======
+
+A fault applied to a copy of ``rdn_dmem``, the read strobe of every bank
+formed from load slot 0 twice instead of from both slots, failed 8 of the
+213 partitions, all of them on the read input of a bank. A difference on
+the pins of a black box is therefore found.
+
+A unit is checked with, for example::
+
+    python3 dv/equiv/equiv_rtl.py --top rdn_dma --flist rtl/dma/dma.f \
+        --rules dv/equiv/rdn_dma.rules --blackbox rdn_dma_mover
+
+The revision compared against is ``main`` unless ``--rev`` names another.

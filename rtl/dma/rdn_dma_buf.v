@@ -20,7 +20,7 @@ module rdn_dma_buf #(
     input wire [ 5:0] rsp_index,
     input wire [31:0] rsp_word,
 
-    // AXI read beats, lane picks as {valid, sample}
+    // AXI read beats
     input wire         r_valid,
     input wire [  1:0] r_id,
     input wire [  3:0] r_beat,

@@ -101,8 +101,12 @@ coverage:
 # ------------------------------------------------------------------------------
 # proofs, each with its time limit
 # ------------------------------------------------------------------------------
+# every proof runs its tasks on two cores, so the proofs share the cores in
+# pairs; their time limits are wall-clock and must not be met by crowding
+FORMAL_JOBS   = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+
 formal:
-	$(MAKE) -C dv/formal BUILD=$(abspath $(BUILD)) all
+	$(MAKE) -C dv/formal -j $(FORMAL_JOBS) --output-sync=target BUILD=$(abspath $(BUILD)) all
 
 # ------------------------------------------------------------------------------
 # lint

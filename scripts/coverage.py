@@ -183,22 +183,36 @@ def main():
     programs = max(mtime(name) for pattern in PROGRAM_SOURCES for name in glob.glob(pattern))
     benches = sorted({t.partition(":")[0] for t in args.tests})
     stale = [tb for tb in benches if not model_current(tb, shared)]
+    runs = [data_current(test, build, shared, programs) for test in args.tests]
+    # a model built again here makes the data of all its tests stale
+    again = [test for test, run in zip(args.tests, runs)
+             if run is None or test.partition(":")[0] in stale]
     built = {tb: "pass" for tb in benches}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for tb, status, log in pool.map(
-                lambda t: run_tests.build_one(t, build, shared, TIMEOUT), stale):
-            built[tb] = status
-            built[tb + ".log"] = log
+    expected = run_tests.Times(build)
+
+    def build_bench(tb):
+        _, status, log = run_tests.build_one(tb, build, shared, TIMEOUT)
+        built[tb] = status
+        built[tb + ".log"] = log
+        return status
+
+    # one pool of the stale builds and the runs that they hold up
+    tasks = {}
+    for tb in stale:
+        tasks[("build", tb)] = {"work": lambda t=tb: build_bench(t), "after": (),
+                                "weight": expected("build", tb)}
+    for test in again:
+        tb = test.partition(":")[0]
+        tasks[("verilator", test)] = {
+            "work": lambda t=test: run_tests.run_one(t, "verilator", build, shared, TIMEOUT, built),
+            "after": (("build", tb),) if tb in stale else (),
+            "weight": expected("verilator", test)}
+    run_tests.run_pool(tasks, args.jobs)
     failed_builds = [tb for tb in stale if built[tb] != "pass"]
     if failed_builds:
         print("coverage build failed: " + " ".join(failed_builds))
         return 1
 
-    runs = [data_current(test, build, shared, programs) for test in args.tests]
-    again = [test for test, run in zip(args.tests, runs) if run is None]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda t: run_tests.run_one(t, "verilator", build, shared, TIMEOUT, built),
-                      again))
     runs = [data_current(test, build, shared, programs) or
             (test, "FAIL", "", 0.0) for test in args.tests]
     for test, status, dat, seconds in runs:

@@ -27,7 +27,9 @@ KNOWN_FAIL   := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 SELFTESTS    := asm-test iss-test header-test
 CC           ?= cc
 
-VL_FLAGS     := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+# compile jobs of one Verilator build, 0 for every core
+VL_JOBS      ?= 0
+VL_FLAGS      = --binary --timing --assert -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 --x-assign unique --x-initial unique -O2 +incdir+rtl/include \
                 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 # Verilator puts the coverage table in its slow code, which runs once and is

@@ -191,15 +191,16 @@ def main():
     expected = run_tests.Times(build)
 
     def build_bench(tb):
-        _, status, log = run_tests.build_one(tb, build, shared, TIMEOUT)
+        _, status, log = run_tests.build_one(tb, build, shared, TIMEOUT, cores)
         built[tb] = status
         built[tb + ".log"] = log
         return status
 
     # one pool of the stale builds and the runs that they hold up
     tasks = {}
+    cores = min(run_tests.BUILD_CORES, max(1, args.jobs))
     for tb in stale:
-        tasks[("build", tb)] = {"work": lambda t=tb: build_bench(t), "after": (),
+        tasks[("build", tb)] = {"work": lambda t=tb: build_bench(t), "after": (), "cores": cores,
                                 "weight": expected("build", tb)}
     for test in again:
         tb = test.partition(":")[0]

@@ -18,6 +18,8 @@ import sys
 import time
 
 RUNS = ("verilator", "four-state", "four-state random start")
+# cores of one Verilator build
+BUILD_CORES = 2
 # expected seconds of each build and run, measured ones take precedence
 TIME_TABLE = "dv/test_times.txt"
 TIME_FILE = "times.txt"
@@ -77,9 +79,10 @@ def run_one(test, label, build, shared, timeout, built):
     return test, label, status, seconds, log
 
 
-def build_one(tb, build, shared, timeout):
+def build_one(tb, build, shared, timeout, cores=0):
     log = os.path.join(build, "logs", tb.replace("/", "_") + "_build.log")
-    status, _ = make(["sim-build", "TB=" + tb, "BUILD=" + shared, "COV=1"], log, timeout)
+    status, _ = make(["sim-build", "TB=" + tb, "BUILD=" + shared, "COV=1", f"VL_JOBS={cores}"],
+                     log, timeout)
     return tb, status, log
 
 
@@ -135,10 +138,10 @@ class Times:
 # one pool of builds and runs
 # -----------------------------------------------------------------------------
 def run_pool(tasks, jobs):
-    """Runs tasks, each a dict with key, work, weight and after (the keys it
-    waits for), on jobs workers. A task whose inputs are done starts in order
-    of the longest chain of expected seconds that it begins. Returns
-    {key: result of work}."""
+    """Runs tasks, each a dict with work, weight (expected seconds), cores
+    and after (the keys that it waits for), on jobs cores. A task whose
+    inputs are done starts in order of the longest chain of expected seconds
+    that it begins, when its cores are free. Returns {key: result of work}."""
     chain = {}
 
     def length(key):
@@ -147,16 +150,25 @@ def run_pool(tasks, jobs):
                 (length(other) for other in tasks if key in tasks[other]["after"]), default=0.0)
         return chain[key]
 
+    def cores(key):
+        return min(tasks[key].get("cores", 1), jobs)
+
     for key in tasks:
         length(key)
     done = {}
     waiting = set(tasks)
     running = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+    jobs = max(1, jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         while waiting or running:
             ready = sorted((key for key in waiting if all(k in done for k in tasks[key]["after"])),
-                           key=lambda key: -chain[key])
-            for key in ready[:max(1, jobs) - len(running)]:
+                           key=lambda key: (-chain[key], key))
+            free = jobs - sum(cores(key) for key in running.values())
+            for key in ready:
+                # the head of the longest chain is never passed over
+                if cores(key) > free:
+                    break
+                free -= cores(key)
                 waiting.discard(key)
                 running[pool.submit(tasks[key]["work"])] = key
             finished, _ = concurrent.futures.wait(running,
@@ -205,13 +217,14 @@ def main():
     # one Verilator build per testbench, before the Verilator runs of its tests
     def build_bench(tb):
         start = time.time()
-        _, status, log = build_one(tb, build, shared, args.build_timeout)
+        _, status, log = build_one(tb, build, shared, args.build_timeout, cores)
         built[tb] = status
         built[tb + ".log"] = log
         return tb, "build", status, time.time() - start, log
 
+    cores = min(BUILD_CORES, max(1, args.jobs))
     for tb in sorted({t.partition(":")[0] for t in args.tests}):
-        tasks[("build", tb)] = {"work": lambda t=tb: build_bench(t), "after": (),
+        tasks[("build", tb)] = {"work": lambda t=tb: build_bench(t), "after": (), "cores": cores,
                                 "weight": expected("build", tb)}
 
     for test in args.tests:

@@ -23,7 +23,6 @@ module tb_system_cut;
   bit     rx_offered;
   bit     cut_seen;
   int     cut_taken;
-  longint cut_cycle;
   longint rx_offer_start;
   longint rx_first_take;
   int     take_delay;
@@ -35,7 +34,6 @@ module tb_system_cut;
     end else begin
       if (rx_offered && ep_rx_valid !== 1'b1) begin
         cut_seen  = 1;
-        cut_cycle = cycle;
         cut_taken = rx_taken;
         rx_taken  = 0;
         // the endpoint model of the environment starts its next frame afresh
@@ -119,42 +117,35 @@ module tb_system_cut;
   // ===========================================================================
   // Aim at a frame being taken
   // ===========================================================================
-  // An aimed reset should cut the frame after taken samples. The valid of
-  // the port falls cut_delay cycles after the acknowledge, and the first
-  // sample of a frame is taken take_delay cycles after its offer. Each
-  // aimed trial moves the aim by the error of the fall against the sample
-  // it aimed at, from the takes of its own frame where there were any.
-  // The take delay varies from frame to frame, so half the error is taken
-  // to keep the aim from swinging.
+  // The offer of an RX frame moves by up to four cycles against the frame
+  // before, while its first sample follows the offer by a steady delay, so
+  // a reset aimed inside a frame is timed from the offer of that frame. The
+  // write latency leaves no room to cut a frame before its first take this
+  // way, and such resets are still aimed from the offer before. The
+  // earliest write may also come after the first sample aimed at.
   localparam int AIM_STEP     = 12;
   localparam int AIMED_TRIALS = 24;
 
   int     write_latency;
   int     aim_bias;
-  int     cut_delay;
   longint aim_offer;
 
-  function automatic void learn_aim(input int taken, input longint ack);
-    longint fall;
-    longint first;
-    int     error;
-    if (cut_seen) cut_delay = int'(cut_cycle - ack);
-    fall = cut_seen ? cut_cycle : ack + cut_delay;
-    if (rx_offer_start > aim_offer + FRAME_CYCLES / 2 && rx_offer_start <= fall) begin
-      first = (cut_seen && cut_taken > 0) || !cut_seen ? rx_first_take : rx_offer_start + take_delay;
-      error = int'(fall - first) - taken;
-    end else begin
-      error = int'(fall - (aim_offer + FRAME_CYCLES + take_delay)) - taken;
-    end
+  // Samples taken against those aimed at, where no cut means the whole
+  // frame. A write acknowledged later than aimed could not be sooner, so it
+  // teaches nothing.
+  function automatic void learn_aim(input int taken, input longint ack_at);
+    int error;
+    if (last_ready_cycle > ack_at) return;
+    error = (cut_seen ? cut_taken : WIDTH) - taken;
     if (error > AIM_STEP) error = AIM_STEP;
     if (error < -AIM_STEP) error = -AIM_STEP;
-    aim_bias -= error / 2 != 0 ? error / 2 : error;
+    aim_bias -= error;
   endfunction
 
   // ===========================================================================
-  // One trial: port reset aimed offset cycles after the next RX offer
+  // One trial: port reset after offset samples of the next RX frame
   // ===========================================================================
-  localparam int AFTER_FRAMES = 10;
+  localparam int AFTER_FRAMES = 3;
 
   int unsigned trials;
   int unsigned aimed_trials;
@@ -197,7 +188,7 @@ module tb_system_cut;
     int unsigned frame_low;
     int unsigned frame_high;
     int          tries;
-    longint      ack;
+    longint      ack_at;
     string       kind;
 
     wait_clear_of_store();
@@ -211,18 +202,22 @@ module tb_system_cut;
     silent_before   = tx_silent;
     undriven_before = tx_undriven;
 
-    // aim at the offer of the next frame
+    // timed from the offer of the frame to cut, or of the frame before
     apb_reserve();
     do @(posedge clk);
     while (!(ep_rx_valid === 1'b1 && rx_taken == 0));
     aim_offer   = cycle;
     cut_seen    = 0;
     cut_allowed = 1;
-    apb_write_at(tdm_reg(RX_PORT, `RDN_TDM_CTRL), 32'h1, aim_offer + FRAME_CYCLES + offset + (aimed ? aim_bias : 0),
-                 write_latency);
-    ack = last_ready_cycle;
+    if (aimed && offset > 0) begin
+      ack_at = aim_offer + take_delay + offset + aim_bias;
+      apb_write_at(tdm_reg(RX_PORT, `RDN_TDM_CTRL), 32'h1, ack_at, write_latency);
+    end else begin
+      apb_write_at(tdm_reg(RX_PORT, `RDN_TDM_CTRL), 32'h1,
+                   aim_offer + FRAME_CYCLES + (aimed ? take_delay / 2 : offset), write_latency);
+    end
     wait_serial_reset(RX_PORT);
-    if (aimed) learn_aim(offset, ack);
+    if (aimed && offset > 0) learn_aim(offset, ack_at);
     frame_low = u_codec.frames;
     apb_write(tdm_reg(RX_PORT, `RDN_TDM_CTRL), 32'h0);
     tries = 0;

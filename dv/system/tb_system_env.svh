@@ -365,11 +365,11 @@
     latency = int'(last_ready_cycle - start);
   endtask
 
-  // the bus must be reserved; the write is acknowledged in cycle ack_at
+  // the bus must be reserved; the write is acknowledged in cycle ack_at, or
+  // as soon as it can be when that has passed
   task automatic apb_write_at(input logic [19:0] addr, input logic [31:0] data, input longint ack_at,
                               input int latency);
-    do @(posedge clk);
-    while (cycle < ack_at - latency);
+    while (cycle < ack_at - latency) @(posedge clk);
     apb_busy = 0;
     apb_write(addr, data);
   endtask

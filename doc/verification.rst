@@ -714,14 +714,35 @@ Time of the checks
 ------------------
 
 CI runs ``make lint elab test coverage formal mutants`` and aims at half
-an hour on a clean clone. The test command is sized for a machine of two
-cores, so the work is cut in CPU time and not only spread over cores:
+an hour on a clean clone. Every target that runs work in parallel takes
+its number of jobs from ``JOBS``, which is the number of cores of the
+machine unless it is set. The work is cut in CPU time as well as spread over the cores, so that
+the command also suits a machine of two cores:
 
-* Every testbench is built once in Verilator, with coverage. ``make
-  coverage`` then merges the counts that ``make test`` left and builds
-  nothing.
+* Every testbench is built once in Verilator, with coverage, and that
+  model serves every test of the testbench, the top-level programs of
+  ``tb_top`` included. ``make coverage`` then merges the counts that
+  ``make test`` left and builds nothing.
 * Slow code, which holds the coverage table and runs once, is compiled
   without optimization, and the evaluation code at ``-O1``.
+* ``make test`` runs the self-tests, the builds and the runs in one pool
+  of ``JOBS`` cores. A Verilator build compiles with two jobs and takes two
+  cores of the pool, and every other task takes one, so the pool never
+  runs more compilers and simulators than there are cores. A Verilator run
+  waits for the build of its testbench, and a four-state run waits for
+  nothing. Of the tasks that can start, the one at the head of the longest
+  chain of expected time starts first, where a build is followed by the
+  longest Verilator run of its testbench. The long builds and runs
+  therefore overlap the many short ones instead of ending the command.
+* The expected time of a build or a run is the time that it took in the
+  last ``make test`` in the same build folder, kept in ``times.txt``
+  there. A task without one takes its time from ``dv/test_times.txt``, by
+  its name or else by the longest pattern that matches it, so a new
+  testbench is placed by its unit. The order changes only the time of the
+  command, never which tests run.
+* ``make formal`` runs ``JOBS`` / 2 proofs at a time (one on a machine of
+  two cores), each with two of its tasks at a time. The proofs have
+  wall-clock time limits, which crowding must not use up.
 * ``make mutants`` runs each fault in the four-state simulator, which
   compiles in seconds, with the first error ending the run. A fault that
   it does not kill is decided by its proof, or by its waiver, or else is
@@ -729,26 +750,20 @@ cores, so the work is cut in CPU time and not only spread over cores:
   an unmutated copy and must pass. A fault counts as killed only when its
   test fails, by a check, an assertion or the cycle watchdog of the
   testbench, and never by a build error or a time-out.
+* ``tb_system_cut`` waits for three stored frames after each port reset
+  instead of ten (section `Endpoint closing, late flips and aimed
+  resets`_).
 
-A clean clone of the design as released ran ``.ci/run`` to its end in
-37 minutes of wall time (2,245 s) on the eight-core machine with no other
-load, with ``JOBS`` left at the eight cores. The package installs and
-``make lint`` took about 1 minute, ``make elab`` 10 seconds, ``make test``
-about 28.5 minutes (287 runs passed and the one known failure),
-``make coverage`` about 1.5 minutes, ``make formal`` about 3 minutes and
-``make mutants`` about 2.5 minutes. The command runs past the half hour it
-aims at, and ``make test`` takes the time: its Verilator builds with
-coverage and its longest runs, ``system/tb_system_hang``,
-``system/tb_system_secded`` and ``system/tb_system_cut`` at 140 to 190 s
-each in Verilator.
+The runner prints the time of every build and run and of the whole
+command.
 
-In the same run ``make mutants`` passed all 36 faults. Each of the tests
-named in the table passed on its unmutated copy. Of the 36 faults, 30 are
-killed by the four-state run of their test, m11 and m14 survive it under
-their waivers, and m20, m35, m36 and m37 are decided by their proofs. The
-test of m21 (``tb_dma``) now puts its double flip on a copy channel whose
-completion interrupts are off, so the missing interrupt of the muted frame
-is seen on every seed.
+On the design as released, ``make mutants`` passed all 36 faults in the
+test command of CI. Each of the tests named in the table passed on its
+unmutated copy. Of the 36 faults, 30 are killed by the four-state run of
+their test, m11 and m14 survive it under their waivers, and m20, m35, m36
+and m37 are decided by their proofs. The test of m21 (``tb_dma``) now puts
+its double flip on a copy channel whose completion interrupts are off, so
+the missing interrupt of the muted frame is seen on every seed.
 
 Error injection
 ===============
@@ -1748,7 +1763,13 @@ Testbench                 Checks
 ``tb_system_cut``         24 RX port resets aimed at one to three samples taken
                           (every fourth at the first sample on offer) and three
                           between frames: at least half of the resets aimed
-                          inside a frame must cut it after one to three samples
+                          inside a frame must cut it after one to three samples;
+                          after each reset, three frames stored in codec order
+                          from the first frame the port may deliver, a cut frame
+                          stored as zeros and counted once in ``CH_SUBST`` with
+                          ``SLIP``, ``CH_FRAMES`` equal to the frames stored with
+                          data, no ``DATA_ERR``, no log and no disturbance of the
+                          TX port
 ========================  ==========================================================
 
 An aimed reset is written with the APB bus held by the testbench from the
@@ -1756,16 +1777,30 @@ frame before, so that no access of the software model delays it, and its
 start is placed from the write latency measured on the same window. Each
 aimed trial corrects the aim by the error it saw at its own frame.
 
+The offer of an RX frame moves by up to four cycles against the offer
+before it, in both simulators, while its first sample is taken a steady
+four cycles after the offer. A reset of ``tb_system_cut`` aimed inside a
+frame is therefore timed from the offer of the frame that it cuts, and its
+aim is corrected only by a write that was acknowledged in the cycle aimed
+at. The earliest write after the offer cuts the frame after two samples,
+so the resets aimed at one sample cut it after two. A reset aimed at the
+first sample on offer must land before the first take, which leaves no
+time to see the offer, so it is timed from the offer of the frame before
+and lands before the frame, on its offer or after its first sample.
+
 In ``make sim TB=system/tb_system_hang`` (Verilator) 18 of the 20 aimed
 resets and all 12 with TX kept found a TX sample on offer, against 5 of 30
 before the aim, and the run took 1,581,365 cycles instead of some 2.1
-million. In ``make sim TB=system/tb_system_cut`` 5 of the 18 resets aimed
-inside a frame cut it after one to three samples (3 of 33 before), and 14
-of the 24 aimed resets cut an offered frame before its first sample. That
-is short of the half that the test requires, because the first take of an
-RX frame moves by several cycles from frame to frame, so the test fails on
-its aim and is listed in ``dv/known_failures.txt``. Every design check of
-that run passed. ``tb_system_group`` and ``tb_system_secded`` fail in Verilator on
+million. In ``make sim TB=system/tb_system_cut``, with each reset timed
+from the offer of the frame before, 5 of the 18 resets aimed inside a frame
+cut it after one to three samples, short of the half that the test
+requires, and every design check of that run passed. With the resets aimed
+inside a frame timed from the offer of that frame, all 18 of them cut the
+frame, after two samples (resets aimed at one or two) or three (aimed at
+three), in ``make sim`` (Verilator) on seeds 1, 2 and 3 and in ``make
+sim4`` on seeds 1 and 3, and every design check of these runs passed. Each
+run took some 488,000 cycles, against 876,000 with ten frames stored after
+each reset. The test is no longer a known failure. ``tb_system_group`` and ``tb_system_secded`` fail in Verilator on
 the design as committed and are listed in ``dv/known_failures.txt``: the
 closed group sink took its first sample 29 cycles after the TX channel was
 enabled, and none of the eight late single flips was logged, although every

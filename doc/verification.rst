@@ -1797,8 +1797,8 @@ cut it after one to three samples, short of the half that the test
 requires, and every design check of that run passed. With the resets aimed
 inside a frame timed from the offer of that frame, all 18 of them cut the
 frame, after two samples (resets aimed at one or two) or three (aimed at
-three), in ``make sim`` (Verilator) on seeds 1, 2 and 3 and in ``make
-sim4`` on seeds 1 and 3, and every design check of these runs passed. Each
+three), in ``make sim`` (Verilator) and ``make sim4`` on seeds 1, 2 and 3,
+and every design check of these runs passed. Each
 run took some 488,000 cycles, against 876,000 with ten frames stored after
 each reset. The test is no longer a known failure. ``tb_system_group`` and ``tb_system_secded`` fail in Verilator on
 the design as committed and are listed in ``dv/known_failures.txt``: the

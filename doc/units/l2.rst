@@ -21,8 +21,8 @@ Array               Organization                 Protection
 Data                8 banks of 2048 x 72         SECDED per 64-bit word
 Tags                4 arrays of 512 x 25, one    SECDED over the tag padded to
                     per way                      64 bits
-Valid, refetch,     flops, 4 bits per set each   none
-lock, pin
+Line state          one array of 512 x 23,       SECDED, 7 check bits over the
+                    one word per set             16 state bits
 Replacement         flops, 3-bit tree per set    none
 ==================  ===========================  ================================
 
@@ -35,10 +35,11 @@ Requests pass a five-stage pipeline, one request a cycle.
 =====  ========================================================================
 Stage  Work
 =====  ========================================================================
-A      arbitration between the request sources, tag read
-B      SECDED decode of the four tags, read of the set's line state flops
-C      tag compare, MSHR match, victim choice, lock count, decision, state
-       update, data read
+A      arbitration between the request sources, tag and line state read
+B      SECDED decode of the four tags and of the line state, read of the
+       set's replacement flops, forwarding of line state writes
+C      tag compare, MSHR match, victim choice, lock count, decision, line
+       state write, data read
 D      SECDED decode of the eight data words
 E      response status, L1 beats, corrected write-back, poisoning
 =====  ========================================================================
@@ -59,13 +60,32 @@ cancel flag. When the last beat is written, the MSHR enters the pipeline as
 a completion, which installs the line, answers L1 by reading the line back,
 and frees the MSHR.
 
-The line state flops of the set are read in stage B by a 512-way
-multiplexer and registered for stage C. The writes made in the same cycle by
-stage C (its decision or an invalidate-all) and by the poison mark of stage
-E are forwarded into that register, and a request held in C takes the poison
-marks of its own set, so C always decides on the current state. Timing of
-the unit within the whole design is given in Redondo-DSP Synthesis, as
-measured by ``make synth``.
+The line state word of a set holds the valid, refetch, lock and pin bits
+of its four ways, in the layout below. It sits in a RAM of its own behind
+the one-read one-write wrapper (four register file tiles of 128 x 64)
+rather than beside the tags. The four tag arrays are one-port, one per way,
+so a state write there would take the read port from stage A and would
+need the tag of the way, which the poison mark of stage E does not have. A
+state change always rewrites the whole set, which is what stage C holds,
+and the separate write port lets stage A read another set in the same
+cycle.
+
+=======  ================================================================
+Bits     Field
+=======  ================================================================
+3:0      valid, bit ``n`` for way ``n``
+7:4      refetch
+11:8     lock
+15:12    pin
+22:16    SECDED check bits of bits 15:0
+=======  ================================================================
+
+The replacement trees stay in flops. They hold 1,536 bits, below the
+4,096 bits that the RAM wrapper keeps in flops, and are written by every
+L1 hit, so in a RAM they would take the write port on most cycles. The
+line state and replacement rules of a read-modify-write are given in Line
+state updates. Timing of the unit within the whole design is given in
+Redondo-DSP Synthesis, as measured by ``make synth``.
 
 Normal operation
 ----------------
@@ -146,6 +166,70 @@ At most three ways of a set carry a lock or pin, counting locks that MSHRs
 will grant when their fills complete. A refetch-pending or reserved way that
 keeps its lock counts.
 
+Line state updates
+------------------
+
+Every change of the line state rewrites the word of one set. The writers
+are stage C (its decision, when it changes the word or corrects a check bit
+error in it), the poison mark of stage E and the invalidate walk. At most
+one of them writes in a cycle. A write is registered and reaches the array
+in the next cycle, with fresh check bits.
+
+Accesses to one set are never stalled for a read-modify-write. Every write
+is forwarded to each request that holds the same set in stage B, C, D or E,
+and to the read of a request that left stage A in the write's cycle or the
+cycle before. A request therefore decides in stage C on the state left by
+every decision taken before it, also when the two requests are granted in
+consecutive cycles. The replacement flops are written by stage C in its
+decision cycle and the write is forwarded into stage B, so the same holds
+for the tree. The rules cover every pair of sources: L1 demand and refetch,
+the poisoned-line refetch, the prefetcher, the lock walker, invalidate by
+line and fill completions. For example, a miss that follows a lock of the
+same set by one cycle never takes the locked way, two misses to one set in
+consecutive cycles take two different ways, and an L1 request to a line
+granted in the cycle after its completion hits.
+
+The poison mark of stage E is dropped in a cycle in which stage C writes
+the line state or decides on the same set, and while the invalidate walk
+runs. The next read of the line then finds the error again.
+
+Invalidate walk
+~~~~~~~~~~~~~~~
+
+An INV_ALL command clears the line state set by set. When the command
+reaches stage C and the L1 command queue has room, stage C holds it, and
+the walk reads one set each cycle, from set 0 to set 511, and writes each
+set back in the cycle after its read. Stage C holds the command for
+``SETS`` + 3 = 515 cycles. Then the command leaves stage C, queues
+``RDN_L1_CMD_INV_ALL`` with the command's force, and the request behind it
+enters stage C in the next cycle.
+
+At each set the walk clears the valid and refetch bits of every way that is
+neither locked nor pinned. A forced walk clears every bit of the word. The
+outstanding fills of the set are cancelled under the same rule: a fill
+whose way is locked or pinned is kept unless the command is forced. A
+cancelled fill completes as after an invalidate by line (its requesters
+are answered and the line is not installed).
+
+While the walk runs, stage A grants nothing, so a request already in stage
+B waits there and sees every set write of the walk. An L1 request is taken
+as usual (``l1_req_ready`` does not change) and waits in its source
+register, and its answer comes at the earliest five cycles after the
+command leaves stage C. The AXI beats of outstanding fills are taken and
+written to the data array as usual, and a fill whose last beat arrives
+during the walk waits as a completion and is the first request granted
+after the walk (completions go first). In the first cycle after the walk,
+every unlocked line that was present before the command is gone, so an L1
+request to it misses, and a locked or pinned line still hits.
+
+A single-bit error found by the walk is corrected in the word it writes. A
+double-bit error clears the set, locks and pins included, cancels every
+fill of the set and is reported as for a double-bit error of the line
+state (see Errors), with the address of set ``n`` and a zero tag.
+
+After reset the same walk clears every set to zero, with nothing read.
+It takes ``SETS`` = 512 cycles, during which stage A grants nothing.
+
 Cache control window
 --------------------
 
@@ -171,7 +255,8 @@ The commands are listed below. A range covers the lines from START bits
 OP  Name         Action
 ==  ===========  ============================================================
 0   INV_ALL      invalidate every line, except locked and pinned lines unless
-                 FORCE is set; then ``RDN_L1_CMD_INV_ALL`` with the same force
+                 FORCE is set, by the invalidate walk; then
+                 ``RDN_L1_CMD_INV_ALL`` with the same force
 1   INV_RANGE    invalidate each line of the range under the same rule, and
                  send ``RDN_L1_CMD_INV_LINE`` for each with the same force
 2   LOCK_L2      preload and lock each line of the range in L2
@@ -212,6 +297,12 @@ double-bit tag error              way invalidated, lock and pin lost, L1 sent   
                                   a non-forced ``RDN_L1_CMD_INV_ALL``
 lock or pin lost to a tag error   as above                                       RDN_ERR_LOCK       uncorrectable,
                                                                                                     syndrome 0x01
+single-bit line state error       corrected, word written back                   RDN_ERR_L2_TAG     correctable
+double-bit line state error       every way of the set invalidated, its locks    RDN_ERR_L2_TAG     uncorrectable
+                                  and pins lost, L1 sent a non-forced
+                                  ``RDN_L1_CMD_INV_ALL``
+lock or pin lost to a line state  always reported with a double-bit line state   RDN_ERR_LOCK       uncorrectable,
+error                             error                                                             syndrome 0x01
 fourth lock or pin in a set       refused, STATUS.REFUSED set                    RDN_ERR_LOCK       correctable,
                                                                                                     syndrome 0x02
 SLVERR or DECERR on a fill        status bus error to L1; not installed, a       RDN_ERR_L2_BUS     uncorrectable
@@ -223,6 +314,16 @@ bus error taken by a bundle       L1 report on ``l1_fault_valid``, logged       
 SLVERR or DECERR on a fill that   not installed, nobody answered; a joined       none               none
 the prefetcher allocated          requester is served by a second read
 ================================  =============================================  =================  ==========
+
+Line state errors are found by every access that reads the word in stage
+A, and by the invalidate walk. Their events carry the line state syndrome,
+zero-extended to eight bits, and the address of the request. A double-bit
+error leaves the locks and pins of the set unknown, so a lost lock is
+reported whether or not the set held one. The lines of the set are read
+again from AXI at their next access. When the tags and the line state of
+one access both have errors, one ``RDN_ERR_L2_TAG`` event is reported, with
+the line state syndrome. A fill outstanding in a set whose word had a
+double-bit error keeps its way and installs as usual.
 
 Data errors are found only by reads: L1 requests, completions that answer L1
 and lock walker hits. A prefetch that hits does not read the line. The data
@@ -275,8 +376,8 @@ resource.
   non-forced ``RDN_L1_CMD_INV_ALL`` instead, so stage C never waits on L1.
 * A request that looks up a line in the same cycle as an uncorrectable data
   error of that line is marked in stage E may hit the old copy and get a
-  poisoned response too. When stage C writes the same set in that cycle, the
-  mark is dropped and the next read finds the error again.
+  poisoned response too. When the mark is dropped (see Line state updates),
+  the next read finds the error again.
 * A single-bit write-back is dropped when the way was reallocated in the
   meantime.
 * The order of answers between different sources is free. The L1 answers
@@ -285,11 +386,13 @@ resource.
 Reset
 -----
 
-``rst_n`` clears every valid, refetch, lock, pin and replacement bit, the
-MSHRs, the queues and the control window. Fills in flight are forgotten, so
+``rst_n`` clears every replacement bit, the MSHRs, the queues and the
+control window, and starts the walk that clears the line state array (see
+Invalidate walk). Fills in flight are forgotten, so
 the AXI side (``rdn_axi_master`` and the interconnect) must be reset in the
 same cycles. No request is taken during reset or in the first cycle after
-it. The tag and data arrays are not cleared and are never read before a
+it. An L1 request taken while the clearing walk runs waits for it to end.
+The tag and data arrays are not cleared and are never read before a
 line is installed.
 
 Protocol model

@@ -2,6 +2,7 @@
 -f rtl/common/common.f
 rtl/l2/rdn_l2_tags.v
 rtl/l2/rdn_l2_data.v
+rtl/l2/rdn_l2_state.v
 rtl/l2/rdn_l2_mshr.v
 rtl/l2/rdn_l2_cmdq.v
 rtl/l2/rdn_l2_ctrl.v

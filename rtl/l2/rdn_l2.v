@@ -104,12 +104,8 @@ module rdn_l2 #(
   end
 
   // ===========================================================================
-  // Line state flops
+  // Replacement flops
   // ===========================================================================
-  reg  [        WAYS-1:0] valid_reg       [0:SETS-1];
-  reg  [        WAYS-1:0] refetch_reg     [0:SETS-1];
-  reg  [        WAYS-1:0] lock_reg        [0:SETS-1];
-  reg  [        WAYS-1:0] pin_reg         [0:SETS-1];
   reg  [      PLRU_W-1:0] plru_reg        [0:SETS-1];
 
   // ===========================================================================
@@ -201,6 +197,9 @@ module rdn_l2 #(
   reg  [     WAYS-1:0] c_set_lock_reg;
   reg  [     WAYS-1:0] c_set_pin_reg;
   reg  [   PLRU_W-1:0] c_set_plru_reg;
+  reg                  c_state_single_reg;
+  reg                  c_state_double_reg;
+  reg  [          7:0] c_state_synd_reg;
 
   reg                  d_valid_reg;
   reg                  d_rsp_reg;
@@ -208,6 +207,7 @@ module rdn_l2 #(
   reg                  d_bus_reg;
   reg  [   LINE_W-1:0] d_line_reg;
   reg  [    WAY_W-1:0] d_way_reg;
+  reg  [ 4*WAYS-1:0] d_word_reg;
 
   reg                  e_valid_reg;
   reg                  e_phase_reg;
@@ -216,6 +216,7 @@ module rdn_l2 #(
   reg                  e_bus_reg;
   reg  [   LINE_W-1:0] e_line_reg;
   reg  [    WAY_W-1:0] e_way_reg;
+  reg  [ 4*WAYS-1:0] e_word_reg;
   reg  [LINE_BITS-1:0] e_data_reg;
   reg                  e_single_reg;
   reg                  e_double_reg;
@@ -266,6 +267,9 @@ module rdn_l2 #(
   wire b_free;
   wire tag_write_try;
   wire a_open;
+  wire walk_busy;
+  wire walk_done;
+  wire c_walk_hold;
 
   reg  cpl_l1_wait;
   reg  cpl_bus_error;
@@ -280,12 +284,14 @@ module rdn_l2 #(
   assign e_wb_try = e_valid_reg && !e_phase_reg && e_read_reg && e_single_reg && !e_double_reg;
   assign c_may_read    = c_src_reg[SRC_L1] || (c_src_reg[SRC_CTL] && c_walk_reg) ||
                          (c_src_reg[SRC_CPL] && cpl_l1_wait && !cpl_bus_error);
-  assign c_go = c_valid_reg && !e_hold && !(c_may_read && e_wb_try);
+  // an invalidate-all stays in C while its walk runs
+  assign c_walk_hold = c_valid_reg && c_inv_all_reg && (walk_busy || (!cmdq_full && !walk_done));
+  assign c_go = c_valid_reg && !e_hold && !(c_may_read && e_wb_try) && !c_walk_hold;
   assign c_free = !c_valid_reg || c_go;
   assign b_free = !b_valid_reg || c_free;
   assign tag_write_try = c_valid_reg && (c_src_reg[SRC_CPL] ||
                          ((c_single_reg & (set_valid | set_refetch)) != {WAYS{1'b0}}));
-  assign a_open = run_reg && b_free && !tag_write_try;
+  assign a_open = run_reg && b_free && !tag_write_try && !walk_busy;
 
   // ===========================================================================
   // A: arbitration
@@ -474,17 +480,6 @@ module rdn_l2 #(
     end
   endgenerate
 
-  // ownership of each MSHR's way, for invalidate-all
-  reg [MSHRS-1:0] mshr_owned;
-  always @(*) begin
-    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      mshr_owned[entry] =
-          lock_reg[mshr_line[entry*LINE_W+:SET_W]][mshr_way[entry*WAY_W+:WAY_W]] ||
-          pin_reg[mshr_line[entry*LINE_W+:SET_W]][mshr_way[entry*WAY_W+:WAY_W]];
-    end
-  end
-
-
   rdn_l2_decide #(
       .LINE_W(LINE_W),
       .SET_W (SET_W),
@@ -521,7 +516,6 @@ module rdn_l2 #(
       .mshr_pin_wait  (mshr_pin_wait),
       .mshr_walk_wait (mshr_walk_wait),
       .mshr_prefetch  (mshr_prefetch),
-      .mshr_owned     (mshr_owned),
       .cmdq_full      (cmdq_full),
       .reserved       (reserved),
       .tag_bad        (tag_bad),
@@ -574,7 +568,7 @@ module rdn_l2 #(
 
   assign fire_alloc    = c_go && do_alloc;
   assign fire_evict    = c_go && evict;
-  assign fire_tag_loss = c_go && (tag_bad != {WAYS{1'b0}});
+  assign fire_tag_loss = c_go && ((tag_bad != {WAYS{1'b0}}) || c_state_double_reg);
   assign fire_cpl      = c_go && c_src_reg[SRC_CPL];
   assign fire_free     = fire_cpl && !do_again;
   assign pipe_read     = c_go && do_read;
@@ -585,15 +579,31 @@ module rdn_l2 #(
   // ===========================================================================
   // Line state update
   // ===========================================================================
-  // C writes the set it decided on. E marks a poisoned way refetch-pending
-  // unless C writes the same set in that cycle, in which case the next access
-  // finds the error again.
-  wire             e_first;
-  wire [SET_W-1:0] e_set;
-  reg  [ WAYS-1:0] e_reserved;
-  wire             e_still;
-  wire             e_poison_mark;
-  wire             e_write_back;
+  // C writes the word of its set when the decision changes it or corrected a
+  // check bit error. E marks a poisoned way refetch-pending unless C writes
+  // or decides on the same set in that cycle, or the walk runs, in which
+  // case the next access finds the error again.
+  wire                e_first;
+  wire [   SET_W-1:0] e_set;
+  reg  [    WAYS-1:0] e_reserved;
+  wire                e_still;
+  wire                e_poison_mark;
+  wire                e_write_back;
+  wire [  4*WAYS-1:0] c_word;
+  wire [  4*WAYS-1:0] c_next_word;
+  wire                c_state_write;
+  reg  [  4*WAYS-1:0] e_poison_word;
+  wire                state_wr_en;
+  wire [   SET_W-1:0] state_wr_set;
+  wire [  4*WAYS-1:0] state_wr_word;
+  wire                upd_en;
+  wire [   SET_W-1:0] upd_set;
+  wire [  4*WAYS-1:0] upd_word;
+
+  assign c_word = {set_pin, set_lock, set_refetch, set_valid};
+  assign c_next_word = {next_pin, next_lock, next_refetch, next_valid};
+  assign c_state_write = c_go && !c_inv_all_reg &&
+                         ((c_next_word != c_word) || c_state_single_reg || c_state_double_reg);
 
   assign e_first = e_valid_reg && !e_phase_reg;
   assign e_set   = e_line_reg[SET_W-1:0];
@@ -606,108 +616,144 @@ module rdn_l2 #(
     end
   end
 
-  assign e_still = valid_reg[e_set][e_way_reg] && !e_reserved[e_way_reg];
-  assign e_poison_mark = e_first && e_read_reg && e_double_reg && e_still &&
-                         !(c_go && ((c_set == e_set) || inv_bulk));
+  wire [WAYS-1:0] e_valid_ways;
+  reg  [WAYS-1:0] e_poison_valid;
+  reg  [WAYS-1:0] e_poison_refetch;
+
+  assign e_valid_ways = e_word_reg[0+:WAYS];
+  assign e_still = e_valid_ways[e_way_reg] && !e_reserved[e_way_reg];
+  assign e_poison_mark = e_first && e_read_reg && e_double_reg && e_still && !walk_busy &&
+                         !c_state_write && !(c_go && (c_set == e_set));
   assign e_write_back = e_wb_try && e_still;
+
+  always @(*) begin
+    e_poison_valid              = e_word_reg[0+:WAYS];
+    e_poison_refetch            = e_word_reg[WAYS+:WAYS];
+    e_poison_valid[e_way_reg]   = 1'b0;
+    e_poison_refetch[e_way_reg] = 1'b1;
+    e_poison_word               = {e_word_reg[4*WAYS-1:2*WAYS], e_poison_refetch, e_poison_valid};
+  end
+
+  assign state_wr_en   = c_state_write || e_poison_mark;
+  assign state_wr_set  = c_state_write ? c_set : e_set;
+  assign state_wr_word = c_state_write ? c_next_word : e_poison_word;
 
   integer set_index;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
-        valid_reg[set_index]   <= {WAYS{1'b0}};
-        refetch_reg[set_index] <= {WAYS{1'b0}};
-        lock_reg[set_index]    <= {WAYS{1'b0}};
-        pin_reg[set_index]     <= {WAYS{1'b0}};
-        plru_reg[set_index]    <= {PLRU_W{1'b0}};
+        plru_reg[set_index] <= {PLRU_W{1'b0}};
       end
-    end else begin
-      if (c_go && inv_bulk) begin
-        // invalidate-all keeps only owned lines unless forced
-        for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
-          if (c_force_reg) begin
-            valid_reg[set_index]   <= {WAYS{1'b0}};
-            refetch_reg[set_index] <= {WAYS{1'b0}};
-            lock_reg[set_index]    <= {WAYS{1'b0}};
-            pin_reg[set_index]     <= {WAYS{1'b0}};
-          end else begin
-            valid_reg[set_index]   <= valid_reg[set_index] &
-                                      (lock_reg[set_index] | pin_reg[set_index]);
-            refetch_reg[set_index] <= refetch_reg[set_index] &
-                                      (lock_reg[set_index] | pin_reg[set_index]);
-          end
-        end
-      end else if (c_go) begin
-        valid_reg[c_set]   <= next_valid;
-        refetch_reg[c_set] <= next_refetch;
-        lock_reg[c_set]    <= next_lock;
-        pin_reg[c_set]     <= next_pin;
-        plru_reg[c_set]    <= next_plru;
-      end
-      if (e_poison_mark) begin
-        valid_reg[e_set][e_way_reg]   <= 1'b0;
-        refetch_reg[e_set][e_way_reg] <= 1'b1;
-      end
+    end else if (c_go && !c_inv_all_reg) begin
+      plru_reg[c_set] <= next_plru;
     end
   end
 
   // ===========================================================================
-  // B: set state read for C
+  // Line state array
   // ===========================================================================
-  // The flops of the set are read in B, so that the 512-way multiplexer is
-  // off the decision path. The writes of this cycle are forwarded: C's
-  // decision or invalidate-all, then E's poison mark. A request held in C
-  // takes the poison marks of its own set.
-  wire [SET_W-1:0] b_set;
-  wire             b_load;
-  wire             c_bulk;
-  reg  [ WAYS-1:0] fwd_valid;
-  reg  [ WAYS-1:0] fwd_refetch;
-  reg  [ WAYS-1:0] fwd_lock;
-  reg  [ WAYS-1:0] fwd_pin;
-  reg  [PLRU_W-1:0] fwd_plru;
+  wire [     SET_W-1:0] b_set;
+  wire                  b_load;
+  wire [    4*WAYS-1:0] b_word;
+  wire                  b_state_single;
+  wire                  b_state_double;
+  wire [           7:0] b_state_synd;
+  wire                  walk_visit;
+  wire [     SET_W-1:0] walk_set;
+  wire [      WAYS-1:0] walk_keep;
+  wire                  walk_single;
+  wire                  walk_double;
+  wire [           7:0] walk_synd;
+  reg  [     MSHRS-1:0] walk_cancel;
 
   assign b_set  = b_line_reg[SET_W-1:0];
   assign b_load = c_free && b_valid_reg;
-  assign c_bulk = c_go && inv_bulk;
+
+  rdn_l2_state #(
+      .SETS (SETS),
+      .SET_W(SET_W),
+      .WAYS (WAYS)
+  ) u_state (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (b_free && grant),
+      .rd_set     (grant_line[SET_W-1:0]),
+      .b_set      (b_set),
+      .b_word     (b_word),
+      .b_single   (b_state_single),
+      .b_double   (b_state_double),
+      .b_synd     (b_state_synd),
+      .wr_en      (state_wr_en),
+      .wr_set     (state_wr_set),
+      .wr_word    (state_wr_word),
+      .upd_en     (upd_en),
+      .upd_set    (upd_set),
+      .upd_word   (upd_word),
+      .walk_start (c_valid_reg && c_inv_all_reg && !cmdq_full && !walk_busy && !walk_done),
+      .walk_force (c_force_reg),
+      .walk_ack   (c_go && c_inv_all_reg),
+      .walk_busy  (walk_busy),
+      .walk_done  (walk_done),
+      .walk_visit (walk_visit),
+      .walk_set   (walk_set),
+      .walk_keep  (walk_keep),
+      .walk_single(walk_single),
+      .walk_double(walk_double),
+      .walk_synd  (walk_synd)
+  );
+
+  // the walk cancels the fills of its set that it does not keep
+  always @(*) begin
+    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
+      walk_cancel[entry] = walk_visit && mshr_busy[entry] &&
+                           (mshr_line[entry*LINE_W+:SET_W] == walk_set) &&
+                           !walk_keep[mshr_way[entry*WAY_W+:WAY_W]];
+    end
+  end
+
+  // ===========================================================================
+  // B: set state for C
+  // ===========================================================================
+  // The replacement flops are read in B, with C's write of this cycle
+  // forwarded. The line state word comes forwarded from the array. A
+  // request held in C or further down takes every write to its set.
+  reg [PLRU_W-1:0] fwd_plru;
 
   always @(*) begin
-    fwd_valid   = valid_reg[b_set];
-    fwd_refetch = refetch_reg[b_set];
-    fwd_lock    = lock_reg[b_set];
-    fwd_pin     = pin_reg[b_set];
-    fwd_plru    = plru_reg[b_set];
-    if (c_bulk && c_force_reg) begin
-      fwd_valid   = {WAYS{1'b0}};
-      fwd_refetch = {WAYS{1'b0}};
-      fwd_lock    = {WAYS{1'b0}};
-      fwd_pin     = {WAYS{1'b0}};
-    end else if (c_bulk) begin
-      fwd_valid   = fwd_valid & (fwd_lock | fwd_pin);
-      fwd_refetch = fwd_refetch & (fwd_lock | fwd_pin);
-    end else if (c_go && (c_set == b_set)) begin
-      fwd_valid   = next_valid;
-      fwd_refetch = next_refetch;
-      fwd_lock    = next_lock;
-      fwd_pin     = next_pin;
-      fwd_plru    = next_plru;
-    end
-    if (e_poison_mark && (e_set == b_set)) begin
-      fwd_valid[e_way_reg]   = 1'b0;
-      fwd_refetch[e_way_reg] = 1'b1;
-    end
+    fwd_plru = plru_reg[b_set];
+    if (c_go && !c_inv_all_reg && (c_set == b_set)) fwd_plru = next_plru;
   end
 
   always @(posedge clk) begin
     if (b_load) begin
-      c_set_valid_reg   <= fwd_valid;
-      c_set_refetch_reg <= fwd_refetch;
-      c_set_lock_reg    <= fwd_lock;
-      c_set_pin_reg     <= fwd_pin;
-      c_set_plru_reg    <= fwd_plru;
-    end else if (e_poison_mark && (e_set == c_set)) begin
-      c_set_valid_reg[e_way_reg]   <= 1'b0;
-      c_set_refetch_reg[e_way_reg] <= 1'b1;
+      c_set_valid_reg    <= b_word[0+:WAYS];
+      c_set_refetch_reg  <= b_word[WAYS+:WAYS];
+      c_set_lock_reg     <= b_word[2*WAYS+:WAYS];
+      c_set_pin_reg      <= b_word[3*WAYS+:WAYS];
+      c_set_plru_reg     <= fwd_plru;
+      c_state_single_reg <= b_state_single && !b_inv_all_reg;
+      c_state_double_reg <= b_state_double && !b_inv_all_reg;
+      c_state_synd_reg   <= b_state_synd;
+    end else if (upd_en && (upd_set == c_set)) begin
+      c_set_valid_reg    <= upd_word[0+:WAYS];
+      c_set_refetch_reg  <= upd_word[WAYS+:WAYS];
+      c_set_lock_reg     <= upd_word[2*WAYS+:WAYS];
+      c_set_pin_reg      <= upd_word[3*WAYS+:WAYS];
+      c_state_single_reg <= 1'b0;
+      c_state_double_reg <= 1'b0;
+    end
+  end
+
+  wire [SET_W-1:0] d_set;
+  assign d_set = d_line_reg[SET_W-1:0];
+
+  always @(posedge clk) begin
+    if (!e_hold && c_go) d_word_reg <= c_next_word;
+    else if (upd_en && (upd_set == d_set)) d_word_reg <= upd_word;
+    if (!e_hold && d_valid_reg) begin
+      e_word_reg <= (upd_en && (upd_set == d_set)) ? upd_word : d_word_reg;
+    end else if (upd_en && (upd_set == e_set)) begin
+      e_word_reg <= upd_word;
     end
   end
 
@@ -912,7 +958,7 @@ module rdn_l2 #(
       .set_walk    (set_walk),
       .set_prefetch(c_src_reg[SRC_PF]),
       .set_slot    (c_slot_reg),
-      .cancel      (c_go ? cancel : {MSHRS{1'b0}}),
+      .cancel      (c_go ? cancel : walk_cancel),
       .free_valid  (fire_free),
       .free_index  (c_mshr_reg),
       .again_valid (fire_cpl && do_again),
@@ -1105,6 +1151,16 @@ module rdn_l2 #(
   // ---------------------------------------------------------------------------
   // Event registers
   // ---------------------------------------------------------------------------
+  // A line state error is reported as a tag error of the set, and a
+  // double-bit one as a lost lock too, because the lock bits are unknown.
+  wire state_bad;
+  wire state_error;
+  wire set_lock_lost;
+
+  assign state_bad     = c_state_single_reg || c_state_double_reg;
+  assign state_error   = tag_error || state_bad;
+  assign set_lock_lost = lock_lost || c_state_double_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_data_valid_reg <= 1'b0;
@@ -1113,9 +1169,9 @@ module rdn_l2 #(
       ev_lock_valid_reg <= 1'b0;
     end else begin
       ev_data_valid_reg <= e_first && e_read_reg && (e_single_reg || e_double_reg);
-      ev_tag_valid_reg  <= c_go && tag_error;
+      ev_tag_valid_reg  <= (c_go && state_error) || walk_single || walk_double;
       ev_bus_valid_reg  <= cpl_log || report_now;
-      ev_lock_valid_reg <= c_go && (lock_lost || verdict_refused);
+      ev_lock_valid_reg <= (c_go && (set_lock_lost || verdict_refused)) || walk_double;
     end
   end
 
@@ -1123,15 +1179,21 @@ module rdn_l2 #(
     ev_data_uncorr_reg <= e_double_reg;
     ev_data_synd_reg   <= e_synd_reg;
     ev_data_addr_reg   <= {e_line_reg, 6'd0};
-    ev_tag_uncorr_reg  <= tag_bad != {WAYS{1'b0}};
-    ev_tag_synd_reg    <= c_synd_reg[tag_event_way*8+:8];
-    ev_tag_addr_reg    <= {c_line_reg, 6'd0};
+    if (walk_visit) begin
+      ev_tag_uncorr_reg <= walk_double;
+      ev_tag_synd_reg   <= walk_synd;
+      ev_tag_addr_reg   <= {{TAG_W{1'b0}}, walk_set, 6'd0};
+    end else begin
+      ev_tag_uncorr_reg <= (tag_bad != {WAYS{1'b0}}) || c_state_double_reg;
+      ev_tag_synd_reg   <= state_bad ? c_state_synd_reg : c_synd_reg[tag_event_way*8+:8];
+      ev_tag_addr_reg   <= {c_line_reg, 6'd0};
+    end
     if (cpl_log) ev_bus_addr_reg <= {cpl_line, 6'd0};
     else if (report_pend_reg) ev_bus_addr_reg <= {report_line_reg, 6'd0};
     else ev_bus_addr_reg <= {l1_fault_line, 6'd0};
-    ev_lock_uncorr_reg <= lock_lost;
-    ev_lock_synd_reg   <= lock_lost ? LOCK_SYND_LOST : LOCK_SYND_REFUSED;
-    ev_lock_addr_reg   <= {c_line_reg, 6'd0};
+    ev_lock_uncorr_reg <= set_lock_lost || walk_visit;
+    ev_lock_synd_reg   <= (set_lock_lost || walk_visit) ? LOCK_SYND_LOST : LOCK_SYND_REFUSED;
+    ev_lock_addr_reg   <= walk_visit ? {{TAG_W{1'b0}}, walk_set, 6'd0} : {c_line_reg, 6'd0};
   end
 
   assign err_data_valid  = ev_data_valid_reg;

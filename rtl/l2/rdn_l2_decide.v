@@ -43,7 +43,6 @@ module rdn_l2_decide #(
     input [       MSHRS-1:0] mshr_pin_wait,
     input [       MSHRS-1:0] mshr_walk_wait,
     input [       MSHRS-1:0] mshr_prefetch,
-    input [       MSHRS-1:0] mshr_owned,
     input                    cmdq_full,
 
     // decision
@@ -426,7 +425,6 @@ module rdn_l2_decide #(
       end else begin
         inv_push = 1'b1;
         inv_bulk = 1'b1;
-        cancel   = mshr_busy & (forced ? {MSHRS{1'b1}} : ~mshr_owned);
       end
     end
 

@@ -2,7 +2,9 @@
 // rdn_l2_props_sva.sv : L2 fill delivery properties as bound assertions
 // =============================================================================
 
-module rdn_l2_props_sva (
+module rdn_l2_props_sva #(
+    parameter SETS = 512
+) (
     input        clk,
     input        rst_n,
     input        l1_req_valid,
@@ -31,7 +33,9 @@ module rdn_l2_props_sva (
     input        cpl_found,
     input [ 3:0] mshr_done,
     input        c_valid,
-    input        c_go
+    input        c_go,
+    input        walk_busy,
+    input        walk_hold
 );
 
   localparam MSHRS = 4;
@@ -154,20 +158,31 @@ module rdn_l2_props_sva (
   // ===========================================================================
   localparam PROGRESS_LIMIT = 6;
 
-  reg [2:0] grant_wait_reg;
-  reg [2:0] stage_c_wait_reg;
+  // The invalidate walk holds stage C and stage A for its own bounded
+  // length, so the other waits are counted outside it.
+  localparam WALK_LIMIT = SETS + 3;
+
+  reg [ 2:0] grant_wait_reg;
+  reg [ 2:0] stage_c_wait_reg;
+  reg [10:0] walk_wait_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       grant_wait_reg   <= 3'd0;
       stage_c_wait_reg <= 3'd0;
+      walk_wait_reg    <= 11'd0;
     end else begin
-      if (cpl_found && !grant_cpl) begin
+      if (walk_hold) begin
+        if (walk_wait_reg != 11'd2047) walk_wait_reg <= walk_wait_reg + 11'd1;
+      end else begin
+        walk_wait_reg <= 11'd0;
+      end
+      if (cpl_found && !grant_cpl && !walk_busy) begin
         if (grant_wait_reg != 3'd7) grant_wait_reg <= grant_wait_reg + 3'd1;
       end else begin
         grant_wait_reg <= 3'd0;
       end
-      if (c_valid && !c_go) begin
+      if (c_valid && !c_go && !walk_hold) begin
         if (stage_c_wait_reg != 3'd7) stage_c_wait_reg <= stage_c_wait_reg + 3'd1;
       end else begin
         stage_c_wait_reg <= 3'd0;
@@ -181,13 +196,16 @@ module rdn_l2_props_sva (
   progress_stage_c :
   assert property (@(posedge clk) disable iff (!rst_n) stage_c_wait_reg < PROGRESS_LIMIT);
 
+  progress_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_wait_reg < WALK_LIMIT);
+
   localparam READ_LIMIT = 16;
 
   reg [4:0] read_wait_reg[0:MSHRS-1];
 
   always @(posedge clk) begin
     for (index = 0; index < MSHRS; index = index + 1) begin
-      if (!rst_n || !mshr_done[index] || (grant_cpl && (grant_index == index))) begin
+      if (!rst_n || !mshr_done[index] || (grant_cpl && (grant_index == index)) || walk_busy) begin
         read_wait_reg[index] <= 5'd0;
       end else if (read_wait_reg[index] != 5'd31) begin
         read_wait_reg[index] <= read_wait_reg[index] + 5'd1;
@@ -204,7 +222,9 @@ module rdn_l2_props_sva (
 
 endmodule
 
-bind rdn_l2 rdn_l2_props_sva u_l2_props_sva (
+bind rdn_l2 rdn_l2_props_sva #(
+    .SETS(SETS)
+) u_l2_props_sva (
     .clk(clk),
     .rst_n(rst_n),
     .l1_req_valid(l1_req_valid),
@@ -233,5 +253,7 @@ bind rdn_l2 rdn_l2_props_sva u_l2_props_sva (
     .cpl_found(cpl_found),
     .mshr_done(mshr_done),
     .c_valid(c_valid_reg),
-    .c_go(c_go)
+    .c_go(c_go),
+    .walk_busy(walk_busy),
+    .walk_hold(c_walk_hold)
 );

@@ -930,6 +930,10 @@ module tb_l2;
     endcase
   endtask
 
+  task automatic flip_state(int set, int bit_index);
+    dut.u_l2.u_state.u_ram.flip_bit(set, bit_index);
+  endtask
+
   // every way of a set, so the error lands on whichever way holds the line
   task automatic inject_data(int set, bit two);
     int bank;
@@ -1773,6 +1777,227 @@ module tb_l2;
           `TB_FAIL(("delay %0d: events for lines %h and %h", delay, ev_bus_addr[$-1], ev_bus_addr[$]))
       end
       if (!collided) `TB_FAIL(("no report met a completion event"))
+      cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
+    end
+
+    // -------------------------------------------------------------------------
+    // 16. back-to-back accesses to one set: L1 demand and refetch, prefetches
+    //     into the set, lock walker, invalidate by line and completions meet
+    //     within a few cycles, and the three locked lines are never evicted
+    // -------------------------------------------------------------------------
+    $display("phase 16 at cycle %0d", cycle);
+    begin
+      int set;
+      int reads_before[3];
+      bit stop;
+      set     = 130;
+      lat_min = 2;
+      lat_max = 6;
+      reg_write(`RDN_L2_REG_CTRL, 32'h1, reg_err);
+      for (int index = 0; index < 3; index++) begin
+        cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, conflict_line(set, index), conflict_line(set, index),
+                  status);
+        if (status[`RDN_L2_STATUS_REFUSED]) `TB_FAIL(("back-to-back: lock %0d refused", index))
+      end
+      for (int index = 0; index < 3; index++) reads_before[index] = reads_of(conflict_line(set, index));
+      stop = 1'b0;
+      fork
+        begin
+          for (int count = 0; count < 300; count++) begin
+            bit [25:0] line;
+            line = chance(30) ? conflict_line(set - 1, rnd_range(3, 12)) :
+                                conflict_line(set, rnd_range(3, 12));
+            fetch(line, chance(20) ? `RDN_L1_REQ_REFETCH : `RDN_L1_REQ_DEMAND);
+          end
+          stop = 1'b1;
+        end
+        while (!stop) begin
+          bit [25:0] line;
+          line = conflict_line(set, rnd_range(3, 12));
+          if (chance(50)) cache_cmd(`RDN_L2_OP_INV_RANGE, 1'b0, line, line, status);
+          else cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, conflict_line(set, rnd_range(0, 2)),
+                         conflict_line(set, rnd_range(0, 2)), status);
+        end
+      join
+      for (int index = 0; index < 3; index++) begin
+        fetch(conflict_line(set, index), `RDN_L1_REQ_DEMAND);
+        if (reads_of(conflict_line(set, index)) != reads_before[index])
+          `TB_FAIL(("back-to-back: locked line %h of set %0d evicted", conflict_line(set, index), set))
+      end
+      lat_min = 2;
+      lat_max = 24;
+      cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
+    end
+
+    // -------------------------------------------------------------------------
+    // 17. invalidate walk: its length, an L1 access and a prefetch fill during
+    //     it, the first cycles after it, a locked line kept
+    // -------------------------------------------------------------------------
+    $display("phase 17 at cycle %0d", cycle);
+    begin
+      bit [25:0] plain;
+      bit [25:0] locked;
+      bit [25:0] pending;
+      int        reads_plain;
+      int        reads_locked;
+      int        inv_all_before;
+      longint    walk_end;
+      longint    cpl_at;
+      longint    l1_at;
+      int        held;
+      plain   = conflict_line(40, 3);
+      locked  = conflict_line(450, 3);
+      pending = conflict_line(260, 3);
+      fetch(plain, `RDN_L1_REQ_DEMAND);
+      cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, locked, locked, status);
+      reads_plain    = reads_of(plain);
+      reads_locked   = reads_of(locked);
+      inv_all_before = cmd_count[`RDN_L1_CMD_INV_ALL];
+
+      // the prefetch of the pending line is slow and ends in the walk
+      slow_line = pending;
+      lat_min   = 2;
+      lat_max   = 2;
+      fetch(pending - 1, `RDN_L1_REQ_DEMAND);
+      fork
+        cache_cmd(`RDN_L2_OP_INV_ALL, 1'b0, 0, 0, status);
+        begin
+          do @(negedge clk); while (!(dut.u_l2.c_valid_reg && dut.u_l2.c_inv_all_reg));
+          held = 0;
+          while (dut.u_l2.c_valid_reg && dut.u_l2.c_inv_all_reg) begin
+            held++;
+            @(negedge clk);
+          end
+          walk_end = cycle;
+          if (held != 515) `TB_FAIL(("walk: command held in C for %0d cycles, not 515", held))
+        end
+        begin
+          do @(negedge clk); while (!dut.u_l2.walk_busy);
+          repeat (100) @(posedge clk);
+          fetch(plain, `RDN_L1_REQ_DEMAND);
+          if (l1_open_at > walk_end) `TB_FAIL(("walk: access not made during the walk"))
+          if (reads_of(plain) != reads_plain + 1)
+            `TB_FAIL(("walk: line %h not read again after the walk", plain))
+        end
+      join
+      slow_line = '1;
+      if (reads_of(pending) != 1) `TB_FAIL(("walk: pending line read %0d times", reads_of(pending)))
+      fetch(pending, `RDN_L1_REQ_DEMAND);
+      if (reads_of(pending) != 2) `TB_FAIL(("walk: a fill cancelled by the walk was installed"))
+      fetch(locked, `RDN_L1_REQ_DEMAND);
+      if (reads_of(locked) != reads_locked) `TB_FAIL(("walk: locked line %h dropped", locked))
+      if (cmd_count[`RDN_L1_CMD_INV_ALL] != inv_all_before + 1)
+        `TB_FAIL(("walk: %0d L1 invalidate-all commands", cmd_count[`RDN_L1_CMD_INV_ALL] - inv_all_before))
+
+      // A completion that waited and an L1 request that waited: the
+      // completion is granted in the cycle the command leaves C, the L1
+      // request in the next, and both see every set walked.
+      fetch(plain, `RDN_L1_REQ_DEMAND);
+      reads_plain = reads_of(plain);
+      pending     = conflict_line(262, 3);
+      slow_line   = pending;
+      fetch(pending - 1, `RDN_L1_REQ_DEMAND);
+      cpl_at = 0;
+      l1_at  = 0;
+      fork
+        cache_cmd(`RDN_L2_OP_INV_ALL, 1'b0, 0, 0, status);
+        begin
+          do @(negedge clk); while (!dut.u_l2.walk_busy);
+          repeat (300) @(posedge clk);
+          fetch(plain, `RDN_L1_REQ_DEMAND);
+        end
+        begin
+          do @(negedge clk); while (!(dut.u_l2.c_valid_reg && dut.u_l2.c_inv_all_reg));
+          while (dut.u_l2.c_valid_reg && dut.u_l2.c_inv_all_reg) begin
+            if (dut.u_l2.c_go) walk_end = cycle;
+            @(negedge clk);
+          end
+        end
+        begin
+          do @(negedge clk); while (!dut.u_l2.walk_busy);
+          while ((cpl_at == 0) || (l1_at == 0)) begin
+            @(negedge clk);
+            if (dut.u_l2.grant_cpl && (cpl_at == 0)) cpl_at = cycle;
+            if (dut.u_l2.grant_l1 && (l1_at == 0)) l1_at = cycle;
+          end
+        end
+      join
+      slow_line = '1;
+      if ((cpl_at != walk_end) || (l1_at != walk_end + 1))
+        `TB_FAIL(("walk: completion granted at %0d and L1 at %0d, walk left C at %0d", cpl_at,
+                  l1_at, walk_end))
+      if (reads_of(plain) != reads_plain + 1)
+        `TB_FAIL(("walk: access right after the walk hit line %h", plain))
+      if (reads_of(pending) != 1) `TB_FAIL(("walk: second pending line read %0d times", reads_of(pending)))
+      fetch(pending, `RDN_L1_REQ_DEMAND);
+      if (reads_of(pending) != 2) `TB_FAIL(("walk: second cancelled fill was installed"))
+      lat_min = 2;
+      lat_max = 24;
+      cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
+    end
+
+    // -------------------------------------------------------------------------
+    // 18. line state errors: one bit corrected and written back, two bits
+    //     lose the set with its lock, also when found by the walk
+    // -------------------------------------------------------------------------
+    $display("phase 18 at cycle %0d", cycle);
+    begin
+      bit [25:0] line;
+      int tag_corr_before;
+      int tag_uncorr_before;
+      int lost_before;
+      int reads_before;
+      int inv_all_before;
+      line = conflict_line(220, 1);
+      fetch(line, `RDN_L1_REQ_DEMAND);
+      tag_corr_before = ev_tag_corr;
+      reads_before = reads_of(line);
+      flip_state(220, rnd_range(0, 22));
+      expect_status(line, `RDN_L1_REQ_REFETCH, `RDN_FILL_GOOD, "line state single-bit error");
+      settle();
+      if (ev_tag_corr != tag_corr_before + 1)
+        `TB_FAIL(("line state single-bit error: %0d events", ev_tag_corr - tag_corr_before))
+      expect_status(line, `RDN_L1_REQ_REFETCH, `RDN_FILL_GOOD, "line state written back");
+      settle();
+      if (ev_tag_corr != tag_corr_before + 1) `TB_FAIL(("line state single-bit error not written back"))
+      if (reads_of(line) != reads_before) `TB_FAIL(("line state single-bit error: line read again"))
+
+      // two bits: the set is lost with its lock, L1 invalidated, line read again
+      line = conflict_line(221, 1);
+      cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
+      tag_uncorr_before = ev_tag_uncorr;
+      lost_before = ev_lock_lost;
+      inv_all_before = cmd_count[`RDN_L1_CMD_INV_ALL];
+      reads_before = reads_of(line);
+      begin
+        int bit_index;
+        bit_index = rnd_range(0, 22);
+        flip_state(221, bit_index);
+        flip_state(221, (bit_index + 1 + rnd_range(0, 21)) % 23);
+      end
+      fetch(line, `RDN_L1_REQ_DEMAND);
+      settle();
+      if (ev_tag_uncorr != tag_uncorr_before + 1) `TB_FAIL(("line state double-bit error not reported"))
+      if (ev_lock_lost != lost_before + 1) `TB_FAIL(("line state double-bit error: lock loss not reported"))
+      if (cmd_count[`RDN_L1_CMD_INV_ALL] != inv_all_before + 1)
+        `TB_FAIL(("line state double-bit error: L1 not invalidated"))
+      if (reads_of(line) != reads_before + 1) `TB_FAIL(("line state double-bit error: line not read again"))
+
+      // two bits found by the walk
+      line = conflict_line(222, 1);
+      cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
+      tag_uncorr_before = ev_tag_uncorr;
+      lost_before = ev_lock_lost;
+      flip_state(222, 3);
+      flip_state(222, 17);
+      cache_cmd(`RDN_L2_OP_INV_ALL, 1'b0, 0, 0, status);
+      settle();
+      if ((ev_tag_uncorr != tag_uncorr_before + 1) || (ev_lock_lost != lost_before + 1))
+        `TB_FAIL(("walk: line state double-bit error reported %0d and %0d times",
+                  ev_tag_uncorr - tag_uncorr_before, ev_lock_lost - lost_before))
+      reads_before = reads_of(line);
+      fetch(line, `RDN_L1_REQ_DEMAND);
+      if (reads_of(line) != reads_before + 1) `TB_FAIL(("walk: lost line %h still held", line))
       cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
     end
 

@@ -26,7 +26,7 @@ POISONED = re.compile(r"^inject: poisoned lines of random injections: (\d+) mach
 TRIGGER = re.compile(r"^inject: trigger (\S+)\s+injected (\d+), skipped (\d+)$")
 KIND = re.compile(r"^inject: cycle \d+ kind (\d+) at [0-9a-f]{8}$")
 # kinds of the random draw, each of which must be drawn somewhere in the campaign
-RANDOM_KINDS = list(range(1, 12)) + [14]
+RANDOM_KINDS = list(range(1, 12)) + [14, 15, 16]
 
 
 def make(args, log):

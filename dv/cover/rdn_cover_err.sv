@@ -138,6 +138,36 @@ bind rdn_l2 rdn_cover_err_lock u_cover_err (
     .err_synd (err_lock_synd)
 );
 
+// Line state errors are logged as L2 tag errors, so they are told apart at
+// the unit, for an access and for the invalidate walk.
+module rdn_cover_l2_state (
+    input logic clk,
+    input logic rst_n,
+    input logic access_single,
+    input logic access_double,
+    input logic walk_single,
+    input logic walk_double
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  c_err_l2_state_single      : cover property (access_single);
+  c_err_l2_state_double      : cover property (access_double);
+  c_err_l2_state_walk_single : cover property (walk_single);
+  c_err_l2_state_walk_double : cover property (walk_double);
+
+endmodule
+
+bind rdn_l2 rdn_cover_l2_state u_cover_state (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .access_single(c_go && state_single),
+    .access_double(c_go && state_double),
+    .walk_single  (walk_single),
+    .walk_double  (walk_double)
+);
+
 module rdn_cover_err_dma (
     input logic       clk,
     input logic       rst_n,

@@ -215,7 +215,7 @@ bind rdn_l2 rdn_l2_sva u_l2_sva (
     .l1_rsp_beat  (l1_rsp_beat),
     .l1_rsp_status(l1_rsp_status),
     .l1_fault_valid (l1_fault_valid),
-    .report_pend_reg(report_pend_reg),
+    .report_pend_reg(u_events.report_pend_reg),
     .l1_cmd_valid (l1_cmd_valid),
     .l1_cmd_ready (l1_cmd_ready),
     .l1_cmd_op    (l1_cmd_op),

@@ -931,7 +931,7 @@ module tb_l2;
   endtask
 
   task automatic flip_state(int set, int bit_index);
-    dut.u_l2.u_state.u_ram.flip_bit(set, bit_index);
+    dut.u_l2.u_sets.u_state.u_ram.flip_bit(set, bit_index);
   endtask
 
   // every way of a set, so the error lands on whichever way holds the line
@@ -1751,7 +1751,7 @@ module tb_l2;
         fork
           cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
           if (delay < 0) begin
-            do @(negedge clk); while (dut.u_l2.cpl_log !== 1'b1);
+            do @(negedge clk); while (dut.u_l2.u_events.cpl_log !== 1'b1);
             l1_fault_valid = 1'b1;
             l1_fault_line  = other;
             reports_sent++;
@@ -1765,7 +1765,7 @@ module tb_l2;
           begin
             repeat (400) begin
               @(posedge clk);
-              if (dut.u_l2.report_pend_reg) collided = 1'b1;
+              if (dut.u_l2.u_events.report_pend_reg) collided = 1'b1;
             end
           end
         join
@@ -1983,21 +1983,30 @@ module tb_l2;
         `TB_FAIL(("line state double-bit error: L1 not invalidated"))
       if (reads_of(line) != reads_before + 1) `TB_FAIL(("line state double-bit error: line not read again"))
 
-      // two bits found by the walk
+      // two bits and one bit found by the same walk
       line = conflict_line(222, 1);
       cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
+      cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, conflict_line(223, 1), conflict_line(223, 1), status);
+      tag_corr_before = ev_tag_corr;
       tag_uncorr_before = ev_tag_uncorr;
       lost_before = ev_lock_lost;
       flip_state(222, 3);
       flip_state(222, 17);
+      flip_state(223, rnd_range(0, 22));
       cache_cmd(`RDN_L2_OP_INV_ALL, 1'b0, 0, 0, status);
       settle();
       if ((ev_tag_uncorr != tag_uncorr_before + 1) || (ev_lock_lost != lost_before + 1))
         `TB_FAIL(("walk: line state double-bit error reported %0d and %0d times",
                   ev_tag_uncorr - tag_uncorr_before, ev_lock_lost - lost_before))
+      if (ev_tag_corr != tag_corr_before + 1) `TB_FAIL(("walk: line state single-bit error not reported"))
       reads_before = reads_of(line);
       fetch(line, `RDN_L1_REQ_DEMAND);
       if (reads_of(line) != reads_before + 1) `TB_FAIL(("walk: lost line %h still held", line))
+      reads_before = reads_of(conflict_line(223, 1));
+      fetch(conflict_line(223, 1), `RDN_L1_REQ_DEMAND);
+      settle();
+      if (reads_of(conflict_line(223, 1)) != reads_before) `TB_FAIL(("walk: corrected locked line dropped"))
+      if (ev_tag_corr != tag_corr_before + 1) `TB_FAIL(("walk: corrected line state not written back"))
       cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
     end
 

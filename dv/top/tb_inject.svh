@@ -41,7 +41,9 @@
   localparam int KIND_LOCKED_PAIR  = 12;
   localparam int KIND_LOCK_CHECK   = 13;
   localparam int KIND_L1_SYLLABLE2 = 14;
-  localparam int KINDS             = 15;
+  localparam int KIND_L2_STATE     = 15;
+  localparam int KIND_L2_STATE2    = 16;
+  localparam int KINDS             = 17;
 
   // arrays and classes of the report
   localparam int ARRAY_L1_DATA   = 0;
@@ -53,7 +55,8 @@
   localparam int ARRAY_AXI       = 6;
   localparam int ARRAY_SCRUB     = 7;
   localparam int ARRAY_WRONG     = 8;
-  localparam int ARRAYS          = 9;
+  localparam int ARRAY_L2_STATE  = 9;
+  localparam int ARRAYS          = 10;
   localparam int CLASS_SINGLE    = 0;
   localparam int CLASS_DOUBLE    = 1;
 
@@ -230,6 +233,21 @@
       end
     end
     return check;
+  endfunction
+
+  // L2 line state word: 16 bits under seven check bits, data bits on the
+  // weight-3 columns in ascending order
+  function automatic logic [7:0] state_column(input int bit_index);
+    int count;
+    if (bit_index >= 16) return 8'(1 << (bit_index - 16));
+    count = 0;
+    for (int value = 0; value < 128; value++) begin
+      if ($countones(value) == 3) begin
+        if (count == bit_index) return 8'(value);
+        count++;
+      end
+    end
+    return 8'h00;
   endfunction
 
   // a stored entry of width data_bits + 8, data in the low bits
@@ -515,6 +533,27 @@
           end
         end
       end
+      KIND_L2_STATE, KIND_L2_STATE2: begin
+        // a double-bit error loses the set, and with it any lock, so the
+        // lock event is reported whether or not the set held one
+        first = inj_random(23);
+        if (kind == KIND_L2_STATE) begin
+          new_record(kind, ARRAY_L2_STATE, CLASS_SINGLE, line, 0);
+          inj_l2_state_flip(set, first);
+          expect_event(`RDN_ERR_L2_TAG, 0, state_column(first), 1, line, 32'hFFFF_FFFF);
+          inj_expected[inj_expected.size() - 1].any_request = 1;
+        end else begin
+          second = (first + 1 + inj_random(22)) % 23;
+          new_record(kind, ARRAY_L2_STATE, CLASS_DOUBLE, line, 0);
+          inj_l2_state_flip(set, first);
+          inj_l2_state_flip(set, second);
+          expect_event(`RDN_ERR_L2_TAG, 1, state_column(first) ^ state_column(second), 1, line,
+                       32'hFFFF_FFFF);
+          inj_expected[inj_expected.size() - 1].any_request = 1;
+          expect_event(`RDN_ERR_LOCK, 1, 8'h01, 1, line, 32'hFFFF_FFFF);
+          inj_expected[inj_expected.size() - 1].any_request = 1;
+        end
+      end
       default: begin
         // the event carries the address of the request that read the set
         first = inj_random(25);
@@ -566,7 +605,8 @@
     case (kind)
       KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_SYLLABLE2: inject_l1_packet(kind, addr, option, ok);
       KIND_L1_TAG, KIND_L1_TAG2:                    inject_l1_tag(kind, addr, ok);
-      KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2: inject_l2(kind, addr, 0, ok);
+      KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2, KIND_L2_STATE, KIND_L2_STATE2:
+        inject_l2(kind, addr, 0, ok);
       KIND_DMEM, KIND_DMEM2:                        inject_dmem(kind, addr, ok);
       KIND_LOCKED_PAIR:                             inject_l2(KIND_L2_DATA2, addr, 1, ok);
       default:                                      ok = 0;
@@ -612,7 +652,8 @@
     case (kind)
       KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_TAG, KIND_L1_TAG2, KIND_L1_SYLLABLE2:
         return GROUP_L1_PACKET;
-      KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2: return GROUP_L2_LINE;
+      KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2, KIND_L2_STATE, KIND_L2_STATE2:
+        return GROUP_L2_LINE;
       default: return inj_random(2) == 0 ? GROUP_LOAD_WORD : GROUP_STORE_WORD;
     endcase
   endfunction
@@ -621,11 +662,16 @@
   // also draws the two-flip syllable case, whose code lies past the range.
   function automatic int random_kind(input int first, input int last);
     int span;
+    int kind;
     span = last - first + 1;
     if (first <= KIND_L1_DATA && last >= KIND_L1_DOUBLE) begin
       if (inj_random(span + 1) == span) return KIND_L1_SYLLABLE2;
     end
-    return first + inj_random(span);
+    kind = first + inj_random(span);
+    // half of the L2 tag draws go to the line state word of the same set
+    if ((kind == KIND_L2_TAG || kind == KIND_L2_TAG2) && inj_random(2) == 0)
+      kind = kind == KIND_L2_TAG ? KIND_L2_STATE : KIND_L2_STATE2;
+    return kind;
   endfunction
 
   // targets of a group whose function is none of count functions from first
@@ -1015,7 +1061,7 @@
       KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_SYLLABLE2: return `RDN_ERR_L1I_DATA;
       KIND_L1_TAG, KIND_L1_TAG2:                    return `RDN_ERR_L1I_TAG;
       KIND_L2_DATA, KIND_L2_DATA2:                  return `RDN_ERR_L2_DATA;
-      KIND_L2_TAG, KIND_L2_TAG2:                    return `RDN_ERR_L2_TAG;
+      KIND_L2_TAG, KIND_L2_TAG2, KIND_L2_STATE, KIND_L2_STATE2: return `RDN_ERR_L2_TAG;
       default:                                      return `RDN_ERR_DMEM_LOAD;
     endcase
   endfunction
@@ -1039,11 +1085,16 @@
   function automatic bit kind_allowed(input int kind);
     bit l1_kind;
     l1_kind = kind <= KIND_L1_TAG2 || kind == KIND_L1_SYLLABLE2;
-    foreach (inj_expected[i]) if (inj_expected[i].source == source_of(kind)) return 0;
+    foreach (inj_expected[i]) begin
+      if (inj_expected[i].source == source_of(kind)) return 0;
+      if (kind == KIND_L2_STATE2 && inj_expected[i].source == `RDN_ERR_LOCK) return 0;
+    end
     for (int i = inj_records.size() - 2; i < inj_records.size(); i++) begin
       if (i < 0 || inj_records[i].events_left == 0) continue;
-      if (kind == KIND_L2_TAG2 && inj_records[i].array inside {ARRAY_L1_DATA, ARRAY_L1_PARITY, ARRAY_L1_TAG}) return 0;
-      if (l1_kind && inj_records[i].kind == KIND_L2_TAG2) return 0;
+      if ((kind == KIND_L2_TAG2 || kind == KIND_L2_STATE2) &&
+          inj_records[i].array inside {ARRAY_L1_DATA, ARRAY_L1_PARITY, ARRAY_L1_TAG})
+        return 0;
+      if (l1_kind && (inj_records[i].kind == KIND_L2_TAG2 || inj_records[i].kind == KIND_L2_STATE2)) return 0;
       if (kind == KIND_L1_TAG2 && inj_records[i].array inside {ARRAY_L1_DATA, ARRAY_L1_PARITY}) return 0;
       if (l1_kind && kind != KIND_L1_TAG && kind != KIND_L1_TAG2 && inj_records[i].kind == KIND_L1_TAG2) return 0;
     end
@@ -1188,7 +1239,8 @@
     // may see the error
     if (inj_records.size() == 0 && inj_marks == 0 && !$test$plusargs("axi_error=") && !$test$plusargs("axi_hole="))
       return;
-    names = '{"l1_data", "l1_parity", "l1_tag", "l2_data", "l2_tag", "dmem", "axi_read", "dmem_scrub", "l2_wrong"};
+    names = '{"l1_data", "l1_parity", "l1_tag", "l2_data", "l2_tag", "dmem", "axi_read", "dmem_scrub", "l2_wrong",
+              "l2_state"};
 
     // events still awaited get one more look
     if (inj_expected.size() != 0) begin

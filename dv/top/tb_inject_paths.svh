@@ -92,9 +92,28 @@ task automatic inj_l2_data_flip(input int bank, input int row, input int bit_ind
   endcase
 endtask
 
-// valid flops, [set][way]
+// ===========================================================================
+// L2 line state: 512 x 23, four 128 x 64 tiles, valid of way w in bit w
+// ===========================================================================
+function automatic logic [22:0] inj_l2_state_read(input int set);
+  logic [63:0] word;
+  case (set / 128)
+    0:       word = `INJ_TILE(`INJ_L2.u_sets.u_state.u_ram, 0, 0)[set % 128];
+    1:       word = `INJ_TILE(`INJ_L2.u_sets.u_state.u_ram, 1, 0)[set % 128];
+    2:       word = `INJ_TILE(`INJ_L2.u_sets.u_state.u_ram, 2, 0)[set % 128];
+    default: word = `INJ_TILE(`INJ_L2.u_sets.u_state.u_ram, 3, 0)[set % 128];
+  endcase
+  return word[22:0];
+endfunction
+
+task automatic inj_l2_state_flip(input int set, input int bit_index);
+  `INJ_L2.u_sets.u_state.u_ram.flip_bit(set, bit_index);
+endtask
+
 function automatic bit inj_l2_valid(input int way, input int set);
-  return `INJ_L2.valid_reg[set][way] === 1'b1;
+  logic [22:0] word;
+  word = inj_l2_state_read(set);
+  return word[way] === 1'b1;
 endfunction
 
 `define INJ_L2_TAG(way, tile) `INJ_TILE(`INJ_L2.u_tags.g_way[way].u_ram, tile, 0)[set % 256][24:0]

@@ -21,8 +21,8 @@ module rdn_l2 #(
     output [  1:0] l1_rsp_status,
 
     // bus error taken by a committed bundle
-    input          l1_fault_valid,
-    input  [ 25:0] l1_fault_line,
+    input        l1_fault_valid,
+    input [25:0] l1_fault_line,
 
     // L1 commands
     output        l1_cmd_valid,
@@ -89,8 +89,6 @@ module rdn_l2 #(
   localparam SLOT_W = 2;
   localparam PLRU_W = 3;
 
-  localparam [7:0] LOCK_SYND_LOST = 8'h01;
-  localparam [7:0] LOCK_SYND_REFUSED = 8'h02;
 
   // ===========================================================================
   // Run flag
@@ -103,10 +101,6 @@ module rdn_l2 #(
     else run_reg <= 1'b1;
   end
 
-  // ===========================================================================
-  // Replacement flops
-  // ===========================================================================
-  reg  [      PLRU_W-1:0] plru_reg        [0:SETS-1];
 
   // ===========================================================================
   // Submodule wiring
@@ -188,18 +182,10 @@ module rdn_l2 #(
   reg                  c_pin_reg;
   reg  [   SLOT_W-1:0] c_slot_reg;
   reg                  c_demand_reg;
-  reg  [    TAG_W-1:0] c_tag_reg        [0:WAYS-1];
+  reg  [    TAG_W-1:0] c_tag_reg      [0:WAYS-1];
   reg  [     WAYS-1:0] c_single_reg;
   reg  [     WAYS-1:0] c_double_reg;
   reg  [   WAYS*8-1:0] c_synd_reg;
-  reg  [     WAYS-1:0] c_set_valid_reg;
-  reg  [     WAYS-1:0] c_set_refetch_reg;
-  reg  [     WAYS-1:0] c_set_lock_reg;
-  reg  [     WAYS-1:0] c_set_pin_reg;
-  reg  [   PLRU_W-1:0] c_set_plru_reg;
-  reg                  c_state_single_reg;
-  reg                  c_state_double_reg;
-  reg  [          7:0] c_state_synd_reg;
 
   reg                  d_valid_reg;
   reg                  d_rsp_reg;
@@ -207,7 +193,6 @@ module rdn_l2 #(
   reg                  d_bus_reg;
   reg  [   LINE_W-1:0] d_line_reg;
   reg  [    WAY_W-1:0] d_way_reg;
-  reg  [ 4*WAYS-1:0] d_word_reg;
 
   reg                  e_valid_reg;
   reg                  e_phase_reg;
@@ -216,30 +201,10 @@ module rdn_l2 #(
   reg                  e_bus_reg;
   reg  [   LINE_W-1:0] e_line_reg;
   reg  [    WAY_W-1:0] e_way_reg;
-  reg  [ 4*WAYS-1:0] e_word_reg;
   reg  [LINE_BITS-1:0] e_data_reg;
   reg                  e_single_reg;
   reg                  e_double_reg;
   reg  [          7:0] e_synd_reg;
-
-  // ===========================================================================
-  // Source registers
-  // ===========================================================================
-  reg                  l1_busy_reg;
-  reg                  l1_hold_reg;
-  reg                  l1_inflight_reg;
-  reg                  l1_sleep_reg;
-  reg  [   LINE_W-1:0] l1_line_reg;
-  reg                  l1_demand_reg;
-  reg                  l1_lock_reg;
-
-  reg                  fix_valid_reg;
-  reg                  fix_inflight_reg;
-  reg                  fix_sleep_reg;
-  reg  [   LINE_W-1:0] fix_line_reg;
-
-  reg                  pf_valid_reg;
-  reg  [   LINE_W-1:0] pf_line_reg;
 
   // set state of the request in C, read in B
   wire [    SET_W-1:0] c_set;
@@ -249,30 +214,28 @@ module rdn_l2 #(
   wire [     WAYS-1:0] set_pin;
   wire [   PLRU_W-1:0] set_plru;
 
-  assign c_set       = c_line_reg[SET_W-1:0];
-  assign set_valid   = c_set_valid_reg;
-  assign set_refetch = c_set_refetch_reg;
-  assign set_lock    = c_set_lock_reg;
-  assign set_pin     = c_set_pin_reg;
-  assign set_plru    = c_set_plru_reg;
+  assign c_set = c_line_reg[SET_W-1:0];
+  wire       state_single;
+  wire       state_double;
+  wire [7:0] state_synd;
 
   // ===========================================================================
   // Stage advance
   // ===========================================================================
-  wire e_hold;
-  wire e_wb_try;
-  wire c_may_read;
-  wire c_go;
-  wire c_free;
-  wire b_free;
-  wire tag_write_try;
-  wire a_open;
-  wire walk_busy;
-  wire walk_done;
-  wire c_walk_hold;
+  wire       e_hold;
+  wire       e_wb_try;
+  wire       c_may_read;
+  wire       c_go;
+  wire       c_free;
+  wire       b_free;
+  wire       tag_write_try;
+  wire       a_open;
+  wire       walk_busy;
+  wire       walk_done;
+  wire       c_walk_hold;
 
-  reg  cpl_l1_wait;
-  reg  cpl_bus_error;
+  reg        cpl_l1_wait;
+  reg        cpl_bus_error;
 
   always @(*) begin
     cpl_l1_wait   = mshr_l1_wait[c_mshr_reg];
@@ -294,28 +257,13 @@ module rdn_l2 #(
   assign a_open = run_reg && b_free && !tag_write_try && !walk_busy;
 
   // ===========================================================================
-  // A: arbitration
+  // A: sources and arbitration
   // ===========================================================================
-  // Completions first, then L1, the poisoned-line refetch, the control window
-  // and the lock walker, and the prefetcher last.
-  reg                cpl_found;
-  reg     [ID_W-1:0] cpl_pick;
-  integer            scan;
-
-  always @(*) begin
-    cpl_found = 1'b0;
-    cpl_pick  = {ID_W{1'b0}};
-    for (scan = MSHRS - 1; scan >= 0; scan = scan - 1) begin
-      if (mshr_done[scan]) begin
-        cpl_found = 1'b1;
-        cpl_pick  = scan[ID_W-1:0];
-      end
-    end
-  end
-
-  wire              want_l1;
-  wire              want_fix;
-  wire              want_pf;
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              cpl_found;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  ID_W-1:0] cpl_pick;
   wire              grant_cpl;
   wire              grant_l1;
   wire              grant_fix;
@@ -323,22 +271,9 @@ module rdn_l2 #(
   wire              grant_pf;
   wire              grant;
   wire [LINE_W-1:0] grant_line;
-
-  assign want_l1 = l1_hold_reg && !l1_inflight_reg && !l1_sleep_reg;
-  assign want_fix = fix_valid_reg && !fix_inflight_reg && !fix_sleep_reg;
-  assign want_pf = pf_valid_reg && prefetch_en;
-
-  assign grant_cpl = a_open && cpl_found;
-  assign grant_l1 = a_open && !cpl_found && want_l1;
-  assign grant_fix = a_open && !cpl_found && !want_l1 && want_fix;
-  assign grant_ctl = a_open && !cpl_found && !want_l1 && !want_fix && ctl_valid;
-  assign grant_pf = a_open && !cpl_found && !want_l1 && !want_fix && !ctl_valid && want_pf;
-  assign grant = grant_cpl || grant_l1 || grant_fix || grant_ctl || grant_pf;
-
-  assign grant_line = grant_cpl ? mshr_line[cpl_pick*LINE_W+:LINE_W] :
-                      grant_l1  ? l1_line_reg :
-                      grant_fix ? fix_line_reg :
-                      grant_ctl ? ctl_line : pf_line_reg;
+  wire              l1_take;
+  wire              l1_demand;
+  wire              l1_lock;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -359,7 +294,7 @@ module rdn_l2 #(
       b_force_reg    <= ctl_force;
       b_pin_reg      <= ctl_pin;
       b_slot_reg     <= ctl_slot;
-      b_demand_reg   <= grant_l1 && l1_demand_reg;
+      b_demand_reg   <= grant_l1 && l1_demand;
     end
   end
 
@@ -429,47 +364,46 @@ module rdn_l2 #(
   // ===========================================================================
   // observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [      WAYS-1:0] reserved;
+  wire [      WAYS-1:0] reserved;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [      WAYS-1:0] tag_bad;
-  wire                     do_alloc;
-  wire    [     WAY_W-1:0] alloc_way;
-  wire    [      ID_W-1:0] free_index;
-  wire                     evict;
-  wire    [    LINE_W-1:0] evict_line;
-  wire                     do_join;
-  wire    [      ID_W-1:0] match_index;
-  wire                     set_l1;
-  wire                     set_lock_wait;
-  wire                     set_pin_wait;
-  wire                     set_walk;
-  wire                     do_read;
-  wire    [     WAY_W-1:0] read_way;
-  wire                     do_rsp;
-  wire                     rsp_bus;
-  wire                     verdict_retry;
-  wire                     verdict_locked;
-  wire                     verdict_fill;
-  wire                     verdict_refused;
-  wire                     do_prefetch;
-  wire                     inv_push;
-  wire                     inv_bulk;
-  wire    [     MSHRS-1:0] cancel;
-  wire                     do_install;
-  wire                     do_again;
-  wire    [      WAYS-1:0] tag_write;
-  wire    [WAYS*TAG_W-1:0] tag_write_tag;
-  wire                     tag_error;
-  wire    [     WAY_W-1:0] tag_event_way;
-  wire                     lock_lost;
-  wire    [      WAYS-1:0] next_valid;
-  wire    [      WAYS-1:0] next_refetch;
-  wire    [      WAYS-1:0] next_lock;
-  wire    [      WAYS-1:0] next_pin;
-  wire    [    PLRU_W-1:0] next_plru;
-  wire    [WAYS*TAG_W-1:0] c_tag_flat;
-  wire    [    LINE_W-1:0] cpl_line;
-  integer                  entry;
+  wire [      WAYS-1:0] tag_bad;
+  wire                  do_alloc;
+  wire [     WAY_W-1:0] alloc_way;
+  wire [      ID_W-1:0] free_index;
+  wire                  evict;
+  wire [    LINE_W-1:0] evict_line;
+  wire                  do_join;
+  wire [      ID_W-1:0] match_index;
+  wire                  set_l1;
+  wire                  set_lock_wait;
+  wire                  set_pin_wait;
+  wire                  set_walk;
+  wire                  do_read;
+  wire [     WAY_W-1:0] read_way;
+  wire                  do_rsp;
+  wire                  rsp_bus;
+  wire                  verdict_retry;
+  wire                  verdict_locked;
+  wire                  verdict_fill;
+  wire                  verdict_refused;
+  wire                  do_prefetch;
+  wire                  inv_push;
+  wire                  inv_bulk;
+  wire [     MSHRS-1:0] cancel;
+  wire                  do_install;
+  wire                  do_again;
+  wire [      WAYS-1:0] tag_write;
+  wire [WAYS*TAG_W-1:0] tag_write_tag;
+  wire                  tag_error;
+  wire [     WAY_W-1:0] tag_event_way;
+  wire                  lock_lost;
+  wire [      WAYS-1:0] next_valid;
+  wire [      WAYS-1:0] next_refetch;
+  wire [      WAYS-1:0] next_lock;
+  wire [      WAYS-1:0] next_pin;
+  wire [    PLRU_W-1:0] next_plru;
+  wire [WAYS*TAG_W-1:0] c_tag_flat;
+  wire [    LINE_W-1:0] cpl_line;
 
   assign cpl_line = mshr_line[c_mshr_reg*LINE_W+:LINE_W];
 
@@ -568,7 +502,7 @@ module rdn_l2 #(
 
   assign fire_alloc    = c_go && do_alloc;
   assign fire_evict    = c_go && evict;
-  assign fire_tag_loss = c_go && ((tag_bad != {WAYS{1'b0}}) || c_state_double_reg);
+  assign fire_tag_loss = c_go && ((tag_bad != {WAYS{1'b0}}) || state_double);
   assign fire_cpl      = c_go && c_src_reg[SRC_CPL];
   assign fire_free     = fire_cpl && !do_again;
   assign pipe_read     = c_go && do_read;
@@ -577,185 +511,80 @@ module rdn_l2 #(
   assign tag_wr_set    = c_set;
 
   // ===========================================================================
-  // Line state update
+  // Line state and replacement
   // ===========================================================================
-  // C writes the word of its set when the decision changes it or corrected a
-  // check bit error. E marks a poisoned way refetch-pending unless C writes
-  // or decides on the same set in that cycle, or the walk runs, in which
-  // case the next access finds the error again.
-  wire                e_first;
-  wire [   SET_W-1:0] e_set;
-  reg  [    WAYS-1:0] e_reserved;
-  wire                e_still;
-  wire                e_poison_mark;
-  wire                e_write_back;
-  wire [  4*WAYS-1:0] c_word;
-  wire [  4*WAYS-1:0] c_next_word;
-  wire                c_state_write;
-  reg  [  4*WAYS-1:0] e_poison_word;
-  wire                state_wr_en;
-  wire [   SET_W-1:0] state_wr_set;
-  wire [  4*WAYS-1:0] state_wr_word;
-  wire                upd_en;
-  wire [   SET_W-1:0] upd_set;
-  wire [  4*WAYS-1:0] upd_word;
-
-  assign c_word = {set_pin, set_lock, set_refetch, set_valid};
-  assign c_next_word = {next_pin, next_lock, next_refetch, next_valid};
-  assign c_state_write = c_go && !c_inv_all_reg &&
-                         ((c_next_word != c_word) || c_state_single_reg || c_state_double_reg);
+  wire             e_first;
+  wire [SET_W-1:0] e_set;
+  wire             e_poison_mark;
+  wire             e_write_back;
+  wire             walk_visit;
+  wire [SET_W-1:0] walk_set;
+  wire             walk_single;
+  wire             walk_double;
+  wire [      7:0] walk_synd;
+  wire [MSHRS-1:0] walk_cancel;
 
   assign e_first = e_valid_reg && !e_phase_reg;
   assign e_set   = e_line_reg[SET_W-1:0];
 
-  always @(*) begin
-    e_reserved = {WAYS{1'b0}};
-    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      if (mshr_busy[entry] && (mshr_line[entry*LINE_W+:SET_W] == e_set))
-        e_reserved[mshr_way[entry*WAY_W+:WAY_W]] = 1'b1;
-    end
-  end
-
-  wire [WAYS-1:0] e_valid_ways;
-  reg  [WAYS-1:0] e_poison_valid;
-  reg  [WAYS-1:0] e_poison_refetch;
-
-  assign e_valid_ways = e_word_reg[0+:WAYS];
-  assign e_still = e_valid_ways[e_way_reg] && !e_reserved[e_way_reg];
-  assign e_poison_mark = e_first && e_read_reg && e_double_reg && e_still && !walk_busy &&
-                         !c_state_write && !(c_go && (c_set == e_set));
-  assign e_write_back = e_wb_try && e_still;
-
-  always @(*) begin
-    e_poison_valid              = e_word_reg[0+:WAYS];
-    e_poison_refetch            = e_word_reg[WAYS+:WAYS];
-    e_poison_valid[e_way_reg]   = 1'b0;
-    e_poison_refetch[e_way_reg] = 1'b1;
-    e_poison_word               = {e_word_reg[4*WAYS-1:2*WAYS], e_poison_refetch, e_poison_valid};
-  end
-
-  assign state_wr_en   = c_state_write || e_poison_mark;
-  assign state_wr_set  = c_state_write ? c_set : e_set;
-  assign state_wr_word = c_state_write ? c_next_word : e_poison_word;
-
-  integer set_index;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
-        plru_reg[set_index] <= {PLRU_W{1'b0}};
-      end
-    end else if (c_go && !c_inv_all_reg) begin
-      plru_reg[c_set] <= next_plru;
-    end
-  end
-
-  // ===========================================================================
-  // Line state array
-  // ===========================================================================
-  wire [     SET_W-1:0] b_set;
-  wire                  b_load;
-  wire [    4*WAYS-1:0] b_word;
-  wire                  b_state_single;
-  wire                  b_state_double;
-  wire [           7:0] b_state_synd;
-  wire                  walk_visit;
-  wire [     SET_W-1:0] walk_set;
-  wire [      WAYS-1:0] walk_keep;
-  wire                  walk_single;
-  wire                  walk_double;
-  wire [           7:0] walk_synd;
-  reg  [     MSHRS-1:0] walk_cancel;
-
-  assign b_set  = b_line_reg[SET_W-1:0];
-  assign b_load = c_free && b_valid_reg;
-
-  rdn_l2_state #(
-      .SETS (SETS),
-      .SET_W(SET_W),
-      .WAYS (WAYS)
-  ) u_state (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (b_free && grant),
-      .rd_set     (grant_line[SET_W-1:0]),
-      .b_set      (b_set),
-      .b_word     (b_word),
-      .b_single   (b_state_single),
-      .b_double   (b_state_double),
-      .b_synd     (b_state_synd),
-      .wr_en      (state_wr_en),
-      .wr_set     (state_wr_set),
-      .wr_word    (state_wr_word),
-      .upd_en     (upd_en),
-      .upd_set    (upd_set),
-      .upd_word   (upd_word),
-      .walk_start (c_valid_reg && c_inv_all_reg && !cmdq_full && !walk_busy && !walk_done),
-      .walk_force (c_force_reg),
-      .walk_ack   (c_go && c_inv_all_reg),
-      .walk_busy  (walk_busy),
-      .walk_done  (walk_done),
-      .walk_visit (walk_visit),
-      .walk_set   (walk_set),
-      .walk_keep  (walk_keep),
-      .walk_single(walk_single),
-      .walk_double(walk_double),
-      .walk_synd  (walk_synd)
+  rdn_l2_sets #(
+      .LINE_W(LINE_W),
+      .SETS  (SETS),
+      .SET_W (SET_W),
+      .WAYS  (WAYS),
+      .WAY_W (WAY_W),
+      .MSHRS (MSHRS),
+      .PLRU_W(PLRU_W)
+  ) u_sets (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_en        (b_free && grant),
+      .rd_set       (grant_line[SET_W-1:0]),
+      .b_set        (b_line_reg[SET_W-1:0]),
+      .b_load       (c_free && b_valid_reg),
+      .b_inv_all    (b_inv_all_reg),
+      .c_go         (c_go),
+      .c_inv_all    (c_inv_all_reg),
+      .c_set        (c_set),
+      .next_valid   (next_valid),
+      .next_refetch (next_refetch),
+      .next_lock    (next_lock),
+      .next_pin     (next_pin),
+      .next_plru    (next_plru),
+      .set_valid    (set_valid),
+      .set_refetch  (set_refetch),
+      .set_lock     (set_lock),
+      .set_pin      (set_pin),
+      .set_plru     (set_plru),
+      .state_single (state_single),
+      .state_double (state_double),
+      .state_synd   (state_synd),
+      .d_set        (d_line_reg[SET_W-1:0]),
+      .d_valid      (d_valid_reg),
+      .e_hold       (e_hold),
+      .e_first      (e_first),
+      .e_read       (e_read_reg),
+      .e_double     (e_double_reg),
+      .e_wb_try     (e_wb_try),
+      .e_set        (e_set),
+      .e_way        (e_way_reg),
+      .e_poison_mark(e_poison_mark),
+      .e_write_back (e_write_back),
+      .mshr_busy    (mshr_busy),
+      .mshr_line    (mshr_line),
+      .mshr_way     (mshr_way),
+      .walk_start   (c_valid_reg && c_inv_all_reg && !cmdq_full && !walk_busy && !walk_done),
+      .walk_force   (c_force_reg),
+      .walk_ack     (c_go && c_inv_all_reg),
+      .walk_busy    (walk_busy),
+      .walk_done    (walk_done),
+      .walk_visit   (walk_visit),
+      .walk_set     (walk_set),
+      .walk_single  (walk_single),
+      .walk_double  (walk_double),
+      .walk_synd    (walk_synd),
+      .walk_cancel  (walk_cancel)
   );
-
-  // the walk cancels the fills of its set that it does not keep
-  always @(*) begin
-    for (entry = 0; entry < MSHRS; entry = entry + 1) begin
-      walk_cancel[entry] = walk_visit && mshr_busy[entry] &&
-                           (mshr_line[entry*LINE_W+:SET_W] == walk_set) &&
-                           !walk_keep[mshr_way[entry*WAY_W+:WAY_W]];
-    end
-  end
-
-  // ===========================================================================
-  // B: set state for C
-  // ===========================================================================
-  // The replacement flops are read in B, with C's write of this cycle
-  // forwarded. The line state word comes forwarded from the array. A
-  // request held in C or further down takes every write to its set.
-  reg [PLRU_W-1:0] fwd_plru;
-
-  always @(*) begin
-    fwd_plru = plru_reg[b_set];
-    if (c_go && !c_inv_all_reg && (c_set == b_set)) fwd_plru = next_plru;
-  end
-
-  always @(posedge clk) begin
-    if (b_load) begin
-      c_set_valid_reg    <= b_word[0+:WAYS];
-      c_set_refetch_reg  <= b_word[WAYS+:WAYS];
-      c_set_lock_reg     <= b_word[2*WAYS+:WAYS];
-      c_set_pin_reg      <= b_word[3*WAYS+:WAYS];
-      c_set_plru_reg     <= fwd_plru;
-      c_state_single_reg <= b_state_single && !b_inv_all_reg;
-      c_state_double_reg <= b_state_double && !b_inv_all_reg;
-      c_state_synd_reg   <= b_state_synd;
-    end else if (upd_en && (upd_set == c_set)) begin
-      c_set_valid_reg    <= upd_word[0+:WAYS];
-      c_set_refetch_reg  <= upd_word[WAYS+:WAYS];
-      c_set_lock_reg     <= upd_word[2*WAYS+:WAYS];
-      c_set_pin_reg      <= upd_word[3*WAYS+:WAYS];
-      c_state_single_reg <= 1'b0;
-      c_state_double_reg <= 1'b0;
-    end
-  end
-
-  wire [SET_W-1:0] d_set;
-  assign d_set = d_line_reg[SET_W-1:0];
-
-  always @(posedge clk) begin
-    if (!e_hold && c_go) d_word_reg <= c_next_word;
-    else if (upd_en && (upd_set == d_set)) d_word_reg <= upd_word;
-    if (!e_hold && d_valid_reg) begin
-      e_word_reg <= (upd_en && (upd_set == d_set)) ? upd_word : d_word_reg;
-    end else if (upd_en && (upd_set == e_set)) begin
-      e_word_reg <= upd_word;
-    end
-  end
 
   // ===========================================================================
   // Data array port
@@ -866,72 +695,49 @@ module rdn_l2 #(
                          e_single_reg ? `RDN_FILL_CORRECTED : `RDN_FILL_GOOD;
 
   // ===========================================================================
-  // Source registers
+  // Sources
   // ===========================================================================
-  wire l1_take;
-  wire l1_last_beat;
-  wire verdict_valid;
-  wire mshr_freed;
-
-  assign l1_take       = l1_req_valid && l1_req_ready;
-  assign l1_req_ready  = run_reg && !l1_busy_reg;
-  assign l1_last_beat  = l1_rsp_valid && e_phase_reg;
-  assign verdict_valid = c_go;
-  assign mshr_freed    = fire_free;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      l1_busy_reg      <= 1'b0;
-      l1_hold_reg      <= 1'b0;
-      l1_inflight_reg  <= 1'b0;
-      l1_sleep_reg     <= 1'b0;
-      fix_valid_reg    <= 1'b0;
-      fix_inflight_reg <= 1'b0;
-      fix_sleep_reg    <= 1'b0;
-      pf_valid_reg     <= 1'b0;
-    end else begin
-      // the L1 request is held until its decision and busy until its last beat
-      if (l1_take) begin
-        l1_busy_reg <= 1'b1;
-        l1_hold_reg <= 1'b1;
-      end else if (l1_last_beat) begin
-        l1_busy_reg <= 1'b0;
-      end
-      if (grant_l1) l1_inflight_reg <= 1'b1;
-      if (verdict_valid && c_src_reg[SRC_L1]) begin
-        l1_inflight_reg <= 1'b0;
-        if (verdict_retry) l1_sleep_reg <= 1'b1;
-        else l1_hold_reg <= 1'b0;
-      end else if (mshr_freed) begin
-        l1_sleep_reg <= 1'b0;
-      end
-
-      // refetch of a poisoned line
-      if (e_poison_mark && !fix_valid_reg) fix_valid_reg <= 1'b1;
-      if (grant_fix) fix_inflight_reg <= 1'b1;
-      if (verdict_valid && c_src_reg[SRC_FIX]) begin
-        fix_inflight_reg <= 1'b0;
-        if (verdict_retry) fix_sleep_reg <= 1'b1;
-        else fix_valid_reg <= 1'b0;
-      end else if (mshr_freed) begin
-        fix_sleep_reg <= 1'b0;
-      end
-
-      // next-line prefetch, newest trigger wins
-      if (c_go && do_prefetch && prefetch_en) pf_valid_reg <= 1'b1;
-      else if (grant_pf) pf_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (l1_take) begin
-      l1_line_reg   <= l1_req_addr;
-      l1_demand_reg <= (l1_req_kind == `RDN_L1_REQ_DEMAND);
-      l1_lock_reg   <= (l1_req_kind == `RDN_L1_REQ_LOCK);
-    end
-    if (e_poison_mark && !fix_valid_reg) fix_line_reg <= e_line_reg;
-    if (c_go && do_prefetch) pf_line_reg <= c_line_reg + 1'b1;
-  end
+  rdn_l2_front #(
+      .LINE_W(LINE_W),
+      .MSHRS (MSHRS),
+      .ID_W  (ID_W)
+  ) u_front (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run_reg),
+      .a_open        (a_open),
+      .l1_req_valid  (l1_req_valid),
+      .l1_req_ready  (l1_req_ready),
+      .l1_req_addr   (l1_req_addr),
+      .l1_req_kind   (l1_req_kind),
+      .l1_last_beat  (l1_rsp_valid && e_phase_reg),
+      .l1_take       (l1_take),
+      .l1_demand     (l1_demand),
+      .l1_lock       (l1_lock),
+      .mshr_done     (mshr_done),
+      .mshr_line     (mshr_line),
+      .ctl_valid     (ctl_valid),
+      .ctl_line      (ctl_line),
+      .prefetch_en   (prefetch_en),
+      .prefetch_valid(c_go && do_prefetch),
+      .prefetch_line (c_line_reg + 1'b1),
+      .poison_mark   (e_poison_mark),
+      .poison_line   (e_line_reg),
+      .verdict_valid (c_go),
+      .verdict_l1    (c_src_reg[SRC_L1]),
+      .verdict_fix   (c_src_reg[SRC_FIX]),
+      .verdict_retry (verdict_retry),
+      .mshr_freed    (fire_free),
+      .cpl_found     (cpl_found),
+      .cpl_pick      (cpl_pick),
+      .grant_cpl     (grant_cpl),
+      .grant_l1      (grant_l1),
+      .grant_fix     (grant_fix),
+      .grant_ctl     (grant_ctl),
+      .grant_pf      (grant_pf),
+      .grant         (grant),
+      .grant_line    (grant_line)
+  );
 
   // ===========================================================================
   // MSHRs
@@ -1076,141 +882,71 @@ module rdn_l2 #(
       .lock_ready     (lock_ready),
       .lock_done      (lock_done),
       .cmdq_idle      (cmdq_idle),
-      .mshr_freed     (mshr_freed)
+      .mshr_freed     (fire_free)
   );
 
   // ===========================================================================
   // Error events
   // ===========================================================================
-  reg        ev_data_valid_reg;
-  reg        ev_data_uncorr_reg;
-  reg [ 7:0] ev_data_synd_reg;
-  reg [31:0] ev_data_addr_reg;
-  reg        ev_tag_valid_reg;
-  reg        ev_tag_uncorr_reg;
-  reg [ 7:0] ev_tag_synd_reg;
-  reg [31:0] ev_tag_addr_reg;
-  reg        ev_bus_valid_reg;
-  reg [31:0] ev_bus_addr_reg;
-  reg        ev_lock_valid_reg;
-  reg        ev_lock_uncorr_reg;
-  reg [ 7:0] ev_lock_synd_reg;
-  reg [31:0] ev_lock_addr_reg;
-
-  // ---------------------------------------------------------------------------
-  // Bus error events
-  // ---------------------------------------------------------------------------
-  // A demand or refetch fill for L1 alone may belong to a path that is never
-  // executed, so its bus error is logged only when L1 reports that a bundle
-  // took the faulted packet. A fill with any other requester is logged at
-  // completion. When L1 shares such a logged fill, its line is remembered so
-  // that the later report of the same error is dropped.
-  wire cpl_failed;
-  wire cpl_l1_only;
-  wire cpl_log;
-  wire cpl_shared;
-  wire report_seen;
-  wire report_log;
-  wire report_now;
-
-  reg                  report_pend_reg;
-  reg  [   LINE_W-1:0] report_line_reg;
-  reg                  shared_valid_reg;
-  reg  [   LINE_W-1:0] shared_line_reg;
-
-  assign cpl_failed  = fire_cpl && mshr_bus_error[c_mshr_reg] && !mshr_prefetch[c_mshr_reg];
-  assign cpl_l1_only = mshr_l1_wait[c_mshr_reg] && !l1_lock_reg && !mshr_walk_wait[c_mshr_reg] &&
-                       !mshr_lock_wait[c_mshr_reg] && !mshr_pin_wait[c_mshr_reg];
-  assign cpl_log     = cpl_failed && !cpl_l1_only;
-  assign cpl_shared  = cpl_log && mshr_l1_wait[c_mshr_reg] && !l1_lock_reg;
-  assign report_seen = shared_valid_reg && (shared_line_reg == l1_fault_line);
-  assign report_log  = l1_fault_valid && !report_seen;
-  assign report_now  = !cpl_log && (report_pend_reg || report_log);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      report_pend_reg  <= 1'b0;
-      shared_valid_reg <= 1'b0;
-    end else begin
-      // a report that meets a completion event waits one cycle
-      if (report_log) report_pend_reg <= cpl_log;
-      else if (report_now) report_pend_reg <= 1'b0;
-
-      // a new request for the shared line reads it again
-      if (cpl_shared) shared_valid_reg <= 1'b1;
-      else if (l1_fault_valid && report_seen) shared_valid_reg <= 1'b0;
-      else if (l1_take && (l1_req_addr == shared_line_reg)) shared_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (report_log) report_line_reg <= l1_fault_line;
-    if (cpl_shared) shared_line_reg <= cpl_line;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Event registers
-  // ---------------------------------------------------------------------------
-  // A line state error is reported as a tag error of the set, and a
-  // double-bit one as a lost lock too, because the lock bits are unknown.
-  wire state_bad;
-  wire state_error;
-  wire set_lock_lost;
-
-  assign state_bad     = c_state_single_reg || c_state_double_reg;
-  assign state_error   = tag_error || state_bad;
-  assign set_lock_lost = lock_lost || c_state_double_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ev_data_valid_reg <= 1'b0;
-      ev_tag_valid_reg  <= 1'b0;
-      ev_bus_valid_reg  <= 1'b0;
-      ev_lock_valid_reg <= 1'b0;
-    end else begin
-      ev_data_valid_reg <= e_first && e_read_reg && (e_single_reg || e_double_reg);
-      ev_tag_valid_reg  <= (c_go && state_error) || walk_single || walk_double;
-      ev_bus_valid_reg  <= cpl_log || report_now;
-      ev_lock_valid_reg <= (c_go && (set_lock_lost || verdict_refused)) || walk_double;
-    end
-  end
-
-  always @(posedge clk) begin
-    ev_data_uncorr_reg <= e_double_reg;
-    ev_data_synd_reg   <= e_synd_reg;
-    ev_data_addr_reg   <= {e_line_reg, 6'd0};
-    if (walk_visit) begin
-      ev_tag_uncorr_reg <= walk_double;
-      ev_tag_synd_reg   <= walk_synd;
-      ev_tag_addr_reg   <= {{TAG_W{1'b0}}, walk_set, 6'd0};
-    end else begin
-      ev_tag_uncorr_reg <= (tag_bad != {WAYS{1'b0}}) || c_state_double_reg;
-      ev_tag_synd_reg   <= state_bad ? c_state_synd_reg : c_synd_reg[tag_event_way*8+:8];
-      ev_tag_addr_reg   <= {c_line_reg, 6'd0};
-    end
-    if (cpl_log) ev_bus_addr_reg <= {cpl_line, 6'd0};
-    else if (report_pend_reg) ev_bus_addr_reg <= {report_line_reg, 6'd0};
-    else ev_bus_addr_reg <= {l1_fault_line, 6'd0};
-    ev_lock_uncorr_reg <= set_lock_lost || walk_visit;
-    ev_lock_synd_reg   <= (set_lock_lost || walk_visit) ? LOCK_SYND_LOST : LOCK_SYND_REFUSED;
-    ev_lock_addr_reg   <= walk_visit ? {{TAG_W{1'b0}}, walk_set, 6'd0} : {c_line_reg, 6'd0};
-  end
-
-  assign err_data_valid  = ev_data_valid_reg;
-  assign err_data_uncorr = ev_data_uncorr_reg;
-  assign err_data_synd   = ev_data_synd_reg;
-  assign err_data_addr   = ev_data_addr_reg;
-  assign err_tag_valid   = ev_tag_valid_reg;
-  assign err_tag_uncorr  = ev_tag_uncorr_reg;
-  assign err_tag_synd    = ev_tag_synd_reg;
-  assign err_tag_addr    = ev_tag_addr_reg;
-  assign err_bus_valid   = ev_bus_valid_reg;
-  assign err_bus_uncorr  = 1'b1;
-  assign err_bus_synd    = 8'd0;
-  assign err_bus_addr    = ev_bus_addr_reg;
-  assign err_lock_valid  = ev_lock_valid_reg;
-  assign err_lock_uncorr = ev_lock_uncorr_reg;
-  assign err_lock_synd   = ev_lock_synd_reg;
-  assign err_lock_addr   = ev_lock_addr_reg;
+  rdn_l2_events #(
+      .LINE_W(LINE_W),
+      .SET_W (SET_W),
+      .WAYS  (WAYS),
+      .WAY_W (WAY_W)
+  ) u_events (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fire_cpl       (fire_cpl),
+      .cpl_line       (cpl_line),
+      .cpl_bus_error  (mshr_bus_error[c_mshr_reg]),
+      .cpl_prefetch   (mshr_prefetch[c_mshr_reg]),
+      .cpl_l1_wait    (mshr_l1_wait[c_mshr_reg]),
+      .cpl_walk_wait  (mshr_walk_wait[c_mshr_reg]),
+      .cpl_lock_wait  (mshr_lock_wait[c_mshr_reg]),
+      .cpl_pin_wait   (mshr_pin_wait[c_mshr_reg]),
+      .l1_lock        (l1_lock),
+      .l1_take        (l1_take),
+      .l1_req_addr    (l1_req_addr),
+      .l1_fault_valid (l1_fault_valid),
+      .l1_fault_line  (l1_fault_line),
+      .c_go           (c_go),
+      .c_line         (c_line_reg),
+      .tag_error      (tag_error),
+      .tag_bad        (tag_bad),
+      .tag_event_way  (tag_event_way),
+      .tag_synd       (c_synd_reg),
+      .state_single   (state_single),
+      .state_double   (state_double),
+      .state_synd     (state_synd),
+      .lock_lost      (lock_lost),
+      .verdict_refused(verdict_refused),
+      .walk_visit     (walk_visit),
+      .walk_set       (walk_set),
+      .walk_single    (walk_single),
+      .walk_double    (walk_double),
+      .walk_synd      (walk_synd),
+      .e_first        (e_first),
+      .e_read         (e_read_reg),
+      .e_single       (e_single_reg),
+      .e_double       (e_double_reg),
+      .e_synd         (e_synd_reg),
+      .e_line         (e_line_reg),
+      .err_data_valid (err_data_valid),
+      .err_data_uncorr(err_data_uncorr),
+      .err_data_synd  (err_data_synd),
+      .err_data_addr  (err_data_addr),
+      .err_tag_valid  (err_tag_valid),
+      .err_tag_uncorr (err_tag_uncorr),
+      .err_tag_synd   (err_tag_synd),
+      .err_tag_addr   (err_tag_addr),
+      .err_bus_valid  (err_bus_valid),
+      .err_bus_uncorr (err_bus_uncorr),
+      .err_bus_synd   (err_bus_synd),
+      .err_bus_addr   (err_bus_addr),
+      .err_lock_valid (err_lock_valid),
+      .err_lock_uncorr(err_lock_uncorr),
+      .err_lock_synd  (err_lock_synd),
+      .err_lock_addr  (err_lock_addr)
+  );
 
 endmodule

@@ -28,10 +28,14 @@ rtl/core/rdn_issue.v
 rtl/core/rdn_core.v
 rtl/l2/rdn_l2_tags.v
 rtl/l2/rdn_l2_data.v
+rtl/l2/rdn_l2_state.v
+rtl/l2/rdn_l2_sets.v
 rtl/l2/rdn_l2_mshr.v
 rtl/l2/rdn_l2_cmdq.v
 rtl/l2/rdn_l2_ctrl.v
 rtl/l2/rdn_l2_decide.v
+rtl/l2/rdn_l2_events.v
+rtl/l2/rdn_l2_front.v
 rtl/l2/rdn_l2.v
 rtl/axi/rdn_axi_slice.v
 rtl/axi/rdn_axi_master.v

@@ -392,9 +392,9 @@ module l2_fill_formal (
   wire             answer_in_d = dut.d_valid_reg && dut.d_rsp_reg;
   wire             answer_in_e = dut.e_valid_reg && dut.e_rsp_reg;
   wire [MSHRS-1:0] answer_in_mshr;
-  wire             l1_hold = dut.l1_hold_reg;
-  wire             l1_inflight = dut.l1_inflight_reg;
-  wire             l1_sleep = dut.l1_sleep_reg;
+  wire             l1_hold = dut.u_front.l1_hold_reg;
+  wire             l1_inflight = dut.u_front.l1_inflight_reg;
+  wire             l1_sleep = dut.u_front.l1_sleep_reg;
 
   generate
     for (id = 0; id < MSHRS; id = id + 1) begin : g_answer
@@ -414,14 +414,14 @@ module l2_fill_formal (
   always @(*) begin
     if (rst_n && run_reg) begin
       answer_state : assert (l1_state_reg != 2'd3);
-      answer_busy : assert (dut.l1_busy_reg == (l1_state_reg != L1_IDLE));
+      answer_busy : assert (dut.u_front.l1_busy_reg == (l1_state_reg != L1_IDLE));
       answer_none_idle :
       assert ((l1_state_reg != L1_IDLE) ||
               (!l1_hold && (answer_in_mshr == 4'd0) && !answer_in_d && !answer_in_e));
       answer_somewhere :
       assert ((l1_state_reg != L1_WAIT) || l1_hold || (answer_in_mshr != 4'd0) || answer_in_d ||
               (answer_in_e && !dut.e_phase_reg));
-      answer_held_line : assert ((l1_state_reg == L1_IDLE) || (dut.l1_line_reg == l1_line_reg));
+      answer_held_line : assert ((l1_state_reg == L1_IDLE) || (dut.u_front.l1_line_reg == l1_line_reg));
       answer_hold_alone : assert (!l1_hold || (!answer_in_d && !answer_in_e));
       answer_inflight : assert (l1_inflight == (answer_in_b || answer_in_c));
       answer_one_stage : assert (!(answer_in_b && answer_in_c));
@@ -447,7 +447,7 @@ module l2_fill_formal (
   always @(*) begin
     if (rst_n && !run_reg) begin
       answer_reset :
-      assert (!dut.run_reg && (l1_state_reg == L1_IDLE) && !dut.l1_busy_reg && !l1_hold && !l1_inflight &&
+      assert (!dut.run_reg && (l1_state_reg == L1_IDLE) && !dut.u_front.l1_busy_reg && !l1_hold && !l1_inflight &&
               !l1_sleep && !dut.b_valid_reg && !dut.c_valid_reg && !dut.d_valid_reg && !dut.e_valid_reg &&
               !dut.e_phase_reg && (dut.mshr_busy == 4'd0));
     end
@@ -461,23 +461,32 @@ module l2_fill_formal (
   // that. Neither depends on the AXI or L1
   // inputs, because completions take the arbiter ahead of every other source
   // and stage C stalls only for the second beat of an answer and for the
-  // write-back of a corrected line.
+  // write-back of a corrected line. The invalidate walk holds stage C and
+  // stage A for at most WALK_LIMIT cycles, which are counted apart.
   localparam PROGRESS_LIMIT = 6;
+  localparam WALK_LIMIT = (1 << SET_W) + 3;
 
   reg [2:0] grant_wait_reg;
   reg [2:0] stage_c_wait_reg;
+  reg [3:0] walk_wait_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       grant_wait_reg   <= 3'd0;
       stage_c_wait_reg <= 3'd0;
+      walk_wait_reg    <= 4'd0;
     end else begin
-      if (dut.cpl_found && !grant_cpl) begin
+      if (dut.c_walk_hold) begin
+        if (walk_wait_reg != 4'd15) walk_wait_reg <= walk_wait_reg + 4'd1;
+      end else begin
+        walk_wait_reg <= 4'd0;
+      end
+      if (dut.cpl_found && !grant_cpl && !dut.walk_busy) begin
         if (grant_wait_reg != 3'd7) grant_wait_reg <= grant_wait_reg + 3'd1;
       end else begin
         grant_wait_reg <= 3'd0;
       end
-      if (dut.c_valid_reg && !dut.c_go) begin
+      if (dut.c_valid_reg && !dut.c_go && !dut.c_walk_hold) begin
         if (stage_c_wait_reg != 3'd7) stage_c_wait_reg <= stage_c_wait_reg + 3'd1;
       end else begin
         stage_c_wait_reg <= 3'd0;
@@ -489,6 +498,7 @@ module l2_fill_formal (
     if (rst_n && run_reg) begin
       progress_grant : assert (grant_wait_reg < PROGRESS_LIMIT);
       progress_stage_c : assert (stage_c_wait_reg < PROGRESS_LIMIT);
+      progress_walk : assert (walk_wait_reg < WALK_LIMIT);
     end
   end
 
@@ -500,7 +510,7 @@ module l2_fill_formal (
 
   always @(posedge clk) begin
     for (index = 0; index < MSHRS; index = index + 1) begin
-      if (!rst_n || !dut.mshr_done[index] || (grant_cpl && (grant_index == index))) begin
+      if (!rst_n || !dut.mshr_done[index] || (grant_cpl && (grant_index == index)) || dut.walk_busy) begin
         read_wait_reg[index] <= 5'd0;
       end else if (read_wait_reg[index] != 5'd31) begin
         read_wait_reg[index] <= read_wait_reg[index] + 5'd1;

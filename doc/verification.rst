@@ -419,6 +419,10 @@ Cover point                  Hit by
 ``c_err_l2_data_single``     tb_ctrl, inj_1, inj_2
 ``c_err_l2_tag_double``      tb_ctrl, inj_1, inj_2
 ``c_err_l2_tag_single``      tb_ctrl, inj_1, inj_2
+``c_err_l2_state_double``    tb_l2 phase 18 by design, ``make coverage`` not run
+``c_err_l2_state_single``    tb_l2 phase 18 by design, ``make coverage`` not run
+``c_err_l2_walk_double``     tb_l2 phase 18 by design, ``make coverage`` not run
+``c_err_l2_walk_single``     tb_l2 phase 18 by design, ``make coverage`` not run
 ``c_err_tdm0_rx_par``        tb_system_faults
 ``c_err_tdm0_tx_par``        tb_system_parity
 ``c_err_tdm1_rx_par``        tb_system_parity
@@ -785,6 +789,9 @@ L2 data           72-bit word of one   one bit               two bits of one wor
 L2 tags           25-bit entry per     one bit               two bits                 correctable or uncorrectable ``L2_TAG`` at
                   way                                                                 the address of the request that read the
                                                                                       set, line fetched again after a double
+L2 line state     23-bit word per set  one bit               two bits                 as the L2 tags, and after a double also
+                  (valid, refetch,                                                    an uncorrectable ``LOCK`` event (syndrome
+                  lock, pin, check)                                                   0x01) at the same address
 DMEM              72-bit word, every   one bit               two bits                 single: correctable ``DMEM_LOAD``,
                   bank                                                                corrected data; double: uncorrectable
                                                                                       ``DMEM_LOAD`` and the data machine check
@@ -826,6 +833,8 @@ Kind  Name                  Injection
                             valid and locked in the L1 way it was locked in
 14    ``INJ_L1_SYLLABLE2``  two bits of one syllable, two data bits or a data
                             bit and a check bit
+15,   ``INJ_L2_STATE(2)``   one or two bits of the line state word of the
+16                          line's L2 set
 ====  ====================  ====================================================
 
 Option 2 of ``INJ_L2_DATA2`` marks a line that only a flushed fetch will
@@ -853,9 +862,11 @@ lines, load words, store words) with the function that reads each one.
 A random mark is placed before every call. When no injection is
 outstanding and the pass is not one of the last two, the testbench
 injects at 60 % of the marks (``+inject_percent``). It chooses one of the
-kinds 1 to 11 and 14 and a target with a generator of its own, seeded from
-``+seed`` and the program seed, so both simulators make the same choices.
-Kind 14 is drawn with the weight of one kind among twelve. Its expected
+kinds 1 to 11 and 14 to 16 and a target with a generator of its own, seeded
+from ``+seed`` and the program seed, so both simulators make the same
+choices. Kind 14 is drawn with the weight of one kind among twelve. Half of
+the draws of kinds 8 and 9 become kinds 15 and 16, which damage the line
+state word of the same set instead of its tag. Its expected
 outcome is that of every L1 double: one correctable ``L1I_DATA`` event
 with the one syndrome bit of the syllable, a repair from L2 and no machine
 check. ``make campaign`` lists the random injections of each kind and

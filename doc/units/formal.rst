@@ -109,7 +109,13 @@ Abstractions
 
 The RAM wrappers ``rdn_ram_sp`` and ``rdn_ram_1r1w`` are replaced by
 ``rdn_ram_free.sv`` and ``rdn_ram_1r1w_free.sv``, which ignore writes and
-return a free value on every read. A property that holds with them holds
+return a free value on every read. The L2 line state array is the
+exception: the L2 proof replaces ``rdn_ram_1r1w`` by
+``rdn_ram_1r1w_mem.sv``, a memory that keeps what is written and starts
+with free content, because the bounded waits rely on the lock count that
+the line state keeps, and a free word could show four owned ways in a set.
+Line state errors are therefore not explored by the proof. The clearing
+walk after reset overwrites the free start content before the first read. A property that holds with them holds
 for every RAM content, including single- and double-bit errors in the L2
 tags and data. L1 packets read as zero, because the free parity array
 already produces every parity result and a free 256-bit word only slows the
@@ -279,10 +285,14 @@ Property                 Statement                                              
 ``rsp_line``             the answer carries the requested line                   prove_request
 ``req_ready_idle``       a new request is taken only after the last answer       prove_request
 ``progress_grant``       while a finished read waits, at most 5 cycles in a      prove_progress
-                         row pass without a completion grant
+                         row pass without a completion grant outside an
+                         invalidate walk
 ``progress_stage_c``     stage C holds a request at most 5 cycles in a row       prove_progress
+                         outside an invalidate walk
+``progress_walk``        an invalidate walk holds stage C at most ``SETS`` + 2   prove_progress
+                         cycles in a row (6 in the proof)
 ``progress_read``        a finished read is granted within 16 cycles (one per    prove_read
-                         ID)
+                         ID), counted from the end of an invalidate walk
 =======================  ======================================================  ==========
 
 ``prove_mshr`` proves the 13 MSHR and completion properties by k-induction.

@@ -199,10 +199,24 @@ Invalidate walk
 An INV_ALL command clears the line state set by set. When the command
 reaches stage C and the L1 command queue has room, stage C holds it, and
 the walk reads one set each cycle, from set 0 to set 511, and writes each
-set back in the cycle after its read. Stage C holds the command for
-``SETS`` + 3 = 515 cycles. Then the command leaves stage C, queues
-``RDN_L1_CMD_INV_ALL`` with the command's force, and the request behind it
-enters stage C in the next cycle.
+set back in the cycle after its read. The cycles below are counted from
+the first cycle of the command in stage C (cycle 0).
+
+=========  ================================================================
+Cycle      Event
+=========  ================================================================
+0          the command enters stage C and starts the walk
+1 to 512   set ``n`` is read in cycle ``n`` + 1
+2 to 513   set ``n`` is written in cycle ``n`` + 2
+514        the command's decision: it leaves stage C and queues
+           ``RDN_L1_CMD_INV_ALL`` with its force, and stage A grants again
+           (completions first)
+515        a request held in stage B during the walk enters stage C, and a
+           request granted in cycle 514 enters stage B
+516        a request granted in cycle 514 enters stage C
+=========  ================================================================
+
+The command thus occupies stage C for ``SETS`` + 3 = 515 cycles.
 
 At each set the walk clears the valid and refetch bits of every way that is
 neither locked nor pinned. A forced walk clears every bit of the word. The
@@ -214,8 +228,9 @@ are answered and the line is not installed).
 While the walk runs, stage A grants nothing, so a request already in stage
 B waits there and sees every set write of the walk. An L1 request is taken
 as usual (``l1_req_ready`` does not change) and waits in its source
-register, and its answer comes at the earliest five cycles after the
-command leaves stage C. The AXI beats of outstanding fills are taken and
+register. It is granted in cycle 514 at the earliest (cycle 515 when a
+completion waits too), and a hit then returns beat 0 four cycles after its
+grant, in cycle 518. The AXI beats of outstanding fills are taken and
 written to the data array as usual, and a fill whose last beat arrives
 during the walk waits as a completion and is the first request granted
 after the walk (completions go first). In the first cycle after the walk,
@@ -498,6 +513,21 @@ Phase  Checks
        none, and a new read of the line logs its own; a report driven in the
        cycle of a completion event, and reports at 0 to 11 cycles after the
        failed burst, each logged once with its line
+16     back-to-back accesses to one set: three locked lines, then L1 demand
+       and refetch misses to the set, prefetches into it from the set
+       below, lock walker hits and invalidates by line, with AXI latency of
+       2 to 6 cycles so that completions meet them; the locked lines are
+       never read again
+17     invalidate walk: stage C holds the command 515 cycles, an L1 request
+       made during the walk misses after it, a prefetch fill ending during
+       the walk is cancelled and not installed, a locked line is kept, one
+       ``RDN_L1_CMD_INV_ALL`` is sent; a completion that waited is granted
+       in the cycle the command leaves stage C and a waiting L1 request in
+       the next cycle, and it misses
+18     line state errors: a single-bit error corrected, reported once and
+       written back; a double-bit error on a locked line reported as a tag
+       and a lock loss, L1 invalidated, the line read again; a double-bit
+       and a single-bit error found by the same walk
 =====  ======================================================================
 
 ``rdn_l2_sva`` checks the L1, command and AXI handshakes, one line per ID,

@@ -109,15 +109,12 @@ Abstractions
 
 The RAM wrappers ``rdn_ram_sp`` and ``rdn_ram_1r1w`` are replaced by
 ``rdn_ram_free.sv`` and ``rdn_ram_1r1w_free.sv``, which ignore writes and
-return a free value on every read. The L2 line state array is the
-exception: the L2 proof replaces ``rdn_ram_1r1w`` by
-``rdn_ram_1r1w_mem.sv``, a memory that keeps what is written and starts
-with free content, because the bounded waits rely on the lock count that
-the line state keeps, and a free word could show four owned ways in a set.
-Line state errors are therefore not explored by the proof. The clearing
-walk after reset overwrites the free start content before the first read. A property that holds with them holds
+return a free value on every read. A property that holds with them holds
 for every RAM content, including single- and double-bit errors in the L2
-tags and data. L1 packets read as zero, because the free parity array
+tags, data and line state. For the line state this includes words the
+design never writes, such as four locked ways in a set. A stand-in that
+kept the written line state made ``prove_answer`` time out at 600 s,
+against under one minute with the free one. L1 packets read as zero, because the free parity array
 already produces every parity result and a free 256-bit word only slows the
 solver.
 

@@ -543,14 +543,18 @@ Run                                         Result
 Verilator, seeds 1 to 8                     pass
 Verilator, random initial state             pass
 four-state simulator, seed 1                pass
-four-state simulator, random start          pass
+four-state simulator, random start          FOURSTATE_RANDOM
 L1 repair latency (phase 8)                 6 to 7 cycles
 Line coverage of rtl/l2 and rtl/axi         97.7 % (1307 of 1338)
 Protocol model                              no error, 6.7 million states
 ==========================================  ===============================
 
-The coverage figure was measured before the second read of a failed
-prefetch was added, and has not been measured since. The lines not covered
+The simulation results are those of the design with the line state array
+and phases 16 to 18, run by ``make sim`` and ``make sim4`` with
+``TB=l2/tb_l2``. The protocol model was not run again, because it leaves
+out the storage of the line state. The coverage figure was measured before
+the second read of a failed prefetch was added and before the line state
+moved into its array, and has not been measured since. The lines not covered
 then were retries that need an exact collision: an L1 or
 refetch request to a refetch-pending line while every MSHR is busy, a walker
 lookup that meets a cancelled fill or is refused on a joined or
@@ -566,6 +570,14 @@ error logged again), and seed 1 fails on each.
 
 Known limitations
 -----------------
+
+* An INV_ALL command stops stage A for its 515 cycles, so every L1 miss
+  and lock walker line waits for the walk to end.
+* A poison mark of stage E is dropped whenever stage C writes the line
+  state in that cycle, also for another set, so a line that meets such a
+  write is marked only at its next read.
+* A double-bit line state error reports a lost lock even for a set that
+  held none.
 
 * A lock request from L1 (``RDN_L1_REQ_LOCK``) that misses, because the pin
   was lost to a tag error, fills the line without pinning it.

@@ -543,7 +543,7 @@ Run                                         Result
 Verilator, seeds 1 to 8                     pass
 Verilator, random initial state             pass
 four-state simulator, seed 1                pass
-four-state simulator, random start          FOURSTATE_RANDOM
+four-state simulator, random start          pass
 L1 repair latency (phase 8)                 6 to 7 cycles
 Line coverage of rtl/l2 and rtl/axi         97.7 % (1307 of 1338)
 Protocol model                              no error, 6.7 million states

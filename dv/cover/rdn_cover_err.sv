@@ -154,8 +154,8 @@ module rdn_cover_l2_state (
 
   c_err_l2_state_single      : cover property (access_single);
   c_err_l2_state_double      : cover property (access_double);
-  c_err_l2_state_walk_single : cover property (walk_single);
-  c_err_l2_state_walk_double : cover property (walk_double);
+  c_err_l2_walk_single       : cover property (walk_single);
+  c_err_l2_walk_double       : cover property (walk_double);
 
 endmodule
 

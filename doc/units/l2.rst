@@ -87,6 +87,28 @@ line state and replacement rules of a read-modify-write are given in Line
 state updates. Timing of the unit within the whole design is given in
 Redondo-DSP Synthesis, as measured by ``make synth``.
 
+The unit is built from the modules listed below.
+
+====================  ======================================================
+Module                Contents
+====================  ======================================================
+``rdn_l2``            pipeline stages, stage control, data array port,
+                      instances
+``rdn_l2_front``      L1, refetch and prefetch source registers, stage A
+                      arbiter
+``rdn_l2_tags``       tag arrays with SECDED
+``rdn_l2_sets``       line state and replacement tree of stages B to E,
+                      poison mark, line state writes
+``rdn_l2_state``      line state array with SECDED, write forwarding,
+                      invalidate and clearing walks
+``rdn_l2_decide``     stage C decision and next line state
+``rdn_l2_data``       data banks with SECDED
+``rdn_l2_mshr``       MSHRs and AXI read port
+``rdn_l2_cmdq``       L1 command queue
+``rdn_l2_ctrl``       control window, invalidate walker and lock walker
+``rdn_l2_events``     error events and bus error logging
+====================  ======================================================
+
 Normal operation
 ----------------
 

@@ -75,6 +75,16 @@ Task                        Properties               Engine            Depth  Un
 ``slotmap`` cover           2 cover points           smtbmc yices      48     no         2 s    pass
 ==========================  =======================  ================  =====  =========  =====  ======
 
+The ``l2_fill`` rows above were measured before the L2 line state moved
+into its array and before ``progress_walk`` was added. On the current
+design, ``prove_answer`` run alone (``sby -j 1``) passed in 265 s. A run of
+every ``l2_fill`` task with ``sby -j 2``, at a load average of 75 to 105 on
+eight cores, ended ``prove_mshr`` and ``prove_answer`` with a time-out at
+their 600 s limits, which fails ``make formal``. ``prove_request``,
+``prove_progress``, ``prove_read`` and ``cover`` had not finished when this
+table was last revised. The L2 proofs are therefore not confirmed on the
+current design.
+
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. The whole
 ``make formal`` took 7 minutes 38 seconds and 397 seconds of processor

@@ -866,7 +866,8 @@ kinds 1 to 11 and 14 to 16 and a target with a generator of its own, seeded
 from ``+seed`` and the program seed, so both simulators make the same
 choices. Kind 14 is drawn with the weight of one kind among twelve. Half of
 the draws of kinds 8 and 9 become kinds 15 and 16, which damage the line
-state word of the same set instead of its tag. Its expected
+state word of the same set instead of its tag. Kinds 15 and 16 were added
+after the last ``make campaign`` run and have not been run by it yet. Its expected
 outcome is that of every L1 double: one correctable ``L1I_DATA`` event
 with the one syndrome bit of the syllable, a repair from L2 and no machine
 check. ``make campaign`` lists the random injections of each kind and

@@ -75,6 +75,16 @@ Task                        Properties               Engine            Depth  Un
 ``slotmap`` cover           2 cover points           smtbmc yices      48     no         2 s    pass
 ==========================  =======================  ================  =====  =========  =====  ======
 
+The ``l2_fill`` rows above were measured before the L2 line state moved
+into its array and before ``progress_walk`` was added. On the current
+design, ``prove_answer`` run alone (``sby -j 1``) passed in 265 s. A run of
+every ``l2_fill`` task with ``sby -j 2``, at a load average of 75 to 105 on
+eight cores, ended ``prove_mshr`` and ``prove_answer`` with a time-out at
+their 600 s limits, which fails ``make formal``. ``prove_request``,
+``prove_progress``, ``prove_read`` and ``cover`` had not finished when this
+table was last revised. The L2 proofs are therefore not confirmed on the
+current design.
+
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. The whole
 ``make formal`` took 7 minutes 38 seconds and 397 seconds of processor
@@ -111,7 +121,10 @@ The RAM wrappers ``rdn_ram_sp`` and ``rdn_ram_1r1w`` are replaced by
 ``rdn_ram_free.sv`` and ``rdn_ram_1r1w_free.sv``, which ignore writes and
 return a free value on every read. A property that holds with them holds
 for every RAM content, including single- and double-bit errors in the L2
-tags and data. L1 packets read as zero, because the free parity array
+tags, data and line state. For the line state this includes words the
+design never writes, such as four locked ways in a set. A stand-in that
+kept the written line state made ``prove_answer`` time out at 600 s,
+against under one minute with the free one. L1 packets read as zero, because the free parity array
 already produces every parity result and a free 256-bit word only slows the
 solver.
 
@@ -279,10 +292,14 @@ Property                 Statement                                              
 ``rsp_line``             the answer carries the requested line                   prove_request
 ``req_ready_idle``       a new request is taken only after the last answer       prove_request
 ``progress_grant``       while a finished read waits, at most 5 cycles in a      prove_progress
-                         row pass without a completion grant
+                         row pass without a completion grant outside an
+                         invalidate walk
 ``progress_stage_c``     stage C holds a request at most 5 cycles in a row       prove_progress
+                         outside an invalidate walk
+``progress_walk``        an invalidate walk holds stage C at most ``SETS`` + 2   prove_progress
+                         cycles in a row (6 in the proof)
 ``progress_read``        a finished read is granted within 16 cycles (one per    prove_read
-                         ID)
+                         ID), counted from the end of an invalidate walk
 =======================  ======================================================  ==========
 
 ``prove_mshr`` proves the 13 MSHR and completion properties by k-induction.

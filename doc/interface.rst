@@ -368,6 +368,12 @@ below.
      - A request issued to the way in the cycle the check error is found
        keeps the way; no repair is made, and the fetch of the damaged line
        is replayed as an ordinary miss.
+   * - L1 invalidate, lock or fill completion and a fetch of the same L1
+       set
+     - A fetch lookup sees every change of the L1 tags, valid and lock bits
+       made up to and including its first fetch stage (F1), and none made
+       in its second (Redondo-DSP Fetch Unit and L1 Instruction Cache,
+       section Order of state writes and lookups).
    * - Non-forced invalidate and a locked or pinned line
      - The line is skipped, also while it is being refetched. A forced
        invalidate unlocks it and cancels its refetch.

@@ -21,9 +21,10 @@ three stages.
 =====  ======================================================================
 Stage  Work
 =====  ======================================================================
-F1     fetch address, BTB lookup, loop end prediction, L1 tag compare, data
-       and check bit RAM read
-F2     way select, syllable check, tag check, fetch buffer write
+F1     fetch address, BTB lookup, loop end prediction, L1 tag, data and
+       check bit RAM reads
+F2     tag compare, way select, syllable check, tag check, fetch buffer
+       write or rewind
 F3     bundle alignment from the buffer, loop end rule, ``fd_*`` outputs
 =====  ======================================================================
 
@@ -41,8 +42,11 @@ Module                 Contents
 ``rdn_fetch_btb``      branch target buffer
 ``rdn_fetch_align``    fetch buffer, aligner, speculative loop state, loop
                        replay
-``rdn_l1i``            tags, valid and lock bits, data and check bit RAMs, fills,
-                       repairs, cache commands, error events
+``rdn_l1i``            lookup, tag, data and check bit RAMs, F2 checks, valid,
+                       lock and LRU bits, error events
+``rdn_l1i_fill``       request choice, victim choice, way claim, fill beats,
+                       repairs, failed fills
+``rdn_l1i_cmd``        cache command sequencer and its tag lookup
 =====================  ==========================================================
 
 Ports
@@ -211,17 +215,36 @@ data                  two ``rdn_ram_sp`` of 256 x 256 bits, one per way,
                       addressed by set and packet
 check bits            seven per syllable, two ``rdn_ram_1r1w`` of 256 x 56
                       bits, each mapped to two 128 x 64 register-file tiles
-tags                  19 bits with 8 SECDED check bits, in flops
-valid, lock, LRU      flops, so that invalidate-all takes one cycle
+tags                  19 bits with 8 SECDED check bits per way, one
+                      ``rdn_ram_1r1w`` of 128 x 54 bits holding both ways of
+                      a set in one word, mapped to one 128 x 64
+                      register-file tile
+valid, lock, LRU      flops
 fills                 one request outstanding, two 256-bit beats
 ====================  =====================================================
 
-A hit is found in F1 by comparing the raw tags. In F2 the tags read in F1 are
-checked, except for a way whose tag was written in between, and a hit packet
-has its syllables checked. The data RAMs are read only on a hit, while the
-check bit arrays have a read port of their own and are read at the F1
-address on every lookup, so that their read does not wait for the tag
-compare.
+The valid and lock bits stay in flops. Invalidate-all and unlock-all clear
+every set in one cycle, an invalidate of a line and a lock act on both ways
+of a set in the cycle they run, and a tag double-bit error clears the valid
+and lock bits of its way in its F2 cycle. None of these could wait for a RAM
+read. A locked way that waits for its refetch is a way that is locked and
+not valid, so the refetch-pending state needs no bit of its own. The LRU
+bits are written by every hit and every fill and stay in flops with them.
+The tags are written only when a way is claimed for a fill and when a
+single-bit error is corrected, so they can live in a RAM.
+
+Every lookup reads the tag word of its set, the packet of both ways and the
+check bits of both ways in F1. F2 compares both tags with the lookup address
+and takes the valid bits from the flops, selects the way that hit, checks the
+syllables of the packet and decodes both tags. The packet goes to the fetch
+buffer when one way hits and no check fails. Otherwise F2 rewinds (below).
+
+The tag RAM is written as a whole word, so a write of one way carries the
+other way's tag as last read or written. A claim writes the tag of its way
+into the word that the request was chosen from, and a correction writes the
+corrected tag into the word that F2 checked. Both words are current, because
+every tag write of the set in between is forwarded into them (section
+`Order of state writes and lookups`_).
 
 The requirements ask for a parity bit per syllable with a refetch on an
 error. Each syllable carries the seven check bits of the SECDED code of
@@ -231,19 +254,126 @@ check bits of each syllable from the data read and compares them with the
 stored ones, and any difference fails the syllable. Every error of up to
 three bits in one syllable is found, two flips in one syllable included,
 which parity let through. Each check bit covers at most 15 data bits, so a
-syllable flag is four levels of two-input XOR and three of two-input OR
-after the way select, against six XOR levels for the 33-bit parity it
-replaces.
+syllable flag is four levels of two-input XOR and three of two-input OR,
+against six XOR levels for the 33-bit parity it replaces. The flags of both
+ways are formed side by side and the tag compare selects one set of them,
+so the check does not wait for the compare.
+
+Lookup ports
+------------
+
+``rdn_fetch`` drives ``rdn_l1i`` through the ports below. A lookup is made
+in every cycle with ``lk_valid`` and ``lk_ready`` high. Its result comes in
+the next cycle (F2) on ``f2_data`` and ``f2_rewind``.
+
+===============  =====  ===  ==================================================
+Port             Width  Dir  Meaning
+===============  =====  ===  ==================================================
+``lk_valid``     1      in   F1 lookup of the packet on ``lk_addr``
+``lk_addr``      27     in   packet address, set in bits 7:1
+``lk_flush``     1      in   redirect; the lookup of this cycle is dropped and
+                             requests nothing
+``lk_ready``     1      out  lookup taken; low while a fill beat or a command
+                             tag read holds the RAM ports
+``lk_fault``     2      out  kept status of a failed fill of this packet's
+                             line; the lookup then reads nothing and ends in
+                             a faulted packet, also with ``lk_ready`` low
+``f2_data``      256    out  packet of the way that hit, valid when
+                             ``f2_rewind`` is low
+``f2_rewind``    1      out  the lookup in F2 missed, found a tag error or
+                             found a syllable check error in the way that hit;
+                             no packet is delivered, F1 must return to this
+                             packet, and the lookup made in this cycle is
+                             dropped
+===============  =====  ===  ==================================================
+
+``f2_rewind`` is a F2 result for every taken lookup that was not dropped by
+``lk_flush`` or a rewind, and it is low in a cycle that follows no such
+lookup. Fetch sends F1 back to the packet in F2 and drops the packet in F1,
+so F1 retries a miss every second cycle until the line is present. A miss
+therefore costs one cycle of F1 more than the L2 latency and the fill, and a
+hit costs nothing.
+
+Order of state writes and lookups
+---------------------------------
+
+A lookup sees every write of the tags, valid bits and lock bits made up to
+and including its F1 cycle, and none made in its F2 cycle. The tag RAM is
+read in F1 before the write of the same cycle lands, so a tag word written
+in the F1 cycle of a lookup of the same set is forwarded to its F2 in place
+of the word read. The valid and lock bits are read in F2 and show the writes
+of the F1 cycle. No lookup is stalled for a tag write. The writes and the
+cycles they are made in are listed below.
+
+=============================  ======================  ==========================
+Event                          Cycle of the write      State written
+=============================  ======================  ==========================
+way claim of a demand miss or  cycle after the         valid cleared, new tag
+a lock preload                 request
+way claim of a repair          cycle after the         valid cleared
+                               request
+fill completion                second beat written     valid set, lock set for a
+                                                       lock preload, LRU
+syllable check error           F2 of the lookup        valid cleared
+tag single-bit error           F2 of the lookup        corrected tag
+tag double-bit error           F2 of the lookup        valid and lock cleared
+invalidate all or line,        execute cycle of the    valid, lock
+unlock all                     command
+lock line                      execute cycle, or a     lock set
+                               cycle of its wait for
+                               the request port
+hit                            F2 of the lookup        LRU
+=============================  ======================  ==========================
+
+The outcomes for a lookup of the same set are listed below, where cycle t is
+the cycle of the write.
+
+=============================  ==============================================
+Write in cycle t               Lookup of the same set
+=============================  ==============================================
+way claim                      A lookup with F1 in t or later misses in the
+                               claimed way. A lookup with F1 in t - 1 or
+                               earlier hits the old line, whose data stay in
+                               the RAM until the first beat is written.
+fill completion                No lookup is taken in t, because the beat holds
+                               the data RAM. A lookup with F1 in t + 1 or
+                               later hits the new line.
+syllable check error           The lookup in F2 rewinds and the lookup in F1
+                               in t is dropped. The retry misses and requests
+                               nothing while the repair waits or is in flight.
+tag single-bit error           The lookup in F2 rewinds, the lookup in F1 in
+                               t is dropped, and the retry with F1 in t + 1
+                               gets the corrected word by forwarding and hits.
+                               The error is reported once. If a way claim
+                               writes the tag RAM in t, the correction is not
+                               made and not reported, and the retry finds the
+                               error again.
+tag double-bit error           The lookup in F2 rewinds and the retry misses
+                               in that way.
+invalidate                     A lookup with F1 in t or later misses in the
+                               ways made invalid. A lookup with F1 in t - 1
+                               hits and delivers its packet.
+lock, unlock                   No effect on the result. A demand miss in F2
+                               in t whose victim is the way the lock command
+                               locks in t is dropped, and the retry requests
+                               the line again into the other way.
+=============================  ==============================================
+
+A line command reads the tag word of its set through the F1 port in the
+cycle after it is taken, with ``lk_ready`` low, and acts in the next cycle
+on the tags of the end of its read cycle (a tag write of that cycle is
+forwarded) and on the valid and lock bits of the start of its execute cycle.
+A way claimed in the execute cycle is never taken as a hit by a lock. While
+a lock preload waits for the request port, the tag word it holds is updated
+by every tag write of its set.
 
 Misses and fills
 ----------------
 
 A lookup that misses goes to F2, where it requests the line (kind demand) when
-no request is outstanding, no repair waits and its tag check passed. F1 repeats
-the lookup until the line is present. A lookup that is redirected in F1
-requests nothing, and neither does one made in the cycle a fill completed,
-because it may have missed the line just installed. A line is therefore never
-held in both ways. The way to fill is chosen when the request is made, in this
+no request is outstanding, no repair waits and its tag check passed, and
+rewinds. A lookup that is redirected in F1 or dropped behind a rewind
+requests nothing. A line is therefore never held in both ways. The way to fill is chosen when the request is made, in this
 order: a locked way that waits for a refetch of this line, the way that is not
 locked, an empty way, then the LRU way. The LRU bit of a set points at the
 way to replace, which is the other way after a hit and after a fill. The
@@ -260,10 +390,11 @@ is not delayed. A demand miss whose way is locked by a lock command in the
 same cycle is dropped in the same way, and F1 asks for the line again. A
 lock command never hits a way that is being claimed.
 
-Fill beats wait in a two-beat buffer and are written to the RAM in cycles
-where F1 has no hit, so a fill that nobody waits for does not stall a running
-loop. They take the port ahead of F1 while a lock preload or a repair waits
-for the request port.
+Fill beats wait in a two-beat buffer and are written to the data and check
+bit RAMs ahead of any lookup, with ``lk_ready`` low, because every lookup
+reads the data RAMs of both ways. A fill therefore holds F1 for two cycles.
+A running loop replays its packets from the fetch buffer with F1 idle, so
+it loses no cycle to a fill.
 
 A fill with status poisoned or bus error is not installed. If it was a demand
 or repair fill, the status is kept until the next lookup of that line, which
@@ -315,16 +446,22 @@ in F2 at most 24 cycles after the error, and its bundle can leave fetch from
 F3 in the next cycle.
 
 A tag error in a valid or locked way of the set read in F2 sends F1 back the
-same way. A single-bit error is corrected in the flop array. A double-bit
-error makes the way invalid and unlocks it, because its line is unknown, and
-is reported as uncorrectable.
+same way, whether the lookup hit or not. A single-bit error is corrected and
+written back to the tag RAM in its F2 cycle, unless a way claim writes the
+RAM in that cycle. The correction is then left to the retry, which finds
+the error again, and the error is reported only when the corrected tag is
+written. A double-bit error makes the way invalid and unlocks it, because
+its line is unknown, and is reported as uncorrectable.
 
 Commands
 --------
 
 One command is taken at a time on ``l1_cmd_*``, and none in reset or in the
-first cycle after it. ``l1_cmd_done`` pulses when the command has finished,
-one cycle after it is taken, or after the fill for a lock preload. The
+first cycle after it. Every command reads the tag word of its set in the
+cycle after it is taken and acts in the cycle after that (section `Order of
+state writes and lookups`_). ``l1_cmd_done`` pulses when the command has
+finished, two cycles after it is taken, or after the fill for a lock
+preload. The
 commands act as listed below.
 
 =================  =============================================================
@@ -456,8 +593,9 @@ Known limitations
 * A predicted branch loop whose packets outnumber its bundles, such as a
   one-bundle loop that straddles two packets and ends in a branch, loses
   cycles, because F1 reads one packet a cycle.
-* The tag arrays are flops with two read ports (F1 and commands), which
-  makes the unit large. Timing of the unit within the whole design is given in Redondo-DSP Synthesis, as measured by ``make synth``.
+* A miss is retried in F1 every second cycle, because F1 runs ahead of the
+  tag compare in F2, so the first hit after a fill may come one cycle later
+  than with the compare in F1.
 * The EX1 redirect, with the loop end rule applied to it, reaches the F1
   address and the loop state in the same cycle, so the issue unit must drive
   ``ex_redirect_*`` early in EX1.

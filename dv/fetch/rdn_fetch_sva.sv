@@ -138,12 +138,26 @@ module rdn_l1i_sva (
     input         fill_good,
     input         fill_cancel,
     input [ 18:0] fill_tag,
-    input [ 18:0] fill_tag0,
-    input [ 18:0] fill_tag1,
     input [ 18:0] cmd_tag,
-    input [ 18:0] cmd_tag0,
-    input [ 18:0] cmd_tag1
+    input         tag_wr_en,
+    input [  6:0] tag_wr_set,
+    input [ 53:0] tag_wr_word
 );
+
+  // Tags as the cache wrote them, so that an injected flip does not hide a
+  // second copy of a line.
+  reg  [53:0] tags_reg[0:127];
+  wire [18:0] fill_tag0;
+  wire [18:0] fill_tag1;
+  wire [18:0] cmd_tag0;
+  wire [18:0] cmd_tag1;
+
+  always @(posedge clk) if (tag_wr_en) tags_reg[tag_wr_set] <= tag_wr_word;
+
+  assign fill_tag0 = tags_reg[fill_set][18:0];
+  assign fill_tag1 = tags_reg[fill_set][45:27];
+  assign cmd_tag0  = tags_reg[cmd_set][18:0];
+  assign cmd_tag1  = tags_reg[cmd_set][45:27];
 
   reg [127:0] lock0_prev_reg;
   reg [127:0] lock1_prev_reg;
@@ -262,7 +276,7 @@ bind rdn_l1i rdn_l1i_sva u_l1i_sva (
     .cmd_inv_all   (cmd_inv_all),
     .cmd_inv_line  (cmd_inv_line),
     .cmd_unlock_all(cmd_unlock_all),
-    .cmd_force     (cmd_force_reg),
+    .cmd_force     (cmd_force),
     .cmd_set       (cmd_set),
     .cmd_match     (cmd_match),
     .f2_tag_err    (f2_tag_err),
@@ -276,15 +290,14 @@ bind rdn_l1i rdn_l1i_sva u_l1i_sva (
     .issue_raw0    (issue_raw0),
     .issue_raw1    (issue_raw1),
     .beat_valid    (beat_write),
-    .fill_way      (fill_way_reg),
-    .fill_set      (fill_set_reg),
+    .fill_way      (fill_way),
+    .fill_set      (fill_set),
     .fill_complete (fill_complete),
     .fill_good     (fill_good),
-    .fill_cancel   (fill_cancel_reg),
-    .fill_tag      (fill_line_reg[25:7]),
-    .fill_tag0     (tag0_reg[fill_set_reg][18:0]),
-    .fill_tag1     (tag1_reg[fill_set_reg][18:0]),
-    .cmd_tag       (cmd_tag),
-    .cmd_tag0      (tag0_reg[cmd_set][18:0]),
-    .cmd_tag1      (tag1_reg[cmd_set][18:0])
+    .fill_cancel   (fill_cancel),
+    .fill_tag      (fill_line[25:7]),
+    .cmd_tag       (cmd_line[25:7]),
+    .tag_wr_en     (tag_wr_en),
+    .tag_wr_set    (tag_wr_set),
+    .tag_wr_word   (tag_wr_word)
 );

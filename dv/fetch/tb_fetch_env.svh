@@ -746,7 +746,7 @@ always @(posedge clk) begin
   if (show_bundles && rst_n) begin
     $display(
         "%0d:   f1 %h fire %0d hit %0d rdy %0d space %0d free %0d resteer %0d flush %0d wr %0d cur %0d pins %b btb %0d",
-        cycle, dut.f1_word_reg * 4, dut.f1_fire, dut.lk_hit, dut.lk_ready, dut.space_ok,
+        cycle, dut.f1_word_reg * 4, dut.f1_fire, dut.u_l1i.f2_hit, dut.lk_ready, dut.space_ok,
         dut.free_slots, dut.resteer_valid, dut.flush, dut.u_align.wr_ptr_reg,
         dut.u_align.cur_ptr_reg, dut.u_align.pin_valid_reg, dut.use_btb);
   end
@@ -869,8 +869,14 @@ task automatic send_cmd(input int op, input bit force_bit, input int unsigned li
   end
 endtask
 
+// tag word of a set: way 0 in bits 26:0, way 1 in bits 53:27, each
+// {check, tag}, in one 128 x 64 register-file tile
+`define L1_TAGS dut.u_l1i.u_tags.g_macros.g_tile_row[0].g_tile[0].g_m.u_macro.u_array.mem
+
 function automatic int unsigned tag_of(input int way, input int set);
-  return (way == 0) ? dut.u_l1i.tag0_reg[set][18:0] : dut.u_l1i.tag1_reg[set][18:0];
+  logic [63:0] word;
+  word = `L1_TAGS[set];
+  return (way == 0) ? word[18:0] : word[45:27];
 endfunction
 
 function automatic int find_way(input int unsigned line);
@@ -921,8 +927,7 @@ endtask
 task automatic flip_tag(input int way, input int unsigned line, input int bit_index);
   int index;
   index = line & 127;
-  if (way == 0) dut.u_l1i.tag0_reg[index][bit_index] = !dut.u_l1i.tag0_reg[index][bit_index];
-  else dut.u_l1i.tag1_reg[index][bit_index] = !dut.u_l1i.tag1_reg[index][bit_index];
+  dut.u_l1i.u_tags.flip_bit(index, 27 * way + bit_index);
 endtask
 
 // ===========================================================================

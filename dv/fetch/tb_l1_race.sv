@@ -44,7 +44,6 @@ module tb_l1_race;
   reg  [ 26:0] lk_addr = 27'd0;
   reg          lk_flush = 1'b0;
   wire         lk_ready;
-  wire         lk_hit;
   wire [  1:0] lk_fault;
   wire [255:0] f2_data;
   wire         f2_rewind;
@@ -77,7 +76,6 @@ module tb_l1_race;
       .lk_addr      (lk_addr),
       .lk_flush     (lk_flush),
       .lk_ready     (lk_ready),
-      .lk_hit       (lk_hit),
       .lk_fault     (lk_fault),
       .f2_data      (f2_data),
       .f2_rewind    (f2_rewind),
@@ -145,8 +143,8 @@ module tb_l1_race;
 
   always @(posedge clk) begin
     if (rst_n && err_valid[0]) parity_events = parity_events + 1;
-    if (rst_n && dut.f2_check_err && dut.issue && !dut.issue_repair &&
-        (dut.issue_set == dut.f2_set_reg) && (dut.issue_way == dut.f2_way_reg))
+    if (rst_n && dut.f2_check_err && dut.issue && !dut.u_fill.issue_repair &&
+        (dut.issue_set == dut.f2_set_reg) && (dut.issue_way == dut.f2_way))
       race_hits = race_hits + 1;
   end
 
@@ -206,10 +204,10 @@ module tb_l1_race;
         lk_valid = 1'b1;
         lk_addr  = {line, in_f2};
         #1;
-        fired = !in_f2 && lk_ready && lk_hit;
+        fired = !in_f2 && lk_ready;
 
         // F2 result of the lookup sent in the previous cycle
-        if (in_f2 && f2_rewind && (rewind_cycle < 0)) rewind_cycle = cycle;
+        if (in_f2 && dut.f2_check_err && (rewind_cycle < 0)) rewind_cycle = cycle;
         if (in_f2 && !f2_rewind) begin
           data       = f2_data;
           done_cycle = cycle;

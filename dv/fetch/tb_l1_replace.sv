@@ -42,7 +42,6 @@ module tb_l1_replace;
   reg  [ 26:0] lk_addr = 27'd0;
   reg          lk_flush = 1'b0;
   wire         lk_ready;
-  wire         lk_hit;
   wire [  1:0] lk_fault;
   wire [255:0] f2_data;
   wire         f2_rewind;
@@ -75,7 +74,6 @@ module tb_l1_replace;
       .lk_addr      (lk_addr),
       .lk_flush     (lk_flush),
       .lk_ready     (lk_ready),
-      .lk_hit       (lk_hit),
       .lk_fault     (lk_fault),
       .f2_data      (f2_data),
       .f2_rewind    (f2_rewind),
@@ -138,24 +136,32 @@ module tb_l1_replace;
   // ===========================================================================
   // Stimulus helpers
   // ===========================================================================
-  // F1 model: the first packet of the line is looked up until it hits, and
-  // its data is taken in the next cycle.
+  // F1 model: the first packet of the line is looked up, and its data is
+  // taken from F2 in the next cycle. After a rewind the lookup is sent again
+  // one cycle later, as fetch does.
   task automatic fetch_packet(input [25:0] line);
     bit     fired;
+    bit     done;
     integer waited;
     begin
-      fired  = 0;
+      done   = 0;
       waited = 0;
-      while (!fired && (waited < WAIT_LIMIT)) begin
+      while (!done && (waited < WAIT_LIMIT)) begin
         lk_valid = 1'b1;
         lk_addr  = {line, 1'b0};
         #1;
-        fired = lk_ready && lk_hit;
+        fired = lk_ready;
         @(negedge clk);
+        lk_valid = 1'b0;
         waited++;
+        if (fired && !f2_rewind) begin
+          done = 1;
+        end else if (fired) begin
+          @(negedge clk);
+          waited++;
+        end
       end
-      lk_valid = 1'b0;
-      if (!fired) fail($sformatf("line %h never fetched", line));
+      if (!done) fail($sformatf("line %h never fetched", line));
       else if (f2_data !== packet_of(line, 1'b0))
         fail($sformatf("line %h read back as line %h", line, f2_data[29:4]));
     end

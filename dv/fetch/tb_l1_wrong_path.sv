@@ -37,7 +37,6 @@ module tb_l1_wrong_path;
   reg  [ 26:0] lk_addr = 27'd0;
   reg          lk_flush = 1'b0;
   wire         lk_ready;
-  wire         lk_hit;
   wire [  1:0] lk_fault;
   wire [255:0] f2_data;
   wire         f2_rewind;
@@ -70,7 +69,6 @@ module tb_l1_wrong_path;
       .lk_addr      (lk_addr),
       .lk_flush     (lk_flush),
       .lk_ready     (lk_ready),
-      .lk_hit       (lk_hit),
       .lk_fault     (lk_fault),
       .f2_data      (f2_data),
       .f2_rewind    (f2_rewind),
@@ -140,32 +138,43 @@ module tb_l1_wrong_path;
   integer flush_at_fill = 0;
 
   always @(posedge clk) begin
-    if (lk_flush && dut.fill_complete) flush_at_fill = flush_at_fill + 1;
+    if (lk_flush && dut.u_fill.fill_complete) flush_at_fill = flush_at_fill + 1;
   end
 
   // ===========================================================================
   // Stimulus helpers
   // ===========================================================================
-  // F1 model: the first packet of the line is looked up until it hits, and
-  // its data is taken in the next cycle. A faulted lookup ends the fetch.
+  // F1 model: the first packet of the line is looked up, and its data is
+  // taken from F2 in the next cycle. After a rewind the lookup is sent again
+  // one cycle later, as fetch does. A faulted lookup ends the fetch.
   task automatic fetch_packet(input [25:0] line, output [1:0] fault);
     bit     fired;
+    bit     done;
     integer waited;
     begin
-      fired  = 0;
+      done   = 0;
       waited = 0;
       fault  = `RDN_FILL_GOOD;
-      while (!fired && (waited < WAIT_LIMIT)) begin
+      while (!done && (waited < WAIT_LIMIT)) begin
         lk_valid = 1'b1;
         lk_addr  = {line, 1'b0};
         #1;
-        if (lk_ready && (lk_fault != `RDN_FILL_GOOD)) fault = lk_fault;
-        fired = lk_ready && (lk_hit || (fault != `RDN_FILL_GOOD));
+        if (lk_fault != `RDN_FILL_GOOD) begin
+          fault = lk_fault;
+          done  = 1;
+        end
+        fired = lk_ready && !done;
         @(negedge clk);
+        lk_valid = 1'b0;
         waited++;
+        if (fired && !f2_rewind) begin
+          done = 1;
+        end else if (fired) begin
+          @(negedge clk);
+          waited++;
+        end
       end
-      lk_valid = 1'b0;
-      if (!fired) fail($sformatf("line %h never fetched", line));
+      if (!done) fail($sformatf("line %h never fetched", line));
       else if ((fault == `RDN_FILL_GOOD) && (f2_data !== packet_of(line, 1'b0)))
         fail($sformatf("line %h read back as line %h", line, f2_data[29:4]));
     end

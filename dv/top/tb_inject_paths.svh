@@ -13,8 +13,8 @@
 
 // ===========================================================================
 // L1 instruction cache: data (256 x 256 per way), check bits (256 x 56 per
-// way, two 128 x 64 tiles, syllable s in bits 7s + 6 to 7s), tags (27-bit
-// flops per set and way)
+// way, two 128 x 64 tiles, syllable s in bits 7s + 6 to 7s), tags (128 x 54,
+// one 128 x 64 tile, way w in bits 27w + 26 to 27w)
 // ===========================================================================
 function automatic logic [255:0] inj_l1_data_read(input int way, input int row);
   if (way == 0) return `INJ_TILE(`INJ_L1I.g_way[0].u_data, 0, 0)[row];
@@ -41,8 +41,10 @@ task automatic inj_l1_check_flip(input int way, input int row, input int bit_ind
 endtask
 
 function automatic logic [26:0] inj_l1_tag_read(input int way, input int set);
-  if (way == 0) return `INJ_L1I.tag0_reg[set];
-  return `INJ_L1I.tag1_reg[set];
+  logic [63:0] word;
+  word = `INJ_TILE(`INJ_L1I.u_tags, 0, 0)[set];
+  if (way == 0) return word[26:0];
+  return word[53:27];
 endfunction
 
 // valid and lock flops, [way][set]
@@ -55,8 +57,7 @@ function automatic bit inj_l1_locked(input int way, input int set);
 endfunction
 
 task automatic inj_l1_tag_flip(input int way, input int set, input int bit_index);
-  if (way == 0) `INJ_L1I.tag0_reg[set][bit_index] = ~`INJ_L1I.tag0_reg[set][bit_index];
-  else `INJ_L1I.tag1_reg[set][bit_index] = ~`INJ_L1I.tag1_reg[set][bit_index];
+  `INJ_L1I.u_tags.flip_bit(set, 27 * way + bit_index);
 endtask
 
 // ===========================================================================

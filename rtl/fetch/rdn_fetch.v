@@ -227,9 +227,8 @@ module rdn_fetch (
   wire              space_ok;
   wire              lk_valid;
   wire              lk_ready;
-  wire              lk_hit;
   wire [       1:0] lk_fault;
-  wire              f1_hit_fire;
+  wire              f1_look_fire;
   wire              f1_fault_fire;
   wire              f1_fire;
   wire              rewind;
@@ -238,9 +237,10 @@ module rdn_fetch (
 
   assign space_ok      = free_slots > {3'b000, f2_valid_reg};
   assign lk_valid      = enable && !f1_halt_reg && space_ok;
-  assign f1_hit_fire   = lk_valid && lk_ready && lk_hit;
-  assign f1_fault_fire = lk_valid && !lk_hit && (lk_fault != `RDN_FILL_GOOD);
-  assign f1_fire       = f1_hit_fire || f1_fault_fire;
+  // A lookup moves F1 on before its hit is known, and F2 rewinds a miss.
+  assign f1_look_fire  = lk_valid && lk_ready && (lk_fault == `RDN_FILL_GOOD);
+  assign f1_fault_fire = lk_valid && (lk_fault != `RDN_FILL_GOOD);
+  assign f1_fire       = f1_look_fire || f1_fault_fire;
 
   always @(*) begin
     f1_next_extra = 1'b0;
@@ -287,7 +287,7 @@ module rdn_fetch (
       f2_fault_reg <= `RDN_FILL_GOOD;
     end else begin
       f2_valid_reg <= f1_fire && !flush && !rewind;
-      f2_fault_reg <= f1_hit_fire ? `RDN_FILL_GOOD : lk_fault;
+      f2_fault_reg <= f1_look_fire ? `RDN_FILL_GOOD : lk_fault;
     end
     if (f1_fire) begin
       f2_word_reg        <= f1_word_reg;
@@ -305,8 +305,8 @@ module rdn_fetch (
   // ===========================================================================
   // F1 context update
   // ===========================================================================
-  // A parity or tag error in F2 sends F1 back to the failing packet with the
-  // context it was fetched with; the packet behind it is dropped.
+  // A miss, check error or tag error in F2 sends F1 back to that packet
+  // with the context it was fetched with; the packet behind it is dropped.
   always @(posedge clk) begin
     if (!pipe_rst_n) begin
       f1_word_reg   <= {WORD_W{1'b0}};
@@ -352,7 +352,6 @@ module rdn_fetch (
       .lk_addr      (f1_packet),
       .lk_flush     (flush),
       .lk_ready     (lk_ready),
-      .lk_hit       (lk_hit),
       .lk_fault     (lk_fault),
       .f2_data      (f2_data),
       .f2_rewind    (f2_rewind),

@@ -8,6 +8,8 @@ rtl/ctrl/rdn_ctrl_err.v
 rtl/ctrl/rdn_ctrl.v
 rtl/fetch/rdn_fetch_btb.v
 rtl/fetch/rdn_fetch_align.v
+rtl/fetch/rdn_l1i_fill.v
+rtl/fetch/rdn_l1i_cmd.v
 rtl/fetch/rdn_l1i.v
 rtl/fetch/rdn_fetch.v
 rtl/exec/rdn_alu.v

@@ -13,8 +13,9 @@ module rdn_l1i_props_sva #(
     input [   SETS-1:0] valid1,
     input [   SETS-1:0] lock0,
     input [   SETS-1:0] lock1,
-    input [TAG_W+8-1:0] tag0          [0:SETS-1],
-    input [TAG_W+8-1:0] tag1          [0:SETS-1],
+    input               tag_wr_en,
+    input [  SET_W-1:0] tag_wr_set,
+    input [2*TAG_W+15:0] tag_wr_word,
     input               cmd_inv_all,
     input               cmd_inv_line,
     input               cmd_unlock_all,
@@ -42,6 +43,22 @@ module rdn_l1i_props_sva #(
 
   wire [SETS-1:0] valid[0:1];
   wire [SETS-1:0] lock [0:1];
+
+  // Tags as the cache wrote them into its tag RAM, both ways of a set in
+  // one word.
+  reg  [2*TAG_W+15:0] tags_reg[0:SETS-1];
+  wire [ TAG_W+7:0] tag0[0:SETS-1];
+  wire [ TAG_W+7:0] tag1[0:SETS-1];
+
+  always @(posedge clk) if (tag_wr_en) tags_reg[tag_wr_set] <= tag_wr_word;
+
+  genvar index;
+  generate
+    for (index = 0; index < SETS; index = index + 1) begin : g_tags
+      assign tag0[index] = tags_reg[index][TAG_W+7:0];
+      assign tag1[index] = tags_reg[index][2*TAG_W+15:TAG_W+8];
+    end
+  endgenerate
 
   assign valid[0] = valid0;
   assign valid[1] = valid1;
@@ -136,12 +153,13 @@ bind rdn_l1i rdn_l1i_props_sva #(
     .valid1        (valid_reg[1]),
     .lock0         (lock_reg[0]),
     .lock1         (lock_reg[1]),
-    .tag0          (tag0_reg),
-    .tag1          (tag1_reg),
+    .tag_wr_en     (tag_wr_en),
+    .tag_wr_set    (tag_wr_set),
+    .tag_wr_word   (tag_wr_word),
     .cmd_inv_all   (cmd_inv_all),
     .cmd_inv_line  (cmd_inv_line),
     .cmd_unlock_all(cmd_unlock_all),
-    .cmd_force     (cmd_force_reg),
+    .cmd_force     (cmd_force),
     .cmd_set       (cmd_set),
     .cmd_match     (cmd_match),
     .f2_tag_err    (f2_tag_err),
@@ -154,9 +172,9 @@ bind rdn_l1i rdn_l1i_props_sva #(
     .issue_tag     (issue_tag),
     .beat_write    (beat_write),
     .fill_complete (fill_complete),
-    .fill_way      (fill_way_reg),
-    .fill_set      (fill_set_reg),
-    .fill_line     (fill_line_reg),
+    .fill_way      (fill_way),
+    .fill_set      (fill_set),
+    .fill_line     (fill_line),
     .l1_req_valid  (l1_req_valid),
     .l1_req_ready  (l1_req_ready),
     .l1_rsp_valid  (l1_rsp_valid),

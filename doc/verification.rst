@@ -757,8 +757,8 @@ Injection
 ---------
 
 The testbench flips stored bits in the simulation models of the protected
-arrays, through the ``flip_bit`` task of the RAM wrappers, and inverts bits
-of the L1 tag flops directly. The design has no port, switch or mode for it.
+arrays, through the ``flip_bit`` task of the RAM wrappers. The design has no
+port, switch or mode for it.
 Every hierarchical path is kept in ``dv/top/tb_inject_paths.svh`` and the
 injection code in ``dv/top/tb_inject.svh``. Before a flip the testbench
 finds the entry that holds the target and checks it against the ISS (valid
@@ -776,8 +776,9 @@ L1 data, check    256-bit packet and   one bit of a          one bit in each of 
 bits              56 check bits, per   syllable, in data     syllables, or two bits   syndrome bit per damaged syllable, packet
                   way                  or check bits         of one syllable          address; line repaired from L2
 L1 tags           19-bit tag and 8     one bit               two bits                 single: correctable ``L1I_TAG``, line
-                  check bits, flops                                                   address; double: uncorrectable, set
-                                                                                      index in bits 12:6, line fetched again
+                  check bits, 27 bits                                                 address; double: uncorrectable, set
+                  of the 54-bit word                                                  index in bits 12:6, line fetched again
+                  of the set
 L2 data           72-bit word of one   one bit               two bits of one word     single: correctable ``L2_DATA``; double:
                   of eight banks                                                      uncorrectable ``L2_DATA`` and the
                                                                                       instruction machine check (cause 4) at

@@ -334,7 +334,9 @@ Write in cycle t               Lookup of the same set
 way claim                      A lookup with F1 in t or later misses in the
                                claimed way. A lookup with F1 in t - 1 or
                                earlier hits the old line, whose data stay in
-                               the RAM until the first beat is written.
+                               the RAM until the first beat is written. For
+                               a demand miss the lookup in t - 1 is dropped
+                               behind the miss's own rewind.
 fill completion                No lookup is taken in t, because the beat holds
                                the data RAM. A lookup with F1 in t + 1 or
                                later hits the new line.
@@ -351,8 +353,10 @@ tag single-bit error           The lookup in F2 rewinds, the lookup in F1 in
 tag double-bit error           The lookup in F2 rewinds and the retry misses
                                in that way.
 invalidate                     A lookup with F1 in t or later misses in the
-                               ways made invalid. A lookup with F1 in t - 1
-                               hits and delivers its packet.
+                               ways made invalid. F1 is held in t - 1, the
+                               read cycle of the command, and a lookup with
+                               F1 in t - 2 or earlier hits and delivers its
+                               packet.
 lock, unlock                   No effect on the result. A demand miss in F2
                                in t whose victim is the way the lock command
                                locks in t is dropped, and the retry requests
@@ -558,11 +562,38 @@ Offset  Check error found in F2          Y back in F2 after the error
 ======  ===============================  ======================================
 0       before the preload request       13 cycles, repaired in way 1
 1       in the preload request cycle     24 cycles, fetched again after a miss
-2       during the preload fill          23 cycles, fetched again after a miss
-3       during the preload fill, looked  22 cycles, fetched again after a miss
-        up in the claim cycle
+2       in the preload request cycle     24 cycles, fetched again after a miss
+3       during the preload fill          23 cycles, fetched again after a miss
 4, 5    not found, way 1 already taken   (lookup misses)
 ======  ===============================  ======================================
+
+``dv/fetch/tb_l1_meet`` drives ``rdn_l1i`` alone with the same L2 model and
+checks the order of section `Order of state writes and lookups`_ at the L1
+ports. Line X is locked in way 0 of set 5 and line A is valid in way 1. The
+cases are listed below.
+
+=====================  ========================================================
+Case                   Checks
+=====================  ========================================================
+claim                  A lock preload of line Z claims way 1 while A is looked
+                       up in every cycle. Lookups with F1 before the claim
+                       cycle (the first cycle of ``l1_req_valid``) hit A, and
+                       those from the claim cycle on miss. Both the lookup in
+                       the cycle before the claim and the one in the claim
+                       cycle must be taken.
+fill completion        Z is looked up in every cycle during its fill. The
+                       beats hold F1, and the lookup in the cycle after the
+                       last held cycle hits Z.
+invalidate             An invalidate of A is sent while A is looked up in
+                       every cycle. No lookup is taken in the read cycle, the
+                       lookup in the cycle the command was taken hits, and
+                       those from the execute cycle on miss.
+correction and claim   One tag bit of X is flipped, and X is looked up only
+                       in the cycle before the claim of a lock preload of Z,
+                       so that its tag error is found in the claim cycle. No
+                       error is reported then, the retry corrects the tag and
+                       reports it once, and X keeps its lock.
+=====================  ========================================================
 
 ``dv/fetch/tb_l1_replace`` drives ``rdn_l1i`` alone with the same L2 model.
 Lines A and B of one set are filled, and then A and a third line C of the

@@ -22,7 +22,7 @@ prove_refill: smtbmc boolector
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL -I . l1_lock_formal.sv rdn_l1i_props.sv rdn_ram_free.sv rdn_ram_1r1w_free.sv rdn_l1i.v rdn_secded7_enc.v rdn_secded_enc.v rdn_secded_dec.v --top l1_lock_formal
+read_slang -D FORMAL -I . l1_lock_formal.sv rdn_l1i_props.sv rdn_ram_free.sv rdn_ram_1r1w_free.sv rdn_l1i_fill.v rdn_l1i_cmd.v rdn_l1i.v rdn_secded7_enc.v rdn_secded_enc.v rdn_secded_dec.v --top l1_lock_formal
 hierarchy -top l1_lock_formal
 setundef -undriven -anyseq
 prep -top l1_lock_formal
@@ -38,6 +38,8 @@ l1_lock_formal.sv
 rdn_l1i_props.sv
 rdn_ram_free.sv
 rdn_ram_1r1w_free.sv
+../../../rtl/fetch/rdn_l1i_fill.v
+../../../rtl/fetch/rdn_l1i_cmd.v
 ../../../rtl/fetch/rdn_l1i.v
 ../../../rtl/common/rdn_secded7_enc.v
 ../../../rtl/common/rdn_secded_enc.v

@@ -34,7 +34,6 @@ module l1_lock_formal (
   localparam L2_BEAT1 = 2'd2;
 
   wire         lk_ready;
-  wire         lk_hit;
   wire [  1:0] lk_fault;
   wire [255:0] f2_data;
   wire         f2_rewind;
@@ -57,7 +56,6 @@ module l1_lock_formal (
       .lk_addr      (lk_addr),
       .lk_flush     (lk_flush),
       .lk_ready     (lk_ready),
-      .lk_hit       (lk_hit),
       .lk_fault     (lk_fault),
       .f2_data      (f2_data),
       .f2_rewind    (f2_rewind),
@@ -170,7 +168,7 @@ module l1_lock_formal (
   generate
     for (way_index = 0; way_index < 2; way_index = way_index + 1) begin : g_way
       for (set_index = 0; set_index < 2; set_index = set_index + 1) begin : g_set
-        assign tag_word[way_index][set_index] = way_index ? dut.tag1_reg[set_index] : dut.tag0_reg[set_index];
+        assign tag_word[way_index][set_index] = dut.u_tags.mem[set_index][way_index*(TAG_W+8)+:TAG_W+8];
         assign tag_of[way_index][set_index] = tag_word[way_index][set_index][TAG_W-1:0];
         assign valid_of[way_index][set_index] = dut.valid_reg[way_index][set_index];
         assign lock_of[way_index][set_index] = dut.lock_reg[way_index][set_index];
@@ -197,75 +195,73 @@ module l1_lock_formal (
     end
   endgenerate
 
-  wire [SET_W-1:0] fill_set = dut.fill_set_reg;
-  wire fill_way = dut.fill_way_reg;
-  wire [TAG_W-1:0] fill_tag = dut.fill_line_reg[25:SET_W];
-  wire claim_pending = dut.claim_valid_reg;
-  wire [SET_W-1:0] repair_set = dut.repair_line_reg[SET_W-1:0];
-  wire [TAG_W-1:0] repair_tag = dut.repair_line_reg[25:SET_W];
-  wire repair_way = dut.repair_way_reg;
+  wire [SET_W-1:0] fill_set = dut.u_fill.fill_set_reg;
+  wire fill_way = dut.u_fill.fill_way_reg;
+  wire [TAG_W-1:0] fill_tag = dut.u_fill.fill_line_reg[25:SET_W];
+  wire claim_pending = dut.u_fill.claim_valid_reg;
+  wire [SET_W-1:0] repair_set = dut.u_fill.repair_line_reg[SET_W-1:0];
+  wire [TAG_W-1:0] repair_tag = dut.u_fill.repair_line_reg[25:SET_W];
+  wire repair_way = dut.u_fill.repair_way_reg;
 
   always @(*) begin
     if (rst_n && !first_reg) begin
       // fill in flight
-      fill_way_tag : assert (!(dut.fill_active_reg && !claim_pending) || (tag_of[fill_way][fill_set] == fill_tag));
-      fill_way_coded : assert (!(dut.fill_active_reg && !claim_pending) || coded[fill_way][fill_set]);
+      fill_way_tag : assert (!(dut.u_fill.fill_active_reg && !claim_pending) || (tag_of[fill_way][fill_set] == fill_tag));
+      fill_way_coded : assert (!(dut.u_fill.fill_active_reg && !claim_pending) || coded[fill_way][fill_set]);
       fill_other_absent :
-      assert (!(dut.fill_active_reg && !claim_pending) ||
+      assert (!(dut.u_fill.fill_active_reg && !claim_pending) ||
               !((valid_of[!fill_way][fill_set] || lock_of[!fill_way][fill_set]) &&
                 (tag_of[!fill_way][fill_set] == fill_tag)));
-      fill_line_set : assert (!dut.fill_active_reg || (dut.fill_line_reg[SET_W-1:0] == fill_set));
+      fill_line_set : assert (!dut.u_fill.fill_active_reg || (dut.u_fill.fill_line_reg[SET_W-1:0] == fill_set));
 
       // way claimed in this cycle
       claim_locked_tag :
-      assert (!(claim_pending && !dut.claim_drop_reg && !dut.claim_repair_reg && lock_of[fill_way][fill_set]) ||
+      assert (!(claim_pending && !dut.u_fill.claim_drop_reg && !dut.u_fill.claim_repair_reg && lock_of[fill_way][fill_set]) ||
               (tag_of[fill_way][fill_set] == fill_tag));
       claim_other_absent :
-      assert (!(claim_pending && !dut.claim_drop_reg) ||
+      assert (!(claim_pending && !dut.u_fill.claim_drop_reg) ||
               !((valid_of[!fill_way][fill_set] || lock_of[!fill_way][fill_set]) &&
                 (tag_of[!fill_way][fill_set] == fill_tag)));
-      claim_fill : assert (!claim_pending || dut.fill_active_reg);
+      claim_fill : assert (!claim_pending || dut.u_fill.fill_active_reg);
 
       // repair waiting for the request port
-      repair_tag_kept : assert (!dut.repair_valid_reg || (tag_of[repair_way][repair_set] == repair_tag));
-      repair_coded : assert (!dut.repair_valid_reg || coded[repair_way][repair_set]);
+      repair_tag_kept : assert (!dut.u_fill.repair_valid_reg || (tag_of[repair_way][repair_set] == repair_tag));
+      repair_coded : assert (!dut.u_fill.repair_valid_reg || coded[repair_way][repair_set]);
       repair_other_absent :
-      assert (!dut.repair_valid_reg ||
+      assert (!dut.u_fill.repair_valid_reg ||
               !((valid_of[!repair_way][repair_set] || lock_of[!repair_way][repair_set]) &&
                 (tag_of[!repair_way][repair_set] == repair_tag)));
       repair_not_filling :
-      assert (!(dut.repair_valid_reg && dut.fill_active_reg) || (dut.fill_line_reg != dut.repair_line_reg));
+      assert (!(dut.u_fill.repair_valid_reg && dut.u_fill.fill_active_reg) || (dut.u_fill.fill_line_reg != dut.u_fill.repair_line_reg));
 
-      // F2 copies are the stored tags unless written in the F1 cycle, and a
-      // miss found no valid copy
+      // The words used by F2, by a command and by a claim are the stored
+      // word of their set
       f2_set_addr : assert (!dut.f2_valid_reg || (dut.f2_set_reg == dut.f2_addr_reg[SET_W:1]));
-      f2_copy0 : assert (!dut.f2_valid_reg || dut.f2_stale_reg[0] || (dut.f2_tag0_reg == tag_word[0][dut.f2_set_reg]));
-      f2_copy1 : assert (!dut.f2_valid_reg || dut.f2_stale_reg[1] || (dut.f2_tag1_reg == tag_word[1][dut.f2_set_reg]));
-      f2_miss_absent0 :
-      assert (!(dut.f2_valid_reg && !dut.f2_hit_reg && !dut.f2_after_fill_reg && !dut.f2_stale_reg[0]) ||
-              !(valid_of[0][dut.f2_set_reg] && (tag_of[0][dut.f2_set_reg] == dut.f2_addr_reg[26:SET_W+1])));
-      f2_miss_absent1 :
-      assert (!(dut.f2_valid_reg && !dut.f2_hit_reg && !dut.f2_after_fill_reg && !dut.f2_stale_reg[1]) ||
-              !(valid_of[1][dut.f2_set_reg] && (tag_of[1][dut.f2_set_reg] == dut.f2_addr_reg[26:SET_W+1])));
+      f2_word : assert (!dut.f2_valid_reg || (dut.tag_word == dut.u_tags.mem[dut.f2_set_reg]));
+      cmd_word :
+      assert (!((dut.u_cmd.state_reg == 3'd2) || (dut.u_cmd.state_reg == 3'd3) || (dut.u_cmd.state_reg == 3'd4)) ||
+              (dut.cmd_word == dut.u_tags.mem[dut.cmd_set]));
+      claim_word : assert (!claim_pending || (dut.u_fill.claim_word_reg == dut.u_tags.mem[fill_set]));
+      cmd_idle_f2 : assert (!(dut.u_cmd.state_reg == 3'd2) || !dut.f2_valid_reg);
 
       // beats belong to the fill in flight, after its request was taken
-      request_fill : assert (!dut.req_valid_reg || dut.fill_active_reg);
-      answer_fill : assert ((l2_state_reg == L2_IDLE) || (dut.fill_active_reg && !dut.req_valid_reg));
-      pending_fill : assert ((dut.pend_valid_reg == 2'b00) || (dut.fill_active_reg && !dut.req_valid_reg));
-      beat1_after_beat0 : assert (!dut.pend_valid_reg[1] || (l2_state_reg == L2_IDLE));
-      beat0_waits : assert (!dut.pend_valid_reg[0] || (l2_state_reg != L2_BEAT0));
+      request_fill : assert (!dut.u_fill.req_valid_reg || dut.u_fill.fill_active_reg);
+      answer_fill : assert ((l2_state_reg == L2_IDLE) || (dut.u_fill.fill_active_reg && !dut.u_fill.req_valid_reg));
+      pending_fill : assert ((dut.u_fill.pend_valid_reg == 2'b00) || (dut.u_fill.fill_active_reg && !dut.u_fill.req_valid_reg));
+      beat1_after_beat0 : assert (!dut.u_fill.pend_valid_reg[1] || (l2_state_reg == L2_IDLE));
+      beat0_waits : assert (!dut.u_fill.pend_valid_reg[0] || (l2_state_reg != L2_BEAT0));
     end
   end
 
   // ===========================================================================
   // Reachability
   // ===========================================================================
-  wire repair_locked = dut.lock_reg[dut.repair_way_reg][dut.repair_line_reg[SET_W-1:0]];
+  wire repair_locked = dut.lock_reg[dut.u_fill.repair_way_reg][dut.u_fill.repair_line_reg[SET_W-1:0]];
 
   always @(*) begin
     if (rst_n && !first_reg) begin
-      lock_filled : cover (dut.fill_complete && dut.fill_lock_reg && dut.fill_good);
-      locked_refetch : cover (dut.issue_repair && repair_locked);
+      lock_filled : cover (dut.fill_complete && dut.u_fill.fill_lock_reg && dut.fill_good);
+      locked_refetch : cover (dut.u_fill.issue_repair && repair_locked);
     end
   end
 

@@ -13,8 +13,7 @@ module rdn_l1i_props #(
     input [   SETS-1:0] valid1,
     input [   SETS-1:0] lock0,
     input [   SETS-1:0] lock1,
-    input [TAG_W+8-1:0] tag0          [0:SETS-1],
-    input [TAG_W+8-1:0] tag1          [0:SETS-1],
+    input [2*TAG_W+15:0] tags         [0:SETS-1],
     input               cmd_inv_all,
     input               cmd_inv_line,
     input               cmd_unlock_all,
@@ -54,8 +53,9 @@ module rdn_l1i_props #(
   wire valid_sel = way_sel ? valid1[set_sel] : valid0[set_sel];
   wire lock_sel = way_sel ? lock1[set_sel] : lock0[set_sel];
   wire lock_other = way_sel ? lock0[set_sel] : lock1[set_sel];
-  wire [TAG_W-1:0] tag_sel = way_sel ? tag1[set_sel][TAG_W-1:0] : tag0[set_sel][TAG_W-1:0];
-  wire [TAG_W-1:0] tag_other = way_sel ? tag0[set_sel][TAG_W-1:0] : tag1[set_sel][TAG_W-1:0];
+  wire [2*TAG_W+15:0] tag_word_sel = tags[set_sel];
+  wire [TAG_W-1:0] tag_sel = way_sel ? tag_word_sel[TAG_W+8+:TAG_W] : tag_word_sel[TAG_W-1:0];
+  wire [TAG_W-1:0] tag_other = way_sel ? tag_word_sel[TAG_W-1:0] : tag_word_sel[TAG_W+8+:TAG_W];
 
   // forced invalidates, unlock-all and a tag double-bit error may drop a lock
   wire        unlock = cmd_unlock_all || (cmd_inv_all && cmd_force) ||
@@ -125,12 +125,11 @@ bind rdn_l1i rdn_l1i_props #(
     .valid1        (valid_reg[1]),
     .lock0         (lock_reg[0]),
     .lock1         (lock_reg[1]),
-    .tag0          (tag0_reg),
-    .tag1          (tag1_reg),
+    .tags          (u_tags.mem),
     .cmd_inv_all   (cmd_inv_all),
     .cmd_inv_line  (cmd_inv_line),
     .cmd_unlock_all(cmd_unlock_all),
-    .cmd_force     (cmd_force_reg),
+    .cmd_force     (cmd_force),
     .cmd_set       (cmd_set),
     .cmd_match     (cmd_match),
     .f2_tag_err    (f2_tag_err),
@@ -143,7 +142,7 @@ bind rdn_l1i rdn_l1i_props #(
     .issue_tag     (issue_tag),
     .beat_write    (beat_write),
     .fill_complete (fill_complete),
-    .fill_way      (fill_way_reg),
-    .fill_set      (fill_set_reg),
-    .fill_line     (fill_line_reg)
+    .fill_way      (fill_way),
+    .fill_set      (fill_set),
+    .fill_line     (fill_line)
 );

@@ -451,6 +451,8 @@ Cover point                  Hit by
 ``c_err_tdm3_tx_corr``       tb_system_parity (B)
 ``c_l1i_syllable_double``    inject_l1_syllable (B)
 ``c_l1i_syllable_single``    inject_lock (B)
+``c_l1i_tag_fix_deferred``   tb_l1_meet (B)
+``c_l1i_tag_forward``        tb_l1_meet (B)
 ===========================  =======================================================
 
 The machine checks are listed below. They are the three causes of the

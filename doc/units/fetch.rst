@@ -435,9 +435,9 @@ A failed syllable in F2 makes the way invalid (a locked way keeps its tag and
 lock and waits for a refetch), requests the line again into the same way
 (kind refetch) and sends F1 back to the failing packet. The packet behind it
 is dropped. With the L2 returning the first beat six cycles after the request
-is taken, the repaired bundle leaves fetch 13 to 19 cycles after the error is
-found in F2 (over 40 seeds, with the bundle waiting for the packet), against a
-limit of 40.
+is taken, the repaired bundle leaves fetch 14 to 18 cycles after the error is
+found in F2 (``make test``, ``fetch/tb_fetch`` seed 1, with the bundle waiting
+for the packet), against a limit of 40.
 
 No repair is made when the way has already been given to another line, by a
 fill in flight or by a request made in the same cycle (a lock preload that

@@ -111,9 +111,14 @@ The RAM wrappers ``rdn_ram_sp`` and ``rdn_ram_1r1w`` are replaced by
 ``rdn_ram_free.sv`` and ``rdn_ram_1r1w_free.sv``, which ignore writes and
 return a free value on every read. A property that holds with them holds
 for every RAM content, including single- and double-bit errors in the L2
-tags and data. L1 packets read as zero, because the free parity array
-already produces every parity result and a free 256-bit word only slows the
-solver.
+tags and data. L1 packets read as zero, because the free check bit arrays
+already produce every check result and a free 256-bit word only slows the
+solver. The L1 tag array is the one exception. Its stand-in (every
+``rdn_ram_1r1w`` that is not 56 bits wide, the width of the L1 check bit
+arrays) holds what was written, returns the old word when its address is
+written in the cycle of the read, as the register-file macro does, and
+starts with free contents, so the lock properties speak of the tags the
+cache stored.
 
 ``rdn_l1i`` and ``rdn_l2`` take a ``SET_W`` parameter for the proofs, with
 the default sizes unchanged (128 and 512 sets). At full size, bounded model
@@ -161,8 +166,8 @@ Properties
 The properties below are checked for one set and way chosen by the solver,
 which covers every set and way. A lock may be dropped only by unlock-all, a
 forced invalidate-all, a forced invalidate of the line, or a tag double-bit
-error of that way. Tag errors are not injected, because the tags are flops
-that only the design writes.
+error of that way. Tag errors are not injected, because the tag array
+stand-in holds exactly what the design writes.
 
 ============================  ================================================  ============
 Property                      Statement                                         Task
@@ -194,9 +199,10 @@ valid or locked. The way of a fill in flight
 holds the fill's tag and the other way holds no copy of that line, the same
 holds for a way claimed in this cycle, and a claim of a locked way keeps
 its tag. A waiting repair keeps the tag of its way, has no copy in the other
-way and is not the line being filled. The F2 tag copies equal the stored
-tags unless one was written in the F1 cycle, and a miss in F2 found no valid
-copy of its line. Fill beats wait only for the fill in flight after its
+way and is not the line being filled. The tag word used in F2, the word
+held by a command from its execute cycle on and the word held for a claim
+each equal the stored word of their set, and no lookup is in F2 in the
+execute cycle of a command. Fill beats wait only for the fill in flight after its
 request was taken, and beat 1 comes after beat 0. With the same-cycle yield
 of the repair taken out of the RTL, which is the case of the counterexample
 below, ``prove_refill`` fails on ``repair_tag_kept``. The cover task reaches

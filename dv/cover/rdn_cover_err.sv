@@ -117,6 +117,27 @@ bind rdn_l1i rdn_cover_l1i_check #(
     .syndromes(f2_check_calc ^ f2_check_stored)
 );
 
+// L1 tag RAM: a word forwarded past its read, and a correction that gave
+// way to a claim
+module rdn_cover_l1i_tags (
+    input logic clk,
+    input logic rst_n,
+    input logic forward,
+    input logic fix_deferred
+);
+
+  c_l1i_tag_forward : cover property (@(posedge clk) disable iff (!rst_n) forward);
+  c_l1i_tag_fix_deferred : cover property (@(posedge clk) disable iff (!rst_n) fix_deferred);
+
+endmodule
+
+bind rdn_l1i rdn_cover_l1i_tags u_cover_tags (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .forward     (tag_rd_en && tag_wr_en && (tag_wr_set == tag_rd_set)),
+    .fix_deferred(f2_tag_err && !f2_double[f2_bad_way] && claim_write)
+);
+
 // Locks, the DMA and the converter are exercised in their own testbenches,
 // so their sources are covered at the unit's error output.
 module rdn_cover_err_lock (

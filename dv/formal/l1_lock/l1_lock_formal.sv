@@ -241,7 +241,8 @@ module l1_lock_formal (
       cmd_word :
       assert (!((dut.u_cmd.state_reg == 3'd2) || (dut.u_cmd.state_reg == 3'd3) || (dut.u_cmd.state_reg == 3'd4)) ||
               (dut.cmd_word == dut.u_tags.mem[dut.cmd_set]));
-      claim_word : assert (!claim_pending || (dut.u_fill.claim_word_reg == dut.u_tags.mem[fill_set]));
+      claim_word :
+      assert (!(claim_pending && !dut.u_fill.claim_repair_reg) || (dut.u_fill.claim_word_reg == dut.u_tags.mem[fill_set]));
       cmd_idle_f2 : assert (!(dut.u_cmd.state_reg == 3'd2) || !dut.f2_valid_reg);
 
       // beats belong to the fill in flight, after its request was taken

@@ -60,9 +60,10 @@ cores), so the times are long against an idle machine.
 ==========================  =======================  ================  =====  =========  =====  ======
 Task                        Properties               Engine            Depth  Unbounded  Time   Result
 ==========================  =======================  ================  =====  =========  =====  ======
-``l1_lock`` prove           4 of 8                   abc pdr           none   yes        15 s   pass
-``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        124 s  pass
-``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         20 s   pass
+``l1_lock`` prove           4 of 8                   abc pdr           none   yes        261 s  pass
+``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        600 s  not
+                                                                                                decided
+``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         47 s   pass
 ``l2_fill`` prove_mshr      13 of 24, 12 invariants  smtbmc yices      3      yes        94 s   pass
 ``l2_fill`` prove_answer    2 of 24                  abc pdr           none   yes        91 s   pass
 ``l2_fill`` prove_request   3 of 24, 21 invariants   smtbmc yices      2      yes        96 s   pass
@@ -75,12 +76,22 @@ Task                        Properties               Engine            Depth  Un
 ``slotmap`` cover           2 cover points           smtbmc yices      48     no         2 s    pass
 ==========================  =======================  ================  =====  =========  =====  ======
 
+The ``l1_lock`` rows were measured again with ``make -C dv/formal l1_lock``
+after the L1 tags moved into a RAM, at a load average near 90, and the
+other rows are those of the run above. ``prove_refill`` did not finish in
+its time limit on that run, so its four properties are not proven on the
+present design. Its first run on the new structure failed the induction
+step on the claim word invariant, which was stated for repair claims too
+although a repair writes no tag. The invariant was corrected before the
+second run.
+
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. The whole
 ``make formal`` took 7 minutes 38 seconds and 397 seconds of processor
-time. All 38 properties are proven unbounded. They are 8 of the L1, 24 of
-the L2 (the per-ID properties counted once per ID), 4 of the FIFO and 2 of
-the slot map.
+time. In that run all 38 properties were proven unbounded. They are 8 of
+the L1, 24 of the L2 (the per-ID properties counted once per ID), 4 of the
+FIFO and 2 of the slot map. On the present L1, 34 are proven and the four
+of ``prove_refill`` are not decided.
 
 The time limits are set in each ``.sby`` file: 300 s for the L1 prove and
 cover tasks and 600 s for ``prove_refill``, 600 s for every L2 task, 120 s
@@ -206,7 +217,7 @@ execute cycle of a command. Fill beats wait only for the fill in flight after it
 request was taken, and beat 1 comes after beat 0. With the same-cycle yield
 of the repair taken out of the RTL, which is the case of the counterexample
 below, ``prove_refill`` fails on ``repair_tag_kept``. The cover task reaches
-a lock preload installed in 8 cycles and a refetch of a locked way in 9.
+a lock preload installed in 9 cycles and a refetch of a locked way in 9.
 
 Counterexample
 --------------

@@ -79,8 +79,9 @@ Task                        Properties               Engine            Depth  Un
 The ``l1_lock`` rows were measured again with ``make -C dv/formal l1_lock``
 after the L1 tags moved into a RAM, at a load average near 90, and the
 other rows are those of the run above. ``prove_refill`` did not finish in
-its time limit on that run, so its four properties are not proven on the
-present design. Its first run on the new structure failed the induction
+its time limit on that run, having had 27 s of processor time in its 600 s.
+Its base case passed to depth 4 and its induction step was still running,
+so its four properties are not proven on the present design. Its first run on the new structure failed the induction
 step on the claim word invariant, which was stated for repair claims too
 although a repair writes no tag. The invariant was corrected before the
 second run.

@@ -60,9 +60,10 @@ cores), so the times are long against an idle machine.
 ==========================  =======================  ================  =====  =========  =====  ======
 Task                        Properties               Engine            Depth  Unbounded  Time   Result
 ==========================  =======================  ================  =====  =========  =====  ======
-``l1_lock`` prove           4 of 8                   abc pdr           none   yes        15 s   pass
-``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        124 s  pass
-``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         20 s   pass
+``l1_lock`` prove           4 of 8                   abc pdr           none   yes        261 s  pass
+``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        600 s  not
+                                                                                                decided
+``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         47 s   pass
 ``l2_fill`` prove_mshr      13 of 24, 12 invariants  smtbmc yices      3      yes        94 s   pass
 ``l2_fill`` prove_answer    2 of 24                  abc pdr           none   yes        91 s   pass
 ``l2_fill`` prove_request   3 of 24, 21 invariants   smtbmc yices      2      yes        96 s   pass
@@ -85,12 +86,23 @@ their 600 s limits, which fails ``make formal``. ``prove_request``,
 table was last revised. The L2 proofs are therefore not confirmed on the
 current design.
 
+The ``l1_lock`` rows were measured again with ``make -C dv/formal l1_lock``
+after the L1 tags moved into a RAM, at a load average near 90, and the
+other rows are those of the run above. ``prove_refill`` did not finish in
+its time limit on that run, having had 27 s of processor time in its 600 s.
+Its base case passed to depth 4 and its induction step was still running,
+so its four properties are not proven on the present design. Its first run on the new structure failed the induction
+step on the claim word invariant, which was stated for repair claims too
+although a repair writes no tag. The invariant was corrected before the
+second run.
+
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. The whole
 ``make formal`` took 7 minutes 38 seconds and 397 seconds of processor
-time. All 38 properties are proven unbounded. They are 8 of the L1, 24 of
-the L2 (the per-ID properties counted once per ID), 4 of the FIFO and 2 of
-the slot map.
+time. In that run all 38 properties were proven unbounded. They are 8 of
+the L1, 24 of the L2 (the per-ID properties counted once per ID), 4 of the
+FIFO and 2 of the slot map. On the present L1, 34 are proven and the four
+of ``prove_refill`` are not decided.
 
 The time limits are set in each ``.sby`` file: 300 s for the L1 prove and
 cover tasks and 600 s for ``prove_refill``, 600 s for every L2 task, 120 s
@@ -124,9 +136,15 @@ for every RAM content, including single- and double-bit errors in the L2
 tags, data and line state. For the line state this includes words the
 design never writes, such as four locked ways in a set. A stand-in that
 kept the written line state made ``prove_answer`` time out at 600 s,
-against under one minute with the free one. L1 packets read as zero, because the free parity array
-already produces every parity result and a free 256-bit word only slows the
-solver.
+against under one minute with the free one, so the L2 harness reads its
+own stand-in of ``rdn_ram_1r1w`` with free contents. L1 packets read as
+zero, because the free check bit arrays already produce every check result
+and a free 256-bit word only slows the solver. The L1 tag array is the one
+exception in the L1 harness. Its stand-in (every ``rdn_ram_1r1w`` that is
+not 56 bits wide, the width of the L1 check bit arrays) holds what was
+written, returns the old word when its address is written in the cycle of
+the read, as the register-file macro does, and starts with free contents,
+so the lock properties speak of the tags the cache stored.
 
 ``rdn_l1i`` and ``rdn_l2`` take a ``SET_W`` parameter for the proofs, with
 the default sizes unchanged (128 and 512 sets). At full size, bounded model
@@ -174,8 +192,8 @@ Properties
 The properties below are checked for one set and way chosen by the solver,
 which covers every set and way. A lock may be dropped only by unlock-all, a
 forced invalidate-all, a forced invalidate of the line, or a tag double-bit
-error of that way. Tag errors are not injected, because the tags are flops
-that only the design writes.
+error of that way. Tag errors are not injected, because the tag array
+stand-in holds exactly what the design writes.
 
 ============================  ================================================  ============
 Property                      Statement                                         Task
@@ -207,13 +225,14 @@ valid or locked. The way of a fill in flight
 holds the fill's tag and the other way holds no copy of that line, the same
 holds for a way claimed in this cycle, and a claim of a locked way keeps
 its tag. A waiting repair keeps the tag of its way, has no copy in the other
-way and is not the line being filled. The F2 tag copies equal the stored
-tags unless one was written in the F1 cycle, and a miss in F2 found no valid
-copy of its line. Fill beats wait only for the fill in flight after its
+way and is not the line being filled. The tag word used in F2, the word
+held by a command from its execute cycle on and the word held for a claim
+each equal the stored word of their set, and no lookup is in F2 in the
+execute cycle of a command. Fill beats wait only for the fill in flight after its
 request was taken, and beat 1 comes after beat 0. With the same-cycle yield
 of the repair taken out of the RTL, which is the case of the counterexample
 below, ``prove_refill`` fails on ``repair_tag_kept``. The cover task reaches
-a lock preload installed in 8 cycles and a refetch of a locked way in 9.
+a lock preload installed in 9 cycles and a refetch of a locked way in 9.
 
 Counterexample
 --------------

@@ -59,7 +59,7 @@ prove_read: chformal -assert2assume */* */*progress_read %d
 [files]
 l2_fill_formal.sv
 ../l1_lock/rdn_ram_free.sv
-../l1_lock/rdn_ram_1r1w_free.sv
+rdn_ram_1r1w_free.sv
 ../../../rtl/l2/rdn_l2_tags.v
 ../../../rtl/l2/rdn_l2_data.v
 ../../../rtl/l2/rdn_l2_state.v

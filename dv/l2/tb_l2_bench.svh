@@ -338,6 +338,7 @@ longint    l1_beat0_at;
 bit [1:0]  l1_last_status;
 int        l1_responses;
 bit        l1_beat0_seen;
+bit        l1_port_busy;
 
 typedef struct {
   bit [2:0]  op;
@@ -377,12 +378,32 @@ always @(posedge clk) begin
   end
 end
 
-bit cmd_taken;
+bit        cmd_taken;
+bit        lock_due;
+bit [25:0] lock_due_line;
+bit        lock_done;
 
 always @(negedge clk) begin
-  l1_cmd_ready <= rst_n;
-  l1_cmd_done  <= rst_n && cmd_taken;
+  l1_cmd_ready <= rst_n && !lock_due;
+  l1_cmd_done  <= rst_n && ((cmd_taken && !lock_due) || lock_done);
   cmd_taken = 1'b0;
+  lock_done = 1'b0;
+end
+
+// a lock command is served by a lock request of L1's own, and done when
+// its answer has arrived
+initial begin
+  lock_due = 1'b0;
+  forever begin
+    @(posedge clk);
+    if (lock_due && rst_n) begin
+      longint taken;
+      l1_request_at(lock_due_line, `RDN_L1_REQ_LOCK, 0, taken);
+      wait_response();
+      lock_done = 1'b1;
+      lock_due  = 1'b0;
+    end
+  end
 end
 
 always @(posedge clk) begin
@@ -394,7 +415,10 @@ always @(posedge clk) begin
     entry.line = l1_cmd_addr;
     entry.at = cycle;
     cmd_log.push_back(entry);
-    if (l1_cmd_op == `RDN_L1_CMD_LOCK_LINE) `TB_FAIL(("lock command with no L1 pin asked for"))
+    if (l1_cmd_op == `RDN_L1_CMD_LOCK_LINE) begin
+      lock_due      = 1'b1;
+      lock_due_line = l1_cmd_addr;
+    end
   end
 end
 
@@ -402,7 +426,8 @@ end
 // cycle it was taken
 task automatic l1_request_at(bit [25:0] line, bit [1:0] kind, longint at, output longint taken);
   @(negedge clk);
-  while (l1_open || (cycle < at)) @(negedge clk);
+  while (l1_open || l1_port_busy || (cycle < at)) @(negedge clk);
+  l1_port_busy = 1'b1;
   l1_req_valid = 1'b1;
   l1_req_addr  = line;
   l1_req_kind  = kind;
@@ -416,6 +441,7 @@ task automatic l1_request_at(bit [25:0] line, bit [1:0] kind, longint at, output
   l1_accept_at = cycle;
   @(negedge clk);
   l1_req_valid = 1'b0;
+  l1_port_busy = 1'b0;
 endtask
 
 task automatic wait_response(int limit = 4000);
@@ -532,6 +558,85 @@ always @(posedge clk) begin
     if (err_data_valid || err_tag_valid || err_bus_valid) ev_other++;
   end
 end
+
+// =============================================================================
+// Calibration
+// =============================================================================
+// Each source is timed alone on a quiet set against the demand, which
+// enters stage A in the cycle it is taken. A source enters stage A `lead`
+// cycles after its trigger.
+int hit_beat0;
+int lead_p;
+int lead_w;
+int lead_i;
+int lead_f;
+int miss_ar;
+int evict_cmd;
+
+function automatic longint cmd_time(bit [2:0] op, bit [25:0] line, longint after);
+  foreach (cmd_log[index])
+  if ((cmd_log[index].op == op) && (cmd_log[index].line == line) && (cmd_log[index].at >= after))
+    return cmd_log[index].at;
+  return -1;
+endfunction
+
+task automatic calibrate();
+  bit     [31:0] status;
+  bit     [25:0] line;
+  longint        taken;
+  longint        started;
+
+  cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
+  set_prefetch(1'b0);
+
+  // demand miss: address and completion; demand hit: first beat
+  line = line_of(480, 1);
+  l1_request_at(line, `RDN_L1_REQ_DEMAND, 0, taken);
+  wait_response();
+  miss_ar = int'(line_ar_at[line] - taken);
+  lead_f  = int'(l1_beat0_at - line_last_at[line]);
+  l1_request_at(line, `RDN_L1_REQ_DEMAND, 0, taken);
+  wait_response();
+  hit_beat0 = int'(l1_beat0_at - taken);
+  lead_f    = lead_f - hit_beat0;
+
+  // prefetch armed by a demand hit in the set before
+  set_prefetch(1'b1);
+  l1_request_at(line_of(480, 1), `RDN_L1_REQ_DEMAND, 0, taken);
+  wait_response();
+  quiesce();
+  if (!line_ar_at.exists(line_of(481, 1))) begin
+    `TB_FAIL(("calibration: no prefetch of the next line"))
+    lead_p = 1;
+  end else begin
+    lead_p = int'(line_ar_at[line_of(481, 1)] - taken) - miss_ar;
+  end
+  set_prefetch(1'b0);
+
+  // walker miss
+  line = line_of(482, 1);
+  cmd_start_at(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, 0, started);
+  wait_idle(status);
+  lead_w = int'(line_ar_at[line] - started) - miss_ar;
+
+  // a miss that evicts, against an invalidate that hits
+  for (int tag = 1; tag <= 4; tag++) fetch(line_of(483, tag));
+  quiesce();
+  l1_request_at(line_of(483, 5), `RDN_L1_REQ_DEMAND, 0, taken);
+  wait_response();
+  evict_cmd = int'(cmd_time(`RDN_L1_CMD_INV_LINE, line_of(483, 1), taken) - taken);
+  cmd_start_at(`RDN_L2_OP_INV_RANGE, 1'b0, line_of(483, 2), line_of(483, 2), 0, started);
+  wait_idle(status);
+  lead_i = int'(cmd_time(`RDN_L1_CMD_INV_LINE, line_of(483, 2), started) - started) - evict_cmd;
+
+  cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
+  quiesce();
+  $display("calibration: hit beat 0 at %0d, miss address at %0d, eviction command at %0d",
+           hit_beat0, miss_ar, evict_cmd);
+  $display("calibration: stage A after trigger: prefetch %0d, walker %0d, invalidate %0d, completion %0d",
+           lead_p, lead_w, lead_i, lead_f);
+  if (hit_beat0 != 5) `TB_FAIL(("hit returns beat 0 %0d cycles after the request", hit_beat0))
+endtask
 
 // =============================================================================
 // Reference model of one set

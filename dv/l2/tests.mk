@@ -4,3 +4,4 @@
 
 TESTS += l2/tb_l2
 TESTS += l2/tb_l2_set
+TESTS += l2/tb_l2_walk

@@ -153,21 +153,31 @@ module tb_l2_walk;
   // ===========================================================================
   // Walk length
   // ===========================================================================
+  // The L1 INV_ALL is queued in the last cycle of the command in stage C,
+  // and leaves for L1 as an eviction invalidate does after its decision.
   // A hit taken in the middle of the walk waits in its source register and
-  // enters stage C in the cycle after the walk.
+  // enters stage C after the command. The document places that entry in
+  // the cycle after the command's 515 cycles, or answers it five cycles
+  // after the command leaves stage C, so either of two cycles is taken.
   task automatic walk_length(int taken_at);
     bit [31:0] status;
     longint    entry;
     longint    started;
     longint    taken;
+    longint    stage_c;
     bit [25:0] line;
     int        length;
+    int        behind;
+    int        cmd_before;
+    int        reads_before;
 
     line = line_of(60, 9);
     fetch(line);
     cache_cmd(`RDN_L2_OP_LOCK_L2, 1'b0, line, line, status);
     quiesce();
+    reads_before = reads_of(line);
     entry = cycle + 20;
+    cmd_before = cmd_log.size();
     fork
       cmd_start_at(`RDN_L2_OP_INV_ALL, 1'b0, 0, 0, entry, started);
       begin
@@ -176,12 +186,21 @@ module tb_l2_walk;
       end
     join
     quiesce();
-    length = int'(l1_beat0_at - HIT_AFTER_C - (started + lead_i + 2));
+    stage_c = started + lead_i + 2;
+    length  = -1;
+    for (int index = cmd_before; index < cmd_log.size(); index++)
+    if (cmd_log[index].op == `RDN_L1_CMD_INV_ALL)
+      length = int'(cmd_log[index].at - (evict_cmd - 2) - stage_c + 1);
+    behind = int'(l1_beat0_at - HIT_AFTER_C - stage_c);
     if (length < measured_min) measured_min = length;
     if (length > measured_max) measured_max = length;
-    $display("walk with a hit taken %0d cycles into it: %0d cycles", taken_at, length);
+    $display("walk with a hit taken %0d cycles into it: %0d cycles, the hit in stage C %0d cycles after the walk began",
+             taken_at, length, behind);
     if (length != WALK_CYCLES)
       `TB_FAIL(("walk held stage C %0d cycles, expected %0d", length, WALK_CYCLES))
+    if ((behind != WALK_CYCLES) && (behind != WALK_CYCLES + 1))
+      `TB_FAIL(("request behind the walk entered stage C %0d cycles after it began", behind))
+    if (reads_of(line) != reads_before) `TB_FAIL(("locked line %h read again after the walk", line))
     cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
   endtask
 
@@ -197,15 +216,16 @@ module tb_l2_walk;
     rst_n = 1'b1;
     released = cycle;
 
-    // the clearing walk after reset: a request taken at once is read from
-    // AXI only after it
-    l1_request_at(line_of(9, 9), `RDN_L1_REQ_DEMAND, 0, taken);
+    // the clearing walk after reset: a request to the last set cleared,
+    // taken at once, is read from AXI only after the walk
+    l1_request_at(line_of(SETS - 1, 9), `RDN_L1_REQ_DEMAND, 0, taken);
     wait_response();
     $display("reset walk: first request taken at %0d, its address at %0d", taken - released,
-             line_ar_at[line_of(9, 9)] - released);
-    if (line_ar_at[line_of(9, 9)] - released < SETS)
+             line_ar_at[line_of(SETS - 1, 9)] - released);
+    if (reads_of(line_of(SETS - 1, 9)) != 1) `TB_FAIL(("first request after reset hit"))
+    else if (line_ar_at[line_of(SETS - 1, 9)] - released < SETS)
       `TB_FAIL(("request served %0d cycles after reset, inside the clearing walk",
-                line_ar_at[line_of(9, 9)] - released))
+                line_ar_at[line_of(SETS - 1, 9)] - released))
 
     calibrate();
 

@@ -513,7 +513,7 @@ module tb_l1_meet;
     plan(LINE_A, 1'b0, at);
     t = at + 1;
     plan(line, 1'b1, t + offset);
-    while (cycle < t + 4) @(negedge clk);
+    while (cycle < t + offset + 3) @(negedge clk);
     expect_at(what, at, LINE_A, 1'b0, REWIND);
     if (offset == 0) expect_at(what, t, line, 1'b1, DROPPED);
     else if (other) expect_at(what, t + offset, line, 1'b1, HIT);

@@ -2339,6 +2339,109 @@ held a sample. The present program was not run on that design.
 buffers played on each port (1,000 frames), outside ``make test``. It has
 not been run on the present program and design.
 
+Instruction cache collisions
+============================
+
+Three unit testbenches make a state write of a cache meet an access to the
+same set in the cycles around it. Each takes its expected outcomes from the
+order rules of the Redondo-DSP Fetch Unit and L1 Instruction Cache (section
+Order of state writes and lookups) and the L2 Instruction Cache (sections
+Line state updates and Invalidate walk), through a model of its own, and
+drives only the ports of the unit.
+
+L1 lookups against state writes
+-------------------------------
+
+``fetch/tb_l1_meet`` drives ``rdn_l1i`` alone with an L2 model that answers
+six cycles after a request or when the test releases it. Lines A and B fill
+the two ways of set 5, so that a miss of a third line C takes A's way. Each
+case resets the cache, makes one write in cycle t and plans one lookup with
+F1 in t - 3 to t + 3, either of the written line or of the line in the
+other way. The outcome of every planned lookup (not taken, dropped behind a
+rewind, rewind, or a hit with its packet) is compared with the rules. The
+cases are listed below.
+
+==============  ===========================================  ===========================================
+Write           Cycle t                                      Outcome required
+==============  ===========================================  ===========================================
+invalidate A    two cycles after the command is taken        A hits up to t - 2, is not taken in t - 1
+                                                             (the command's tag read) and rewinds from
+                                                             t on; B hits; A is requested once more
+lock A          two cycles after the command is taken        every lookup hits; no lock request; after
+                                                             a plain invalidate-all A still hits and C
+                                                             fills the other way
+claim by C      first cycle of C's request                   A is dropped in t - 1 and rewinds from t
+                                                             on; B hits; C and A are each requested
+                                                             once more
+fill of C       second beat written, found from              C rewinds or is not taken before t, is not
+                ``lk_ready``                                 taken in t and hits from t + 1 on; B hits
+repair of A     F2 of the lookup that finds a flipped check  the lookup in t is dropped; A rewinds after
+                bit                                          it with no second request; one check event,
+                                                             one refetch, A and B read back
+==============  ===========================================  ===========================================
+
+A lock of A is also sent with a miss of C looked up 3 cycles before to 3
+cycles after the command, so that C's claim of A's way meets the lock. C
+must be requested once, A must be preloaded at most once, and A must be
+locked afterwards. The test fails unless every write met a lookup of each
+line with F1 in t + 1.
+
+L2 accesses to one set
+----------------------
+
+``l2/tb_l2_set`` drives ``rdn_l2`` with ``rdn_axi_master`` against an AXI
+memory that answers eight cycles after an address and can hold the last
+beat of a line until a chosen cycle, an L1 model that checks every beat,
+and the control window. Before each case the set is emptied by a forced
+invalidate-all and filled with four lines, which leaves ways 0 to 3 in
+order and the tree at zero whatever it held. The sources are an L1 demand,
+a prefetch (armed by a demand hit on the line before), a lock walker
+command (LOCK_L2), an invalidate by line (INV_RANGE) and a fill completion
+(the held last beat of an earlier prefetch). Each source's stage A cycle
+relative to its trigger is measured once on a quiet set against the
+demand, by the AXI address of a miss, the first beat of a hit or the line
+invalidate sent to L1.
+
+Each pair of sources is run with the second one -4 to +4 cycles from the
+first, in three forms: both on one line (a hit, a join or a cancel), on
+different present lines, and on different missing lines. The model applies
+the two in the order they reached stage A, the fill completions in the
+order of their last beats, and then checks the AXI reads of every line of
+the set and the line invalidates sent to L1 (evictions and the
+invalidate's own). Three probes follow, each checked the same way: a new
+line, whose eviction shows the victim, a hit on every line the model holds
+and a second new line, and a plain invalidate-all after which only the
+locked lines may hit. The demand and the prefetch never meet within four
+cycles, because L1 has one request outstanding and a prefetch follows an L1
+request, and the walker and the invalidate never meet, because the window
+runs one command at a time. The pairs run are demand with walker,
+invalidate and completion, prefetch with walker, invalidate and
+completion, walker and invalidate with completion, and two completions.
+The test fails unless every pair met in both orders at 1, 2 and 3 cycles
+apart (two completions in one order). Refetch marks and pins are not among
+the sources.
+
+L2 invalidate walk
+------------------
+
+``l2/tb_l2_walk`` uses the same bench. The walk length is taken from the
+``RDN_L1_CMD_INV_ALL`` that the walk queues in its last cycle in stage C,
+and must be 515 cycles. A hit on a locked line, taken 1, 100, 300 and 510
+cycles into the walk, must wait and enter stage C in the first or second
+cycle after the walk, because the document gives both. The first request
+after reset, to a line of set 511, must be read from AXI after the 512
+cycles of the clearing walk.
+
+Twenty walks then run with a plain line, a locked line (LOCK_L2), a pinned
+line (LOCK_L1) and a held prefetch fill in sets spread over the walk. A
+demand of a plain line early or late in the walk is taken in the middle of
+the walk or 513 to 518 cycles after it began, and the held fill ends its
+last beat in the middle or at the same points. Every access must miss and
+be read again, the fill must be answered and not installed, and after the
+walk the other plain line must miss, the locked and pinned lines must hit
+for a plain walk and miss for a forced one, and no lock may be reported
+lost. One ``RDN_L1_CMD_INV_ALL`` must leave with the command's force.
+
 Formal proofs
 =============
 

@@ -188,6 +188,8 @@ module tb_l1_meet;
   bit     [26:0] f1_addr;
   longint        ready_low  [$];
   int            check_events;
+  int            tag_events;
+  int            tag_uncorr;
 
   always @(negedge clk) begin
     lk_valid = plan_addr.exists(cycle);
@@ -221,6 +223,10 @@ module tb_l1_meet;
       end
       if (!lk_ready) ready_low.push_back(cycle);
       if (err_valid[0]) check_events++;
+      if (err_valid[1]) begin
+        tag_events++;
+        if (err_uncorr[1]) tag_uncorr++;
+      end
     end else begin
       f1_taken = 1'b0;
     end
@@ -313,6 +319,8 @@ module tb_l1_meet;
     req_log_at.delete();
     ready_low.delete();
     check_events = 0;
+    tag_events   = 0;
+    tag_uncorr   = 0;
     fetch(LINE_A);
     fetch(LINE_B);
     repeat (4) @(negedge clk);
@@ -527,6 +535,79 @@ module tb_l1_meet;
     expect_requests(what, LINE_A, `RDN_L1_REQ_DEMAND, 1);
   endtask
 
+  // one or two flipped bits in the tag of way 0, found by a lookup of A in
+  // F2 in t, whichever line way 0 holds
+  task automatic case_tag(int offset, bit other, bit two);
+    longint    at;
+    longint    t;
+    longint    hit_at;
+    bit [25:0] line;
+    string     what;
+    int        requests_before;
+    reset_and_fill();
+    line = other ? LINE_B : LINE_A;
+    what = $sformatf("tag %s, %s at %0d", two ? "double" : "single", other ? "other way" : "same line",
+                     offset);
+    requests_before = req_log_line.size();
+    dut.u_tags.flip_bit(5, 4);
+    if (two) dut.u_tags.flip_bit(5, 9);
+    repeat (2) @(negedge clk);
+    at = cycle + 10;
+    plan(LINE_A, 1'b0, at);
+    t = at + 1;
+    plan(line, 1'b1, t + offset);
+    while (cycle < t + offset + 3) @(negedge clk);
+    expect_at(what, at, LINE_A, 1'b0, REWIND);
+    if (offset == 0) expect_at(what, t, line, 1'b1, DROPPED);
+    else if (!two) expect_at(what, t + offset, line, 1'b1, HIT);
+    seen(what);
+    repeat (4) @(negedge clk);
+    fetch_line(LINE_A, 1'b1, hit_at);
+    fetch_line(LINE_B, 1'b1, hit_at);
+    if (tag_events != 1) fail($sformatf("%s: %0d tag events", what, tag_events));
+    if (tag_uncorr != (two ? 1 : 0)) fail($sformatf("%s: %0d uncorrectable tag events", what, tag_uncorr));
+    // a corrected tag keeps both lines, a lost one loses exactly one
+    if (req_log_line.size() - requests_before != (two ? 1 : 0))
+      fail($sformatf("%s: %0d requests after the error", what, req_log_line.size() - requests_before));
+  endtask
+
+  // C claims A's way in t while B is looked up with F1 in t. One tag bit of
+  // `flip_way` is flipped after C's tag read, so B's lookup reads a word
+  // with an error that the claim's word, forwarded to it, no longer has.
+  // A correction from the stale word would put A's tag back over C's.
+  task automatic case_claim_tag(int flip_way);
+    longint    at;
+    longint    t;
+    longint    hit_at;
+    string     what;
+    reset_and_fill();
+    what = $sformatf("claim meeting a tag error in way %0d", flip_way);
+    rsp_hold = 1'b1;
+    at = cycle + 10;
+    plan(LINE_C, 1'b0, at);
+    t = at + 2;
+    plan(LINE_B, 1'b1, t);
+    plan(LINE_B, 1'b1, t + 2);
+    while (cycle < at + 1) @(negedge clk);
+    dut.u_tags.flip_bit(5, 27 * flip_way + 4);
+    while (cycle < t + 8) @(negedge clk);
+    expect_at(what, t, LINE_B, 1'b1, HIT);
+    expect_at(what, t + 2, LINE_B, 1'b1, HIT);
+    seen(what);
+    if (requests_of(LINE_C, `RDN_L1_REQ_DEMAND) != 1) begin
+      fail($sformatf("%s: C not requested", what));
+      return;
+    end
+    rsp_hold = 1'b0;
+    rsp_at   = cycle + 2;
+    repeat (6) @(negedge clk);
+    fetch(LINE_C);
+    fetch_line(LINE_B, 1'b1, hit_at);
+    if (tag_events != 0) fail($sformatf("%s: %0d tag events", what, tag_events));
+    expect_requests(what, LINE_C, `RDN_L1_REQ_DEMAND, 1);
+    expect_requests(what, LINE_B, `RDN_L1_REQ_DEMAND, 1);
+  endtask
+
   // a lock of A and a miss of C whose victim is A's way, with C looked up
   // `offset` cycles after the command is taken
   task automatic case_lock_miss(int offset);
@@ -550,7 +631,7 @@ module tb_l1_meet;
   // ===========================================================================
   // Main sequence
   // ===========================================================================
-  string events[5] = '{"invalidate", "lock", "claim", "fill", "repair"};
+  string events[7] = '{"invalidate", "lock", "claim", "fill", "repair", "tag single", "tag double"};
   string sides[2] = '{"same line", "other way"};
 
   initial begin
@@ -560,8 +641,12 @@ module tb_l1_meet;
       for (int offset = -1; offset <= 3; offset++) case_claim(offset, other);
       for (int offset = -3; offset <= 3; offset++) case_fill(offset, other);
       for (int offset = 0; offset <= 3; offset++) case_repair(offset, other);
+      for (int offset = 0; offset <= 3; offset++) case_tag(offset, other, 1'b0);
+      for (int offset = 0; offset <= 3; offset++) case_tag(offset, other, 1'b1);
     end
     for (int offset = -3; offset <= 3; offset++) case_lock_miss(offset);
+    case_claim_tag(0);
+    case_claim_tag(1);
 
     // the lookup in the cycle after each write, for both lines
     foreach (events[index]) begin

@@ -111,7 +111,10 @@ The RAM wrappers ``rdn_ram_sp`` and ``rdn_ram_1r1w`` are replaced by
 ``rdn_ram_free.sv`` and ``rdn_ram_1r1w_free.sv``, which ignore writes and
 return a free value on every read. A property that holds with them holds
 for every RAM content, including single- and double-bit errors in the L2
-tags and data. L1 packets read as zero, because the free parity array
+tags, data and line state. For the line state this includes words the
+design never writes, such as four locked ways in a set. A stand-in that
+kept the written line state made ``prove_answer`` time out at 600 s,
+against under one minute with the free one. L1 packets read as zero, because the free parity array
 already produces every parity result and a free 256-bit word only slows the
 solver.
 
@@ -279,10 +282,14 @@ Property                 Statement                                              
 ``rsp_line``             the answer carries the requested line                   prove_request
 ``req_ready_idle``       a new request is taken only after the last answer       prove_request
 ``progress_grant``       while a finished read waits, at most 5 cycles in a      prove_progress
-                         row pass without a completion grant
+                         row pass without a completion grant outside an
+                         invalidate walk
 ``progress_stage_c``     stage C holds a request at most 5 cycles in a row       prove_progress
+                         outside an invalidate walk
+``progress_walk``        an invalidate walk holds stage C at most ``SETS`` + 2   prove_progress
+                         cycles in a row (6 in the proof)
 ``progress_read``        a finished read is granted within 16 cycles (one per    prove_read
-                         ID)
+                         ID), counted from the end of an invalidate walk
 =======================  ======================================================  ==========
 
 ``prove_mshr`` proves the 13 MSHR and completion properties by k-induction.

@@ -2367,8 +2367,8 @@ L1 lookups against state writes
 six cycles after a request or when the test releases it. Lines A and B fill
 the two ways of set 5, so that a miss of a third line C takes A's way. Each
 case resets the cache, makes one write in cycle t and plans one lookup with
-F1 in t - 3 to t + 3, either of the written line or of the line in the
-other way. The outcome of every planned lookup (not taken, dropped behind a
+F1 in t - 3 to t + 3 (from t - 1 for a claim, from t for a repair or a tag
+error), either of the written line or of the line in the other way. The outcome of every planned lookup (not taken, dropped behind a
 rewind, rewind, or a hit with its packet) is compared with the rules. The
 cases are listed below.
 
@@ -2389,13 +2389,21 @@ fill of C       second beat written, found from              C rewinds or is not
 repair of A     F2 of the lookup that finds a flipped check  the lookup in t is dropped; A rewinds after
                 bit                                          it with no second request; one check event,
                                                              one refetch, A and B read back
+tag error       F2 of a lookup of A that finds one or two    the lookup in t is dropped; after a single
+                flipped bits in the tag of way 0             error both lines hit from t + 1 on with no
+                                                             request; after a double error one line is
+                                                             requested again; one event, uncorrectable
+                                                             only for two bits
 ==============  ===========================================  ===========================================
 
 A lock of A is also sent with a miss of C looked up 3 cycles before to 3
 cycles after the command, so that C's claim of A's way meets the lock. C
 must be requested once, A must be preloaded at most once, and A must be
-locked afterwards. The test fails unless every write met a lookup of each
-line with F1 in t + 1.
+locked afterwards. In two more cases one tag bit of either way is flipped
+after C's tag read and B is looked up with F1 in the cycle of C's claim.
+B's lookup must get the claim's word by forwarding, so it must hit with no
+tag event, and C and B must then read back with one request each. The test
+fails unless every write met a lookup of each line with F1 in t + 1.
 
 L2 accesses to one set
 ----------------------
@@ -2452,6 +2460,44 @@ be read again, the fill must be answered and not installed, and after the
 walk the other plain line must miss, the locked and pinned lines must hit
 for a plain walk and miss for a forced one, and no lock may be reported
 lost. One ``RDN_L1_CMD_INV_ALL`` must leave with the command's force.
+
+Results
+-------
+
+The three testbenches were run on the present design, with seed 1, as
+listed below.
+
+==================  =========  ==============  ==================  ===============================
+Testbench           Verilator  four-state      four-state, random  Cases
+                                               start
+==================  =========  ==============  ==================  ===============================
+``tb_l1_meet``      pass       pass            pass                85
+``tb_l2_set``       pass       pass            pass                225, every pair in both orders
+                                                                   at 1, 2 and 3 cycles
+``tb_l2_walk``      pass       pass            pass                walk of 515 cycles, 20 walks
+==================  =========  ==============  ==================  ===============================
+
+Each test was also run in Verilator on a copy of the design with one
+fault planted, and fails on each, as listed below. ``tb_l2_walk`` fails
+on the design before the walk, where an INV_ALL took one cycle and reset
+cleared the line state at once.
+
+====================================================  ============  ======================================
+Fault in the copy                                     Testbench     Failed at
+====================================================  ============  ======================================
+tag word written in F1 not forwarded to F2            tb_l1_meet    lock against a miss one cycle before
+                                                                    the command, lock of A lost
+line state write of the cycle before not forwarded    tb_l2_set     two misses one cycle apart take one
+to the read                                                         way (``reserved_not_valid``)
+line state write not merged into stage B              tb_l2_set     the same
+replacement tree not forwarded into stage B           tb_l2_set     demand hit and walker in consecutive
+                                                                    cycles, wrong victim
+walk clears locked and pinned lines when not forced   tb_l2_walk    locked line misses after a plain walk
+====================================================  ============  ======================================
+
+The ``tb_l2_walk`` check of the request behind the walk accepts two
+cycles, because the L2 Instruction Cache document gives the cycle in two
+ways that differ by one.
 
 Formal proofs
 =============

@@ -2492,7 +2492,8 @@ to the read                                                         way (``reser
 line state write not merged into stage B              tb_l2_set     the same
 replacement tree not forwarded into stage B           tb_l2_set     demand hit and walker in consecutive
                                                                     cycles, wrong victim
-walk clears locked and pinned lines when not forced   tb_l2_walk    locked line misses after a plain walk
+walk clears locked and pinned lines when not forced   tb_l2_walk    first walk, a lock left on a line no
+                                                                    longer held (``owned_held``)
 ====================================================  ============  ======================================
 
 The ``tb_l2_walk`` check of the request behind the walk accepts two

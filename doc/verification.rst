@@ -455,6 +455,8 @@ Cover point                  Hit by
 ``c_err_tdm3_tx_corr``       tb_system_parity (B)
 ``c_l1i_syllable_double``    inject_l1_syllable (B)
 ``c_l1i_syllable_single``    inject_lock (B)
+``c_l1i_tag_fix_deferred``   tb_l1_meet (B)
+``c_l1i_tag_forward``        tb_l1_meet (B)
 ===========================  =======================================================
 
 The machine checks are listed below. They are the three causes of the
@@ -761,8 +763,8 @@ Injection
 ---------
 
 The testbench flips stored bits in the simulation models of the protected
-arrays, through the ``flip_bit`` task of the RAM wrappers, and inverts bits
-of the L1 tag flops directly. The design has no port, switch or mode for it.
+arrays, through the ``flip_bit`` task of the RAM wrappers. The design has no
+port, switch or mode for it.
 Every hierarchical path is kept in ``dv/top/tb_inject_paths.svh`` and the
 injection code in ``dv/top/tb_inject.svh``. Before a flip the testbench
 finds the entry that holds the target and checks it against the ISS (valid
@@ -780,8 +782,9 @@ L1 data, check    256-bit packet and   one bit of a          one bit in each of 
 bits              56 check bits, per   syllable, in data     syllables, or two bits   syndrome bit per damaged syllable, packet
                   way                  or check bits         of one syllable          address; line repaired from L2
 L1 tags           19-bit tag and 8     one bit               two bits                 single: correctable ``L1I_TAG``, line
-                  check bits, flops                                                   address; double: uncorrectable, set
-                                                                                      index in bits 12:6, line fetched again
+                  check bits, 27 bits                                                 address; double: uncorrectable, set
+                  of the 54-bit word                                                  index in bits 12:6, line fetched again
+                  of the set
 L2 data           72-bit word of one   one bit               two bits of one word     single: correctable ``L2_DATA``; double:
                   of eight banks                                                      uncorrectable ``L2_DATA`` and the
                                                                                       instruction machine check (cause 4) at
@@ -2363,7 +2366,7 @@ drives only the ports of the unit.
 L1 lookups against state writes
 -------------------------------
 
-``fetch/tb_l1_meet`` drives ``rdn_l1i`` alone with an L2 model that answers
+``fetch/tb_l1_order`` drives ``rdn_l1i`` alone with an L2 model that answers
 six cycles after a request or when the test releases it. Lines A and B fill
 the two ways of set 5, so that a miss of a third line C takes A's way. Each
 case resets the cache, makes one write in cycle t and plans one lookup with
@@ -2471,7 +2474,7 @@ listed below.
 Testbench           Verilator  four-state      four-state, random  Cases
                                                start
 ==================  =========  ==============  ==================  ===============================
-``tb_l1_meet``      pass       pass            pass                85
+``tb_l1_order``     pass       pass            pass                85
 ``tb_l2_set``       pass       pass            pass                225, every pair in both orders
                                                                    at 1, 2 and 3 cycles
 ``tb_l2_walk``      pass       pass            pass                walk of 515 cycles, 20 walks
@@ -2485,7 +2488,7 @@ cleared the line state at once.
 ====================================================  ============  ======================================
 Fault in the copy                                     Testbench     Failed at
 ====================================================  ============  ======================================
-tag word written in F1 not forwarded to F2            tb_l1_meet    lock against a miss one cycle before
+tag word written in F1 not forwarded to F2            tb_l1_order   lock against a miss one cycle before
                                                                     the command, lock of A lost
 line state write of the cycle before not forwarded    tb_l2_set     two misses one cycle apart take one
 to the read                                                         way (``reserved_not_valid``)

@@ -1,76 +1,76 @@
 // =============================================================================
-// tb_l1_meet.sv : L1 state writes met by a lookup of the same set
+// tb_l1_meet.sv : L1 state writes meeting lookups of the same set
 // =============================================================================
 
 `include "rdn_defs.vh"
 
 module tb_l1_meet;
 
-  localparam int L2_LATENCY = 6;
-  localparam int WAIT_LIMIT = 300;
-  localparam int CYCLE_LIMIT = 200000;
+  localparam L2_HIT_LATENCY = 6;
+  localparam WAIT_LIMIT = 200;
+  localparam LOOK_SPAN = 8;
 
-  // three lines of set 5, and a packet of each
-  localparam bit [25:0] LINE_A = (26'd1 << 7) | 26'd5;
-  localparam bit [25:0] LINE_B = (26'd2 << 7) | 26'd5;
-  localparam bit [25:0] LINE_C = (26'd3 << 7) | 26'd5;
+  // lines of set 5
+  localparam [25:0] LINE_X = (26'd1 << 7) | 26'd5;
+  localparam [25:0] LINE_A = (26'd2 << 7) | 26'd5;
+  localparam [25:0] LINE_Z = (26'd3 << 7) | 26'd5;
+
+  // lookup results by F1 cycle
+  localparam RESULT_HIT = 1;
+  localparam RESULT_MISS = 2;
+  localparam RESULT_WRONG = 3;
+  localparam RESULT_DROPPED = 4;
 
   // ===========================================================================
   // Clock and bookkeeping
   // ===========================================================================
-  // Cycle n ends at the posedge that samples it. At a negedge `cycle`
-  // already holds n, so signals driven there are seen in cycle n.
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
-  int     errors = 0;
-  longint cycle = 0;
+  reg     clk = 1'b0;
+  reg     rst_n = 1'b0;
+  integer errors = 0;
+  integer cycle = 0;
 
   always #5 clk = !clk;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > CYCLE_LIMIT) begin
-      $error("watchdog expired at cycle %0d", cycle);
-      $finish;
-    end
-  end
+  always @(posedge clk) cycle <= cycle + 1;
 
   task automatic fail(input string message);
-    errors++;
-    $error("cycle %0d: %s", cycle, message);
+    begin
+      errors = errors + 1;
+      $error("cycle %0d: %s", cycle, message);
+    end
   endtask
 
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic         lk_valid = 1'b0;
-  logic [ 26:0] lk_addr = 27'd0;
-  logic         lk_flush = 1'b0;
-  wire          lk_ready;
-  wire  [  1:0] lk_fault;
-  wire  [255:0] f2_data;
-  wire          f2_rewind;
+  reg          lk_valid = 1'b0;
+  reg  [ 26:0] lk_addr = 27'd0;
+  reg          lk_flush = 1'b0;
+  wire         lk_ready;
+  wire [  1:0] lk_fault;
+  wire [255:0] f2_data;
+  wire         f2_rewind;
 
-  wire          l1_req_valid;
-  logic         l1_req_ready = 1'b1;
-  wire  [ 25:0] l1_req_addr;
-  wire  [  1:0] l1_req_kind;
-  logic         l1_rsp_valid = 1'b0;
-  logic         l1_rsp_beat = 1'b0;
-  logic [255:0] l1_rsp_data = 256'd0;
-  logic [  1:0] l1_rsp_status = `RDN_FILL_GOOD;
+  wire         l1_req_valid;
+  reg          l1_req_ready = 1'b1;
+  wire [ 25:0] l1_req_addr;
+  wire [  1:0] l1_req_kind;
+  reg          l1_rsp_valid = 1'b0;
+  reg          l1_rsp_beat = 1'b0;
+  reg  [255:0] l1_rsp_data = 256'd0;
+  reg  [  1:0] l1_rsp_status = `RDN_FILL_GOOD;
 
-  logic         l1_cmd_valid = 1'b0;
-  wire          l1_cmd_ready;
-  logic [  2:0] l1_cmd_op = 3'd0;
-  logic         l1_cmd_force = 1'b0;
-  logic [ 25:0] l1_cmd_addr = 26'd0;
-  wire          l1_cmd_done;
+  reg          l1_cmd_valid = 1'b0;
+  wire         l1_cmd_ready;
+  reg  [  2:0] l1_cmd_op = 3'd0;
+  reg          l1_cmd_force = 1'b0;
+  reg  [ 25:0] l1_cmd_addr = 26'd0;
+  wire         l1_cmd_done;
 
-  wire  [  1:0] err_valid;
-  wire  [  1:0] err_uncorr;
-  wire  [ 15:0] err_synd;
-  wire  [ 63:0] err_addr;
+  wire [  1:0] err_valid;
+  wire [  1:0] err_uncorr;
+  wire [ 15:0] err_synd;
+  wire [ 63:0] err_addr;
 
   rdn_l1i dut (
       .clk          (clk),
@@ -105,559 +105,312 @@ module tb_l1_meet;
   // ===========================================================================
   // L2 model
   // ===========================================================================
-  // Each syllable names its line, packet and syllable. A request is answered
-  // L2_LATENCY cycles after it is taken, or when the test releases it.
-  function automatic bit [255:0] packet_of(bit [25:0] line, bit half);
+  // Each syllable holds its line, packet and syllable number, so a packet
+  // read back names where it came from.
+  function automatic [255:0] packet_of(input [25:0] line, input bit half);
     for (int s = 0; s < 8; s++) packet_of[s*32+:32] = {2'b10, line, half, s[2:0]};
   endfunction
 
-  bit     [25:0] req_line;
-  bit     [ 1:0] req_kind;
-  longint        req_first_at;
-  longint        rsp_at = -1;
-  bit            rsp_hold;
-  bit     [25:0] req_log_line[$];
-  bit     [ 1:0] req_log_kind[$];
-  longint        req_log_at  [$];
-  longint        claim_at;
-  bit            req_seen;
+  reg     [25:0] l2_line;
+  integer        l2_count = -1;
+  integer        l2_requests = 0;
 
   always @(posedge clk) begin
+    l1_rsp_valid <= 1'b0;
     if (!rst_n) begin
-      req_seen = 1'b0;
-    end else begin
-      if (l1_req_valid && !req_seen) begin
-        req_seen = 1'b1;
-        claim_at = cycle;
-      end
-      if (l1_req_valid && l1_req_ready) begin
-        req_line = l1_req_addr;
-        req_kind = l1_req_kind;
-        req_log_line.push_back(l1_req_addr);
-        req_log_kind.push_back(l1_req_kind);
-        req_log_at.push_back(claim_at);
-        req_seen = 1'b0;
-        if (!rsp_hold) rsp_at = cycle + L2_LATENCY;
-      end
+      l2_count <= -1;
+    end else if (l1_req_valid && l1_req_ready) begin
+      l2_line  <= l1_req_addr;
+      l2_count <= L2_HIT_LATENCY - 1;
+      l2_requests = l2_requests + 1;
+    end else if (l2_count > 0) begin
+      l2_count <= l2_count - 1;
+    end else if (l2_count == 0) begin
+      l1_rsp_valid <= 1'b1;
+      l1_rsp_beat  <= 1'b0;
+      l1_rsp_data  <= packet_of(l2_line, 1'b0);
+      l2_count     <= -2;
+    end else if (l2_count == -2) begin
+      l1_rsp_valid <= 1'b1;
+      l1_rsp_beat  <= 1'b1;
+      l1_rsp_data  <= packet_of(l2_line, 1'b1);
+      l2_count     <= -1;
     end
   end
 
-  always @(negedge clk) begin
-    l1_rsp_valid = 1'b0;
-    if (rst_n && (rsp_at >= 0)) begin
-      if (cycle == rsp_at) begin
-        l1_rsp_valid = 1'b1;
-        l1_rsp_beat  = 1'b0;
-        l1_rsp_data  = packet_of(req_line, 1'b0);
-      end else if (cycle == rsp_at + 1) begin
-        l1_rsp_valid = 1'b1;
-        l1_rsp_beat  = 1'b1;
-        l1_rsp_data  = packet_of(req_line, 1'b1);
-        rsp_at       = -1;
-      end
-    end
-  end
-
-  function automatic int requests_of(bit [25:0] line, bit [1:0] kind);
-    int count;
-    count = 0;
-    foreach (req_log_line[index])
-    if ((req_log_line[index] == line) && (req_log_kind[index] == kind)) count++;
-    return count;
-  endfunction
-
   // ===========================================================================
-  // Lookup driver and monitor
+  // Lookup log
   // ===========================================================================
-  // Lookups are planned by cycle. Each planned lookup ends as not taken
-  // (lk_ready low), dropped (a rewind in its F1 cycle), a rewind, or a hit
-  // with its packet.
-  typedef enum int {
-    NOT_TAKEN,
-    DROPPED,
-    REWIND,
-    HIT
-  } outcome_t;
-
-  bit     [26:0] plan_addr  [longint];
-  outcome_t      result     [longint];
-  bit    [255:0] result_data[longint];
-  bit            f1_taken;
-  bit            f1_dropped;
-  longint        f1_cycle;
-  bit     [26:0] f1_addr;
-  longint        ready_low  [$];
-  int            check_events;
-  int            tag_events;
-  int            tag_uncorr;
-
-  always @(negedge clk) begin
-    lk_valid = plan_addr.exists(cycle);
-    lk_addr  = lk_valid ? plan_addr[cycle] : 27'd0;
-  end
+  // Every lookup taken is logged under its F1 cycle with its F2 result. A
+  // lookup taken in the cycle of a rewind has no result of its own.
+  integer        result                  [int];
+  reg            look_fired_reg = 1'b0;
+  reg            look_dropped_reg = 1'b0;
+  reg     [25:0] look_line_reg;
+  integer        look_cycle_reg;
+  integer        tag_reports = 0;
+  integer        tag_report_cycle = -1;
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      // F2 of the lookup taken in the cycle before
-      if (f1_taken) begin
-        if (f1_dropped) begin
-          result[f1_cycle] = DROPPED;
-          if (f2_rewind) fail("rewind for a dropped lookup");
-        end else if (f2_rewind) begin
-          result[f1_cycle] = REWIND;
-        end else begin
-          result[f1_cycle]      = HIT;
-          result_data[f1_cycle] = f2_data;
-        end
-      end
-      f1_taken = 1'b0;
-      if (lk_valid) begin
-        if (lk_ready) begin
-          f1_taken   = 1'b1;
-          f1_dropped = f2_rewind;
-          f1_cycle   = cycle;
-          f1_addr    = lk_addr;
-        end else begin
-          result[cycle] = NOT_TAKEN;
-        end
-      end
-      if (!lk_ready) ready_low.push_back(cycle);
-      if (err_valid[0]) check_events++;
-      if (err_valid[1]) begin
-        tag_events++;
-        if (err_uncorr[1]) tag_uncorr++;
-      end
-    end else begin
-      f1_taken = 1'b0;
+    look_fired_reg   <= rst_n && lk_valid && lk_ready && (lk_fault == `RDN_FILL_GOOD) && !lk_flush;
+    look_dropped_reg <= f2_rewind;
+    look_line_reg    <= lk_addr[26:1];
+    look_cycle_reg   <= cycle;
+    if (rst_n && err_valid[1]) begin
+      tag_reports      = tag_reports + 1;
+      tag_report_cycle = cycle;
     end
   end
 
-  function automatic string outcome_name(outcome_t outcome);
-    case (outcome)
-      NOT_TAKEN: return "not taken";
-      DROPPED:   return "dropped";
-      REWIND:    return "rewind";
-      default:   return "hit";
-    endcase
-  endfunction
-
-  // one lookup at cycle `at`
-  task automatic plan(bit [25:0] line, bit packet, longint at);
-    plan_addr[at] = {line, packet};
-  endtask
-
-  // the packet is looked up every second cycle until it hits, as fetch
-  // retries after a rewind; returns the cycle of the hit
-  task automatic fetch_line(bit [25:0] line, bit packet, output longint hit_at);
-    longint at;
-    hit_at = -1;
-    @(negedge clk);
-    at = cycle;
-    for (int tries = 0; (tries < WAIT_LIMIT) && (hit_at < 0); tries++) begin
-      plan(line, packet, at);
-      while (cycle <= at + 1) @(negedge clk);
-      if (result.exists(at) && (result[at] == HIT)) hit_at = at;
-      at = cycle;
+  always @(negedge clk) begin
+    if (look_fired_reg) begin
+      if (look_dropped_reg) result[look_cycle_reg] = RESULT_DROPPED;
+      else if (f2_rewind) result[look_cycle_reg] = RESULT_MISS;
+      else if (f2_data === packet_of(look_line_reg, 1'b0)) result[look_cycle_reg] = RESULT_HIT;
+      else result[look_cycle_reg] = RESULT_WRONG;
     end
-    if (hit_at < 0) fail($sformatf("line %h never fetched", line));
-    else if (result_data[hit_at] !== packet_of(line, packet))
-      fail($sformatf("line %h packet %0d read back as %h", line, packet, result_data[hit_at][29:4]));
-  endtask
+  end
 
-  task automatic fetch(bit [25:0] line);
-    longint hit_at;
-    fetch_line(line, 1'b0, hit_at);
-  endtask
+  // first cycle of a request to L2, which is the claim cycle
+  integer claim_cycle = -1;
+  reg     req_seen_reg = 1'b0;
+
+  always @(posedge clk) begin
+    req_seen_reg <= l1_req_valid;
+    if (l1_req_valid && !req_seen_reg) claim_cycle = cycle;
+  end
 
   // ===========================================================================
-  // Commands
+  // Stimulus helpers
   // ===========================================================================
-  longint cmd_taken_at;
+  task automatic reset_dut();
+    begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (2) @(negedge clk);
+    end
+  endtask
 
-  task automatic send_cmd_at(bit [2:0] op, bit force_bit, bit [25:0] line, longint at);
-    @(negedge clk);
-    while (cycle < at) @(negedge clk);
-    l1_cmd_valid = 1'b1;
-    l1_cmd_op    = op;
-    l1_cmd_force = force_bit;
-    l1_cmd_addr  = line;
-    @(posedge clk);
-    while (!l1_cmd_ready) @(posedge clk);
-    cmd_taken_at = cycle;
-    @(negedge clk);
-    l1_cmd_valid = 1'b0;
+  // one lookup in this cycle, then on to the next negedge
+  task automatic look(input [25:0] line);
+    begin
+      lk_valid = 1'b1;
+      lk_addr  = {line, 1'b0};
+      @(negedge clk);
+      lk_valid = 1'b0;
+    end
+  endtask
+
+  task automatic fetch_line(input [25:0] line);
+    integer waited;
+    integer start;
+    begin
+      waited = 0;
+      while (waited < WAIT_LIMIT) begin
+        start = cycle;
+        look(line);
+        #1;
+        if (result.exists(start) && (result[start] == RESULT_HIT)) return;
+        @(negedge clk);
+        waited = waited + 2;
+      end
+      fail($sformatf("line %h never fetched", line));
+    end
+  endtask
+
+  // commands finished, and the count when the last command was sent
+  integer done_count = 0;
+  integer done_before = 0;
+
+  always @(posedge clk) if (rst_n && l1_cmd_done) done_count = done_count + 1;
+
+  task automatic send_cmd(input [2:0] op, input [25:0] line, output integer taken);
+    begin
+      done_before  = done_count;
+      l1_cmd_valid = 1'b1;
+      l1_cmd_op    = op;
+      l1_cmd_addr  = line;
+      taken        = -1;
+      while (taken < 0) begin
+        #1;
+        if (l1_cmd_ready) taken = cycle;
+        @(negedge clk);
+      end
+      l1_cmd_valid = 1'b0;
+    end
   endtask
 
   task automatic wait_done();
-    int waited;
-    waited = 0;
-    while (!l1_cmd_done && (waited < WAIT_LIMIT)) begin
-      @(posedge clk);
-      waited++;
+    integer waited;
+    begin
+      waited = 0;
+      while ((done_count == done_before) && (waited < WAIT_LIMIT)) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (done_count == done_before) fail("command never finished");
     end
-    if (!l1_cmd_done) fail("command never finished");
-    @(negedge clk);
   endtask
 
-  // ===========================================================================
-  // Set-up
-  // ===========================================================================
-  // A, then B, fill the two ways of set 5, so the LRU bit points at A's way
-  task automatic reset_and_fill();
-    @(negedge clk);
-    rst_n = 1'b0;
-    plan_addr.delete();
-    result.delete();
-    result_data.delete();
-    rsp_at   = -1;
-    rsp_hold = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (3) @(negedge clk);
-    req_log_line.delete();
-    req_log_kind.delete();
-    req_log_at.delete();
-    ready_low.delete();
-    check_events = 0;
-    tag_events   = 0;
-    tag_uncorr   = 0;
-    fetch(LINE_A);
-    fetch(LINE_B);
-    repeat (4) @(negedge clk);
-  endtask
-
-  // ===========================================================================
-  // Checks
-  // ===========================================================================
-  // The outcome of the lookup planned at `at`, against the one allowed, or
-  // either of two.
-  task automatic expect_at(string what, longint at, bit [25:0] line, bit packet, outcome_t want,
-                           outcome_t also = NOT_TAKEN, bit also_valid = 1'b0);
-    outcome_t seen;
-    if (!result.exists(at)) begin
-      fail($sformatf("%s: lookup at %0d has no outcome", what, at));
-      return;
+  // X locked in way 0 and A valid in way 1 of set 5
+  task automatic prepare_set();
+    integer taken;
+    begin
+      reset_dut();
+      result.delete();
+      send_cmd(`RDN_L1_CMD_LOCK_LINE, LINE_X, taken);
+      wait_done();
+      fetch_line(LINE_A);
+      if (!dut.lock_reg[0][5] || !dut.valid_reg[0][5] || !dut.valid_reg[1][5])
+        fail("set 5 not holding X locked in way 0 and A in way 1");
+      repeat (4) @(negedge clk);
+      result.delete();
+      claim_cycle = -1;
     end
-    seen = result[at];
-    if ((seen != want) && !(also_valid && (seen == also)))
-      fail($sformatf("%s: lookup of %h at %0d: %s, expected %s", what, line, at,
-                     outcome_name(seen), outcome_name(want)));
-    if ((seen == HIT) && (result_data[at] !== packet_of(line, packet)))
-      fail($sformatf("%s: lookup of %h at %0d read %h", what, line, at, result_data[at][29:4]));
   endtask
 
-  // one more fetch of the line: `want` requests of it reach L2
-  task automatic expect_requests(string what, bit [25:0] line, bit [1:0] kind, int want);
-    if (requests_of(line, kind) != want)
-      fail($sformatf("%s: %0d requests of %h of kind %0d, expected %0d", what,
-                     requests_of(line, kind), line, kind, want));
+  // every logged lookup from first to last must give the expected result
+  task automatic expect_results(input string what, input integer first, input integer last,
+                                input integer expected);
+    begin
+      for (int c = first; c <= last; c++) begin
+        if (result.exists(c) && (result[c] != RESULT_DROPPED) && (result[c] != expected))
+          fail($sformatf(
+               "%s: lookup with F1 in cycle %0d gave result %0d, expected %0d",
+               what,
+               c,
+               result[c],
+               expected
+               ));
+      end
+    end
   endtask
 
-  // A is locked when a plain invalidate-all leaves it and C then fills the
-  // other way
-  task automatic expect_locked(string what, bit [25:0] line, bit [25:0] other);
-    int requests_before;
-    send_cmd_at(`RDN_L1_CMD_INV_ALL, 1'b0, 26'd0, 0);
-    wait_done();
-    requests_before = req_log_line.size();
-    fetch(line);
-    if (req_log_line.size() != requests_before) fail($sformatf("%s: locked line %h missed", what, line));
-    fetch(other);
-    fetch(line);
-    if (req_log_line.size() != requests_before + 1)
-      fail($sformatf("%s: %0d requests after the invalidate, expected 1", what,
-                     req_log_line.size() - requests_before));
+  task automatic expect_taken(input string what, input integer at, input integer expected);
+    begin
+      if (!result.exists(at) || (result[at] != expected))
+        fail($sformatf("%s: no lookup with result %0d in F1 cycle %0d", what, expected, at));
+    end
   endtask
 
   // ===========================================================================
   // Cases
   // ===========================================================================
-  // t is the cycle of the state write, and the lookup is made with F1 in
-  // t + offset, of the written line or of the line in the other way.
-  int offsets_seen[string];
+  // A lock preload of Z claims way 1, which holds A. A is looked up in every
+  // cycle. Lookups with F1 before the claim cycle hit A, later ones miss.
+  // Then Z is looked up in every cycle until its fill is installed, and the
+  // first lookup after the second beat hits.
+  task automatic claim_and_fill_case();
+    integer taken;
+    integer last_stall;
+    begin
+      prepare_set();
+      fork
+        send_cmd(`RDN_L1_CMD_LOCK_LINE, LINE_Z, taken);
+        for (int i = 0; i < LOOK_SPAN; i++) look(LINE_A);
+      join
+      if (claim_cycle < 0) fail("claim: no request for Z");
+      expect_results("claim", 0, claim_cycle - 1, RESULT_HIT);
+      expect_results("claim", claim_cycle, cycle, RESULT_MISS);
+      expect_taken("claim", claim_cycle - 1, RESULT_HIT);
+      expect_taken("claim", claim_cycle, RESULT_MISS);
+      $display("claim in cycle %0d: A hit with F1 in %0d, missed with F1 in %0d", claim_cycle,
+               claim_cycle - 1, claim_cycle);
 
-  function automatic void seen(string what);
-    offsets_seen[what] = 1;
-  endfunction
-
-  // invalidate of A: executed two cycles after it is taken, with the tag
-  // read between them holding the lookup port
-  task automatic case_invalidate(int offset, bit other);
-    longint    t;
-    longint    at;
-    bit [25:0] line;
-    string     what;
-    reset_and_fill();
-    line = other ? LINE_B : LINE_A;
-    what = $sformatf("invalidate, %s at %0d", other ? "other way" : "same line", offset);
-    at   = cycle + 10;
-    t    = at + 2;
-    plan(line, 1'b1, t + offset);
-    send_cmd_at(`RDN_L1_CMD_INV_LINE, 1'b0, LINE_A, at);
-    if (cmd_taken_at != at) fail($sformatf("%s: command taken %0d cycles late", what, cmd_taken_at - at));
-    wait_done();
-    repeat (4) @(negedge clk);
-    if (offset == -1) expect_at(what, t + offset, line, 1'b1, NOT_TAKEN);
-    else if (other || (offset < -1)) expect_at(what, t + offset, line, 1'b1, HIT);
-    else expect_at(what, t + offset, line, 1'b1, REWIND);
-    seen(what);
-    fetch(LINE_A);
-    fetch(LINE_B);
-    expect_requests(what, LINE_A, `RDN_L1_REQ_DEMAND, 2);
-    expect_requests(what, LINE_B, `RDN_L1_REQ_DEMAND, 1);
-  endtask
-
-  // lock of A by hit: no effect on any lookup, and A stays locked
-  task automatic case_lock(int offset, bit other);
-    longint    t;
-    longint    at;
-    bit [25:0] line;
-    string     what;
-    reset_and_fill();
-    line = other ? LINE_B : LINE_A;
-    what = $sformatf("lock, %s at %0d", other ? "other way" : "same line", offset);
-    at   = cycle + 10;
-    t    = at + 2;
-    plan(line, 1'b1, t + offset);
-    send_cmd_at(`RDN_L1_CMD_LOCK_LINE, 1'b0, LINE_A, at);
-    wait_done();
-    repeat (4) @(negedge clk);
-    if (offset == -1) expect_at(what, t + offset, line, 1'b1, NOT_TAKEN);
-    else expect_at(what, t + offset, line, 1'b1, HIT);
-    seen(what);
-    expect_requests(what, LINE_A, `RDN_L1_REQ_LOCK, 0);
-    expect_locked(what, LINE_A, LINE_C);
-  endtask
-
-  // a miss of C claims A's way in t, the cycle its request is first offered
-  task automatic case_claim(int offset, bit other);
-    longint    at;
-    longint    t;
-    bit [25:0] line;
-    string     what;
-    reset_and_fill();
-    line = other ? LINE_B : LINE_A;
-    what = $sformatf("claim, %s at %0d", other ? "other way" : "same line", offset);
-    rsp_hold = 1'b1;
-    at = cycle + 10;
-    plan(LINE_C, 1'b0, at);
-    // F2 of C in at + 1, its request and claim in at + 2
-    t = at + 2;
-    plan(line, 1'b1, t + offset);
-    while (cycle < t + 8) @(negedge clk);
-    if (claim_at != t) fail($sformatf("%s: C claimed its way in %0d, not %0d", what, claim_at, t));
-    expect_at(what, at, LINE_C, 1'b0, REWIND);
-    if (offset == -1) expect_at(what, t + offset, line, 1'b1, DROPPED);
-    else if (other) expect_at(what, t + offset, line, 1'b1, HIT);
-    else expect_at(what, t + offset, line, 1'b1, REWIND);
-    seen(what);
-    rsp_hold = 1'b0;
-    rsp_at   = cycle + 2;
-    repeat (6) @(negedge clk);
-    fetch(LINE_C);
-    fetch(other ? LINE_B : LINE_A);
-    expect_requests(what, LINE_C, `RDN_L1_REQ_DEMAND, 1);
-    expect_requests(what, LINE_A, `RDN_L1_REQ_DEMAND, other ? 1 : 2);
-  endtask
-
-  // the fill of C writes its second beat in t, and C or B is looked up
-  // around it
-  task automatic case_fill(int offset, bit other);
-    longint    at;
-    longint    t;
-    longint    beat;
-    bit [25:0] line;
-    string     what;
-    reset_and_fill();
-    line = other ? LINE_B : LINE_C;
-    what = $sformatf("fill, %s at %0d", other ? "other way" : "same line", offset);
-    rsp_hold = 1'b1;
-    at = cycle + 10;
-    plan(LINE_C, 1'b0, at);
-    while (cycle < at + 8) @(negedge clk);
-    // the beats arrive in beat and beat + 1 and hold the RAM port after it
-    beat     = cycle + 10;
-    rsp_hold = 1'b0;
-    rsp_at   = beat;
-    ready_low.delete();
-    // the second beat is written in beat + 2 when nothing else holds the
-    // port; the written cycle is found from lk_ready below
-    plan(line, 1'b1, beat + 2 + offset);
-    while (cycle < beat + 12) @(negedge clk);
-    t = -1;
-    foreach (ready_low[index]) if ((ready_low[index] > beat) && (ready_low[index] <= beat + 4)) t = ready_low[index];
-    if (t < 0) begin
-      fail($sformatf("%s: no cycle with the port held for the fill", what));
-      return;
+      // fill completion: the beats hold F1, and the next lookup hits
+      result.delete();
+      last_stall = -1;
+      for (int i = 0; (i < WAIT_LIMIT) && (last_stall < 0 || cycle <= last_stall + 1); i++) begin
+        lk_valid = 1'b1;
+        lk_addr  = {LINE_Z, 1'b0};
+        #1;
+        if (!lk_ready && (cycle > claim_cycle)) last_stall = cycle;
+        @(negedge clk);
+      end
+      lk_valid = 1'b0;
+      @(negedge clk);
+      if (last_stall < 0) fail("fill: beats never held F1");
+      expect_taken("fill", last_stall + 1, RESULT_HIT);
+      $display("fill completed in cycle %0d: Z hit with F1 in %0d", last_stall, last_stall + 1);
+      wait_done();
     end
-    if (t != beat + 2) $display("%s: second beat written in %0d, beats in %0d", what, t, beat);
-    offset = int'(beat + 2 + offset - t);
-    if (offset == 0) expect_at(what, t, line, 1'b1, NOT_TAKEN);
-    else if (offset > 0) expect_at(what, t + offset, line, 1'b1, HIT);
-    else if (other) expect_at(what, t + offset, line, 1'b1, HIT, NOT_TAKEN, 1'b1);
-    else expect_at(what, t + offset, line, 1'b1, REWIND, NOT_TAKEN, 1'b1);
-    seen($sformatf("fill, %s at %0d", other ? "other way" : "same line", offset));
-    fetch(LINE_C);
-    fetch(LINE_B);
-    expect_requests(what, LINE_C, `RDN_L1_REQ_DEMAND, 1);
-    expect_requests(what, LINE_B, `RDN_L1_REQ_DEMAND, 1);
   endtask
 
-  // a check error in A's first packet is found in F2 in t; the repair
-  // claims the way in the cycle after its request
-  task automatic case_repair(int offset, bit other);
-    longint    at;
-    longint    t;
-    bit [25:0] line;
-    string     what;
-    reset_and_fill();
-    line = other ? LINE_B : LINE_A;
-    what = $sformatf("repair, %s at %0d", other ? "other way" : "same line", offset);
-    // row of A's first packet in both ways; B's first packet is not read
-    dut.g_way[0].u_check.flip_bit({7'd5, 1'b0}, 3);
-    dut.g_way[1].u_check.flip_bit({7'd5, 1'b0}, 3);
-    repeat (2) @(negedge clk);
-    at = cycle + 10;
-    plan(LINE_A, 1'b0, at);
-    t = at + 1;
-    plan(line, 1'b1, t + offset);
-    while (cycle < t + offset + 3) @(negedge clk);
-    expect_at(what, at, LINE_A, 1'b0, REWIND);
-    if (offset == 0) expect_at(what, t, line, 1'b1, DROPPED);
-    else if (other) expect_at(what, t + offset, line, 1'b1, HIT);
-    else expect_at(what, t + offset, line, 1'b1, REWIND);
-    seen(what);
-    repeat (30) @(negedge clk);
-    fetch(LINE_A);
-    fetch_line(LINE_B, 1'b1, t);
-    if (check_events != 1) fail($sformatf("%s: %0d check events", what, check_events));
-    expect_requests(what, LINE_A, `RDN_L1_REQ_REFETCH, 1);
-    expect_requests(what, LINE_A, `RDN_L1_REQ_DEMAND, 1);
-  endtask
-
-  // one or two flipped bits in the tag of way 0, found by a lookup of A in
-  // F2 in t, whichever line way 0 holds
-  task automatic case_tag(int offset, bit other, bit two);
-    longint    at;
-    longint    t;
-    longint    hit_at;
-    bit [25:0] line;
-    string     what;
-    int        requests_before;
-    reset_and_fill();
-    line = other ? LINE_B : LINE_A;
-    what = $sformatf("tag %s, %s at %0d", two ? "double" : "single", other ? "other way" : "same line",
-                     offset);
-    requests_before = req_log_line.size();
-    dut.u_tags.flip_bit(5, 4);
-    if (two) dut.u_tags.flip_bit(5, 9);
-    repeat (2) @(negedge clk);
-    at = cycle + 10;
-    plan(LINE_A, 1'b0, at);
-    t = at + 1;
-    plan(line, 1'b1, t + offset);
-    while (cycle < t + offset + 3) @(negedge clk);
-    expect_at(what, at, LINE_A, 1'b0, REWIND);
-    if (offset == 0) expect_at(what, t, line, 1'b1, DROPPED);
-    else if (!two) expect_at(what, t + offset, line, 1'b1, HIT);
-    seen(what);
-    repeat (4) @(negedge clk);
-    fetch_line(LINE_A, 1'b1, hit_at);
-    fetch_line(LINE_B, 1'b1, hit_at);
-    if (tag_events != 1) fail($sformatf("%s: %0d tag events", what, tag_events));
-    if (tag_uncorr != (two ? 1 : 0)) fail($sformatf("%s: %0d uncorrectable tag events", what, tag_uncorr));
-    // a corrected tag keeps both lines, a lost one loses exactly one
-    if (req_log_line.size() - requests_before != (two ? 1 : 0))
-      fail($sformatf("%s: %0d requests after the error", what, req_log_line.size() - requests_before));
-  endtask
-
-  // C claims A's way in t while B is looked up with F1 in t. One tag bit of
-  // `flip_way` is flipped after C's tag read, so B's lookup reads a word
-  // with an error that the claim's word, forwarded to it, no longer has.
-  // A correction from the stale word would put A's tag back over C's.
-  task automatic case_claim_tag(int flip_way);
-    longint    at;
-    longint    t;
-    longint    hit_at;
-    string     what;
-    reset_and_fill();
-    what = $sformatf("claim meeting a tag error in way %0d", flip_way);
-    rsp_hold = 1'b1;
-    at = cycle + 10;
-    plan(LINE_C, 1'b0, at);
-    t = at + 2;
-    plan(LINE_B, 1'b1, t);
-    plan(LINE_B, 1'b1, t + 2);
-    while (cycle < at + 1) @(negedge clk);
-    dut.u_tags.flip_bit(5, 27 * flip_way + 4);
-    while (cycle < t + 8) @(negedge clk);
-    expect_at(what, t, LINE_B, 1'b1, HIT);
-    expect_at(what, t + 2, LINE_B, 1'b1, HIT);
-    seen(what);
-    if (requests_of(LINE_C, `RDN_L1_REQ_DEMAND) != 1) begin
-      fail($sformatf("%s: C not requested", what));
-      return;
+  // An invalidate of A, taken in cycle c, reads its tags in c + 1 with F1
+  // held and runs in c + 2. A is looked up in every cycle.
+  task automatic invalidate_case();
+    integer taken;
+    integer run;
+    begin
+      prepare_set();
+      look(LINE_A);
+      look(LINE_A);
+      fork
+        send_cmd(`RDN_L1_CMD_INV_LINE, LINE_A, taken);
+        for (int i = 0; i < LOOK_SPAN; i++) look(LINE_A);
+      join
+      run = taken + 2;
+      if (result.exists(taken + 1)) fail("invalidate: lookup taken in the command read cycle");
+      expect_results("invalidate", 0, run - 1, RESULT_HIT);
+      expect_results("invalidate", run, cycle, RESULT_MISS);
+      expect_taken("invalidate", taken, RESULT_HIT);
+      expect_taken("invalidate", run, RESULT_MISS);
+      $display("invalidate taken in cycle %0d, run in %0d: A hit with F1 in %0d, missed in %0d",
+               taken, run, taken, run);
+      wait_done();
     end
-    rsp_hold = 1'b0;
-    rsp_at   = cycle + 2;
-    repeat (6) @(negedge clk);
-    fetch(LINE_C);
-    fetch_line(LINE_B, 1'b1, hit_at);
-    if (tag_events != 0) fail($sformatf("%s: %0d tag events", what, tag_events));
-    expect_requests(what, LINE_C, `RDN_L1_REQ_DEMAND, 1);
-    expect_requests(what, LINE_B, `RDN_L1_REQ_DEMAND, 1);
   endtask
 
-  // a lock of A and a miss of C whose victim is A's way, with C looked up
-  // `offset` cycles after the command is taken
-  task automatic case_lock_miss(int offset);
-    longint    at;
-    string     what;
-    reset_and_fill();
-    what = $sformatf("lock against a miss at %0d", offset);
-    at = cycle + 10;
-    plan(LINE_C, 1'b0, at + offset);
-    send_cmd_at(`RDN_L1_CMD_LOCK_LINE, 1'b0, LINE_A, at);
-    wait_done();
-    repeat (20) @(negedge clk);
-    seen(what);
-    fetch(LINE_C);
-    fetch(LINE_A);
-    expect_requests(what, LINE_C, `RDN_L1_REQ_DEMAND, 1);
-    if (requests_of(LINE_A, `RDN_L1_REQ_LOCK) > 1) fail($sformatf("%s: A preloaded twice", what));
-    expect_locked(what, LINE_A, LINE_B);
+  // A single-bit error in the tag entry of X is found in F2 in the claim cycle of the
+  // preload of Z. The correction gives way to the claim and is not
+  // reported. The retry finds the error again, corrects it and reports it
+  // once, and X is read back from its locked way.
+  task automatic correction_case();
+    integer taken;
+    begin
+      prepare_set();
+      // a check bit, so that the lock checkers still see the tag of X
+      dut.u_tags.flip_bit(5, 21);
+      tag_reports = 0;
+      send_cmd(`RDN_L1_CMD_LOCK_LINE, LINE_Z, taken);
+      // read, execute, request, then the claim
+      repeat (2) @(negedge clk);
+      look(LINE_X);
+      repeat (2) @(negedge clk);
+      if (claim_cycle != taken + 4)
+        fail($sformatf("correction: claim in cycle %0d, expected %0d", claim_cycle, taken + 4));
+      if (!result.exists(claim_cycle - 1) || (result[claim_cycle-1] != RESULT_MISS))
+        fail("correction: X looked up in the claim cycle did not rewind");
+      if (tag_reports != 0) fail("correction: error reported in the claim cycle");
+      fetch_line(LINE_X);
+      repeat (4) @(negedge clk);
+      if (tag_reports != 1)
+        fail($sformatf("correction: %0d tag error reports, expected 1", tag_reports));
+      if (!dut.lock_reg[0][5]) fail("correction: X lost its lock");
+      $display("correction met the claim in cycle %0d: reported once in cycle %0d", claim_cycle,
+               tag_report_cycle);
+      wait_done();
+      fetch_line(LINE_Z);
+      fetch_line(LINE_X);
+    end
   endtask
 
   // ===========================================================================
   // Main sequence
   // ===========================================================================
-  string events[7] = '{"invalidate", "lock", "claim", "fill", "repair", "tag single", "tag double"};
-  string sides[2] = '{"same line", "other way"};
+  initial begin
+    claim_and_fill_case();
+    invalidate_case();
+    correction_case();
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
 
   initial begin
-    for (int other = 0; other < 2; other++) begin
-      for (int offset = -3; offset <= 3; offset++) case_invalidate(offset, other);
-      for (int offset = -3; offset <= 3; offset++) case_lock(offset, other);
-      for (int offset = -1; offset <= 3; offset++) case_claim(offset, other);
-      for (int offset = -3; offset <= 3; offset++) case_fill(offset, other);
-      for (int offset = 0; offset <= 3; offset++) case_repair(offset, other);
-      for (int offset = 0; offset <= 3; offset++) case_tag(offset, other, 1'b0);
-      for (int offset = 0; offset <= 3; offset++) case_tag(offset, other, 1'b1);
-    end
-    for (int offset = -3; offset <= 3; offset++) case_lock_miss(offset);
-    case_claim_tag(0);
-    case_claim_tag(1);
-
-    // the lookup in the cycle after each write, for both lines
-    foreach (events[index]) begin
-      foreach (sides[side]) begin
-        string key;
-        key = $sformatf("%s, %s at 1", events[index], sides[side]);
-        if (!offsets_seen.exists(key)) fail($sformatf("no case %s", key));
-      end
-    end
-    $display("%0d cases", offsets_seen.size());
-    if (errors == 0) $display("TEST PASSED");
+    #100000;
+    fail("time limit");
     $finish;
   end
 

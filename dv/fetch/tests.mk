@@ -7,3 +7,4 @@ TESTS += fetch/tb_l1_race
 TESTS += fetch/tb_l1_replace
 TESTS += fetch/tb_l1_wrong_path
 TESTS += fetch/tb_l1_meet
+TESTS += fetch/tb_l1_order

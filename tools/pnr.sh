@@ -29,6 +29,12 @@ netlist=$out/synth/$top.v
 results=$out/flow/results/asap7/$unit/base
 times=$out/time.txt
 
+# constraints of every unit, then the port budgets of this one
+budget=syn/pnr/budgets/$unit.sdc
+[ -s "$budget" ] || { echo "pnr: $budget is missing"; exit 1; }
+sdc=$out/unit.sdc
+cat syn/pnr/unit.sdc "$budget" > "$sdc"
+
 elapsed() { echo "$1 $(( $(date +%s) - $2 ))" >> "$times"; }
 
 # the commit that each step ran from, with a mark for uncommitted changes
@@ -43,7 +49,7 @@ if [[ " $steps " == *" synth "* ]]; then
   mkdir -p "$out/synth"
   start=$(date +%s)
   TMPDIR=/tmp $SYNTH --run-record "$out/synth/run.json" "$here/pnr_synth.tcl" \
-    "$top" "$filelist" "$params" syn/pnr/unit.sdc "$out/synth" "$NUM_CORES" \
+    "$top" "$filelist" "$params" "$sdc" "$out/synth" "$NUM_CORES" \
     "$SLOW_LIBS" "$MACRO_LIBS" "$DONT_USE" "$BLACKBOXES" "$keeps" > "$out/synth/synth.log" 2>&1
   rc=$?
   elapsed synth "$start"
@@ -69,12 +75,12 @@ if [[ " $steps " == *" flow "* ]]; then
   rm -rf "$out/flow"
   mkdir -p "$results"
   cp -p "$netlist" "$results/1_2_yosys.v"
-  cp -p syn/pnr/unit.sdc "$results/1_2_yosys.sdc"
+  cp -p "$sdc" "$results/1_2_yosys.sdc"
   start=$(date +%s)
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/pnr/config.mk" \
     WORK_HOME="$out/flow" DESIGN_NAME="$top" DESIGN_NICKNAME="$unit" \
     OPENROAD_EXE="$(command -v "$ROUTER")" SYNTH_NETLIST_FILES="$netlist" \
-    NUM_CORES="$NUM_CORES" \
+    NUM_CORES="$NUM_CORES" SDC_FILE="$sdc" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$out/flow.log" 2>&1
   rc=$?
   elapsed flow "$start"

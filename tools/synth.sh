@@ -2,9 +2,9 @@
 # =============================================================================
 # synth.sh : synthesis of one top at the slow corner
 # =============================================================================
-# usage: synth.sh TOP FILELIST SDC OUTDIR "LIBS" "MACRO_LIBS" "DONT_USE" "BLACKBOXES" "UNITS"
+# usage: synth.sh TOP FILELIST SDC OUTDIR "LIBS" "MACRO_LIBS" "DONT_USE" "BLACKBOXES" "UNITS" "LAYOUT_UNITS"
 set -uo pipefail
-top=$1; filelist=$2; sdc=$3; out=$4; libs=$5; macro_libs=$6; dont_use=$7; boxes=$8; units=$9
+top=$1; filelist=$2; sdc=$3; out=$4; libs=$5; macro_libs=$6; dont_use=$7; boxes=$8; units=$9; layout_units=${10:-}
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
 rm -f "$out"/*.txt "$out/$top.v"
@@ -17,7 +17,7 @@ done
 
 start=$(date +%s)
 gatesyn --run-record "$out/run.json" "$here/synth.tcl" \
-  "$top" "$filelist" "$sdc" "$out" "$(nproc)" "$libs" "$macro_libs" "$dont_use" "$boxes" "$units" \
+  "$top" "$filelist" "$sdc" "$out" "$(nproc)" "$libs" "$macro_libs" "$dont_use" "$boxes" "$units" "$layout_units" \
   > "$out/synth.log" 2>&1
 rc=$?
 echo "synth: gatesyn exit $rc after $(( $(date +%s) - start )) s, log in $out/synth.log"
@@ -36,5 +36,6 @@ for report in results worst_slack paths; do
   [ -s "$out/$report.txt" ] || { echo "synth: $report.txt was not written"; exit 1; }
 done
 [ -s "$out/units.txt" ] || { echo "synth: units.txt was not written"; exit 1; }
+[ -s "$out/wire_load.txt" ] || { echo "synth: wire_load.txt was not written"; exit 1; }
 grep -E "FLOW-04[0-2]" "$out/synth.log"
 cat "$out/results.txt" "$out/units.txt"

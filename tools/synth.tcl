@@ -2,7 +2,7 @@
 # synth.tcl : gatesyn run of one top with per-unit timing
 # =============================================================================
 
-lassign $argv top filelist sdc out threads libs macro_libs dont_use blackboxes units
+lassign $argv top filelist sdc out threads libs macro_libs dont_use blackboxes units layout_units
 
 # -----------------------------------------------------------------------------
 # File lists
@@ -52,8 +52,10 @@ read_rtl {*}$rtl_options {*}$sources
 set_design_rules -same_polarity
 
 # The clock mux keeps its ports because the constraints put the serial
-# clocks on its output pin.
-set_keep_hierarchy -in_place rdn_clk_mux
+# clocks on its output pin. The modules that are laid out apart keep theirs
+# too, each built where it stands, so the netlist has the borders of the
+# layout and their times can be read.
+set_keep_hierarchy -in_place [concat rdn_clk_mux $layout_units]
 
 read_sdc $sdc
 
@@ -106,7 +108,7 @@ foreach unit $units {
     error "unit $unit has no timed endpoint"
   }
   lassign $worst($unit) slack start end
-  set name [string map {. _ * {} [ {} ] {}} $unit]
+  set name [string map {. _ / _ * {} ? {} [ {} ] {}} $unit]
   report_checks -as_given -to [get_pins $end] > $out/unit_$name.txt
 
   # depth counts the cells after the launching register
@@ -116,3 +118,20 @@ foreach unit $units {
   puts $summary [format "%-22s %10.1f %6d  %s -> %s" $unit $slack $depth $start $end]
 }
 close $summary
+
+# -----------------------------------------------------------------------------
+# Wire load for the border times
+# -----------------------------------------------------------------------------
+# The times at the borders of the layout units are read from this netlist
+# by the static timer, with the wire load per sink of the layout estimate.
+# The path report of synthesis takes some 6 s per pin on this design, too
+# slow for the tens of thousands of border pins.
+set channel [open $out/estimate.txt r]
+set estimate [read $channel]
+close $channel
+if {![regexp {wire_per_sink (\S+)} $estimate -> per_sink]} {
+  error "estimate.txt gives no wire load per sink"
+}
+set channel [open $out/wire_load.txt w]
+puts $channel "per_sink $per_sink"
+close $channel

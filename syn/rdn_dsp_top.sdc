@@ -14,25 +14,27 @@ set ports       4
 create_clock -name clk  -period $core_period [get_ports clk]
 create_clock -name mclk -period $mclk_period [get_ports mclk]
 
+# Each TDM port is kept whole for layout, so the names of its cells follow
+# a / after the instance.
 for {set p 0} {$p < $ports} {incr p} {
-  set port_path "g_tdm\[$p\].u_tdm"
+  set port_path "g_tdm\[$p\].u_tdm/"
 
   # slave bit clock at the pin
   create_clock -name bclk$p -period $bclk_period [get_ports "tdm_bclk_i\[$p\]"]
 
   # Master bit clock from the divider on the falling edge of mclk. DIV = 0
   # is the fastest setting, so every other divider is timed by it.
-  set divider_pin [get_pins -of_objects [get_cells "$port_path.u_div.bclk_reg*"] \
+  set divider_pin [get_pins -of_objects [get_cells "${port_path}u_div.bclk_reg*"] \
     -filter "direction==output"]
   create_generated_clock -name bclk_div$p -source [get_ports mclk] -edges {2 4 6} $divider_pin
 
   # copy of the master clock that drives tdm_bclk_o
-  set pin_copy [get_pins -of_objects [get_cells "$port_path.u_div.pin_reg*"] \
+  set pin_copy [get_pins -of_objects [get_cells "${port_path}u_div.pin_reg*"] \
     -filter "direction==output"]
   create_generated_clock -name bclk_pin$p -source [get_ports mclk] -edges {2 4 6} $pin_copy
 
   # both sources of the serial clock at the mux output
-  set mux_out [get_pins "$port_path.u_clk_mux/clk_out"]
+  set mux_out [get_pins "${port_path}u_clk_mux/clk_out"]
   create_generated_clock -name sclk_master$p -source $divider_pin -master_clock bclk_div$p \
     -divide_by 1 $mux_out
   create_generated_clock -name sclk_slave$p -source [get_ports "tdm_bclk_i\[$p\]"] \
@@ -110,9 +112,9 @@ set mux_stages {
 }
 
 for {set p 0} {$p < $ports} {incr p} {
-  set port_path "g_tdm\[$p\].u_tdm"
+  set port_path "g_tdm\[$p\].u_tdm/"
   foreach stage [concat $sync_stages $mux_stages] {
-    set_false_path -to [get_cells "$port_path.$stage"]
+    set_false_path -to [get_cells "$port_path$stage"]
   }
 }
 

@@ -58,3 +58,6 @@ export HOLD_SLACK_MARGIN = 20
 # figures after the final report
 export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))cts_hold.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))final_corners.tcl
+
+# settings of single units, where a unit has its own
+-include $(dir $(DESIGN_CONFIG))units/$(DESIGN_NICKNAME).mk

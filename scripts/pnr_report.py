@@ -64,10 +64,8 @@ def unit_figures(build, unit):
             row[f"{name}_tns"] = sum(s for s in failing if s < 0)
 
         # register-to-register slack is shown beside the table and decides
-        # nothing, so runs before it was reported still read
-        internal = None
-        if f"{corner} max internal" in found:
-            internal = slacks(found, f"{corner} max internal", report)
+        # nothing; units without registers have no such path
+        internal = slacks(found, f"{corner} max internal", report)
         row["internal"] = min(internal) if internal else None
         rows.append(row)
 
@@ -136,6 +134,8 @@ def misses(row):
         found.append(f"{row['unrouted']} unrouted or open nets")
     if row["eq"]:
         found.append(f"equivalence exit {row['eq']}")
+    if row["commit"].endswith("+"):
+        found.append("run from uncommitted changes")
     return found
 
 

@@ -2,8 +2,8 @@
 # asrc_buf.mk : layout settings of the converter's sample buffer
 # =============================================================================
 
-# Each of the eight register files has 210 pins on M4 along one edge of
-# 33.6 um. With the default halo the columns stand so close that the router
-# cannot leave the pins, so the macros get a wider halo and a larger die.
-export MACRO_PLACE_HALO = 8 8
-export CORE_UTILIZATION = 15
+# A die of fixed size holds the eight register files in one row.
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 200.88 60.48
+export CORE_AREA           = 1.026 1.08 199.854 59.4
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))asrc_buf_macros.tcl

@@ -38,7 +38,7 @@ VL_COV_FLAGS := --coverage-line --coverage-user
 COVER_F      := dv/cover/cover.f
 
 .PHONY: all lint lint-unit test sim sim-build sim-run sim4 elab model mutants coverage clean synth header-test formal \
-        pnr pnr-eq pnr-report
+        pnr pnr-eq pnr-report budgets
 
 all: lint test elab
 
@@ -149,15 +149,42 @@ mutants:
 include syn/asap7.mk
 
 # instances whose worst path is reported; decode holds no register, so its
-# logic is reported with the issue registers that it feeds
-SYNTH_UNITS   = u_core.* u_core.u_fetch.* u_core.u_issue.* u_core.u_regfile.* \
-                u_core.g_mac* u_core.u_divsqrt.* u_core.u_lsu.* \
-                u_l2.* u_axi.* u_dmem.* g_tdm* u_dma.* u_ctrl.* u_asrc.*
+# logic is reported with the issue registers that it feeds. Cells of a
+# module kept for layout follow its instance after a / and others after a
+# dot, so ? stands for either.
+SYNTH_UNITS   = u_core.* u_core.u_fetch?* u_core.u_issue?* u_core.u_regfile?* \
+                u_core.g_mac* u_core.u_divsqrt?* u_core.u_lsu?* \
+                u_l2.* u_axi?* u_dmem.* g_tdm* u_dma.* u_ctrl?* u_asrc.*
+
+# modules of the layout units, kept whole so that their borders are timed
+LAYOUT_MODULES := $(shell sed -e 's/\#.*//' syn/pnr/units.txt | awk 'NF {print $$2}' | sort -u)
 
 synth:
 	@test -n "$(SLOW_LIBS)" || { echo "synth: no slow-corner library found under $(ASAP7_LIB)"; exit 1; }
 	@test -n "$(MACRO_LIBS)" || { echo "synth: no macro library found under $(ASAP7_LIB)"; exit 1; }
-	$(call SYNTH_RUN,rdn_dsp_top,rtl/top/top.f,syn/rdn_dsp_top.sdc,$(BUILD)/synth,$(BLACKBOXES),$(SYNTH_UNITS))
+	$(call SYNTH_RUN,rdn_dsp_top,rtl/top/top.f,syn/rdn_dsp_top.sdc,$(BUILD)/synth,$(BLACKBOXES),$(SYNTH_UNITS),$(LAYOUT_MODULES))
+
+# ------------------------------------------------------------------------------
+# port budgets of the layout units from the synthesized design (outside CI)
+# ------------------------------------------------------------------------------
+# The static timer reads the netlist of make synth, in which the layout units
+# are kept as modules, and the times at their ports become one constraint
+# file per unit in syn/pnr/budgets, which is committed.
+STA          ?= sta
+BUDGET_DIR    = $(BUILD)/budgets
+
+budgets:
+	@test -s $(BUILD)/synth/rdn_dsp_top.v || { echo "budgets: run make synth first"; exit 1; }
+	@test -s $(BUILD)/synth/wire_load.txt || { echo "budgets: $(BUILD)/synth/wire_load.txt is missing"; exit 1; }
+	@mkdir -p $(BUDGET_DIR)
+	BORDER_NETLIST=$(BUILD)/synth/rdn_dsp_top.v BORDER_TOP=rdn_dsp_top BORDER_SDC=syn/rdn_dsp_top.sdc \
+	  BORDER_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" BORDER_MODULES="$(LAYOUT_MODULES)" \
+	  BORDER_WIRE=$$(awk '$$1 == "per_sink" {print $$2}' $(BUILD)/synth/wire_load.txt) \
+	  BORDER_OUT=$(BUDGET_DIR)/borders.tsv \
+	  $(STA) -no_init -exit scripts/pnr_border_times.tcl > $(BUDGET_DIR)/sta.log 2>&1
+	@test -s $(BUDGET_DIR)/borders.tsv || { echo "budgets: the timer wrote no border times"; tail -5 $(BUDGET_DIR)/sta.log; exit 1; }
+	$(PYTHON) scripts/pnr_budgets.py --borders $(BUDGET_DIR)/borders.tsv --sdc syn/rdn_dsp_top.sdc \
+	  --units syn/pnr/units.txt --out syn/pnr/budgets
 
 # ------------------------------------------------------------------------------
 # layout of one unit at both corners, and its routed netlist against the RTL

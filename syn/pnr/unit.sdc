@@ -3,16 +3,13 @@
 # =============================================================================
 # Times in picoseconds, as the ASAP7 libraries give them. The clocks are
 # those of the subsystem's constraints. Every unit is read with this file,
-# and each section applies where the unit has the ports it names.
+# and each section applies where the unit has the ports it names. The flow
+# appends the unit's port budgets (syn/pnr/budgets), which time every port
+# that is not a pin of the subsystem.
 
 set core_period 2778
 set mclk_period 20345
 set bclk_period 40690
-
-# Share of the core period outside a unit at an inner boundary, for setup.
-# The two units on either side of a boundary take half the period each, so
-# units that meet setup alone also meet it when they are joined.
-set inner_share 0.5
 
 # =============================================================================
 # Clocks
@@ -120,15 +117,10 @@ if {$tdm_port} {
 # =============================================================================
 # APB, AXI, interrupt and fault pins of the subsystem get the figures of the
 # top-level constraints: 30 % of the period outside for setup, and 10 % for
-# hold on inputs and as a hold need on outputs.
-#
-# Every other port is an inner boundary between units. For hold, an input
-# may change at the clock edge and an output must not change before it, so
-# units that meet hold alone also meet it together.
+# hold on inputs and as a hold need on outputs. Every other port is a border
+# between units and takes its budget.
 set top_inputs  {s_apb_* m_axi_*}
 set top_outputs {s_apb_* m_axi_* irq_host fault_* tdm_bclk_oe tdm_fsync_oe}
-set serial_pins {clk mclk tdm_bclk_i mclk_rst_n tdm_fsync_i tdm_sdin tdm_fsync_o tdm_sdout
-  tdm_sdout_oe tdm_bclk_o}
 
 proc matches {name patterns} {
   foreach pattern $patterns {
@@ -138,26 +130,16 @@ proc matches {name patterns} {
 }
 
 foreach port [all_inputs] {
-  set name [get_full_name $port]
-  if {[lsearch -exact $serial_pins $name] >= 0} continue
-  if {[matches $name $top_inputs]} {
+  if {[matches [get_full_name $port] $top_inputs]} {
     set_input_delay -clock clk -max [expr {0.3 * $core_period}] $port
     set_input_delay -clock clk -min [expr {0.1 * $core_period}] $port
-  } else {
-    set_input_delay -clock clk -max [expr {$inner_share * $core_period}] $port
-    set_input_delay -clock clk -min 0 $port
   }
 }
 
 foreach port [all_outputs] {
-  set name [get_full_name $port]
-  if {[lsearch -exact $serial_pins $name] >= 0} continue
-  if {[matches $name $top_outputs]} {
+  if {[matches [get_full_name $port] $top_outputs]} {
     set_output_delay -clock clk -max [expr {0.3 * $core_period}] $port
     set_output_delay -clock clk -min [expr {-0.1 * $core_period}] $port
-  } else {
-    set_output_delay -clock clk -max [expr {$inner_share * $core_period}] $port
-    set_output_delay -clock clk -min 0 $port
   }
 }
 

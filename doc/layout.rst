@@ -12,25 +12,30 @@ Flow
 ====
 
 The subsystem is laid out unit by unit, because the whole design of about
-470,000 cells is far past the 40,000 cells up to which a block is taken
-whole. ``make pnr UNIT=name`` takes one unit of ``syn/pnr/units.txt``
-through three steps, and each step writes into ``$(BUILD)/pnr/name``.
+517,000 cells is far past the 40,000 cells up to which a block is taken
+whole. Each unit is timed at its ports by the budget that the whole design
+leaves it, which ``make synth`` followed by ``make budgets`` writes into
+``syn/pnr/budgets`` (section `Port budgets`_). ``make pnr UNIT=name`` takes
+one unit of ``syn/pnr/units.txt`` through three steps, and each step writes
+into ``$(BUILD)/pnr/name``.
 
 #. Synthesis of the unit's top module at the slow corner, with the same
    libraries and macro models as ``make synth``.
 #. The stock OpenROAD-flow-scripts flow from that netlist to a routed and
    filled layout, with the router of the flow tools. The flow reads
-   ``syn/pnr/config.mk`` and ``syn/pnr/unit.sdc``, which are the same files
-   for every unit, and times the layout at the slow (WC) and the fast (BC)
-   corner of the ASAP7 kit.
+   ``syn/pnr/config.mk``, ``syn/pnr/unit.sdc`` and the unit's budget file,
+   and times the layout at the slow (WC) and the fast (BC) corner of the
+   ASAP7 kit.
 #. An equivalence check of the routed netlist against the unit's RTL, with
    the RAM macros as black boxes compared at their pins.
 
 ``scripts/pnr_report.py`` then reads the reports of each unit into one
-table (section `Results`_). It fails on negative setup or hold slack at
-either corner, on a DRC violation left by the router, on an unrouted or
-open net, on an equivalence check that does not pass, and on a missing
-report, a missing section or a line that it cannot read.
+table (section `Results`_), with the commit that each unit ran from. It
+fails on negative setup or hold slack at either corner, on a DRC violation
+left by the router, on an unrouted or open net, on an equivalence check
+that does not pass (an undecided check included), on a run from
+uncommitted changes, and on a missing report, a missing section or a line
+that it cannot read.
 ``make pnr-report`` prints the table of every unit. The tools, their
 commands and the hooks of the flow are described in ``tools/README.rst``.
 ``make pnr`` runs outside CI.
@@ -39,7 +44,8 @@ Settings
 --------
 
 The settings of ``syn/pnr/config.mk`` are listed below. Every other setting
-is the default of the flow for ASAP7.
+is the default of the flow for ASAP7. A unit may add settings of its own in
+``syn/pnr/units/<unit>.mk``, listed further below.
 
 ==========================  ================================================
 Setting                     Value
@@ -67,6 +73,20 @@ much from the estimate that the repair works on (``ctrl`` missed by 13 ps
 without the margin). A second hook reports setup
 and hold slack at each corner by itself, after extraction, and counts the
 signal nets without wires.
+
+The settings of single units are listed below.
+
+=============  ============================================  ==============================================
+Unit           Setting                                       Reason
+=============  ============================================  ==============================================
+``l2_data``    macro halo 10 µm, core utilization 20 %       the write data runs from the ports to the data
+                                                             pins of 16 macros with no register, and its
+                                                             hold repair needs rows beside those pins
+``asrc_buf``   die of 200.88 by 60.48 µm, the eight          the macro placer left some pin edges at
+               register files in one row, mirrored, pin      offsets from the M4 and M5 tracks where the
+               edges at 17.5 µm plus multiples of            router extended the pins into the 24 nm gap
+               24.192 µm                                     before the register files' M4 power rails
+=============  ============================================  ==============================================
 
 Units
 =====
@@ -161,21 +181,13 @@ is relaxed.
 Port delays
 -----------
 
-Every port has a maximum and a minimum delay, listed below. The APB, AXI,
-interrupt and fault pins and the serial pins of the TDM port are pins of
-the subsystem and take the figures of its constraints. Every other port is
-a boundary between units. The units on either side of a boundary take
-half the period each for setup. A boundary input may change at the clock
-edge, and a boundary output must not change before it. Units that meet
-setup and hold alone therefore also meet them when they are joined, apart
-from the wires between them and the skew of the clock between them, which
-the unit layouts do not see.
+Every port has a maximum and a minimum delay. The APB, AXI, interrupt and
+fault pins and the serial pins of the TDM port are pins of the subsystem
+and take the figures of its constraints, listed below.
 
 =====================  =====================================  =================  ========  ========
 Group                  Ports                                  Clock              Max (ps)  Min (ps)
 =====================  =====================================  =================  ========  ========
-boundary inputs        every other input                      ``clk``            1389      0
-boundary outputs       every other output                     ``clk``            1389      0
 subsystem inputs       ``s_apb_*``, ``m_axi_*``               ``clk``            833       278
 subsystem outputs      ``s_apb_*``, ``m_axi_*``,              ``clk``            833       -278
                        ``irq_host``, ``fault_*``,
@@ -187,8 +199,52 @@ serial outputs         ``tdm_fsync_o``, ``tdm_sdout``,        rising ``bclk``   
                        ``tdm_sdout_oe``                       and ``bclk_pin``
 =====================  =====================================  =================  ========  ========
 
+Every other port is a border between units and takes the time that the
+whole design leaves it (section `Port budgets`_).
+
 ``tdm_bclk_o`` carries the forwarded master clock and has no delay, as in
 the subsystem's constraints.
+
+Port budgets
+------------
+
+The budget of a port comes from the timing of the whole design as
+``make synth`` builds it. Synthesis keeps every module of
+``syn/pnr/units.txt`` whole, so its netlist has the borders of the layout
+units. ``make budgets`` reads that netlist with the static timer of the
+OpenROAD tools and writes one constraint file per unit,
+``syn/pnr/budgets/<unit>.sdc``, which is committed. The flow appends it to
+``syn/pnr/unit.sdc``, and a unit without one is not run. The figures of a
+port bit are given below.
+
+==========  =========================================  ==================================================
+Port        Max delay                                  Min delay
+==========  =========================================  ==================================================
+input       latest arrival at the pin                  earliest arrival at the pin
+output      period less the earliest required time of  less the latest hold need of the loads beyond the
+            the loads beyond the pin                   pin (their arrival less their hold slack)
+==========  =========================================  ==================================================
+
+Where a module has several instances (the MAC/ALU slots, the data memory
+banks, the TDM ports), each bit takes the worst of them. Max times count a
+wire load for every sink of a net, at the figure of the synthesis estimate
+(0.177 fF), and min times count no wire, which errs on the safe side for
+hold. Synthesis does not time hold, and its own path report took some
+6 s per pin on the whole design, so the static timer reads the times
+instead. A pin that no timed path of the design crosses (a constant, an
+unread output or a crossing into another clock) leaves the unit the whole
+period and is held at the clock edge. The latest arrival and the earliest
+required time of a pin are those of the joined path through it, so the
+two sides of a border add up to the period less its slack in the whole
+design. ``make budgets`` fails where a border takes more than the period.
+
+The budgets of commit 660f043 cover 29,184 border pins, of which 2,280
+have no timed path. No border takes more than the period. The tightest
+border is the input of ``u_core.u_fetch.u_align`` from the write-back PC
+of issue, with 378 ps of slack in the timer, where the path report of
+synthesis meets the same path by 122 ps. The timer thus reads the joined
+paths some 250 ps shorter than synthesis does, and the budgets leave the
+two sides of a border that much more between them.
 
 Exceptions
 ----------
@@ -215,121 +271,68 @@ last exception applies to the layout alone.
 Results
 =======
 
-The figures of every unit are listed below, as ``make pnr UNIT=name``
-measured them for the unit in the first column and as
-``scripts/pnr_report.py`` reads them. Slacks are in picoseconds, after
-extraction of the routed layout. WS is the worst slack and TNS the sum of
-the negative slacks of all endpoints, of setup and hold at each corner.
-DRC counts the violations left by the router, and unrouted counts the
-signal nets without wires together with the opens found in the wiring.
-Reg WS is the worst setup slack of the paths from register to register
-inside the unit, which does not depend on the budgets of its ports. It
-is marked - for the units without registers (``decode``, ``l2_decide``)
-and for those that ran before it was reported. Minutes are the wall time of
-synthesis, layout and equivalence together, on a machine shared with
-other work and loaded several times over, and the commit is the one that
-the unit ran from.
+The figures of the units laid out under the port budgets are listed below,
+as ``make pnr UNIT=name`` measured them and as ``scripts/pnr_report.py``
+reads them. Slacks are in picoseconds, after extraction of the routed
+layout. WS is the worst slack and TNS the sum of the negative slacks of all
+endpoints, of setup and hold at each corner. DRC counts the violations left
+by the router, and unrouted counts the signal nets without wires together
+with the opens found in the wiring. Reg WS is the worst setup slack of the
+paths from register to register inside the unit, marked - for a unit
+without registers. Minutes are the wall time of synthesis, layout and
+equivalence together, on a machine shared with other work and loaded many
+times over, and the commit is the one that the unit ran from.
 
 ==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
 Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrouted  Equiv  Minutes  Reg WS    Commit
 ==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
-``div``         WC      200.3      0           66.7      0          0     0         pass   3.2      374.1     496698d
-                BC      832.6      0           28.4      0          0     0                         1,612
-``mac``         WC      -709.5     -83,455     77.8      0          0     0         pass   4.6      -         4ab52f9
-                BC      -347.6     -33,808     27.5      0          0     0                         -
-``lsu``         WC      -766.9     -165,169    15.2      0          0     0         pass   6.2      -         4ab52f9
-                BC      -373.7     -80,818     8.1       0          0     0                         -
-``issue``       WC      -285.4     -138,508    36.7      0          0     0         pass   6        637.3     496698d
-                BC      -144.9     -68,470     19        0          0     0                         1,751
-``regfile``     WC      -651       -359,212    72.7      0          0     0         pass   7.5      2,270     496698d
-                BC      -333.7     -177,915    30.8      0          0     0                         2,539
-``decode``      WC      -701.2     -128,521    17.7      0          0     0         pass   1.7      -         496698d
-                BC      -344.7     -62,776     9.2       0          0     0                         -
-``l1i``         WC      -652.7     -1,922      31.5      0          0     0         pass   11.8     559.9     78ec4ff
-                BC      -327.6     -965.8      35.1      0          0     0                         1,715
-``align``       WC      -78        -152.2      52.7      0          0     0         pass   5.8      698       74ba02c
-                BC      -37.9      -74         27.3      0          0     0                         1,777
-``btb``         WC      -1,148     -42,329     76.1      0          0     0         pass   4.5      1,263     45b3cc8
-                BC      -570.8     -20,886     34.3      0          0     0                         2,033
-``axi``         WC      -84.9      -236.1      53.4      0          0     0         pass   3.3      -         4ab52f9
-                BC      -41.5      -116.5      16.7      0          0     0                         -
-``ctrl``        WC      568.3      0           79.6      0          0     0         pass   4.2      -         4ab52f9
-                BC      1,002      0           24.2      0          0     0                         -
-``tdm``         WC      557.4      0           51.2      0          0     0         pass   5.3      1,104     496698d
-                BC      1,006      0           24        0          0     0                         1,996
-``dmem_bank``   WC      -53.1      -53.1       48.6      0          0     0         pass   3.6      -         4ab52f9
-                BC      -26.6      -26.6       24.1      0          0     0                         -
-``mover``       WC      -265.4     -21,707     74.6      0          0     0         pass   9.8      851.7     4ab52f9
-                BC      -137.8     -10,970     33.7      0          0     0                         1,846
-``l2_data``     WC      -23.9      -41.6       -279.6    -1,694     0     0         pass   9.3      2,322     78ec4ff
-                BC      613.8      0           -184.2    -2,185     0     0                         2,484
-``l2_tags``     WC      323.3      0           101.5     0          0     0         pass   2.6      2,439     78ec4ff
-                BC      788.5      0           31.6      0          0     0                         2,537
-``l2_decide``   WC      -744.6     -62,745     51        0          0     0         pass   2.4      -         45b3cc8
-                BC      -360.8     -30,605     25.5      0          0     0                         -
-``l2_mshr``     WC      -146.6     -1,859      57.6      0          0     0         pass   3.1      2,111     78ec4ff
-                BC      -73.6      -931.7      23.7      0          0     0                         2,455
-``l2_cmdq``     WC      -69.1      -135.1      56        0          0     0         pass   2.5      2,164     78ec4ff
-                BC      -32.1      -63.9       22.4      0          0     0                         2,480
-``l2_ctrl``     WC      513.9      0           59.6      0          0     0         pass   3.5      1,600     74ba02c
-                BC      975.4      0           23.1      0          0     0                         2,215
-``asrc_proc``   WC      208.2      0           74.3      0          0     0         pass   6.3      487.8     496698d
-                BC      843.7      0           33.9      0          0     0                         1,675
-``asrc_lane``   WC      394.9      0           71.7      0          0     0         pass   4.9      776.1     74ba02c
-                BC      896.5      0           32.3      0          0     0                         1,822
-``asrc_fifo``   WC      -399.7     -13,863     74.7      0          0     0         pass   4.8      1,706     496698d
-                BC      -202.2     -6,988      31.5      0          0     0                         2,255
-``asrc_event``  WC      345.6      0           78.8      0          0     0         pass   4.5      1,561     45b3cc8
-                BC      904.4      0           34.8      0          0     0                         2,198
-``asrc_regs``   WC      -84.2      -272.2      38.8      0          0     0         pass   4.7      1,412     45b3cc8
-                BC      -42.5      -135        21        0          0     0                         2,114
-                -       not read
-``asrc_buf``    WC      -          -           -         -          451   -         none   2.7      -         74ba02c
-                BC      -          -           -         -          451   -                         -
-``asrc_sched``  WC      -112.5     -312.4      60.4      0          0     0         pass   1.8      2,532     74ba02c
-                BC      -52.5      -145.3      25.4      0          0     0                         2,659
+``decode``      WC      779.9      0           40.4      0          0     0         pass   2.5      -         660f043
+                BC      1,520      0           20.6      0          0     0                         -
+``div``         WC      653.1      0           70.0      0          0     0         pass   2.8      653.1     660f043
+                BC      1,478      0           37.4      0          0     0                         1,761
+``l2_data``     WC      253.8      0           55.3      0          0     0         pass   7.0      2,181     660f043
+                BC      1,049      0           44.7      0          0     0                         2,485
+``l2_tags``     WC      1,270      0           81.6      0          0     0         pass   2.8      2,356     660f043
+                BC      1,294      0           47.8      0          0     0                         2,497
+``l2_mshr``     WC      957.7      0           61.3      0          0     0         pass   2.1      2,170     660f043
+                BC      1,071      0           41.7      0          0     0                         2,484
+``l2_cmdq``     WC      1,262      0           47.7      0          0     0         pass   2.0      2,250     660f043
+                BC      1,382      0           26.7      0          0     0                         2,525
+``l2_ctrl``     WC      434.2      0           54.1      0          0     0         pass   1.7      1,493     660f043
+                BC      928.5      0           40.6      0          0     0                         2,172
+``dmem_bank``   WC      596.7      0           87.3      0          0     0         pass   1.9      846.5     660f043
+                BC      1,124      0           42.0      0          0     0                         1,733
+``axi``         WC      748.1      0           25.4      0          0     0         pass   2.3      1,755     660f043
+                BC      755.2      0           15.1      0          0     0                         2,286
+``asrc_buf``    WC      1,356      0           75.3      0          0     0         pass   6.8      2,473     660f043
+                BC      1,449      0           54.0      0          0     0                         2,633
+``asrc_sched``  WC      1,841      0           109.1     0          0     0         pass   2.3      2,555     660f043
+                BC      1,899      0           50.3      0          0     0                         2,670
 ==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
 
-Every unit but ``asrc_buf`` is routed with no DRC violation and no
-unrouted net, and the routed netlist of each of them is equivalent to its
-RTL. Of the 27 units, 8 meet every figure at both corners (``div``,
-``ctrl``, ``tdm``, ``l2_tags``, ``l2_ctrl``, ``asrc_proc``,
-``asrc_lane`` and ``asrc_event``). The units at commits 4ab52f9, 78ec4ff
-and 74ba02c ran before the third round of core cuts was merged (88263f1).
-That round changed only issue, decode, the register files and the
-divider, which ran after it. The commits after 4ab52f9 change only the
-reports, the units without a clock port and the clock list of the
-equivalence check.
+Every unit above meets setup and hold at both corners, routes with no
+violation and no unrouted net, and its routed netlist is equivalent to its
+RTL.
 
-Most units miss setup, and the misses are listed in the known issues of
-the README. Almost every failing endpoint is an output port, whose path
-starts at a register of the unit or at one of its inputs and must arrive
-within half the period (1389 ps). The register-to-register paths inside
-every unit where they were reported meet the core clock at both corners. A miss of this kind says
-that the unit spends more than half of the period on its side of a
-boundary, and the unit on the other side may well spend less. Whether the
-joined path meets is decided by the whole-design timing of ``make synth``,
-not by these figures. The misses of another kind are these:
+Only the units above ran under the budgets. The other units of
+``syn/pnr/units.txt`` (``mac``, ``lsu``, ``issue``, ``regfile``, ``l1i``,
+``align``, ``btb``, ``ctrl``, ``tdm``, ``mover``, ``l2_decide`` and the
+converter's ``asrc_proc``, ``asrc_lane``, ``asrc_fifo``, ``asrc_regs`` and
+``asrc_event``) were not laid out under them, and no figure is given for
+them here. Runs under the earlier rule, which gave every border half
+the period on each side, are superseded and are not listed.
 
-* ``mac`` also misses on 40 registers that its inputs reach (the operands
-  of EX1), within half the period as well.
-* ``l2_data`` misses hold at the write-data pins of its 2048x39 macros, by
-  up to 280 ps at WC, after its repair had filled the rows it could reach,
-  and setup on 3 macro pins by up to 24 ps.
-* ``asrc_buf`` ends routing with 451 violations on M4 and M5 around the
-  pins of its eight register files, whose rows the floorplan packs close
-  together. Extraction then refuses its 6 shorts, so no slack is reported
-  for it.
-* ``decode`` and ``l2_decide`` hold no register, so all of their paths run
-  from an input to an output, and the budgets leave them no time at all.
+``l2_data`` meets hold at the write-data pins of its macros. Its repair
+after the clock tree inserted 6,118 hold buffers, which the channels of
+20 µm between the macros hold beside the pins (section `Settings`_). With
+a halo of 2 µm and half the period at every border it had missed hold
+there by 280 ps.
 
-An earlier set of runs gave the boundaries 30 % of the period outside the
-unit, as the subsystem's constraints do for its pins. Under that share
-``div``, ``mac``, ``lsu``, ``issue``, ``ctrl``, ``axi``, ``dmem_bank`` and
-``tdm`` met setup at both corners (commits 593491d and 7437ca7). Shares of
-30 % on both sides of a boundary leave 140 % of the period to the joined
-path, so they are not kept.
-
+``asrc_buf`` routes with no violation since its register files are placed
+in one row at fixed offsets from the tracks (section `Settings`_). Placed
+by the macro placer with a halo of 8 µm on a larger die, it had ended
+routing with 858 violations, and with M4 blocked beside the pins, with more
+than 4,000.
 
 Equivalence
 ===========
@@ -341,8 +344,8 @@ power-up state of the netlist must act as some power-up state of the RTL,
 and registers may be merged, copied or moved by synthesis and by the repair
 steps of the layout. Every clock port of the unit is listed. The TDM port
 has three clocks, so its check runs with the rule on clock and reset pulses
-off, which leaves glitches and crossings unchecked. Only a pass counts, and an undecided check
-fails the unit. No check was undecided.
+off, which leaves glitches and crossings unchecked. Only a pass counts, and
+an undecided check fails the unit.
 
 Not run
 =======
@@ -350,6 +353,7 @@ Not run
 The parts of the design below are not laid out, and nothing is claimed
 for them.
 
+* The units of ``syn/pnr/units.txt`` that are not in section `Results`_.
 * The own logic of ``rdn_l2`` (about 67,400 cells) and of ``rdn_dma``
   outside its mover (about 27,000 cells), for the reasons given in section
   `Units`_.

@@ -38,6 +38,15 @@ well. The library set is in ``syn/asap7.mk``. The clock mux
 (``rdn_clk_mux``) is kept as a module so that its output pin can carry the
 serial clocks.
 
+Every module that is laid out as a unit (``syn/pnr/units.txt``) is also kept
+whole. Each instance is built where it stands, with the times of the whole
+design, but no logic crosses its ports. The netlist therefore has the
+borders of the layout, and the port budgets of the layout units are read
+from it (``make budgets``, described in the layout document). Names of
+cells inside such an instance follow it after a ``/`` (for example
+``g_tdm[0].u_tdm/u_div.bclk_reg``), and the constraints name the TDM cells
+that way.
+
 The target fails when a library is missing, when synthesis stops, when a
 constraint does not apply or names no object, when a register is reached by
 no clock, or when a timing report is missing. Negative slack is reported
@@ -163,20 +172,27 @@ not given here.
 Totals
 ------
 
-The totals of the whole design, measured by ``make synth``, are listed
-below.
+The totals of the whole design, measured by ``make synth`` at commit
+660f043 with the layout units kept whole, are listed below. The netlist of
+that run is the same, byte for byte, as the one from which the committed
+port budgets of the layout units were read.
 
 =================================  ==============================================
 Figure                             Value
 =================================  ==============================================
-cells                              502,825
-registers                          91,456
-area, all cells and macros         242,496 µm²
-worst slack, ``clk``               +183 ps
+cells                              517,376
+registers                          92,473
+area, all cells and macros         243,885 µm²
+worst slack, ``clk``               +122 ps
 total negative slack, ``clk``      0 ps
 failing endpoints, ``clk``         0
-layout estimate, ``clk``           met with 259 ps to spare
+layout estimate, ``clk``           met with 212 ps to spare
 =================================  ==============================================
+
+Built flat, as before the layout units were kept, the same RTL gave 502,825
+cells, 91,456 registers and a worst slack of +183 ps. The borders of the
+units cost 14,551 cells and 61 ps of the worst path, because no logic is
+moved or shared across them.
 
 The macros, measured by ``make synth``, are listed below.
 
@@ -193,15 +209,13 @@ Of the register files, 8 hold the converter's sample buffer and 4 build the
 two 256x56 L1 check arrays.
 
 The path report meets the core clock at every endpoint with at least
-183 ps (the store buffer of the LSU), which is inside the spread that runs
-have shown. Every unit therefore meets with some margin, but no unit of the
-core holds the full 250 ps. The layout estimate meets the clock with
-259 ps to spare. It still lists the reset nets of the slave bit clock into
-the ``rst1_n`` pins of each TDM clock mux (-30 ps, same-domain nets that
-the path report meets by 20.1 ns) and the enable-to-gate path inside the
-mux (-49 ps, timed by the estimate at the core period although the gate has
-half a bit clock in silicon), neither of which counts in its clock
-figure.
+122 ps (from the write-back PC of issue into the loop state of the fetch
+aligner), which is inside the spread of 50 to 250 ps that runs have shown.
+The layout estimate meets the clock with 212 ps to spare. It still lists
+the reset nets of the slave bit clock into the ``rst1_n`` pins of each TDM
+clock mux (-31 ps, same-domain nets that the path report meets by 20.1 ns)
+and the slave bit clock pin into the edge mux (-2 ps), neither of which
+counts in its clock figure.
 
 Worst path per unit
 -------------------
@@ -209,33 +223,31 @@ Worst path per unit
 The worst path that ends in each unit, measured by ``make synth``, is
 listed below. A unit owns the paths that end in its registers and macro
 pins, so a path that starts in another unit is counted where it ends. Names
-inside the core leave out ``u_core``. Depth is the number of cells after
-the launching register. ``u_decode`` holds no register, and its logic
-appears in the paths that end in ``u_issue``.
+inside the core leave out ``u_core``, and the cells of a kept layout unit
+follow its instance after a ``/``. Depth is the number of cells after the
+launching register. ``u_decode`` holds no register, and its logic appears
+in the paths that end in other units.
 
 ====================  ==========  =====  ============================================================  =========================================================
 Unit                  Slack (ps)  Depth  Start                                                         End
 ====================  ==========  =====  ============================================================  =========================================================
-``u_core.u_lsu``      +183        35     ``u_lsu.u_sb.count_reg[2]``                                   ``u_lsu.u_sb.data_reg[4][29]``
-``u_core.u_issue``    +187        42     ``u_issue.ex1_areg_fwd[10]``                                  ``u_issue.u_stages.ex2_areg_data[61]``
-``u_core.g_mac``      +187        41     ``u_issue.ex1_mul_op[121]``                                   ``g_mac[0].u_mac_alu.ex2_pp_hl_reg[32]``
-``u_dmem``            +213        38     ``u_dmem.u_scrub_evq.rd_ptr_reg``                             ``u_dmem.u_csr.uncorr_count_reg[2]``
-``u_core.u_fetch``    +280        39     ``u_fetch.f1_word_reg[1]``                                    ``u_fetch.f1_word_reg[0]``
-``u_core.u_divsqrt``  +283        44     ``u_divsqrt.carry_reg[0]``                                    ``u_divsqrt.result_reg[5]``
-``u_asrc``            +415        33     ``u_asrc.g_lane[0].u_lane.u_mac.s1_b_reg[1]``                 ``u_asrc.g_lane[0].u_lane.u_mac.s2_pp_reg[0][20]``
-``u_axi``             +437        30     ``u_dma.u_mover.drain_ptr_reg[0]``                            ``u_axi.u_w_slice.main_data_reg[105]``
-``u_dma``             +468        34     ``u_dma.sched_pick_reg[1]``                                   ``u_dma.cur_ptr2_reg[15][30]``
-``g_tdm``             +502        28     ``g_tdm[1].u_tdm.u_rx_fifo.rd_bin_reg[0]``                    ``g_tdm[1].u_tdm.u_core.m_rx_par``
-``u_ctrl``            +516        38     ``u_ctrl.u_irq.pending_reg[16]``                              ``u_ctrl.u_irq.claim_id_reg[0]``
-``u_l2``              +666        24     ``u_l2.e_line_reg[4]``                                        ``wd_in[30]`` of a data macro of bank 4
-``u_core.u_regfile``  +949        18     ``u_lsu.u_sb.count_reg[2]``                                   ``u_regfile.areg_reg[21][0]``
+``u_core.u_fetch``    +122        40     ``u_issue/u_stages.wb_seq_pc[13]``                            ``u_fetch.u_align/loop_state_reg[94]``
+``u_core.u_issue``    +144        40     ``u_issue/u_stages.wb_seq_pc[13]``                            ``u_issue/u_commit.loop_reg[95]``
+``u_core.g_mac``      +154        44     ``u_issue/ex1_mul_op[154]``                                   ``g_mac[1].u_mac_alu/ex2_pp_hh_reg[32]``
+``u_asrc``            +234        34     ``u_asrc.g_lane[0].u_lane/u_mac.s1_b_reg[8]``                 ``u_asrc.g_lane[0].u_lane/u_mac.s2_pp_reg[1][20]``
+``u_core.u_divsqrt``  +253        50     ``u_divsqrt/carry_reg[0]``                                    ``u_divsqrt/result_reg[21]``
+``u_ctrl``            +356        39     ``u_ctrl/u_irq.enable_reg[20]``                               ``u_ctrl/u_irq.claim_id_reg[0]``
+``u_dmem``            +382        33     ``u_dmem.u_scrub_evq.rd_ptr_reg``                             ``u_dmem.u_csr.uncorr_count_reg[27]``
+``u_dma``             +443        26     ``u_ctrl/addr_reg[7]``                                        ``u_dma.fetch_addr_reg[11][13]``
+``u_axi``             +490        29     ``u_dma.u_mover/drain_ptr_reg[0]``                            ``u_axi/u_w_slice.main_data_reg[97]``
+``u_l2``              +502        25     ``u_l2.c_line_reg[8]``                                        ``u_l2.u_ctrl/next_line_reg[11]``
+``g_tdm``             +509        23     ``g_tdm[2].u_tdm/u_rx_fifo.rd_bin_reg[1]``                    ``g_tdm[2].u_tdm/u_core.m_rx_par``
+``u_core.u_lsu``      +527        34     ``u_lsu/u_sb.count_reg[0]``                                   ``u_lsu/u_sb.data_reg[0][34]``
+``u_core.u_regfile``  +728        31     ``u_lsu/g_slot[1].u_slot.ex2_ea_reg[5]``                      ``u_regfile/ex3_base_reg[46]``
 ====================  ==========  =====  ============================================================  =========================================================
 
-The estimate names the address-register loop (``u_issue.ex1_areg_fwd``
-through the post-modify adders into ``u_issue.u_stages.ex2_areg_data``) as
-its latest path. It is the core path with the least margin by the
-estimate, and runs before this one read it between -162 and +73 ps in the
-path report.
+The estimate names the MAC operand path (``u_issue/ex1_mul_op`` into the
+partial products of ``g_mac[1].u_mac_alu``) as its latest path.
 
 Cuts
 ----

@@ -290,6 +290,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,520      0           20.6      0          0     0                         -
 ``div``         WC      653.1      0           70.0      0          0     0         pass   2.8      653.1     660f043
                 BC      1,478      0           37.4      0          0     0                         1,761
+``mac``         WC      442.2      0           59.9      0          0     0         pass   2.2      645.8     660f043
+                BC      1,042      0           36.2      0          0     0                         1,741
 ``l2_data``     WC      253.8      0           55.3      0          0     0         pass   7.0      2,181     660f043
                 BC      1,049      0           44.7      0          0     0                         2,485
 ``l2_tags``     WC      1,270      0           81.6      0          0     0         pass   2.8      2,356     660f043
@@ -304,6 +306,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,124      0           42.0      0          0     0                         1,733
 ``axi``         WC      748.1      0           25.4      0          0     0         pass   2.3      1,755     660f043
                 BC      755.2      0           15.1      0          0     0                         2,286
+``ctrl``        WC      637.9      0           28.6      0          0     0         pass   2.0      717.2     660f043
+                BC      790.4      0           23.8      0          0     0                         1,778
 ``asrc_buf``    WC      1,356      0           75.3      0          0     0         pass   6.8      2,473     660f043
                 BC      1,449      0           54.0      0          0     0                         2,633
 ``asrc_sched``  WC      1,841      0           109.1     0          0     0         pass   2.3      2,555     660f043
@@ -315,8 +319,8 @@ violation and no unrouted net, and its routed netlist is equivalent to its
 RTL.
 
 Only the units above ran under the budgets. The other units of
-``syn/pnr/units.txt`` (``mac``, ``lsu``, ``issue``, ``regfile``, ``l1i``,
-``align``, ``btb``, ``ctrl``, ``tdm``, ``mover``, ``l2_decide`` and the
+``syn/pnr/units.txt`` (``lsu``, ``issue``, ``regfile``, ``l1i``,
+``align``, ``btb``, ``tdm``, ``mover``, ``l2_decide`` and the
 converter's ``asrc_proc``, ``asrc_lane``, ``asrc_fifo``, ``asrc_regs`` and
 ``asrc_event``) were not laid out under them, and no figure is given for
 them here. Runs under the earlier rule, which gave every border half

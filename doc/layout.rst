@@ -292,6 +292,10 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,478      0           37.4      0          0     0                         1,761
 ``mac``         WC      442.2      0           59.9      0          0     0         pass   2.2      645.8     660f043
                 BC      1,042      0           36.2      0          0     0                         1,741
+``lsu``         WC      416.9      0           55.2      0          0     0         pass   2.6      715.7     ac01b92
+                BC      718.3      0           30.9      0          0     0                         1,807
+``btb``         WC      561.5      0           68.0      0          0     0         pass   2.2      1,206     ac01b92
+                BC      1,266      0           43.2      0          0     0                         2,014
 ``l2_data``     WC      253.8      0           55.3      0          0     0         pass   7.0      2,181     660f043
                 BC      1,049      0           44.7      0          0     0                         2,485
 ``l2_tags``     WC      1,270      0           81.6      0          0     0         pass   2.8      2,356     660f043
@@ -316,12 +320,11 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
 
 Every unit above meets setup and hold at both corners, routes with no
 violation and no unrouted net, and its routed netlist is equivalent to its
-RTL.
+RTL. Commit ac01b92 differs from 660f043 in the documents alone.
 
 Only the units above ran under the budgets. The other units of
-``syn/pnr/units.txt`` (``lsu``, ``issue``, ``regfile``, ``l1i``,
-``align``, ``btb``, ``tdm``, ``mover``, ``l2_decide`` and the
-converter's ``asrc_proc``, ``asrc_lane``, ``asrc_fifo``, ``asrc_regs`` and
+``syn/pnr/units.txt`` (``issue``, ``regfile``, ``l1i``, ``align``,
+``tdm``, ``mover``, ``l2_decide`` and the converter's ``asrc_proc``, ``asrc_lane``, ``asrc_fifo``, ``asrc_regs`` and
 ``asrc_event``) were not laid out under them, and no figure is given for
 them here. Runs under the earlier rule, which gave every border half
 the period on each side, are superseded and are not listed.

@@ -294,6 +294,10 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,042      0           36.2      0          0     0                         1,741
 ``lsu``         WC      416.9      0           55.2      0          0     0         pass   2.6      715.7     ac01b92
                 BC      718.3      0           30.9      0          0     0                         1,807
+``regfile``     WC      403.3      0           56.7      0          0     0         pass   4.7      2,449     7419474
+                BC      480.2      0           43.7      0          0     0                         2,625
+``align``       WC      469.8      0           54.7      0          0     0         pass   3.0      555.4     7419474
+                BC      488.8      0           36.3      0          0     0                         1,698
 ``btb``         WC      561.5      0           68.0      0          0     0         pass   2.2      1,206     ac01b92
                 BC      1,266      0           43.2      0          0     0                         2,014
 ``l2_data``     WC      253.8      0           55.3      0          0     0         pass   7.0      2,181     660f043
@@ -320,11 +324,12 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
 
 Every unit above meets setup and hold at both corners, routes with no
 violation and no unrouted net, and its routed netlist is equivalent to its
-RTL. Commit ac01b92 differs from 660f043 in the documents alone.
+RTL. Commits ac01b92 and 7419474 differ from 660f043 in the documents
+alone.
 
 Only the units above ran under the budgets. The other units of
-``syn/pnr/units.txt`` (``issue``, ``regfile``, ``l1i``, ``align``,
-``tdm``, ``mover``, ``l2_decide`` and the converter's ``asrc_proc``, ``asrc_lane``, ``asrc_fifo``, ``asrc_regs`` and
+``syn/pnr/units.txt`` (``issue``, ``l1i``, ``tdm``, ``mover``,
+``l2_decide`` and the converter's ``asrc_proc``, ``asrc_lane``, ``asrc_fifo``, ``asrc_regs`` and
 ``asrc_event``) were not laid out under them, and no figure is given for
 them here. Runs under the earlier rule, which gave every border half
 the period on each side, are superseded and are not listed.

@@ -149,8 +149,9 @@ The effect of each reset, applied alone, is listed below.
        it. A position already on offer keeps its
        payload until the DMA takes it, and that take pops nothing. When
        ``CH_CTRL.RESET`` is cleared,
-       the channel clears its 64 sample buffer entries (at least 64 cycles)
-       and its counts, and enters WAIT if it is enabled. ``CH_CTRL.RESET``
+       the channel clears its 64 sample buffer entries and 256 half-band
+       buffer entries (at least 64 cycles) and its counts, and enters WAIT
+       if it is enabled. ``CH_CTRL.RESET``
        reads 1 until the clearing ends. The FIFOs are empty in the cycle in
        which that write is acknowledged, and the channel takes the input
        samples that its group endpoint accepts from that cycle on, also

@@ -1,28 +1,33 @@
 #!/usr/bin/env python3
 # =============================================================================
-# asrc_coef.py : converter interpolation filter design and table
+# asrc_coef.py : converter filter design and tables
 # =============================================================================
-"""Designs the symmetric piecewise-quintic interpolation filter of the
-sample-rate converter, writes it as the constant table rdn_asrc_coef and
-prints a design report.
+"""Designs the two filters of the sample-rate converter, writes them as the
+constant tables rdn_asrc_coef and rdn_asrc_hb_coef and prints a design
+report.
 
-The kernel h(t) covers -4 <= t < 4 in eight quintic pieces. Piece s covers
-s - 4 <= t < s - 3 and is h(s - 4 + mu) = sum over m of C[m][s] mu^m / 2^24.
-The four pieces of t >= 0 are designed by a constrained least-squares fit in
-the frequency domain, with continuous value and slope and with polynomial
-reproduction to degree four, then quantized and mirrored exactly in integers. A last
-integer correction makes the eight pieces sum to exactly 2^24 at every mu.
+The Farrow kernel h(t) runs at twice the input (or output) rate and covers
+-6 <= t < 6 in twelve quintic pieces. Piece s covers s - 6 <= t < s - 5 and
+is h(s - 6 + mu) = sum over m of C[m][s] mu^m / 2^24. The six pieces of
+t >= 0 are designed by a constrained least-squares fit in the frequency
+domain, with continuous value (the slope is left free, which lowers the
+images near the band edges), then quantized and mirrored exactly in
+integers. A last integer correction makes the twelve pieces sum to exactly
+2^24 at every mu. coefficients() returns C as six lists of twelve ints.
 
-Everything used by coefficients() is plain Python, so the bit-exact model can
-import it without other packages. Only the report's band-limited THD+N
-figure uses numpy when it is present."""
+The half-band filter has 159 taps, designed by the Parks-McClellan method
+as a one-band filter of 80 taps that is then interleaved with the centre
+tap. halfband() returns its 40 distinct computed-phase taps G[j] as ints,
+value G[j] / 2^26. Tap j (0 to 79) of the computed phase is G[min(j, 79 - j)].
+
+coefficients() is plain Python. halfband() needs scipy.signal.remez."""
 
 import argparse
 import math
 import os
 import sys
 
-TAPS = 8
+TAPS = 12
 DEGREE = 5
 BRANCHES = DEGREE + 1
 FRAC_BITS = 24
@@ -33,18 +38,28 @@ BRANCH_SUM_LIMIT = 1 << 31
 # -----------------------------------------------------------------------------
 # Design settings
 # -----------------------------------------------------------------------------
-# Frequencies are in input sample rates. The passband runs to PASS_EDGE, the
-# stopband covers every image band [k - PASS_EDGE, k + PASS_EDGE] up to
-# STOP_LAST, and each band is weighted as below.
-PASS_EDGE = 0.30
+# Frequencies are in samples of the doubled rate. The passband runs to
+# PASS_EDGE (20 kHz at 88.2 kHz), the stopband covers every image band
+# [k - PASS_EDGE, k + PASS_EDGE] up to STOP_LAST, and each band is weighted
+# as below.
+PASS_EDGE = 0.2268
 STOP_LAST = 12
 PASS_WEIGHT = 1.0
-STOP_WEIGHT = 200.0
+STOP_WEIGHT = 1e4
 GRID_STEP = 0.0025
 # the kernel reproduces polynomials to this degree, which gives the
 # response a zero of that order plus one at every image centre
-REPRODUCE = 4
+REPRODUCE = 1
 REPRO_WEIGHT = 1e6
+
+# Half-band: 159 taps, 80 in the computed phase. Its band edges are 20 kHz
+# and 24.1 kHz at 44.1 kHz, in samples of the doubled rate.
+HB_TAPS = 80
+HB_HALF = HB_TAPS // 2
+HB_MID = HB_HALF - 1
+HB_FRAC = 26
+HB_PASS = 20.0 / 88.2
+HB_STOP = 24.1 / 88.2
 SUBINTERVALS = 4
 
 # Gauss-Legendre nodes and weights of ten points on [-1, 1]
@@ -132,7 +147,7 @@ def frequency_grid():
 
 
 def constraints():
-    """Partition of unity and continuity of h and h' (h(4) = h'(4) = 0)."""
+    """Partition of unity and continuity of h, zero at the ends."""
     rows = []
     values = []
 
@@ -145,7 +160,7 @@ def constraints():
         rows.append(row)
         values.append(1.0)
 
-    # value continuity at t = 1, 2, 3 and zero at t = 4
+    # value continuity at every integer t and zero at the ends
     for j in range(HALF):
         row = [0.0] * UNKNOWNS
         for k in range(BRANCHES):
@@ -155,19 +170,6 @@ def constraints():
         rows.append(row)
         values.append(0.0)
 
-    # slope zero at t = 0, continuous at t = 1, 2, 3, zero at t = 4
-    row = [0.0] * UNKNOWNS
-    row[1] = 1.0
-    rows.append(row)
-    values.append(0.0)
-    for j in range(HALF):
-        row = [0.0] * UNKNOWNS
-        for k in range(1, BRANCHES):
-            row[j * BRANCHES + k] += float(k)
-        if j + 1 < HALF:
-            row[(j + 1) * BRANCHES + 1] -= 1.0
-        rows.append(row)
-        values.append(0.0)
     return rows, values
 
 
@@ -304,6 +306,33 @@ def coefficients():
 
 
 # -----------------------------------------------------------------------------
+# Half-band filter
+# -----------------------------------------------------------------------------
+_HALFBAND = None
+
+
+def halfband():
+    """Integer taps G[0..36] of the computed phase, value G / 2^HB_FRAC."""
+    global _HALFBAND
+    if _HALFBAND is None:
+        from scipy.signal import remez
+        # one band of the doubled edge; a type II filter is zero at 1/2
+        taps = remez(HB_TAPS, [0.0, 2.0 * HB_PASS], [1.0], fs=1.0, maxiter=200)
+        table = [int(round(float(taps[j]) * (1 << HB_FRAC))) for j in range(HB_HALF)]
+        for j in range(HB_HALF):
+            if abs(table[j]) >= COEF_LIMIT:
+                raise ValueError("half-band tap %d too large" % j)
+        _HALFBAND = table
+    return list(_HALFBAND)
+
+
+def halfband_taps():
+    """The computed-phase taps in order, tap j = G[min(j, HB_TAPS - 1 - j)]."""
+    table = halfband()
+    return [table[min(j, HB_TAPS - 1 - j)] for j in range(HB_TAPS)]
+
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 def kernel(table, t):
@@ -327,59 +356,19 @@ def response(table, freq, points=64):
     return total
 
 
-def convert(table, in_rate, out_rate, freq, level_db, count):
-    amplitude = 10.0 ** (level_db / 20.0)
-    ratio_num = in_rate
-    ratio_den = out_rate
-    first = 64
-    outputs = []
-    for index in range(count):
-        # exact input position of output sample index + first
-        position_num = (index + first) * ratio_num
-        base = position_num // ratio_den
-        mu = (position_num - base * ratio_den) / ratio_den
-        weights = [0.0] * TAPS
-        for m in range(BRANCHES - 1, -1, -1):
-            for s in range(TAPS):
-                weights[s] = weights[s] * mu + table[m][s] / ONE
-        acc = 0.0
-        for i in range(TAPS):
-            n = base - 3 + i
-            acc += weights[TAPS - 1 - i] * amplitude * math.sin(
-                2.0 * math.pi * freq * n / in_rate)
-        outputs.append(acc)
-    return outputs
+def halfband_response(table, freq):
+    """Gain of the 147-tap filter as an interpolator by two, DC about 1."""
+    total = 0.5
+    for j in range(HB_HALF):
+        offset = 2 * (HB_HALF - j) - 1
+        total += table[j] / (1 << HB_FRAC) * math.cos(2.0 * math.pi * freq * offset)
+    return total
 
 
-def thd_n(samples, rate, freq, band_low, band_high):
-    """Residual after a least-squares sine fit, band-limited when numpy is
-    present and full band otherwise."""
-    count = len(samples)
-    basis = []
-    for n in range(count):
-        phase = 2.0 * math.pi * freq * n / rate
-        basis.append((math.cos(phase), math.sin(phase), 1.0))
-    normal = [[sum(b[i] * b[j] for b in basis) for j in range(3)] for i in range(3)]
-    target = [sum(b[i] * y for b, y in zip(basis, samples)) for i in range(3)]
-    fit = solve(normal, target)
-    residual = [y - sum(f * v for f, v in zip(fit, b)) for b, y in zip(basis, samples)]
-    signal = (fit[0] ** 2 + fit[1] ** 2) / 2.0
-    try:
-        import numpy
-    except ImportError:
-        noise = sum(r * r for r in residual) / count
-        return 10.0 * math.log10(noise / signal), "full band"
-    spectrum = numpy.fft.rfft(numpy.array(residual))
-    freqs = numpy.fft.rfftfreq(count, 1.0 / rate)
-    keep = (freqs >= band_low) & (freqs <= band_high)
-    power = numpy.sum(numpy.abs(spectrum[keep]) ** 2) * 2.0 / count ** 2
-    return 10.0 * math.log10(power / signal), "%g Hz to %g Hz" % (band_low, band_high)
-
-
-def report(table):
-    print("interpolation filter: %d taps, degree %d, %d fractional bits"
+def report(table, half):
+    print("Farrow kernel: %d taps, degree %d, %d fractional bits"
           % (TAPS, DEGREE, FRAC_BITS))
-    print("passband edge %.3f, stopband images to %d, weights %g / %g"
+    print("passband edge %.4f, stopband images to %d, weights %g / %g"
           % (PASS_EDGE, STOP_LAST, PASS_WEIGHT, STOP_WEIGHT))
     largest = max(abs(c) for row in table for c in row)
     print("largest |C| %d (limit %d)" % (largest, COEF_LIMIT))
@@ -387,32 +376,45 @@ def report(table):
         print("branch %d: sum %d, sum |C| %d (limit %d)"
               % (m, sum(table[m]), sum(abs(c) for c in table[m]), BRANCH_SUM_LIMIT))
     dc = response(table, 0.0)
-    for freq in (0.1, 0.2, 0.3, 0.4, 0.4535):
-        print("response at %.4f fs: %+.3f dB"
-              % (freq, 20.0 * math.log10(abs(response(table, freq)) / dc)))
-    worst = max(abs(response(table, k + d)) for k in range(1, 9)
-                for d in (-0.0227, 0.0227))
-    print("worst 1 kHz image, 44.1 kHz, to 8 fs: %.1f dB"
-          % (20.0 * math.log10(worst / dc)))
-    samples = convert(table, 44100, 48000, 1000.0, -1.0, 9600)
-    value, band = thd_n(samples, 48000, 1000.0, 20.0, 20000.0)
-    print("THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz, double precision, %s: %.1f dB"
-          % (band, value))
+    print("response at the passband edge: %+.3f dB"
+          % (20.0 * math.log10(abs(response(table, PASS_EDGE)) / dc)))
+    for k in range(1, 5):
+        worst = max(abs(response(table, k + PASS_EDGE * (i / 20.0 - 1.0)))
+                    for i in range(41))
+        print("worst image in %d +- %.4f: %.1f dB"
+              % (k, PASS_EDGE, 20.0 * math.log10(worst / dc)))
+
+    print("half-band: %d taps, %d computed, %d fractional bits"
+          % (2 * HB_TAPS - 1, HB_TAPS, HB_FRAC))
+    print("computed-phase sum %d (2^%d = %d)" % (2 * sum(half), HB_FRAC, 1 << HB_FRAC))
+    steps = 400
+    ripple = max(abs(halfband_response(half, HB_PASS * i / steps) - 1.0)
+                 for i in range(steps + 1))
+    stop = max(abs(halfband_response(half, HB_STOP + (0.5 - HB_STOP) * i / steps))
+               for i in range(steps + 1))
+    print("passband ripple to %.4f: %.1f dB" % (HB_PASS, 20.0 * math.log10(ripple)))
+    print("stopband from %.4f: %.1f dB" % (HB_STOP, 20.0 * math.log10(stop)))
 
 
 # -----------------------------------------------------------------------------
 # Verilog table
 # -----------------------------------------------------------------------------
+def signed_literal(value, width):
+    if value < 0:
+        return "-%d'sd%d" % (width, -value)
+    return "%d'sd%d" % (width, value)
+
+
 def write_verilog(table, path):
     lines = [
         "// " + "=" * 77,
-        "// rdn_asrc_coef.v : converter filter coefficients",
+        "// rdn_asrc_coef.v : converter Farrow coefficients",
         "// " + "=" * 77,
         "// Generated by scripts/asrc_coef.py. Do not edit.",
         "",
         "module rdn_asrc_coef (",
         "    input      [ 2:0] branch,",
-        "    input      [ 2:0] piece,",
+        "    input      [ 3:0] piece,",
         "    output reg [27:0] coef",
         ");",
         "",
@@ -421,9 +423,36 @@ def write_verilog(table, path):
     ]
     for m in range(BRANCHES):
         for s in range(TAPS):
-            value = table[m][s]
-            text = "-28'sd%d" % -value if value < 0 else "28'sd%d" % value
-            lines.append("      6'o%d%d: coef = %s;" % (m, s, text))
+            lines.append("      7'h%02x: coef = %s;" % ((m << 4) | s, signed_literal(table[m][s], 28)))
+    lines += [
+        "      default: coef = 28'sd0;",
+        "    endcase",
+        "  end",
+        "",
+        "endmodule",
+        "",
+    ]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+def write_halfband(half, path):
+    lines = [
+        "// " + "=" * 77,
+        "// rdn_asrc_hb_coef.v : converter half-band coefficients",
+        "// " + "=" * 77,
+        "// Generated by scripts/asrc_coef.py. Do not edit.",
+        "",
+        "module rdn_asrc_hb_coef (",
+        "    input      [ 5:0] index,",
+        "    output reg [27:0] coef",
+        ");",
+        "",
+        "  always @(*) begin",
+        "    case (index)",
+    ]
+    for j in range(HB_HALF):
+        lines.append("      6'd%d: coef = %s;" % (j, signed_literal(half[j], 28)))
     lines += [
         "      default: coef = 28'sd0;",
         "    endcase",
@@ -441,12 +470,16 @@ def main():
     root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
     parser.add_argument("--out", default=os.path.join(root, "rtl", "asrc",
                                                       "rdn_asrc_coef.v"))
+    parser.add_argument("--hb-out", default=os.path.join(root, "rtl", "asrc",
+                                                         "rdn_asrc_hb_coef.v"))
     parser.add_argument("--no-report", action="store_true")
     args = parser.parse_args()
     table = coefficients()
+    half = halfband()
     write_verilog(table, args.out)
+    write_halfband(half, args.hb_out)
     if not args.no_report:
-        report(table)
+        report(table, half)
     return 0
 
 

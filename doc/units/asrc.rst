@@ -20,10 +20,13 @@ input event it takes exactly one input sample.
 A channel tracks the ratio of its two event rates with a second-order
 digital loop and from it places each output sample on the time axis of the
 input samples (or, for downsampling, each input sample on the time axis of
-the output samples). A degree-five Farrow interpolator with eight taps per
-polynomial branch computes the samples. Two pipelined MAC lanes, shared by
-all channels, do every multiplication of the interpolator. On loss of lock a
-channel ramps its output to zero, acquires the new ratio and ramps back up.
+the output samples). A degree-five Farrow interpolator with twelve taps per
+polynomial branch computes the samples at twice the input rate, from a
+history that a 2x half-band interpolator fills, or at twice the output rate,
+into partial sums that a 2x half-band decimator reduces. Two pipelined MAC
+lanes, shared by all channels, do every multiplication of both filters. On
+loss of lock a channel ramps its output to zero, acquires the new ratio and
+ramps back up.
 
 The unit has these parts:
 
@@ -35,8 +38,12 @@ The unit has these parts:
   and issues interpolation jobs;
 * the job scheduler and the two MAC lanes;
 * the sample buffer, one RAM behind the RAM wrapper holding 64 entries of
-  47 bits per channel (40 data bits and seven check bits), used as input history
-  by the direct form and as partial sums by the transposed form;
+  47 bits per channel (40 data bits and seven check bits), used as the
+  history at twice the input rate by the direct form and as partial sums at
+  twice the output rate by the transposed form;
+* the half-band buffer, a second RAM of the same word with its own ports,
+  holding 256 entries per channel, used as input history by the direct form
+  and as decimator history by the transposed form;
 * the register window, the error source and the interrupt.
 
 The arithmetic below is normative, because the converter is checked bit for
@@ -52,11 +59,15 @@ The fixed design constants are listed below.
 ===============  =============  ======================================================
 Name             Value          Meaning
 ===============  =============  ======================================================
-``TAPS``         8              taps per polynomial branch
+``TAPS``         12             Farrow taps per polynomial branch
 ``DEGREE``       5              polynomial degree, six branches ``m`` = 0 to 5
-``DELAY``        5              delay of the direct form, in input samples
+``HB_TAPS``      80             taps of the computed half-band phase
+``HB_MID``       39             tap of the computed phase that gives the other phase
+``DELAY``        5              loop target offset, in reference samples
 ``LAG``          10             emission lag of the transposed form, in output samples
 ``DEPTH``        64             sample buffer entries per channel
+``HB_DEPTH``     256            half-band buffer entries per channel
+``FILL``         90             history fill needed to enter LOCKED
 ``FIFO``         4              entries of each input and output sample FIFO
 ``S_MIN``        2^30           smallest step (a ratio of 1/4)
 ``S_MAX``        0x1_0147_AE14  largest step of the transposed form, floor(1.005 x 2^32)
@@ -72,7 +83,8 @@ The number formats are listed below.
 Quantity     Format           Meaning
 ===========  ===============  ==============================================
 ``x``        signed 24        sample, bits 31:8 of the endpoint word
-``C[m][s]``  signed 28        coefficient, value ``C`` / 2^24
+``C[m][s]``  signed 28        Farrow coefficient, value ``C`` / 2^24
+``G[j]``     signed 28        half-band coefficient, value ``G`` / 2^26
 ``pos``      unsigned 48      position, integer part in bits 47:32
 ``S``        unsigned 34      step, value ``S`` / 2^32
 ``e``        signed 48        phase error, units of 2^-32 sample
@@ -83,21 +95,47 @@ counts       unsigned 16      event counts, mod 2^16
 
 The output word of a sample ``y`` is ``{y, 8'h00}`` with even parity.
 
-Interpolation filter
---------------------
+Filters
+-------
 
-The filter is a continuous impulse response ``h(t)`` on ``-4 <= t < 4``
-input samples, symmetric (``h(t) = h(-t)``), made of eight quintic pieces.
-Piece ``s`` covers ``s - 4 <= t < s - 3`` and is
+Farrow kernel
+~~~~~~~~~~~~~
 
-``h(s - 4 + mu) = sum over m of C[m][s] x mu^m``, for ``0 <= mu < 1``.
+The Farrow kernel is a continuous impulse response ``h(t)`` on ``-6 <= t <
+6`` samples of the doubled rate, symmetric (``h(t) = h(-t)``), made of
+twelve quintic pieces. Piece ``s`` covers ``s - 6 <= t < s - 5`` and is
 
-The 48 coefficients are a generated constant table, ``rdn_asrc_coef``,
-written by ``scripts/asrc_coef.py`` together with its design report. The
-pieces sum to one at every ``mu`` (a constant input passes unchanged) and
-the response is designed for a THD+N below -115 dB on a 1 kHz tone
-converted from 44.1 kHz to 48 kHz. Every ``|C|`` is below 2^27 and, for
-every branch ``m``, the sum of ``|C[m][s]|`` over ``s`` is below 2^31.
+``h(s - 6 + mu) = sum over m of C[m][s] x mu^m``, for ``0 <= mu < 1``.
+
+The pieces sum to one at every ``mu`` (a constant input passes unchanged).
+The kernel passes 0.2268 of the doubled rate (20 kHz at 88.2 kHz) and
+places its images of that band, around every multiple of the doubled rate,
+at least 114 dB down. Every ``|C|`` is below 2^27 and, for every branch
+``m``, the sum of ``|C[m][s]|`` over ``s`` is below 2^31.
+
+Half-band filter
+~~~~~~~~~~~~~~~~
+
+The half-band filter has 159 taps at the doubled rate. As an interpolator
+by two it has one computed phase of 80 taps and one phase that is its
+centre tap alone, a copy of the input 39 samples back. The computed phase
+has the symmetric taps ``g_j = G[min(j, 79 - j)]`` for ``j`` = 0 to 79.
+The filter passes 20/44.1 of the base rate and stops from 24.1/44.1 of it,
+with a ripple and a stopband of -119 dB. It is longer than the 147 taps
+that reach about 111 dB, because its images and ripple add to those of the
+Farrow kernel in the THD+N of a 20 kHz tone. Used as a decimator by two,
+it takes the same taps with half the gain.
+
+Tables
+~~~~~~
+
+Both coefficient sets are generated constant tables, written by
+``scripts/asrc_coef.py`` together with its design report: ``rdn_asrc_coef``
+holds ``C[m][s]`` (72 values) and ``rdn_asrc_hb_coef`` holds ``G[j]`` for
+``j`` = 0 to 39. The generator's function ``coefficients()`` returns
+``C`` as six lists (branches ``m``) of twelve integers (pieces ``s``), and
+``halfband()`` returns ``G`` as one list of 40 integers. The tables in
+``rtl/asrc`` are the normative values.
 
 Filter forms
 ------------
@@ -108,14 +146,17 @@ A channel uses one of two forms, chosen when it acquires.
   ratios close enough to one that no alias of the input band lands inside
   20 kHz. Input events are the reference events and output events the
   driving events. The loop gives, for each output sample, its position on
-  the input sample axis, and the output is interpolated from the input
-  history. The filter's stopband follows the input rate.
+  the input sample axis. Each input sample passes the half-band
+  interpolator into a history at twice the input rate, and the output is
+  interpolated from that history. The stopbands of both filters follow the
+  input rate.
 * The transposed form (``FORM`` = 1) serves the other downsampling ratios.
   Output events are the reference events and input events the driving
   events. The loop gives, for each input sample, its position on the
-  output sample axis. Each input sample is spread into the partial sums of
-  the eight output samples around it, so the cutoff follows the output
-  rate.
+  output sample axis. Each input sample is spread into the twelve partial sums
+  around it at twice the output rate, and the half-band decimator forms
+  each output sample from the emitted sums, so the cutoff follows the
+  output rate.
 
 With the rates ``f_in`` and ``f_out`` of a channel, the direct form is
 chosen when ``f_out >= f_in``, or when ``f_out - f_in / 2`` is at least
@@ -152,7 +193,18 @@ transposed  ``S_MIN`` to ``S_MAX``                 1/4 up to 1.005
 
 The two bands overlap between a ratio of 1/2 and 1.005, which holds the
 threshold at every input rate, and the upper limit of the transposed band
-covers the tolerance of two nominally equal crystals. A step outside the
+covers the tolerance of two nominally equal crystals.
+
+The threshold, the hysteresis and the bands are unchanged by the half-band
+stage. The half-band filter of the direct form passes the input band up to
+its edge at 20/44.1 of the input rate, and its gain at half the input rate
+is one half (-6 dB), so it does not stop the content of the input band
+between 20 kHz and half the input rate. A direct-form channel locked
+inside the hysteresis therefore still folds that content to
+``f_out - f_in / 2`` and above, down to about 19.66 kHz at a 48 kHz input,
+attenuated by at most about 6 dB. In the transposed form every alias is
+taken by the decimator, whose stopband starts at 24.1/44.1 of the output
+rate. A step outside the
 band of the channel's form is handled as a rate change: the channel ramps
 to mute, acquires again, chooses its form by the rule above and ramps back
 up. The transposed form must not be switched while playing, because it
@@ -175,17 +227,20 @@ Code  State    Behaviour
 ====  =======  ==============================================================
 
 A disabled channel, or one in reset, processes no event. Enabling a channel,
-and leaving channel reset while enabled, clears its sample buffer entries,
-its counts ``in_cnt`` and ``out_cnt``, its FIFOs and its gain, and enters
-WAIT. This register clearing takes at least 64 cycles, and ``CH_CTRL.RESET``
-reads 1 until it ends. The channel's FIFOs are empty in the cycle in which
+and leaving channel reset while enabled, clears its sample buffer and
+half-band buffer entries, its counts ``in_cnt`` and ``out_cnt``, its FIFOs
+and its gain, and enters WAIT. This register clearing takes at least 64
+cycles, and ``CH_CTRL.RESET`` reads 1 until it ends. The channel's FIFOs are empty in the cycle in which
 the write is acknowledged, and the channel is active at the group endpoints
 from that cycle on (section `Sample FIFOs and group endpoints`_). It
 therefore takes every sample of an input frame that the endpoint accepts
 from that cycle, also while it clears, and its position of a frame accepted
 before that cycle is discarded. Every entry into WAIT clears the channel's
-64 sample buffer entries to zero with zero check bits, sets ``gain`` to
-zero, and forgets the events seen so far for period measurement. An event
+64 sample buffer entries and 256 half-band buffer entries to zero with zero
+check bits, sets the fill count ``fill`` and ``gain`` to zero, and forgets
+the events seen so far for period measurement. Every clearing of the
+buffers, also the one at an entry into ACQ in the transposed form, sets
+``fill`` to zero. An event
 of a channel whose clearing has not finished waits for it.
 
 Events
@@ -248,8 +303,9 @@ Processing an event
 ~~~~~~~~~~~~~~~~~~~
 
 Each channel keeps the timestamps of its last two input events (``in_t0``,
-``in_t1``) and output events (``out_t0``, ``out_t1``), and the counts
-``in_cnt`` and ``out_cnt``.
+``in_t1``) and output events (``out_t0``, ``out_t1``), the counts
+``in_cnt`` and ``out_cnt``, and the fill count ``fill`` (0 to 127) of the
+history written since the buffers were last cleared.
 
 An input event with timestamp ``t`` takes these steps in order:
 
@@ -264,7 +320,9 @@ An input event with timestamp ``t`` takes these steps in order:
    otherwise, in ACQ, LOCKED, MUTE and HOLD, check for lost output events,
    which can enter WAIT;
 #. in the direct form, or in WAIT, write ``x`` sign-extended to 40 bits into
-   buffer entry ``k mod 64``;
+   half-band buffer entry ``k mod 128``, run the half-band interpolation of
+   input ``k`` (section `Direct form`_) and add one to ``fill`` unless it is
+   127;
 #. in the transposed form in ACQ, LOCKED and MUTE, run the loop (section
    `Loop`_) and spread ``x`` (section `Transposed form`_);
 #. in WAIT, count the event and try the form choice (section
@@ -281,7 +339,8 @@ An output event with timestamp ``t`` takes these steps in order:
    detection, which can change the state;
 #. find the sample ``y``: zero in WAIT; otherwise, in the direct form, the
    interpolation at ``pos`` (section `Direct form`_), and in the transposed
-   form the emission of entry ``c - LAG``;
+   form the emission and decimation of index ``c - LAG`` (section
+   `Transposed form`_), which adds one to ``fill`` unless it is 127;
 #. step the gain (section `Gain ramp`_) and push ``(y x gain) >>> 15`` into
    the output FIFO (dropped, with ``OUT_OVF`` set, if the FIFO is full);
 #. in WAIT, count the event and try the form choice.
@@ -306,9 +365,10 @@ The second case is the condition ``f_out - f_in / 2 >= 20 kHz`` of section
 If ``S0 < 2^22`` the ratio is outside the rated range: ``RANGE`` is set and
 the channel stays in WAIT with its ``FORM`` unchanged. Otherwise it sets ``S = S0 x 2^8``, clears its
 lock count, marks the position as not yet valid and enters ACQ. A channel
-that enters ACQ in the transposed form clears its sample buffer entries
-first (they held input history) and sets ``last_emit = (out_cnt - LAG -
-1) mod 2^16``.
+that enters ACQ in the transposed form clears its sample buffer and
+half-band buffer entries first (they held input history), which sets
+``fill`` to zero, and sets ``last_emit = (2 x (out_cnt - LAG) - 1) mod
+2^16``.
 
 Loop
 ----
@@ -352,7 +412,10 @@ magnitude of ``e``:
   one to the lock count and any other error clears it, and the count
   reaching ``LOCK_COUNT`` enters LOCKED and sets ``LOCK``, except in the
   direct form with a step past the locked threshold, where the channel
-  sets ``RANGE`` and returns to WAIT exactly as for a step outside the band;
+  sets ``RANGE`` and returns to WAIT exactly as for a step outside the band,
+  and except while ``fill`` is below ``FILL``, where the count is left
+  one short of ``LOCK_COUNT`` (it is not changed) and the channel stays in
+  ACQ;
 * in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)``, a step outside the band of
   the form, or, in the direct form, a step past the locked threshold enters
   MUTE, sets ``UNLOCK`` and counts an unlock.
@@ -373,6 +436,15 @@ passes ``2^32 + H_LOCK``.
 
 A ``LOCK_COUNT`` of zero stands for 256 consecutive driving events.
 
+The fill condition keeps the ramp-up from playing the start-up of the
+filters. In the direct form ``fill`` counts the inputs written into the
+cleared half-band history, and 90 of them cover the 80 taps of the
+half-band and the twelve taps of the Farrow at the loop's delay. In the
+transposed form it counts the emissions since the clearing at the entry
+into ACQ, and 90 of them are ``LAG`` plus the 80 emitted even sums of the
+decimator. A channel converting 48 kHz to 192 kHz therefore locks after
+about 360 output samples at the earliest.
+
 Loss of events
 ~~~~~~~~~~~~~~
 
@@ -388,48 +460,81 @@ period``.
 Direct form
 -----------
 
-At an output event in ACQ, LOCKED, MUTE and HOLD, after the loop, the
-output is interpolated at ``pos``. With ``n = pos[47:32]`` and ``M = pos[31:8]``, tap ``i`` (0 to 7)
-reads buffer entry ``(n - 3 + i) mod 64`` as ``x_i`` and uses piece
-``s = 7 - i``:
+Half-band interpolation
+~~~~~~~~~~~~~~~~~~~~~~~
 
-#. ``A_m = sum over i of C[m][7 - i] x x_i``, for ``m`` = 0 to 5;
-#. ``v_m = A_m >>> 18``, a signed 40-bit value;
+After input ``k`` is written into half-band buffer entry ``k mod 128``, the
+channel reads, for ``j`` = 0 to 79, the half-band entry ``(k - j) mod 128``
+as ``w_j`` (the data bits, a signed 40-bit value) and computes
+
+#. ``a = sum over j of g_j x w_j``;
+#. ``even = a >>> 20``, a signed 40-bit value (``mod 2^40``);
+#. ``odd = w_39 x 2^6``, a signed 40-bit value (``mod 2^40``).
+
+It writes ``even`` into sample buffer entry ``(2k) mod 64`` and ``odd``
+into entry ``(2k + 1) mod 64``. The history at twice the input rate thus
+holds sample ``n`` of the doubled rate in entry ``n mod 64``, with six
+fractional bits, where ``n = 2k`` is the computed phase of input ``k`` and
+``n = 2k + 1`` is input ``k - 39``. The indices ``n`` are taken mod
+2^16.
+
+Interpolation
+~~~~~~~~~~~~~
+
+At an output event in ACQ, LOCKED, MUTE and HOLD, after the loop, the
+output is interpolated at ``p = (2 x pos) mod 2^48``, the position on the
+axis of the doubled rate. With ``n = p[47:32]`` and ``M = p[31:8]``, tap
+``i`` (0 to 11) reads sample buffer entry ``(n - 5 + i) mod 64`` as
+``x_i`` and uses piece ``s = 11 - i``:
+
+#. ``A_m = sum over i of C[m][11 - i] x x_i``, for ``m`` = 0 to 5;
+#. ``v_m = A_m >>> 24``, a signed 40-bit value;
 #. ``t = v_5``, then ``t = v_m + ((t x M) >>> 24)`` for ``m`` = 4 down to 0,
    each ``t`` a signed 40-bit value;
 #. ``y = sat24((t + 32) >>> 6)``, saturated to the signed 24-bit range.
 
-If any of the eight entries is uncorrectable, ``y`` is zero and one
-uncorrectable error is logged, with the entry of the lowest failing tap
-``i`` that is not marked (section `Storage protection`_). At a
-reference (input) event the direct form only writes the history.
+If any of the twelve entries is uncorrectable, ``y`` is zero (section
+`Storage protection`_). At a reference (input) event the direct form only
+writes the history and runs the half-band interpolation.
 
 Transposed form
 ---------------
 
+Spread
+~~~~~~
+
 At a driving (input) event in ACQ, LOCKED and MUTE, after the loop, the
-input ``x`` is spread at ``q = pos``. With ``J = q[47:32]`` and ``N =
-q[31:8]``:
+input ``x`` is spread at ``q = (2 x pos) mod 2^48``, its position on the
+axis of twice the output rate. With ``J = q[47:32]`` and ``N = q[31:8]``:
 
 #. ``u_0 = x x 2^6``, then ``u_m = (u_(m-1) x N) >>> 24`` for ``m`` = 1 to 5;
-#. for each ``i`` from 0 to 7, with ``j = (J - 3 + i) mod 2^16`` and
-   ``B_i = sum over m of C[m][7 - i] x u_m``, the value ``B_i >>> 24`` is
-   added (mod 2^40) to buffer entry ``j mod 64`` when ``(j - last_emit) mod
-   2^16`` is between 1 and 63, and is discarded otherwise.
+#. for each ``i`` from 0 to 11, with ``j = (J - 5 + i) mod 2^16`` and
+   ``B_i = sum over m of C[m][11 - i] x u_m``, the value ``B_i >>> 24`` is
+   added (mod 2^40) to sample buffer entry ``j mod 64`` when ``(j -
+   last_emit) mod 2^16`` is between 1 and 63, and is discarded otherwise.
 
-An entry that was uncorrectable when read for the addition is written back
-marked as known-bad, so the error reaches the output. The spread logs the
-error before that write, unless the entry was marked already.
+Emission and decimation
+~~~~~~~~~~~~~~~~~~~~~~~
 
 At a reference (output) event with index ``c`` in ACQ, LOCKED, MUTE and
-HOLD, entry ``j = (c - LAG) mod 2^16`` is emitted: the channel reads entry
-``j mod 64`` as ``P``, writes zero back to it, sets ``last_emit = j`` and
-computes
+HOLD, with ``r = (c - LAG) mod 2^16``, the sums of indices ``j_0 = (2r) mod
+2^16`` and ``j_1 = (2r + 1) mod 2^16`` are emitted. For each, in that order,
+the channel reads sample buffer entry ``j mod 64`` as ``P``, writes zero
+back to it, and computes
 
-``y = sat24((((P x (S >>> 8)) >>> 24) + 32) >>> 6)``.
+``d = (P x (S >>> 8)) >>> 23``, a signed 40-bit value (``mod 2^40``).
 
-If ``P`` is uncorrectable, ``y`` is zero, and an uncorrectable error is
-logged unless ``P`` is marked.
+The ``d`` of ``j_0`` is written into half-band buffer entry ``r mod 128``
+and the ``d`` of ``j_1`` into entry ``128 + (r mod 128)``, and ``last_emit
+= j_1``. The decimator then reads the half-band entries ``(r - j) mod 128``
+as ``e_j`` for ``j`` = 0 to 79, and entry ``128 + ((r - 40) mod 128)`` as
+``o``, and computes
+
+#. ``z = (sum over j of g_j x e_j + o x 2^26) >>> 27``;
+#. ``y = sat24((z + 32) >>> 6)``.
+
+If any of the 81 entries read by the decimator is uncorrectable, ``y`` is
+zero (section `Storage protection`_).
 
 Gain ramp
 ---------
@@ -492,10 +597,10 @@ enabled again by then.
 Storage protection
 ------------------
 
-Every entry of the sample buffer and of the sample FIFOs carries seven
-check bits of the Hsiao SECDED code of ``rdn_secded7_enc``, over 40 data
-bits in the sample buffer, the 32-bit endpoint word in an input FIFO and
-the 24-bit sample in an output FIFO. The check bits are written with the
+Every entry of the sample buffer, the half-band buffer and the sample
+FIFOs carries seven check bits of the Hsiao SECDED code of
+``rdn_secded7_enc``, over 40 data bits in the two buffers, the 32-bit
+endpoint word in an input FIFO and the 24-bit sample in an output FIFO. The check bits are written with the
 data and decoded where the entry is read. The decode results are handled
 as listed below.
 
@@ -509,35 +614,70 @@ entry, other syndromes
 =========================  =============================  ================
 
 A known-bad value is stored marked, with its seven check bits inverted
-(XOR ``0x7F``). An input word whose endpoint parity fails is stored marked,
-and so is a partial sum that a spread read as uncorrectable. A marked entry
-decodes with syndrome ``0x7F``, which is no column of the code. One more
-flipped bit gives a syndrome of weight 2, 4 or 6, never the weight 1, 3 or
-5 of a correctable error, so a marked entry stays uncorrectable. A mask of
-weight 2 would lose the mark when one of its two bits flips, because the
-syndrome left would be that of a single check-bit error.
+(XOR ``0x7F``). The data bits of an uncorrectable entry are never used, so
+those of a marked entry are left open. An input word whose endpoint parity
+fails is stored marked, and so is every buffer entry listed below. A marked
+entry decodes with syndrome ``0x7F``, which is no column of the code. One
+more flipped bit gives a syndrome of weight 2, 4 or 6, never the weight 1,
+3 or 5 of a correctable error, so a marked entry stays uncorrectable. A
+mask of weight 2 would lose the mark when one of its two bits flips,
+because the syndrome left would be that of a single check-bit error.
 
-An uncorrectable entry is contained as follows. An output job that reads
-one in the sample buffer pushes zero, and a spread writes it back marked.
-An input FIFO entry gives the input sample zero. An output FIFO entry is
-sent as zero with good parity.
+An input FIFO entry that is uncorrectable gives the input sample zero. An
+output FIFO entry is sent as zero with good parity.
 
-In the sample buffer a mark means that the error has been logged, so each
-uncorrectable partial sum is logged exactly once. A spread logs every
-uncorrectable tap that it writes back and that is not marked, in tap order,
-each before the write that marks it. The error is therefore logged also
-when the channel enters WAIT, or is disabled or reset, before the entry is
-emitted. An uncorrectable tap outside the spread window is neither written
-nor logged, and the spread that next writes that entry logs it. An output
-job logs one error at most, its lowest uncorrectable tap that is not
-marked, or else its lowest corrected tap. A marked tap gives the output
-zero and is not logged again.
+Buffer entries
+~~~~~~~~~~~~~~
 
-A corrected entry keeps its flipped bit in storage until it is written
-again. A history entry is read by up to eight output jobs, and each of them
-logs the error. A spread writes its partial sums back with new check bits,
-which removes the flip, and logs its lowest corrected tap after its
-writes.
+In the two buffers a mark means that the error has been logged, so every
+uncorrectable entry is logged once, by its first reader, and every sample
+computed from it is marked in turn. The buffer reads of the converter are
+grouped in the jobs below, whose taps are numbered in the order given.
+
+=====================  ============================  ==========================
+Job                    Taps                          Result of an uncorrectable
+                                                     tap
+=====================  ============================  ==========================
+half-band              ``w_0`` to ``w_79``           ``even`` written marked;
+interpolation                                        ``odd`` written marked when
+                                                     ``w_39`` is uncorrectable
+direct output          ``x_0`` to ``x_11``           ``y`` is zero
+spread                 entries ``j`` of ``i`` = 0    the sum written back marked
+                       to 11
+emission and           ``P`` of ``j_0``, ``P`` of    ``d`` written marked; ``y``
+decimation             ``j_1``, ``e_0`` to           is zero when a decimator
+                       ``e_79``, ``o``               tap is uncorrectable
+=====================  ============================  ==========================
+
+Every job logs each uncorrectable tap that is not marked, in tap order, and
+writes it back marked right after its log. The exceptions are the spread,
+which writes back only the taps inside its window (section `Transposed
+form`_) and neither logs nor writes an uncorrectable tap outside it, and
+the emission, which writes zero with good check bits to its two sums as
+always, after the log. A marked tap is never logged again. A tap with one
+flipped bit is used corrected and written back corrected with new check
+bits, and the job logs its first corrected tap once, as correctable, after
+all its writes. A tap written back corrected by the half-band
+interpolation, the direct output or the decimator is written right after
+it is read, ahead of the job's later taps, and a spread writes all its
+taps inside the window with new check bits anyway.
+
+Within one job the writes come in the order of the table: the write-backs
+of the taps in tap order, then the results. The log of a job reaching a
+channel that has entered WAIT, or that was disabled or reset, is still
+made.
+
+A marked entry therefore mutes every output that it reaches, without a
+further log. An uncorrectable half-band history entry of input ``k``
+marks the computed samples of inputs ``k`` to ``k + 79`` and the copied
+sample of input ``k + 39``, that is 159 samples of the doubled rate, and
+every output whose twelve taps reach one of them is zero: the outputs of
+about 85 input periods. An uncorrectable sample of the doubled rate mutes
+the outputs whose taps reach it, about six input periods. In the
+transposed form an uncorrectable partial sum marks its emitted ``d``. A
+marked even sum (entry ``r mod 128``) mutes the 80 outputs of emission
+indices ``r`` to ``r + 79``, and a marked odd sum (entry ``128 + (r mod
+128)``) the one output of index ``r + 40``.
 
 Errors and interrupt
 --------------------
@@ -548,14 +688,16 @@ error is logged with the storage code below as syndrome and the address
 ``CH_STATUS.PAR_ERR``. A corrected error is logged as correctable with the
 seven-bit code syndrome (bit 7 zero) and the address ``storage x 4096 +
 channel x 256 + entry``. It changes neither ``PAR_CNT`` nor ``PAR_ERR``.
-The entry is the buffer entry (0 to 63) or the FIFO slot (0 to 3).
+The entry is the sample buffer entry (0 to 63), the half-band buffer entry
+(0 to 255) or the FIFO slot (0 to 3).
 
 =======  ====================================================
 Storage  Where
 =======  ====================================================
-0x01     sample buffer entry (history or partial sum)
+0x01     sample buffer entry (history at the doubled rate or partial sum)
 0x02     input FIFO entry
 0x03     output FIFO entry
+0x04     half-band buffer entry (input history or decimator history)
 =======  ====================================================
 
 The converter interrupt (source 20) pulses whenever a channel sets a
@@ -569,30 +711,56 @@ operand and accumulates into 72 bits, one multiplication a cycle, with a
 pipeline of fixed depth. The jobs and their multiplications are listed
 below.
 
-=============================  ===============  ============================
-Job                            Multiplications  Event
-=============================  ===============  ============================
-direct output                  54               output event, direct form
-transposed input               53               input event, transposed
-transposed output              2                output event, transposed
-=============================  ===============  ============================
+=========================  ===============  =================================
+Job                        Multiplications  Event
+=========================  ===============  =================================
+half-band interpolation    80               input event, direct form or WAIT
+direct output              78               output event, direct form
+spread                     77               input event, transposed form
+emission and decimation    84               output event, transposed form
+=========================  ===============  =================================
 
-The multiplications count the 48 branch products, the five Horner or
-power steps, the scale by ``S`` and the gain. A job runs on one lane from
-start to end. Jobs of one channel run in event order, and a channel's job
-that uses the sample buffer does not start before the previous job of that
-channel has written its results. At 16 channels with 96 kHz events on both
-sides the direct form needs 16 x 96,000 x 54 multiplications a second,
-about 11.5 % of the two lanes at 360 MHz. ``LANE_BUSY0``, ``LANE_BUSY1``
-and ``CYCLES`` measure the load.
+The multiplications count the 72 branch products, the five Horner or
+power steps, the 80 half-band products and the centre tap of the
+decimator, the two scales by ``S`` and the gain. A job runs on one lane
+from start to end. Jobs of one channel run in event order, and a job of a
+channel does not start before the previous job of that channel has
+written its results.
+
+At 16 channels with 96 kHz events on both sides the direct form needs 16 x
+96,000 x 158 multiplications a second, 33.7 % of the two lanes at
+360 MHz. Converting 192 kHz to 48 kHz on 16 channels in the transposed
+form needs 16 x (192,000 x 77 + 48,000 x 84), 41.8 %. ``LANE_BUSY0``,
+``LANE_BUSY1`` and ``CYCLES`` measure the load.
+
+Buffer ports
+------------
+
+The sample buffer and the half-band buffer each have one read port and one
+write port. The half-band taps are read from the half-band buffer only, so
+the 80 reads of a half-band job or a decimation do not compete with the
+Farrow reads of the other lane. The half-band buffer is built of four
+banks of 64 entries per channel, and a clearing writes the same entry of
+all four banks and of the sample buffer in one cycle, so it takes 64
+cycles for both buffers.
 
 Latency
 -------
 
 An event is processed, and the sample of an output event pushed into the
-output FIFO, within 1,000 core cycles after the event reaches the
-converter, as long as no channel receives events closer than 2,000 cycles
-apart and the lanes are loaded below one half.
+output FIFO, within 2,500 core cycles after the event reaches the
+converter, as long as no channel receives two events of one side closer
+than 2,500 cycles apart and the lanes are loaded below one half. The
+bound covers 16 channels at 96 kHz on both sides with all events in one
+cycle, whose half-band jobs take 16 x 80 reads of the half-band buffer.
+
+Under that condition an event of a channel leaves its queue before the
+next event of the same side arrives, so the queue holds at most one input
+and one output event and its two entries are never exceeded. An input
+sample is popped from its FIFO within 2,500 cycles of its event, and an
+output sample is pushed within 2,500 cycles, both less than one sample
+period at 96 kHz (3,750 cycles), so each side of a channel holds at most
+one sample more than the DMA's own lead in its four-entry FIFO.
 
 Registers
 ---------
@@ -628,6 +796,11 @@ THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,        below -115 dB
 20 Hz to 20 kHz
 THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz,        below -115 dB
 20 Hz to 20 kHz
+THD+N, 1, 5, 10, 15, 19 and 20 kHz at -1 dBFS,  below -110 dB
+44.1 to 48 kHz, 48 to 44.1 kHz and 48 to 48
+kHz with a 100 ppm offset, 20 Hz to 20 kHz
+THD+N, 1 kHz at -1 dBFS, 96, 192 to 48 kHz      below -110 dB
+and 48 to 96, 192 kHz, 20 Hz to 20 kHz
 Relock after a source-rate change, from the     within 4,096 output
 first input at the new rate to lock declared    samples
 MAC lane load, 16 channels at 96 kHz            at most half of two lanes

@@ -85,6 +85,7 @@ module rdn_asrc #(
   wire [           27:0] par_synd;
   wire [           47:0] par_addr;
   wire [            3:0] par_ready;
+  wire [            1:0] par_half;
 
   rdn_asrc_regs #(
       .WINDOW  (WINDOW),
@@ -129,6 +130,7 @@ module rdn_asrc #(
       .lane_mult          (lane_mult),
       .par_valid          (par_valid),
       .par_corr           (par_corr),
+      .par_half           (par_half),
       .par_synd           (par_synd),
       .par_addr           (par_addr),
       .par_ready          (par_ready),
@@ -236,6 +238,10 @@ module rdn_asrc #(
   wire        proc_wr_en;
   wire [ 9:0] proc_wr_addr;
   wire [46:0] proc_wr_data;
+  wire        proc_hwr_en;
+  wire        proc_hwr_all;
+  wire [11:0] proc_hwr_addr;
+  wire [46:0] proc_hwr_data;
   wire        job_valid;
   wire        job_ready;
   wire [ 1:0] job_kind;
@@ -278,6 +284,10 @@ module rdn_asrc #(
       .wr_en             (proc_wr_en),
       .wr_addr           (proc_wr_addr),
       .wr_data           (proc_wr_data),
+      .hwr_en            (proc_hwr_en),
+      .hwr_all           (proc_hwr_all),
+      .hwr_addr          (proc_hwr_addr),
+      .hwr_data          (proc_hwr_data),
       .job_valid         (job_valid),
       .job_ready         (job_ready),
       .job_kind          (job_kind),
@@ -323,6 +333,14 @@ module rdn_asrc #(
   wire [93:0] lane_wr_data;
   wire [ 1:0] lane_wr_gnt;
   wire [46:0] buf_rd_data;
+  wire [ 1:0] lane_hrd_req;
+  wire [23:0] lane_hrd_addr;
+  wire [ 1:0] lane_hrd_gnt;
+  wire [ 1:0] lane_hwr_req;
+  wire [23:0] lane_hwr_addr;
+  wire [93:0] lane_hwr_data;
+  wire [ 1:0] lane_hwr_gnt;
+  wire [46:0] hbuf_rd_data;
 
   rdn_asrc_sched u_sched (
       .clk       (clk),
@@ -359,11 +377,20 @@ module rdn_asrc #(
           .wr_addr      (lane_wr_addr[lane*10+:10]),
           .wr_data      (lane_wr_data[lane*47+:47]),
           .wr_gnt       (lane_wr_gnt[lane]),
+          .hrd_req      (lane_hrd_req[lane]),
+          .hrd_addr     (lane_hrd_addr[lane*12+:12]),
+          .hrd_gnt      (lane_hrd_gnt[lane]),
+          .hrd_data     (hbuf_rd_data),
+          .hwr_req      (lane_hwr_req[lane]),
+          .hwr_addr     (lane_hwr_addr[lane*12+:12]),
+          .hwr_data     (lane_hwr_data[lane*47+:47]),
+          .hwr_gnt      (lane_hwr_gnt[lane]),
           .push_valid   (lane_push[lane]),
           .push_channel (lane_push_channel[lane*4+:4]),
           .push_data    (lane_push_data[lane*24+:24]),
           .err_valid    (par_valid[1+lane]),
           .err_corr     (par_corr[1+lane]),
+          .err_half     (par_half[lane]),
           .err_synd     (par_synd[(1+lane)*7+:7]),
           .err_addr     (par_addr[(1+lane)*12+:12]),
           .err_ready    (par_ready[1+lane]),
@@ -398,6 +425,36 @@ module rdn_asrc #(
       .lane1_wr_data(lane_wr_data[93:47]),
       .lane1_wr_gnt (lane_wr_gnt[1]),
       .rd_data      (buf_rd_data)
+  );
+
+  // ===========================================================================
+  // Half-band buffer
+  // ===========================================================================
+  rdn_asrc_hbuf #(
+      .ENTRY_W(47),
+      .ADDR_W (12)
+  ) u_hbuf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .proc_wr_en   (proc_hwr_en),
+      .proc_wr_all  (proc_hwr_all),
+      .proc_wr_addr (proc_hwr_addr),
+      .proc_wr_data (proc_hwr_data),
+      .lane0_rd_req (lane_hrd_req[0]),
+      .lane0_rd_addr(lane_hrd_addr[11:0]),
+      .lane0_rd_gnt (lane_hrd_gnt[0]),
+      .lane0_wr_req (lane_hwr_req[0]),
+      .lane0_wr_addr(lane_hwr_addr[11:0]),
+      .lane0_wr_data(lane_hwr_data[46:0]),
+      .lane0_wr_gnt (lane_hwr_gnt[0]),
+      .lane1_rd_req (lane_hrd_req[1]),
+      .lane1_rd_addr(lane_hrd_addr[23:12]),
+      .lane1_rd_gnt (lane_hrd_gnt[1]),
+      .lane1_wr_req (lane_hwr_req[1]),
+      .lane1_wr_addr(lane_hwr_addr[23:12]),
+      .lane1_wr_data(lane_hwr_data[93:47]),
+      .lane1_wr_gnt (lane_hwr_gnt[1]),
+      .rd_data      (hbuf_rd_data)
   );
 
 endmodule

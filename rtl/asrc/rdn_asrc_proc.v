@@ -38,10 +38,16 @@ module rdn_asrc_proc #(
     input  wire [38:0] in_head,
     input  wire [ 1:0] in_entry,
 
-    // sample buffer writes
+    // sample buffer clearing
     output wire        wr_en,
     output wire [ 9:0] wr_addr,
     output wire [46:0] wr_data,
+
+    // half-band buffer writes
+    output wire        hwr_en,
+    output wire        hwr_all,
+    output wire [11:0] hwr_addr,
+    output wire [46:0] hwr_data,
 
     // jobs
     output wire        job_valid,
@@ -87,7 +93,7 @@ module rdn_asrc_proc #(
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam integer RECORD_W = 323;
+  localparam integer RECORD_W = 330;
 
   // ===========================================================================
   // Sequencer
@@ -175,6 +181,10 @@ module rdn_asrc_proc #(
       .wr_en         (wr_en),
       .wr_addr       (wr_addr),
       .wr_data       (wr_data),
+      .hwr_en        (hwr_en),
+      .hwr_all       (hwr_all),
+      .hwr_addr      (hwr_addr),
+      .hwr_data      (hwr_data),
       .job_valid     (job_valid),
       .job_ready     (job_ready),
       .job_kind      (job_kind),

@@ -59,6 +59,7 @@ module rdn_asrc_regs #(
     input  wire [ 3:0] par_valid,
     input  wire [ 3:0] par_corr,
     input  wire [27:0] par_synd,
+    input  wire [ 1:0] par_half,
     input  wire [47:0] par_addr,
     output wire [ 3:0] par_ready,
 
@@ -220,13 +221,13 @@ module rdn_asrc_regs #(
     case (par_pick)
       2'd0:    par_code = `RDN_ASRC_SYND_IN;
       2'd3:    par_code = `RDN_ASRC_SYND_OUT;
-      default: par_code = `RDN_ASRC_SYND_BUF;
+      default: par_code = par_half[par_pick[1]] ? `RDN_ASRC_SYND_HALF : `RDN_ASRC_SYND_BUF;
     endcase
   end
 
-  // a corrected error logs its syndrome, and its storage in address bits 13:12
+  // a corrected error logs its syndrome, and its storage in address bits 14:12
   wire [ 7:0] log_synd = par_pick_corr ? {1'b0, par_pick_synd} : par_code;
-  wire [31:0] log_addr = par_pick_corr ? {18'd0, par_code[1:0], par_pick_addr} :
+  wire [31:0] log_addr = par_pick_corr ? {17'd0, par_code[2:0], par_pick_addr} :
       {20'd0, par_pick_addr};
 
   always @(posedge clk) begin

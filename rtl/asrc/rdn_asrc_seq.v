@@ -5,7 +5,7 @@
 
 module rdn_asrc_seq #(
     parameter integer CHANNELS = 16,
-    parameter integer RECORD_W = 323
+    parameter integer RECORD_W = 330
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,10 +25,16 @@ module rdn_asrc_seq #(
     input  wire [38:0] in_head,
     input  wire [ 1:0] in_entry,
 
-    // sample buffer writes
+    // sample buffer clearing
     output reg         wr_en,
     output reg  [ 9:0] wr_addr,
     output reg  [46:0] wr_data,
+
+    // half-band buffer writes: input history, and clearing of all banks
+    output reg         hwr_en,
+    output reg         hwr_all,
+    output reg  [11:0] hwr_addr,
+    output reg  [46:0] hwr_data,
 
     // jobs
     output reg         job_valid,
@@ -134,6 +140,8 @@ module rdn_asrc_seq #(
   localparam integer FRAC_W = 25;
   localparam [COUNT_W-1:0] EMIT_LAG = `RDN_ASRC_LAG;
   localparam [FRAC_W-1:0] S0_MIN = 25'h040_0000;
+  localparam [6:0] FILL = `RDN_ASRC_FILL;
+  localparam [6:0] FILL_MAX = 7'd127;
 
   localparam [4:0] P_IDLE = 5'd0;
   localparam [4:0] P_LOAD = 5'd1;
@@ -174,6 +182,7 @@ module rdn_asrc_seq #(
   reg [        1:0] in_seen_reg;
   reg [        1:0] out_seen_reg;
   reg [COUNT_W-1:0] last_emit_reg;
+  reg [        6:0] fill_reg;
   reg               clear_after_reg;
 
   // event temporaries
@@ -211,6 +220,18 @@ module rdn_asrc_seq #(
   assign ref_count = form_reg ? out_cnt_reg : in_cnt_reg;
   wire [7:0] lock_next = lock_cnt_reg + 8'd1;
   wire both_seen = is_wait && (in_seen_reg == 2'd2) && (out_seen_reg == 2'd2);
+  wire filled = fill_reg >= FILL;
+  wire [6:0] fill_next = fill_reg + {6'd0, fill_reg != FILL_MAX};
+
+  // an input of the direct form or of WAIT runs the half-band, decided
+  // before the loop can change the state
+  wire half_input = !output_reg && (!form_reg || is_wait);
+  reg  half_job_reg;
+
+  // emission index of an output of the transposed form, and the last sum
+  // of the doubled rate emitted before an entry into ACQ
+  wire [COUNT_W-1:0] emit_index = index_reg - EMIT_LAG;
+  wire [COUNT_W-1:0] acq_emit = ((out_cnt_reg - EMIT_LAG) << 1) - 16'd1;
 
   // ===========================================================================
   // Step strobes
@@ -231,6 +252,7 @@ module rdn_asrc_seq #(
   // ===========================================================================
   assign store_en = (pstate_reg == P_STORE) && (!err_pending_reg || err_ready);
   assign store_record = {
+    fill_reg,
     last_emit_reg,
     out_seen_reg,
     in_seen_reg,
@@ -266,10 +288,11 @@ module rdn_asrc_seq #(
       given_reg        <= 1'b0;
       marked_reg       <= 1'b0;
       time_reg         <= {TIME_W{1'b0}};
-      {last_emit_reg, out_seen_reg, in_seen_reg, pos_valid_reg, lock_cnt_reg, gain_reg,
-       phase_reg, step_reg, pos_reg, out_cnt_reg, in_cnt_reg, out_t1_reg, out_t0_reg,
+      {fill_reg, last_emit_reg, out_seen_reg, in_seen_reg, pos_valid_reg, lock_cnt_reg,
+       gain_reg, phase_reg, step_reg, pos_reg, out_cnt_reg, in_cnt_reg, out_t1_reg, out_t0_reg,
        in_t1_reg, in_t0_reg, form_reg, state_reg} <= {RECORD_W{1'b0}};
       clear_after_reg  <= 1'b0;
+      half_job_reg         <= 1'b0;
       index_reg        <= {COUNT_W{1'b0}};
       sample_reg       <= 24'd0;
       clear_index_reg  <= 6'd0;
@@ -284,6 +307,10 @@ module rdn_asrc_seq #(
       wr_en            <= 1'b0;
       wr_addr          <= 10'd0;
       wr_data          <= 47'd0;
+      hwr_en           <= 1'b0;
+      hwr_all          <= 1'b0;
+      hwr_addr         <= 12'd0;
+      hwr_data         <= 47'd0;
       job_valid        <= 1'b0;
       job_kind         <= `RDN_ASRC_JOB_DIRECT;
       job_base         <= 16'd0;
@@ -299,6 +326,8 @@ module rdn_asrc_seq #(
       pop          <= {CHANNELS{1'b0}};
       in_pop       <= 1'b0;
       wr_en        <= 1'b0;
+      hwr_en       <= 1'b0;
+      hwr_all      <= 1'b0;
       push_valid   <= 1'b0;
       status_valid <= 1'b0;
 
@@ -315,10 +344,11 @@ module rdn_asrc_seq #(
           time_reg        <= head_time[channel_reg*TIME_W+:TIME_W];
           given_reg       <= head_given[channel_reg];
           marked_reg      <= head_marked[channel_reg];
-          {last_emit_reg, out_seen_reg, in_seen_reg, pos_valid_reg, lock_cnt_reg, gain_reg,
-           phase_reg, step_reg, pos_reg, out_cnt_reg, in_cnt_reg, out_t1_reg, out_t0_reg,
-           in_t1_reg, in_t0_reg, form_reg, state_reg} <= load_record;
+          {fill_reg, last_emit_reg, out_seen_reg, in_seen_reg, pos_valid_reg, lock_cnt_reg,
+           gain_reg, phase_reg, step_reg, pos_reg, out_cnt_reg, in_cnt_reg, out_t1_reg,
+           out_t0_reg, in_t1_reg, in_t0_reg, form_reg, state_reg} <= load_record;
           clear_after_reg <= 1'b0;
+          half_job_reg        <= 1'b0;
           status_bits     <= 8'd0;
           clear_index_reg <= 6'd0;
           if (clearing) begin
@@ -330,11 +360,17 @@ module rdn_asrc_seq #(
           end
         end
 
-        // 64 buffer entries to zero, whose check bits are zero too
+        // 64 sample buffer entries and four banks of half-band entries to
+        // zero, whose check bits are zero too
         P_CLEAR: begin
           wr_en           <= 1'b1;
           wr_addr         <= {channel_reg, clear_index_reg};
           wr_data         <= 47'd0;
+          hwr_en          <= 1'b1;
+          hwr_all         <= 1'b1;
+          hwr_addr        <= {channel_reg, 2'd0, clear_index_reg};
+          hwr_data        <= 47'd0;
+          fill_reg        <= 7'd0;
           clear_index_reg <= clear_index_reg + 6'd1;
           if (clear_index_reg == 6'd63) begin
             pstate_reg <= clear_resume_reg ? P_HISTORY : P_CLEAR_DONE;
@@ -424,14 +460,16 @@ module rdn_asrc_seq #(
           end
         end
 
-        // history write of the direct form and of WAIT
+        // input history of the direct form and of WAIT, then its half-band
         P_HISTORY: begin
-          if (!form_reg || is_wait) begin
-            wr_en   <= 1'b1;
-            wr_addr <= {channel_reg, index_reg[5:0]};
-            wr_data <= history_entry;
-          end
-          if (form_reg && is_tracking) begin
+          half_job_reg <= half_input;
+          if (half_input) begin
+            hwr_en     <= 1'b1;
+            hwr_addr   <= {channel_reg, 1'b0, index_reg[6:0]};
+            hwr_data   <= history_entry;
+            fill_reg   <= fill_next;
+            pstate_reg <= P_JOB;
+          end else if (form_reg && is_tracking) begin
             pstate_reg <= P_DETECT;
           end else begin
             pstate_reg <= is_wait ? P_COUNT : P_STORE;
@@ -496,8 +534,11 @@ module rdn_asrc_seq #(
               clear_after_reg                 <= 1'b1;
               status_bits[`RDN_ASRC_EV_RANGE] <= 1'b1;
             end else if (error_small) begin
-              lock_cnt_reg <= lock_next;
-              if (lock_next == cfg_lock_count) begin
+              // the count waits one short of the lock for a full history
+              if (lock_next != cfg_lock_count) begin
+                lock_cnt_reg <= lock_next;
+              end else if (filled) begin
+                lock_cnt_reg                   <= lock_next;
                 state_reg                      <= `RDN_ASRC_LOCKED;
                 status_bits[`RDN_ASRC_EV_LOCK] <= 1'b1;
               end
@@ -528,22 +569,24 @@ module rdn_asrc_seq #(
           end
         end
 
-        // job to a lane: the spread of an input, or an output sample
+        // job to a lane: the half-band or spread of an input, or an output
+        // sample, with positions taken at the doubled rate
         P_JOB: begin
           if (!job_valid) begin
-            if (output_reg || (is_tracking && form_reg)) begin
+            if (output_reg || half_job_reg || (is_tracking && form_reg)) begin
               job_valid     <= 1'b1;
-              job_kind      <= !output_reg ? `RDN_ASRC_JOB_SPREAD :
+              job_kind      <= half_job_reg ? `RDN_ASRC_JOB_HALF : !output_reg ? `RDN_ASRC_JOB_SPREAD :
                   form_reg ? `RDN_ASRC_JOB_EMIT : `RDN_ASRC_JOB_DIRECT;
-              job_base      <= (output_reg && form_reg) ? index_reg - EMIT_LAG :
-                  pos_reg[POS_W-1:32];
-              job_frac      <= pos_reg[31:8];
+              job_base      <= half_job_reg ? index_reg : (output_reg && form_reg) ? emit_index :
+                  pos_reg[POS_W-2:31];
+              job_frac      <= pos_reg[30:7];
               job_sample    <= sample_reg;
               job_scale     <= step_reg[STEP_W-1:8];
               job_gain      <= gain_reg;
               job_last_emit <= last_emit_reg;
               if (output_reg && form_reg) begin
-                last_emit_reg <= index_reg - EMIT_LAG;
+                last_emit_reg <= {emit_index[COUNT_W-2:0], 1'b1};
+                fill_reg      <= fill_next;
               end
             end else begin
               pstate_reg <= is_wait ? P_COUNT : P_STORE;
@@ -591,7 +634,7 @@ module rdn_asrc_seq #(
             pos_valid_reg <= 1'b0;
             if (acq_form) begin
               clear_after_reg <= 1'b1;
-              last_emit_reg   <= out_cnt_reg - EMIT_LAG - 1'b1;
+              last_emit_reg   <= acq_emit;
             end
           end
           pstate_reg <= P_STORE;

@@ -12,7 +12,10 @@
 `define RDN_ASRC_GENS          4
 `define RDN_ASRC_DEPTH         64
 `define RDN_ASRC_FIFO          4
-`define RDN_ASRC_TAPS          8
+`define RDN_ASRC_TAPS          12
+`define RDN_ASRC_HB_TAPS       80
+`define RDN_ASRC_HB_MID        39
+`define RDN_ASRC_FILL          7'd90
 `define RDN_ASRC_BRANCHES      6
 `define RDN_ASRC_DELAY         5
 `define RDN_ASRC_LAG           10
@@ -110,10 +113,12 @@
 `define RDN_ASRC_JOB_DIRECT    2'd0
 `define RDN_ASRC_JOB_SPREAD    2'd1
 `define RDN_ASRC_JOB_EMIT      2'd2
+`define RDN_ASRC_JOB_HALF      2'd3
 
 `define RDN_ASRC_SYND_BUF      8'h01
 `define RDN_ASRC_SYND_IN       8'h02
 `define RDN_ASRC_SYND_OUT      8'h03
+`define RDN_ASRC_SYND_HALF     8'h04
 
 // Check bits of a known-bad entry are inverted. A single flip on top of the
 // mask still decodes as a double-bit error, which a weight-2 mask would not.

@@ -49,10 +49,12 @@ rtl/dma/rdn_dma.v
 rtl/div/rdn_divsqrt_step.v
 rtl/div/rdn_divsqrt.v
 rtl/asrc/rdn_asrc_coef.v
+rtl/asrc/rdn_asrc_hb_coef.v
 rtl/asrc/rdn_asrc_add.v
 rtl/asrc/rdn_asrc_mac.v
 rtl/asrc/rdn_asrc_lane.v
 rtl/asrc/rdn_asrc_buf.v
+rtl/asrc/rdn_asrc_hbuf.v
 rtl/asrc/rdn_asrc_div.v
 rtl/asrc/rdn_asrc_loop.v
 rtl/asrc/rdn_asrc_events.v

@@ -1,15 +1,18 @@
 #!/usr/bin/env python3
 # =============================================================================
-# asrc_measure.py : converter THD+N, relock time and lane load from the RTL
+# asrc_measure.py : converter THD+N, relock time and lane load
 # =============================================================================
 """Runs the measurement testbenches of the converter in the simulator and
-prints each figure against its target. THD+N is computed from the samples
-that the RTL delivered (the testbench also compares them with the model),
-and is cross-checked on the same input by SciPy's resample_poly at 160/147,
-by the bit-exact model and by the ideal resampler, and from 48 to 44.1 kHz
-by resample_poly at 147/160. Tones of 10 and 19 kHz, and 1 kHz from 96 and
-192 kHz, are reported without a target. Any run, file or figure that is
-missing fails the target."""
+prints each figure against its target, with the source of the figure.
+
+The tones between 44.1 and 48 kHz, both ways, are measured on the samples
+that the RTL delivered, every one of which the testbench compares with the
+bit-exact model. The 1 kHz and 19 kHz tones are cross-checked on the same
+input by SciPy's resample_poly (160/147 up, 147/160 down). The other
+configurations first run in the RTL, which must match the model sample by
+sample over at least MIN_CHECKED output samples of every measured channel
+after its lock, and their figures then come from a longer run of the model
+on the same stimulus. Any run, file or figure that is missing fails."""
 
 import argparse
 import os
@@ -28,18 +31,47 @@ import asrc_model as am  # noqa: E402
 import asrc_stim as st  # noqa: E402
 import asrc_thdn as th  # noqa: E402
 
-THDN_LIMIT = -115.0
+# =============================================================================
+# Targets and record sizes
+# =============================================================================
+THDN_LIMIT = -110.0
+THDN_1K_LIMIT = -115.0
 RELOCK_LIMIT = 4096
 LOAD_LIMIT = 50.0
 
 RECORD = 16384
 RECORD_START = 2048
-HIGH_RECORD = 4096
+MODEL_RECORD = 8192
+MIN_CHECKED = 2000
 RELOCK_INPUTS = 1400
-OUT_RATE = 48000.0
+UP_RATE = 48000.0
 DOWN_RATE = 44100.0
 
+# model runs of the checked configurations, in 48 kHz output events
+MODEL_LENGTH = RECORD_START + MODEL_RECORD + 400
 
+# figures with a target, by configuration label
+TARGETS = {
+    ("44.1 to 48 kHz", 1000.0): THDN_1K_LIMIT,
+    ("48 to 44.1 kHz", 1000.0): THDN_1K_LIMIT,
+}
+
+
+def limit_of(config, freq, level):
+    if abs(level + 1.0) > 0.5:
+        return None
+    if (config, freq) in TARGETS:
+        return TARGETS[(config, freq)]
+    if config in ("44.1 to 48 kHz", "48 to 44.1 kHz", "48 to 48 kHz +100 ppm"):
+        return THDN_LIMIT
+    if freq == 1000.0:
+        return THDN_LIMIT
+    return None
+
+
+# =============================================================================
+# Simulation runs
+# =============================================================================
 def run_sim(test, build, extra, log):
     args = ["make", "--no-print-directory", "-C", ROOT, "sim", "TB=asrc/" + test,
             "BUILD=" + build]
@@ -57,6 +89,8 @@ def samples_of(words):
 def dumped_channels(dump):
     """Output samples of every channel from a testbench dump."""
     table = np.loadtxt(dump, dtype=np.int64, ndmin=2)
+    if table.size == 0:
+        return {}
     return {int(c): table[table[:, 0] == c, 1] for c in np.unique(table[:, 0])}
 
 
@@ -67,7 +101,8 @@ def record_thdn(samples, start, length, rate):
 
 
 def run_record(test, build, failures):
-    """Runs a THD+N testbench and returns its dump and the model's run."""
+    """Runs a model-checked testbench with a dump of its output samples and
+    returns the dump and the model's run of the same script."""
     folder = os.path.join(build, "asrc_measure")
     os.makedirs(folder, exist_ok=True)
     dump = os.path.join(folder, test + "_out.txt")
@@ -82,55 +117,116 @@ def run_record(test, build, failures):
     return dumped_channels(dump), st.build(test)
 
 
-def channel_figure(rtl, stim, channel, rate, start, length, failures, label):
-    """THD+N of one channel from the RTL's samples, and the model's on the
-    same input, which must hold the same samples."""
-    got = rtl.get(channel, np.zeros(0))
-    model = samples_of(stim.unit.drained[channel])
-    value = record_thdn(got, start, length, rate)
-    if value is None:
-        failures.append("%s: %d samples delivered, %d needed" % (label, len(got), start + length))
-        return None
-    if len(got) > len(model) or not np.array_equal(model[:len(got)], got):
-        failures.append("%s: RTL samples differ from the model" % label)
-    return {"rtl": value[0], "freq": value[1], "level": value[2],
-            "model": record_thdn(model, start, length, rate)[0]}
+def lock_output(stim, channel):
+    """Output events of a channel up to its first lock, or None."""
+    for outs, _ins, name in stim.unit.channels[channel].history:
+        if name == "LOCKED":
+            return outs
+    return None
 
 
-def thdn_figures(build, failures):
+# =============================================================================
+# THD+N measured on the RTL's samples
+# =============================================================================
+def rtl_figures(build, failures):
     rtl, stim = run_record("tb_asrc_thdn", build, failures)
     if rtl is None:
         return None
-    figures = {}
-    for channel, freq in enumerate(st.THDN_TONES):
-        figures[("up", freq)] = channel_figure(rtl, stim, channel, OUT_RATE, RECORD_START, RECORD,
-                                               failures, "%g Hz, 44.1 to 48 kHz" % freq)
-        figures[("down", freq)] = channel_figure(rtl, stim, 4 + channel, DOWN_RATE, RECORD_START, RECORD,
-                                                 failures, "%g Hz, 48 to 44.1 kHz" % freq)
+    figures = []
+    for config, table, rate in (("44.1 to 48 kHz", st.THDN_UP, UP_RATE),
+                                ("48 to 44.1 kHz", st.THDN_DOWN, DOWN_RATE)):
+        for entry in table:
+            channel, freq = entry[0], entry[1]
+            got = rtl.get(channel, np.zeros(0))
+            model = samples_of(stim.unit.drained[channel])
+            label = "%g kHz, %s" % (freq / 1000.0, config)
+            value = record_thdn(got, RECORD_START, RECORD, rate)
+            if value is None:
+                failures.append("%s: %d samples delivered, %d needed" % (label, len(got), RECORD_START + RECORD))
+                continue
+            if len(got) > len(model) or not np.array_equal(model[:len(got)], got):
+                failures.append("%s: RTL samples differ from the model" % label)
+            figures.append({"config": config, "freq": freq, "rtl": value[0], "level": value[2],
+                            "model": record_thdn(model, RECORD_START, RECORD, rate)[0],
+                            "source": "RTL", "test": "tb_asrc_thdn"})
 
-    # same inputs through resample_poly and, upwards, the ideal resampler
-    up_in = samples_of(stim.unit.feed_words[0])
-    down_in = samples_of(stim.unit.feed_words[4])
-    poly_up = th.polyphase_reference(up_in, 160, 147)
-    poly_down = th.polyphase_reference(down_in, 147, 160)
-    figures["poly_up"] = record_thdn(poly_up, RECORD_START, RECORD, OUT_RATE)[0]
-    figures["poly_down"] = record_thdn(poly_down, RECORD_START, RECORD, DOWN_RATE)[0]
+    # the same inputs through resample_poly, and upwards the ideal resampler
+    cross = {}
+    for config, table, up, down, rate in (("44.1 to 48 kHz", st.THDN_UP, 160, 147, UP_RATE),
+                                          ("48 to 44.1 kHz", st.THDN_DOWN, 147, 160, DOWN_RATE)):
+        for entry in table:
+            if len(entry) > 2 or entry[1] not in (1000.0, 19000.0):
+                continue
+            source = samples_of(stim.unit.feed_words[entry[0]])
+            poly = th.polyphase_reference(source, up, down)
+            cross[(config, entry[1])] = record_thdn(poly, RECORD_START, RECORD, rate)[0]
     in_times, out_times = stim.exact_times
+    up_in = samples_of(stim.unit.feed_words[0])
     ideal = asrc_ideal.resample(in_times, up_in[:len(in_times)],
                                 out_times[RECORD_START:RECORD_START + RECORD], am.DELAY)
-    figures["ideal_up"] = th.thdn(ideal / float(1 << 23), OUT_RATE)[0]
+    cross["ideal"] = th.thdn(ideal / float(1 << 23), UP_RATE)[0]
+    return figures, cross
+
+
+# =============================================================================
+# THD+N from the model, after the RTL matched it on the same stimulus
+# =============================================================================
+CHECKED_RUNS = (
+    ("tb_asrc_thdn_near", [("48 to 48 kHz +100 ppm", entry[0], entry[1],
+                            entry[2] if len(entry) > 2 else -1.0, UP_RATE)
+                           for entry in st.NEAR_TONES]),
+    ("tb_asrc_thdn_high", [("%g to %g kHz" % (g[2] / 1000.0, g[3] / 1000.0), 4 * index + i, 1000.0,
+                            -1.0, g[3]) for index, g in enumerate(st.HIGH_GROUPS) for i in range(4)]),
+)
+
+
+def checked_figures(build, failures):
+    figures = []
+    for test, channels in CHECKED_RUNS:
+        rtl, stim = run_record(test, build, failures)
+        checked_ok = rtl is not None
+        for config, channel, freq, level, rate in channels:
+            label = "%s, channel %d" % (config, channel)
+            if rtl is None:
+                break
+            got = rtl.get(channel, np.zeros(0))
+            model = samples_of(stim.unit.drained[channel])
+            lock = lock_output(stim, channel)
+            if lock is None:
+                failures.append("%s: no lock in the checked run" % label)
+                checked_ok = False
+                continue
+            if len(got) > len(model) or not np.array_equal(model[:len(got)], got):
+                failures.append("%s: RTL samples differ from the model" % label)
+                checked_ok = False
+            if len(got) - lock < MIN_CHECKED:
+                failures.append("%s: %d samples checked after lock, %d needed"
+                                % (label, len(got) - lock, MIN_CHECKED))
+                checked_ok = False
+
+        # the longer model run repeats the checked one at its start
+        long_run = st.build(test, length=MODEL_LENGTH)
+        for config, channel, freq, level, rate in channels:
+            short = stim.unit.drained[channel]
+            longer = long_run.unit.drained[channel]
+            if longer[:len(short) - 8] != short[:len(short) - 8]:
+                failures.append("%s, channel %d: the long model run departs from the checked one"
+                                % (config, channel))
+                checked_ok = False
+            value = record_thdn(samples_of(longer), RECORD_START, MODEL_RECORD, rate)
+            if value is None:
+                failures.append("%s, channel %d: model run too short" % (config, channel))
+                continue
+            figures.append({"config": config, "freq": freq, "rtl": None, "model": value[0],
+                            "level": value[2], "checked": checked_ok,
+                            "source": "model" if checked_ok else "model, RTL check failed",
+                            "test": test, "channel": channel})
     return figures
 
 
-def high_figures(build, failures):
-    rtl, stim = run_record("tb_asrc_thdn_high", build, failures)
-    if rtl is None:
-        return None
-    return {rate: channel_figure(rtl, stim, channel, OUT_RATE, RECORD_START, HIGH_RECORD, failures,
-                                 "1 kHz, %d to 48 kHz" % rate)
-            for channel, rate in ((8, 96), (12, 192))}
-
-
+# =============================================================================
+# Relock and lane load
+# =============================================================================
 def relock_figures(build, failures):
     folder = os.path.join(build, "asrc_measure")
     os.makedirs(folder, exist_ok=True)
@@ -154,8 +250,7 @@ def relock_figures(build, failures):
         return None
     relock = after[0] - mark
 
-    # ramp: output samples from lock to full gain and from unlock to WAIT,
-    # from the model that the RTL matched sample by sample
+    # ramps from the model that the RTL matched sample by sample
     stim = st.build("tb_asrc_relock", length=RELOCK_INPUTS)
     trace = stim.unit.channels[0].trace
     states = [state for state, _, _ in trace]
@@ -171,13 +266,7 @@ def relock_figures(build, failures):
     if mute:
         zero = next((i for i in range(mute[0], len(gains)) if gains[i] == 0), None)
         ramp_down = None if zero is None else zero - mute[0] + 1
-    model_relock = None
-    history = stim.unit.channels[0].history
-    locks_model = [h[0] for h in history if h[2] == "LOCKED"]
-    if len(locks_model) >= 2:
-        model_relock = locks_model[1]
-    return {"relock": relock, "mark": mark, "lock": after[0], "ramp_up": ramp_up,
-            "ramp_down": ramp_down, "model_lock": model_relock}
+    return {"relock": relock, "ramp_up": ramp_up, "ramp_down": ramp_down}
 
 
 def load_figures(build, failures):
@@ -200,10 +289,30 @@ def load_figures(build, failures):
     return None
 
 
+# =============================================================================
+# Report
+# =============================================================================
+def thdn_rows(figures, rows, failures):
+    for figure in figures:
+        limit = limit_of(figure["config"], figure["freq"], figure["level"])
+        value = figure["rtl"] if figure["rtl"] is not None else figure["model"]
+        ok = True if limit is None else value < limit
+        if figure["source"].startswith("model") and not figure.get("checked", True):
+            ok = False
+        name = "THD+N, %g kHz at %.2f dBFS, %s" % (figure["freq"] / 1000.0, figure["level"], figure["config"])
+        if figure["rtl"] is not None:
+            measured = "%.1f dB (RTL; model %.1f dB)" % (figure["rtl"], figure["model"])
+        else:
+            measured = "%.1f dB (%s)" % (figure["model"], figure["source"])
+        rows.append((name, measured, "none" if limit is None else "below %g dB" % limit, ok))
+        if not ok:
+            failures.append("%s: %s against %s" % (name, measured, limit))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--only", choices=["thdn", "high", "relock", "load"], default=None)
+    parser.add_argument("--only", choices=["thdn", "checked", "relock", "load"], default=None)
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     failures = []
@@ -225,8 +334,7 @@ def main():
         if relock:
             ok = relock["relock"] <= RELOCK_LIMIT
             rows.append(("Relock after 44.1 to 48 kHz source change",
-                         "%d output samples (%.2f ms)" % (relock["relock"],
-                                                           1e3 * relock["relock"] / OUT_RATE),
+                         "%d output samples (%.2f ms)" % (relock["relock"], 1e3 * relock["relock"] / UP_RATE),
                          "at most 4,096 output samples", ok))
             rows.append(("Ramp down on unlock, ramp up after lock",
                          "%s and %s output samples" % (relock["ramp_down"], relock["ramp_up"]),
@@ -237,36 +345,24 @@ def main():
                 failures.append("relock above the target")
 
     if args.only in (None, "thdn"):
-        thdn = thdn_figures(build, failures)
-        if thdn:
-            for direction, name, limit in (("up", "44.1 to 48 kHz", THDN_LIMIT), ("down", "48 to 44.1 kHz", THDN_LIMIT)):
-                for freq in st.THDN_TONES:
-                    figure = thdn[(direction, freq)]
-                    if figure is None:
-                        continue
-                    target = freq == 1000.0
-                    ok = figure["rtl"] < limit if target else True
-                    rows.append(("THD+N, %g kHz at %.2f dBFS, %s, RTL" % (freq / 1000.0, figure["level"], name),
-                                 "%.1f dB (model %.1f dB)" % (figure["rtl"], figure["model"]),
-                                 "below -115 dB" if target else "none", ok))
-                    if not ok:
-                        failures.append("THD+N, 1 kHz, %s above the target" % name)
-            rows.append(("  1 kHz, 44.1 to 48 kHz, ideal resampler", "%.1f dB" % thdn["ideal_up"], "", True))
-            rows.append(("  1 kHz, 44.1 to 48 kHz, resample_poly 160/147", "%.1f dB" % thdn["poly_up"], "", True))
-            rows.append(("  1 kHz, 48 to 44.1 kHz, resample_poly 147/160", "%.1f dB" % thdn["poly_down"], "", True))
-
-    if args.only in (None, "high"):
-        high = high_figures(build, failures)
-        if high:
-            for rate, figure in sorted(high.items()):
-                if figure is None:
+        result = rtl_figures(build, failures)
+        if result:
+            figures, cross = result
+            thdn_rows(figures, rows, failures)
+            for (config, freq), value in sorted(cross.items(), key=lambda item: str(item[0])):
+                if config == "ideal":
                     continue
-                rows.append(("THD+N, 1 kHz at %.2f dBFS, %d to 48 kHz, RTL" % (figure["level"], rate),
-                             "%.1f dB (model %.1f dB)" % (figure["rtl"], figure["model"]), "none", True))
+                ratio = "160/147" if config.startswith("44.1") else "147/160"
+                rows.append(("  %g kHz, %s, resample_poly %s" % (freq / 1000.0, config, ratio),
+                             "%.1f dB" % value, "", True))
+            rows.append(("  1 kHz, 44.1 to 48 kHz, ideal resampler", "%.1f dB" % cross["ideal"], "", True))
 
-    print("%-48s %-52s %s" % ("Figure", "Measured", "Target"))
+    if args.only in (None, "checked"):
+        thdn_rows(checked_figures(build, failures), rows, failures)
+
+    print("%-56s %-48s %s" % ("Figure", "Measured", "Target"))
     for name, value, target, ok in rows:
-        print("%-48s %-52s %s%s" % (name, value, target, "" if ok else "  (not met)"))
+        print("%-56s %-48s %s%s" % (name, value, target, "" if ok else "  (not met)"))
     for text in failures:
         print("FAILED: " + text)
     print("%d passed, %d failed" % (sum(1 for r in rows if r[3]), len(failures)))

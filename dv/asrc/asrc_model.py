@@ -17,11 +17,17 @@ sys.path.insert(0, os.path.join(ROOT, "scripts"))
 # =============================================================================
 # Constants
 # =============================================================================
-TAPS = 8
+TAPS = 10
 DEGREE = 5
+HB_TAPS = 74
+HB_MID = 36
 DELAY = 5
 LAG = 10
 DEPTH = 64
+HB_DEPTH = 256
+HB_HALF = 128
+FILL = 84
+FILL_MAX = 127
 FIFO = 4
 S_MIN = 1 << 30
 S_MAX = 0x1_0147_AE14
@@ -49,6 +55,7 @@ LOSS_BIT = 1 << 15
 SYND_BUFFER = 0x01
 SYND_IN_FIFO = 0x02
 SYND_OUT_FIFO = 0x03
+SYND_HALFBAND = 0x04
 
 # sample buffer entry: good, uncorrectable, or marked after its error was
 # logged by a spread
@@ -102,6 +109,13 @@ def load_coefficients():
     table = coefficients()
     coef = [[int(table[m][s]) for s in range(TAPS)] for m in range(DEGREE + 1)]
     return coef
+
+
+def load_halfband():
+    """The 74 taps g_j of the computed half-band phase."""
+    from asrc_coef import halfband  # noqa: E402
+    table = [int(value) for value in halfband()]
+    return [table[min(j, HB_TAPS - 1 - j)] for j in range(HB_TAPS)]
 
 
 # =============================================================================
@@ -202,12 +216,14 @@ class Channel:
         self.out_cnt = 0
         self.seen_in = 0
         self.seen_out = 0
-        self.buffer = [0] * DEPTH
-        self.buffer_bad = [CLEAN] * DEPTH
+        self.fill = 0
+        self.clear_buffers()
         self.in_fifo = Fifo()
         self.out_fifo = Fifo()
         # observed by the testbench
         self.outputs = []
+        # samples before the gain, one for every output event
+        self.raw = []
         self.errors = []
         self.irq_sets = 0
         self.trace = []
@@ -249,10 +265,16 @@ class Channel:
         self.gain = 0
         self.enter_wait()
 
-    def enter_wait(self):
-        self.state = WAIT
+    def clear_buffers(self):
         self.buffer = [0] * DEPTH
         self.buffer_bad = [CLEAN] * DEPTH
+        self.hb = [0] * HB_DEPTH
+        self.hb_bad = [CLEAN] * HB_DEPTH
+        self.fill = 0
+
+    def enter_wait(self):
+        self.state = WAIT
+        self.clear_buffers()
         self.gain = 0
         self.seen_in = 0
         self.seen_out = 0
@@ -269,6 +291,9 @@ class Channel:
 
     def slip(self):
         self.slips = min(self.slips + 1, M16)
+
+    def count_fill(self):
+        self.fill = min(self.fill + 1, FILL_MAX)
 
     def parity_error(self, syndrome, entry):
         self.errors.append((syndrome, self.index * 256 + entry))
@@ -312,8 +337,10 @@ class Channel:
                 self.enter_wait()
 
         if self.form == 0 or self.state == WAIT:
-            self.buffer[k % DEPTH] = x & M40
-            self.buffer_bad[k % DEPTH] = CLEAN
+            self.hb[k % HB_HALF] = x & M40
+            self.hb_bad[k % HB_HALF] = CLEAN
+            self.halfband_up(k)
+            self.count_fill()
 
         if self.form == 1 and self.state in (ACQ, LOCKED, MUTE):
             self.run_loop(t, self.out_t, self.out_cnt)
@@ -353,14 +380,14 @@ class Channel:
         else:
             y = self.emit(c)
 
+        self.raw.append(y)
         self.step_gain()
         value = (y * self.gain) >> 15
         self.push_output(value)
         if self.state in (MUTE, HOLD) and self.gain == 0:
             self.enter_wait()
         if clear_after:
-            self.buffer = [0] * DEPTH
-            self.buffer_bad = [CLEAN] * DEPTH
+            self.clear_buffers()
 
         if self.state == WAIT:
             self.seen_out += 1
@@ -397,9 +424,8 @@ class Channel:
         self.pos_valid = False
         self.state = ACQ
         if form == 1:
-            self.buffer = [0] * DEPTH
-            self.buffer_bad = [CLEAN] * DEPTH
-            self.last_emit = (self.out_cnt - LAG - 1) & M16
+            self.clear_buffers()
+            self.last_emit = (2 * (self.out_cnt - LAG) - 1) & M16
 
     def periods(self):
         return (self.in_t[1] - self.in_t[0]) & M32, (self.out_t[1] - self.out_t[0]) & M32
@@ -444,7 +470,10 @@ class Channel:
                 self.lock_run += 1
             else:
                 self.lock_run = 0
-            if self.lock_run >= cfg.lock_count:
+            if self.lock_run >= cfg.lock_count and self.fill < FILL:
+                # the history is not yet full: the count waits one short
+                self.lock_run = cfg.lock_count - 1
+            elif self.lock_run >= cfg.lock_count:
                 if self.form == 0 and self.past_locked_threshold():
                     self.set_status(RANGE_BIT)
                     self.enter_wait()
@@ -459,23 +488,54 @@ class Channel:
                 self.unlocks = min(self.unlocks + 1, M16)
 
     # -------------------------------------------------------------------------
+    # storage reads: the first reader of an uncorrectable entry logs it and
+    # writes it back marked
+    # -------------------------------------------------------------------------
+    def read_buffer(self, entry):
+        """Data of a sample buffer entry and whether it is uncorrectable."""
+        if self.buffer_bad[entry] == FRESH:
+            self.parity_error(SYND_BUFFER, entry)
+            self.buffer_bad[entry] = LOGGED
+        return signed(self.buffer[entry], 40), self.buffer_bad[entry] != CLEAN
+
+    def read_hb(self, entry):
+        """Data of a half-band buffer entry and whether it is uncorrectable."""
+        if self.hb_bad[entry] == FRESH:
+            self.parity_error(SYND_HALFBAND, entry)
+            self.hb_bad[entry] = LOGGED
+        return signed(self.hb[entry], 40), self.hb_bad[entry] != CLEAN
+
+    # -------------------------------------------------------------------------
     # direct form
     # -------------------------------------------------------------------------
+    def halfband_up(self, k):
+        """Half-band interpolation of input k into the history at twice the
+        input rate."""
+        taps = self.unit.halfband
+        words = [self.read_hb((k - j) % HB_HALF) for j in range(HB_TAPS)]
+        acc = sum(taps[j] * words[j][0] for j in range(HB_TAPS))
+        even = signed(acc >> 20, 40)
+        odd = signed(words[HB_MID][0] << 6, 40)
+        bad_even = any(bad for _, bad in words)
+        bad_odd = words[HB_MID][1]
+        for entry, value, bad in (((2 * k) % DEPTH, even, bad_even),
+                                  ((2 * k + 1) % DEPTH, odd, bad_odd)):
+            self.buffer[entry] = value & M40
+            self.buffer_bad[entry] = LOGGED if bad else CLEAN
+
     def interpolate(self):
         coef = self.unit.coef
-        n = self.pos >> 32
-        mu = (self.pos >> 8) & 0xFF_FFFF
-        entries = [(n - 3 + i) % DEPTH for i in range(TAPS)]
-        fresh = [entry for entry in entries if self.buffer_bad[entry] == FRESH]
-        if fresh:
-            self.parity_error(SYND_BUFFER, fresh[0])
-        if any(self.buffer_bad[entry] for entry in entries):
+        p = (2 * self.pos) & M48
+        n = p >> 32
+        mu = (p >> 8) & 0xFF_FFFF
+        words = [self.read_buffer((n - 4 + i) % DEPTH) for i in range(TAPS)]
+        if any(bad for _, bad in words):
             return 0
-        x = [signed(self.buffer[entry], 40) for entry in entries]
+        x = [value for value, _ in words]
         v = []
         for m in range(DEGREE + 1):
             acc = sum(coef[m][TAPS - 1 - i] * x[i] for i in range(TAPS))
-            v.append(signed(acc >> 18, 40))
+            v.append(signed(acc >> 24, 40))
         t = v[DEGREE]
         for m in range(DEGREE - 1, -1, -1):
             t = signed(v[m] + ((t * mu) >> 24), 40)
@@ -486,13 +546,14 @@ class Channel:
     # -------------------------------------------------------------------------
     def spread(self, x):
         coef = self.unit.coef
-        whole = self.pos >> 32
-        frac = (self.pos >> 8) & 0xFF_FFFF
+        q = (2 * self.pos) & M48
+        whole = q >> 32
+        frac = (q >> 8) & 0xFF_FFFF
         u = [x << 6]
         for _ in range(DEGREE):
             u.append((u[-1] * frac) >> 24)
         for i in range(TAPS):
-            j = (whole - 3 + i) & M16
+            j = (whole - 4 + i) & M16
             ahead = (j - self.last_emit) & M16
             if not 1 <= ahead <= 63:
                 continue
@@ -504,18 +565,27 @@ class Channel:
             self.buffer[entry] = (self.buffer[entry] + (b >> 24)) & M40
 
     def emit(self, c):
-        j = (c - LAG) & M16
-        entry = j % DEPTH
-        p = signed(self.buffer[entry], 40)
-        bad = self.buffer_bad[entry]
-        self.buffer[entry] = 0
-        self.buffer_bad[entry] = CLEAN
-        self.last_emit = j
-        if bad == FRESH:
-            self.parity_error(SYND_BUFFER, entry)
-        if bad:
+        r = (c - LAG) & M16
+        step = self.s >> 8
+        for index, target in ((2 * r, r % HB_HALF), (2 * r + 1, HB_HALF + r % HB_HALF)):
+            j = index & M16
+            entry = j % DEPTH
+            p, bad = self.read_buffer(entry)
+            self.buffer[entry] = 0
+            self.buffer_bad[entry] = CLEAN
+            self.hb[target] = signed((p * step) >> 23, 40) & M40
+            self.hb_bad[target] = LOGGED if bad else CLEAN
+            self.last_emit = j
+        self.count_fill()
+
+        taps = self.unit.halfband
+        words = [self.read_hb((r - j) % HB_HALF) for j in range(HB_TAPS)]
+        middle = self.read_hb(HB_HALF + (r - HB_MID - 1) % HB_HALF)
+        if middle[1] or any(bad for _, bad in words):
             return 0
-        return sat24((((p * (self.s >> 8)) >> 24) + 32) >> 6)
+        acc = sum(taps[j] * words[j][0] for j in range(HB_TAPS)) + (middle[0] << 26)
+        z = acc >> 27
+        return sat24((z + 32) >> 6)
 
     # -------------------------------------------------------------------------
     # gain
@@ -536,8 +606,9 @@ class Channel:
 class Unit:
     """Sixteen channels, the group feeds and drains, and window 9."""
 
-    def __init__(self, coef=None):
+    def __init__(self, coef=None, halfband=None):
         self.coef = coef if coef is not None else load_coefficients()
+        self.halfband = halfband if halfband is not None else load_halfband()
         self.cfg = Config()
         self.par_cnt = 0
         self.channels = [Channel(c, self) for c in range(CHANNELS)]
@@ -786,6 +857,10 @@ class Unit:
     def flip_buffer(self, channel, entry):
         ch = self.channels[channel]
         ch.buffer_bad[entry] = FRESH if ch.buffer_bad[entry] == CLEAN else CLEAN
+
+    def flip_halfband(self, channel, entry):
+        ch = self.channels[channel]
+        ch.hb_bad[entry] = FRESH if ch.hb_bad[entry] == CLEAN else CLEAN
 
     def flip_out_fifo(self, channel, slot):
         self.channels[channel].out_fifo.flip(slot)

@@ -46,8 +46,6 @@ SETTLE = 1100
 
 MAX_SAMPLES = 32768
 
-# tones of the THD+N runs, Hz
-THDN_TONES = (1000.0, 10000.0, 19000.0)
 MAX_ERRORS = 256
 
 CHANNEL_BASE = 0x100
@@ -437,7 +435,7 @@ def scenario_random(stim, length):
         s.wait(SETTLE)
         set_group(s, 2, True, in_src, out_src)
 
-    stim.run_events(events, hooks={int(count * 0.5): disable, int(count * 0.6): enable})
+    stim.run_events(events, hooks={int(count * 0.3): disable, int(count * 0.36): enable})
     stim.check_all()
     stim.end()
     expect(states_of(stim, 8).count("ACQ") == 2 and states_of(stim, 8)[-1] == "LOCKED",
@@ -802,7 +800,7 @@ def scenario_faults(stim, length):
     def flip_direct(s):
         # an entry of channel 0 that the next output reads
         ch = s.unit.channels[0]
-        entry = ((ch.pos >> 32) + 1) % am.DEPTH
+        entry = ((((2 * ch.pos) & am.M48) >> 32) + 1) % am.DEPTH
         s.wait(SETTLE)
         s.record(OP_FLIP_RAM, 0 * am.DEPTH + entry, 40)
         s.unit.flip_buffer(0, entry)
@@ -935,11 +933,28 @@ def scenario_generators(stim, length):
         expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "generator channel did not lock")
 
 
+# THD+N runs: channel, output rate and tone frequency, Hz; a tone level
+# other than -1 dBFS is given as a fourth value
+THDN_UP = ((0, 1000.0), (1, 19000.0), (2, 10000.0), (3, 20000.0),
+           (8, 5000.0), (9, 15000.0), (10, 1000.0, -20.0), (11, 19000.0, -6.0))
+THDN_DOWN = ((4, 1000.0), (5, 19000.0), (6, 10000.0), (7, 20000.0),
+             (12, 5000.0), (13, 15000.0), (14, 1000.0, -20.0), (15, 19000.0, -6.0))
+NEAR_TONES = ((0, 1000.0), (1, 5000.0), (2, 10000.0), (3, 15000.0),
+              (4, 19000.0), (5, 20000.0), (6, 1000.0, -20.0), (7, 10000.0, -6.0))
+# 96, 192 to 48 kHz and 48 to 96, 192 kHz, one group each
+HIGH_GROUPS = ((2, 1, 96000.0, 48000.0), (3, 1, 192000.0, 48000.0),
+               (1, 2, 48000.0, 96000.0), (1, 3, 48000.0, 192000.0))
+
+
+def tone_feeds(table, count, rate):
+    return [tone_words(count, rate, entry[1], entry[2] if len(entry) > 2 else -1.0)
+            for entry in table]
+
+
 def scenario_thdn(stim, length):
-    """Measurement: 1 kHz at -1 dBFS on channel 0, 44.1 to 48 kHz on
-    asynchronous event clocks. Beside it, 10 kHz and 19 kHz on channels 1
-    and 2, and 1, 10 and 19 kHz converted from 48 to 44.1 kHz on channels
-    4 to 6."""
+    """Measurement: tones at -1 dBFS converted from 44.1 to 48 kHz on
+    groups 0 and 2 and from 48 to 44.1 kHz on groups 1 and 3, on
+    asynchronous event clocks."""
     p44 = CLOCK / 44100.0
     p48 = 7500.0 * (1.0 + 3e-6)
     count_in = length
@@ -948,38 +963,62 @@ def scenario_thdn(stim, length):
     t1 = stamps(333, [p48] * int(span / p48))
     # the event instants before they are rounded to whole cycles
     stim.exact_times = (1000 + p44 * np.arange(len(t0)), 333 + p48 * np.arange(len(t1)))
-    up = [tone_words(len(t0) + 8, 44100, freq, -1.0) for freq in THDN_TONES]
-    down = [tone_words(len(t1) + 8, 48000, freq, -1.0) for freq in THDN_TONES]
-    setup_group(stim, 0, 0, 1, up + [tone_words(len(t0) + 8, 44100, 1000.0, -20.0)])
-    setup_group(stim, 1, 1, 0, down + [tone_words(len(t1) + 8, 48000, 1000.0, -20.0)])
+    up = tone_feeds(THDN_UP, len(t0) + 8, 44100)
+    down = tone_feeds(THDN_DOWN, len(t1) + 8, 48000)
+    setup_group(stim, 0, 0, 1, up[:4])
+    setup_group(stim, 1, 1, 0, down[:4])
+    setup_group(stim, 2, 0, 1, up[4:])
+    setup_group(stim, 3, 1, 0, down[4:])
+    stim.wait(200)
+    stim.run_events(port_events(0, t0) + port_events(1, t1))
+    stim.check_all([0, 4, 8, 12])
+    stim.end()
+    for channel in (0, 4, 8, 12):
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "channel %d did not lock once" % channel)
+        expect(stim.unit.channels[channel].form == 0, "channel %d not in the direct form" % channel)
+
+
+def scenario_thdn_near(stim, length):
+    """Measurement: tones converted from 48 kHz to an output 100 ppm fast,
+    on groups 0 and 1."""
+    p48 = 7500.0
+    fast = 7500.0 / (1.0 + 1e-4)
+    t1 = stamps(333, [fast] * length)
+    t0 = stamps(1000, [p48] * int(t1[-1] / p48))
+    feeds = tone_feeds(NEAR_TONES, len(t0) + 8, 48000)
+    setup_group(stim, 0, 0, 1, feeds[:4])
+    setup_group(stim, 1, 0, 1, feeds[4:])
     stim.wait(200)
     stim.run_events(port_events(0, t0) + port_events(1, t1))
     stim.check_all([0, 4])
     stim.end()
-    expect(stim.unit.channels[0].form == 0, "channel 0 not in the direct form")
     for channel in (0, 4):
         expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "channel %d did not lock once" % channel)
+        expect(stim.unit.channels[channel].form == 0, "channel %d not in the direct form" % channel)
 
 
 def scenario_thdn_high(stim, length):
     """Measurement: 1 kHz at -1 dBFS converted from 96 and from 192 kHz to
-    48 kHz on groups 2 and 3. The output clock runs 100 ppm fast, which
-    keeps the step of the 192 kHz channels inside the rated range."""
-    p48 = 7500.0 / (1.0 + 1e-4)
-    p96 = CLOCK / 96000.0
-    p192 = CLOCK / 192000.0
-    t1 = stamps(333, [p48] * length)
+    48 kHz and from 48 kHz to 96 and to 192 kHz, one group each, in real
+    time. The 48 kHz clock runs 100 ppm fast, which keeps the steps at a
+    ratio of four inside the rated range."""
+    periods = {1: 7500.0 / (1.0 + 1e-4), 2: CLOCK / 96000.0, 3: CLOCK / 192000.0}
+    t1 = stamps(333, [periods[1]] * length)
     span = t1[-1]
-    t2 = stamps(1000, [p96] * int(span / p96))
-    t3 = stamps(1500, [p192] * int(span / p192))
-    setup_group(stim, 2, 2, 1, [tone_words(len(t2) + 8, 96000, 1000.0, -1.0)] * 4)
-    setup_group(stim, 3, 3, 1, [tone_words(len(t3) + 8, 192000, 1000.0, -1.0)] * 4)
+    times = {1: t1, 2: stamps(1000, [periods[2]] * int(span / periods[2])),
+             3: stamps(1500, [periods[3]] * int(span / periods[3]))}
+    for group, (in_src, out_src, in_rate, _out_rate) in enumerate(HIGH_GROUPS):
+        count = len(times[in_src]) + 8
+        setup_group(stim, group, in_src, out_src,
+                    [tone_words(count, in_rate, 1000.0, -1.0, 0.3 * i) for i in range(4)])
     stim.wait(200)
-    stim.run_events(port_events(1, t1) + port_events(2, t2) + port_events(3, t3))
-    stim.check_all([8, 12])
+    stim.run_events(port_events(1, times[1]) + port_events(2, times[2]) + port_events(3, times[3]),
+                    compress=False)
+    stim.check_all([0, 4, 8, 12])
     stim.end()
-    for channel in (8, 12):
+    for channel, form in ((0, 1), (4, 1), (8, 0), (12, 0)):
         expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "channel %d did not lock once" % channel)
+        expect(stim.unit.channels[channel].form == form, "channel %d not in form %d" % (channel, form))
 
 
 def scenario_relock(stim, length):
@@ -1001,6 +1040,125 @@ def scenario_relock(stim, length):
     stim.run_events(ordered, hooks={first: lambda s: s.mark(2)})
     stim.check_all([0])
     stim.end()
+
+
+def lock_index(events, setup, channel):
+    """Index of the event that locks a channel, from a run of the model on
+    the events alone; the loop does not depend on the samples."""
+    probe = am.Unit()
+    setup(probe)
+    for index, (_, port, stamp) in enumerate(events):
+        probe.port_events({port: stamp})
+        if probe.channels[channel].state == am.LOCKED:
+            return index
+    return None
+
+
+def scenario_burst(stim, length):
+    """Sixteen channels at 96 kHz on both sides with the input and output
+    events of every channel in one cycle, in real time. All sixteen acquire
+    and lock together; mark 1 follows their lock."""
+    stim.write(RAMP_CFG, 1024)
+    period = CLOCK / 96000.0
+    times = stamps(800, [period] * length)
+    events = sorted(port_events(0, times) + port_events(1, times), key=lambda e: (e[0], e[1]))
+
+    def setup(unit):
+        unit.write(RAMP_CFG, 1024)
+        for channel in range(16):
+            unit.channels[channel].write_ctrl(ctrl(True, False, 0, 1))
+
+    locked = lock_index(events, setup, 0)
+    expect(locked is not None and locked + 40 < len(events), "the channels do not lock")
+    for group in range(4):
+        setup_group(stim, group, 0, 1, mixed_feeds(stim, length + 8, 96000))
+    stim.wait(200)
+    stim.run_events(events, compress=False, hooks={locked + 2: lambda s: s.mark(1)})
+    stim.check_all()
+    stim.end()
+    for channel in range(16):
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "channel %d did not lock once" % channel)
+        expect(stim.unit.channels[channel].history == stim.unit.channels[0].history,
+               "channel %d did not lock with channel 0" % channel)
+
+
+def scenario_history(stim, length):
+    """Full histories in both forms: 44.1 to 48 kHz and 48 to 192 kHz in the
+    direct form, 192 and 96 to 48 kHz in the transposed form, with noise,
+    tones and a full-scale square wave, in real time. Every storage entry
+    of every channel is written many times over."""
+    stim.write(RAMP_CFG, 1024)
+    periods = {0: CLOCK / 44100.0, 1: 7500.0 / (1.0 + 1e-4), 2: CLOCK / 96000.0, 3: CLOCK / 192000.0}
+    t1 = stamps(333, [periods[1]] * length)
+    span = t1[-1]
+    times = {1: t1}
+    for port, start in ((0, 1000), (2, 1700), (3, 2400)):
+        times[port] = stamps(start, [periods[port]] * int(span / periods[port]))
+    pairs = ((0, 1, 44100), (1, 3, 48000), (3, 1, 192000), (2, 1, 96000))
+    for group, (in_src, out_src, rate) in enumerate(pairs):
+        feeds = mixed_feeds(stim, len(times[in_src]) + 8, rate)
+        feeds[1] = noise_words(len(times[in_src]) + 8, stim.rng)
+        setup_group(stim, group, in_src, out_src, feeds)
+    stim.wait(200)
+    events = []
+    for port, values in times.items():
+        events += port_events(port, values)
+    stim.run_events(events, compress=False)
+    stim.check_all()
+    stim.end()
+    for group, form in enumerate((0, 0, 1, 1)):
+        ch = stim.unit.channels[4 * group]
+        expect(states_of(stim, 4 * group) == ["ACQ", "LOCKED"] and ch.form == form,
+               "group %d did not lock once in form %d" % (group, form))
+        expect(min(ch.events_in, ch.events_out) > 4 * am.HB_TAPS + 4 * am.DEPTH,
+               "group %d does not fill its history several times" % group)
+
+
+def onset_residual(raw, start, count, rate):
+    """Largest residual, relative to the amplitude, of a tone fitted to the
+    samples start to start + count - 1, the frequency searched near 1 kHz."""
+    import asrc_thdn as th
+    record = np.asarray(raw[start:start + count], dtype=np.float64)
+    low, high = 800.0, 1200.0
+    for _ in range(50):
+        third = (high - low) / 3.0
+        if np.sum(th.fit(record, rate, low + third)[1] ** 2) < np.sum(th.fit(record, rate, high - third)[1] ** 2):
+            high -= third
+        else:
+            low += third
+    weights, residual = th.fit(record, rate, (low + high) / 2.0)
+    return np.max(np.abs(residual)) / max(1.0, np.hypot(weights[1], weights[2]))
+
+
+def scenario_onset(stim, length):
+    """Lock and relock at ratios near four and two: groups 0 and 1 convert
+    port 0 to 192 kHz on port 3 and to 96 kHz on port 2. Port 0 runs at
+    50 kHz and switches to 48 kHz halfway, so both groups mute, acquire and
+    lock again. From each lock on, the samples before the gain have no
+    start-up left in them."""
+    periods = [CLOCK / 50000.0] * (length // 2) + [7500.0 / (1.0 + 1e-4)] * (length - length // 2)
+    t0 = stamps(1000, periods)
+    span = t0[-1]
+    t2 = stamps(1700, [CLOCK / 96000.0] * int(span / (CLOCK / 96000.0)))
+    t3 = stamps(2400, [CLOCK / 192000.0] * int(span / (CLOCK / 192000.0)))
+    count = len(t0) + 8
+    setup_group(stim, 0, 0, 3, [tone_words(count, 50000, 1000.0, -1.0, 0.4 * i) for i in range(4)])
+    setup_group(stim, 1, 0, 2, [tone_words(count, 50000, 1000.0, -1.0, 0.4 * i) for i in range(4)])
+    stim.wait(200)
+    stim.run_events(port_events(0, t0) + port_events(2, t2) + port_events(3, t3), compress=False)
+    stim.check_all([0, 4])
+    stim.end()
+    ramp = -(-am.UNITY // stim.unit.cfg.step)
+    for channel, rate in ((0, 192000.0), (1, 192000.0), (4, 96000.0), (5, 96000.0)):
+        ch = stim.unit.channels[channel]
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED", "MUTE", "WAIT", "ACQ", "LOCKED"],
+               "channel %d did not lock, mute and lock again" % channel)
+        states = [state for state, _, _ in ch.trace]
+        starts = [i for i in range(1, len(states)) if states[i] == "LOCKED" and states[i - 1] != "LOCKED"]
+        for start in starts:
+            residual = onset_residual(ch.raw, start, ramp + 384, rate)
+            stim.notes.append("channel %d: lock at output %d, residual %.2e of the tone" % (channel, start, residual))
+            expect(residual < 1e-4, "channel %d: start-up in the output from the lock at %d" % (channel, start))
 
 
 def first_state(stim, channel, state, after=0):
@@ -1307,7 +1465,11 @@ def scenario_marks(stim, length):
     def flip(channel, ahead):
         def hook(s):
             ch = s.unit.channels[channel]
-            entry = (ch.last_emit + ahead) % am.DEPTH
+            if ahead is None:
+                # the centre of the next spread
+                entry = ((((ch.pos + ch.s) * 2) & am.M48) >> 32) % am.DEPTH
+            else:
+                entry = (ch.last_emit + ahead) % am.DEPTH
             s.wait(SETTLE)
             s.record(OP_FLIP_RAM, channel * am.DEPTH + entry, 11)
             s.unit.flip_buffer(channel, entry)
@@ -1327,12 +1489,12 @@ def scenario_marks(stim, length):
 
     first = int(n * 0.45)
     hooks = {
-        first: flip(0, 5),
+        first: flip(0, None),
         first + 2: disable,
-        first + 9: flip(1, 5),
+        first + 9: flip(1, None),
         first + 11: reset_on,
         first + 30: reset_off,
-        first + 45: flip(2, 5),
+        first + 45: flip(2, None),
         first + 60: flip(3, 64),
     }
     stim.run_events(ordered, hooks=hooks)
@@ -1351,7 +1513,7 @@ def scenario_marks(stim, length):
 SCENARIOS = {
     "tb_asrc": (scenario_faults, 370),
     "tb_asrc_ratios": (scenario_ratios, 640),
-    "tb_asrc_random": (scenario_random, 320),
+    "tb_asrc_random": (scenario_random, 640),
     "tb_asrc_full": (scenario_full, 300),
     "tb_asrc_switch": (scenario_switch, 660),
     "tb_asrc_band": (scenario_band, 700),
@@ -1364,7 +1526,11 @@ SCENARIOS = {
     "tb_asrc_offer": (scenario_offer, 700),
     "tb_asrc_mark": (scenario_marks, 400),
     "tb_asrc_thdn": (scenario_thdn, 18800),
-    "tb_asrc_thdn_high": (scenario_thdn_high, 6400),
+    "tb_asrc_thdn_high": (scenario_thdn_high, 3000),
+    "tb_asrc_thdn_near": (scenario_thdn_near, 3000),
+    "tb_asrc_burst": (scenario_burst, 600),
+    "tb_asrc_hist": (scenario_history, 1000),
+    "tb_asrc_onset": (scenario_onset, 1000),
     "tb_asrc_relock": (scenario_relock, 1400),
 }
 

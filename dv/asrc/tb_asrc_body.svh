@@ -168,6 +168,7 @@
   int drain_stop_pos[4];
   int out_events[4];
   int irq_pulses = 0;
+  int script_mark = 0;
   string dump_path;
   int dump_fd = 0;
 
@@ -481,9 +482,11 @@
               fail("lane load above half of two lanes");
           end
         end
-        OP_MARK:
-        $display("mark %0d: output events %0d %0d %0d %0d", a, out_events[0], out_events[1],
-                 out_events[2], out_events[3]);
+        OP_MARK: begin
+          script_mark = int'(a);
+          $display("mark %0d: output events %0d %0d %0d %0d", a, out_events[0], out_events[1],
+                   out_events[2], out_events[3]);
+        end
         OP_AFTER_RESET: begin
           automatic logic [11:0] ctrl_offset = 12'h100 + 12'(a) * 12'h20;
           automatic int polls = 0;
@@ -567,6 +570,9 @@
     end
 `ifdef ASRC_EDC
     edc_final();
+`endif
+`ifdef ASRC_FINAL
+    tb_final();
 `endif
     if (dump_fd != 0) $fclose(dump_fd);
     $display("%0d cycles, %0d errors", cycles, errors);

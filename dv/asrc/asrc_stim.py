@@ -38,6 +38,7 @@ OP_LOAD = 0x0D
 OP_FLIP_FIFO = 0x0E
 OP_MARK = 0x0F
 OP_AFTER_RESET = 0x10
+OP_FLIP_HB = 0x11
 
 # real cycles between two event instants when time is compressed
 EVENT_GAP = 2100
@@ -115,6 +116,7 @@ def stamps(start, periods):
 class Stim:
     def __init__(self, name, seed=1):
         self.name = name
+        self.seed = seed
         self.rng = random.Random(seed)
         self.unit = am.Unit()
         self.records = []
@@ -1510,6 +1512,95 @@ def scenario_marks(stim, length):
     expect(all(unit.channels[c].state == am.LOCKED for c in (2, 3)), "channels 2 and 3 not locked")
 
 
+def scenario_hbmark(stim, length, flips=True):
+    """Double-bit errors in the half-band buffer and in the sample buffer.
+    Group 0 converts 44.1 to 48 kHz in the direct form: channel 0 takes a
+    flip in its input history and channel 1 in its history at twice the
+    input rate. Group 1 converts 96 to 48 kHz in the transposed form:
+    channel 4 takes a flip in a partial sum ahead of its spreads, channel 5
+    in an even and channel 6 in an odd entry of its decimator history.
+    Channels 2, 3 and 7 take none. Every output sample that differs from a
+    run without the flips must be zero, and each flip is logged once."""
+    stim.write(RAMP_CFG, 1024)
+    p44 = CLOCK / 44100.0
+    p48 = 7500.0 * (1.0 + 3e-6)
+    p96 = CLOCK / 96000.0
+    t1 = stamps(333, [p48] * length)
+    span = t1[-1]
+    t0 = stamps(1000, [p44] * int(span / p44))
+    t2 = stamps(1700, [p96] * int(span / p96))
+    setup_group(stim, 0, 0, 1, mixed_feeds(stim, len(t0) + 8, 44100))
+    setup_group(stim, 1, 2, 1, mixed_feeds(stim, len(t2) + 8, 96000))
+    stim.wait(200)
+    ordered = sorted(port_events(0, t0) + port_events(1, t1) + port_events(2, t2), key=lambda e: (e[0], e[1]))
+    n = len(ordered)
+    flipped = {}
+
+    def flip_hb(channel, where):
+        def hook(s):
+            ch = s.unit.channels[channel]
+            if where == "input":
+                entry = (ch.in_cnt - 1) % am.HB_HALF
+            else:
+                r = (ch.out_cnt - 1 - am.LAG) & am.M16
+                entry = r % am.HB_HALF + (am.HB_HALF if where == "odd" else 0)
+            flipped[channel] = (am.SYND_HALFBAND, channel * 256 + entry)
+            if flips:
+                s.wait(SETTLE)
+                s.record(OP_FLIP_HB, channel * am.HB_DEPTH + entry, 17)
+                s.unit.flip_halfband(channel, entry)
+        return hook
+
+    def flip_buffer(channel, where):
+        def hook(s):
+            ch = s.unit.channels[channel]
+            if where == "history":
+                # the even entry of the newest input, read by later outputs
+                entry = (2 * (ch.in_cnt - 1)) % am.DEPTH
+            else:
+                # an even sum at the centre of the next spread, which the
+                # decimator reads for 74 outputs
+                entry = ((((ch.pos + ch.s) * 2) & am.M48) >> 32) % am.DEPTH & ~1
+            flipped[channel] = (am.SYND_BUFFER, channel * 256 + entry)
+            if flips:
+                s.wait(SETTLE)
+                s.record(OP_FLIP_RAM, channel * am.DEPTH + entry, 29)
+                s.unit.flip_buffer(channel, entry)
+        return hook
+
+    first = int(n * 0.6)
+    hooks = {
+        first: flip_hb(0, "input"),
+        first + 20: flip_buffer(1, "history"),
+        first + 40: flip_buffer(4, "sum"),
+        first + 60: flip_hb(5, "even"),
+        first + 80: flip_hb(6, "odd"),
+    }
+    stim.run_events(ordered, hooks=hooks)
+    stim.check_all()
+    stim.end()
+    if not flips:
+        return
+    reference = Stim(stim.name + "_clean", stim.seed)
+    scenario_hbmark(reference, length, flips=False)
+    for channel in range(8):
+        got = stim.unit.drained[channel]
+        want = reference.unit.drained[channel]
+        expect(len(got) == len(want), "channel %d: output count changed by a flip" % channel)
+        changed = [i for i in range(len(got)) if got[i] != want[i]]
+        expect(all(got[i][0] == 0 for i in changed), "channel %d: an output reached by a flip is not zero" % channel)
+        errors = stim.unit.channels[channel].errors
+        if channel in flipped:
+            expect(errors == [flipped[channel]], "channel %d: logged %s" % (channel, errors))
+            expect(changed, "channel %d: no output reached by its flip" % channel)
+            stim.notes.append("channel %d: %d output samples muted, outputs %d to %d"
+                              % (channel, len(changed), changed[0], changed[-1]))
+        else:
+            expect(not errors and not changed, "channel %d: changed without a flip" % channel)
+    for channel in (0, 4):
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "channel %d did not lock once" % channel)
+
+
 SCENARIOS = {
     "tb_asrc": (scenario_faults, 370),
     "tb_asrc_ratios": (scenario_ratios, 640),
@@ -1531,6 +1622,7 @@ SCENARIOS = {
     "tb_asrc_burst": (scenario_burst, 600),
     "tb_asrc_hist": (scenario_history, 1000),
     "tb_asrc_onset": (scenario_onset, 1000),
+    "tb_asrc_hbmark": (scenario_hbmark, 700),
     "tb_asrc_relock": (scenario_relock, 1400),
 }
 

@@ -29,6 +29,7 @@
   localparam logic [7:0] OP_FLIP_FIFO = 8'h0E;
   localparam logic [7:0] OP_MARK = 8'h0F;
   localparam logic [7:0] OP_AFTER_RESET = 8'h10;
+  localparam logic [7:0] OP_FLIP_HB = 8'h11;
 
   localparam logic [11:0] LANE_BUSY0 = 12'h020;
   localparam logic [11:0] LANE_BUSY1 = 12'h024;
@@ -369,6 +370,15 @@
 `endif
   endtask
 
+  task automatic flip_halfband(int word, int bit_index);
+`ifdef ASRC_HB_RAM
+    `ASRC_HB_RAM.flip_bit(word, bit_index);
+    `ASRC_HB_RAM.flip_bit(word, (bit_index + 1) % `ASRC_BUFFER_BITS);
+`else
+    fail("no path to the half-band buffer RAM");
+`endif
+  endtask
+
   task automatic flip_out_fifo(int channel, int slot);
 `ifdef ASRC_OUT_FIFO_FLIP
     `ASRC_OUT_FIFO_FLIP(channel, slot);
@@ -432,6 +442,7 @@
         end
         OP_FLIP_RAM: flip_buffer(int'(a), int'(b));
         OP_FLIP_FIFO: flip_out_fifo(int'(a), int'(b));
+        OP_FLIP_HB: flip_halfband(int'(a), int'(b));
         OP_FEED: begin
           if (b[1]) begin
             automatic int waited = 0;

@@ -39,7 +39,7 @@ THDN_1K_LIMIT = -115.0
 RELOCK_LIMIT = 4096
 LOAD_LIMIT = 50.0
 
-RECORD = 16384
+RECORD = 8192
 RECORD_START = 2048
 MODEL_RECORD = 8192
 MIN_CHECKED = 2000
@@ -163,7 +163,7 @@ def rtl_figures(build, failures):
     in_times, out_times = stim.exact_times
     up_in = samples_of(stim.unit.feed_words[0])
     ideal = asrc_ideal.resample(in_times, up_in[:len(in_times)],
-                                out_times[RECORD_START:RECORD_START + RECORD], am.DELAY)
+                                out_times[RECORD_START:RECORD_START + RECORD], am.DELAY + am.HB_MID + 0.5)
     cross["ideal"] = th.thdn(ideal / float(1 << 23), UP_RATE)[0]
     return figures, cross
 

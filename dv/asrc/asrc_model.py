@@ -17,16 +17,16 @@ sys.path.insert(0, os.path.join(ROOT, "scripts"))
 # =============================================================================
 # Constants
 # =============================================================================
-TAPS = 10
+TAPS = 12
 DEGREE = 5
-HB_TAPS = 74
-HB_MID = 36
+HB_TAPS = 80
+HB_MID = 39
 DELAY = 5
 LAG = 10
 DEPTH = 64
 HB_DEPTH = 256
 HB_HALF = 128
-FILL = 84
+FILL = 90
 FILL_MAX = 127
 FIFO = 4
 S_MIN = 1 << 30
@@ -112,7 +112,7 @@ def load_coefficients():
 
 
 def load_halfband():
-    """The 74 taps g_j of the computed half-band phase."""
+    """The 80 taps g_j of the computed half-band phase."""
     from asrc_coef import halfband  # noqa: E402
     table = [int(value) for value in halfband()]
     return [table[min(j, HB_TAPS - 1 - j)] for j in range(HB_TAPS)]
@@ -528,7 +528,7 @@ class Channel:
         p = (2 * self.pos) & M48
         n = p >> 32
         mu = (p >> 8) & 0xFF_FFFF
-        words = [self.read_buffer((n - 4 + i) % DEPTH) for i in range(TAPS)]
+        words = [self.read_buffer((n - 5 + i) % DEPTH) for i in range(TAPS)]
         if any(bad for _, bad in words):
             return 0
         x = [value for value, _ in words]
@@ -553,7 +553,7 @@ class Channel:
         for _ in range(DEGREE):
             u.append((u[-1] * frac) >> 24)
         for i in range(TAPS):
-            j = (whole - 4 + i) & M16
+            j = (whole - 5 + i) & M16
             ahead = (j - self.last_emit) & M16
             if not 1 <= ahead <= 63:
                 continue

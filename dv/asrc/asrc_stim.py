@@ -1547,7 +1547,7 @@ def scenario_hbmark(stim, length, flips=True):
             flipped[channel] = (am.SYND_HALFBAND, channel * 256 + entry)
             if flips:
                 s.wait(SETTLE)
-                s.record(OP_FLIP_HB, channel * am.HB_DEPTH + entry, 17)
+                s.record(OP_FLIP_HB, channel, entry, 17)
                 s.unit.flip_halfband(channel, entry)
         return hook
 
@@ -1616,7 +1616,7 @@ SCENARIOS = {
     "tb_asrc_fsync": (scenario_fsync, 900),
     "tb_asrc_offer": (scenario_offer, 700),
     "tb_asrc_mark": (scenario_marks, 400),
-    "tb_asrc_thdn": (scenario_thdn, 18800),
+    "tb_asrc_thdn": (scenario_thdn, 10400),
     "tb_asrc_thdn_high": (scenario_thdn_high, 3000),
     "tb_asrc_thdn_near": (scenario_thdn_near, 3000),
     "tb_asrc_burst": (scenario_burst, 600),

@@ -370,10 +370,10 @@
 `endif
   endtask
 
-  task automatic flip_halfband(int word, int bit_index);
-`ifdef ASRC_HB_RAM
-    `ASRC_HB_RAM.flip_bit(word, bit_index);
-    `ASRC_HB_RAM.flip_bit(word, (bit_index + 1) % `ASRC_BUFFER_BITS);
+  task automatic flip_halfband(int channel, int entry, int bit_index);
+`ifdef ASRC_HB_FLIP
+    `ASRC_HB_FLIP(channel, entry, bit_index);
+    `ASRC_HB_FLIP(channel, entry, (bit_index + 1) % `ASRC_BUFFER_BITS);
 `else
     fail("no path to the half-band buffer RAM");
 `endif
@@ -442,7 +442,7 @@
         end
         OP_FLIP_RAM: flip_buffer(int'(a), int'(b));
         OP_FLIP_FIFO: flip_out_fifo(int'(a), int'(b));
-        OP_FLIP_HB: flip_halfband(int'(a), int'(b));
+        OP_FLIP_HB: flip_halfband(int'(a), int'(b), int'(c));
         OP_FEED: begin
           if (b[1]) begin
             automatic int waited = 0;

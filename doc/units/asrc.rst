@@ -412,10 +412,10 @@ magnitude of ``e``:
   one to the lock count and any other error clears it, and the count
   reaching ``LOCK_COUNT`` enters LOCKED and sets ``LOCK``, except in the
   direct form with a step past the locked threshold, where the channel
-  sets ``RANGE`` and returns to WAIT exactly as for a step outside the band,
-  and except while ``fill`` is below ``FILL``, where the count is left
-  one short of ``LOCK_COUNT`` (it is not changed) and the channel stays in
-  ACQ;
+  sets ``RANGE`` and returns to WAIT exactly as for a step outside the band
+  (whatever ``fill`` is), and otherwise except while ``fill`` is below
+  ``FILL``, where the count is left one short of ``LOCK_COUNT`` (it is not
+  changed) and the channel stays in ACQ;
 * in LOCKED, ``|e| >= 2^(32 - UNLOCK_SH)``, a step outside the band of
   the form, or, in the direct form, a step past the locked threshold enters
   MUTE, sets ``UNLOCK`` and counts an unlock.

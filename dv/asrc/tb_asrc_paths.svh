@@ -6,6 +6,10 @@
 `define ASRC_BUFFER_RAM dut.u_buf.u_ram
 `define ASRC_BUFFER_BITS 47
 
+// half-band buffer: entry 0 to 255 of a channel, spread over four banks
+`define ASRC_HB_FLIP(channel, entry, bit_index) \
+  dut.u_hbuf.flip_bit((channel) * 256 + (entry), bit_index)
+
 // output FIFO entry of a channel and slot; two flipped bits are detected
 // and not corrected
 `define ASRC_OUT_FIFO_BIT(c, slot) dut.u_fifo.g_out[c].mem[slot][1:0]

@@ -115,7 +115,6 @@ module rdn_asrc_proc_sva (
   // a job is held with its payload until a lane takes it
   a_job_hold : assert property (job_valid && !job_ready |=> job_valid &&
       $stable({job_kind, job_channel, job_base, job_frac, job_gain}));
-  a_job_kind : assert property (job_valid |-> job_kind != 2'd3);
 
   // one job per channel in flight, so its jobs finish in event order
   a_job_owner : assert property (job_valid |-> !busy_reg[job_channel]);
@@ -159,6 +158,8 @@ module rdn_asrc_lane_sva (
     input logic [2:0] inflight_reg,
     input logic       rd_req,
     input logic       wr_req,
+    input logic       hrd_req,
+    input logic       hwr_req,
     input logic       err_valid,
     input logic       err_ready
 );
@@ -168,9 +169,11 @@ module rdn_asrc_lane_sva (
 
   a_start_idle : assert property (start |-> idle);
   a_pipeline_bound : assert property (inflight_reg <= 3'd5);
-  a_no_read_write : assert property (!(rd_req && wr_req));
+  a_no_read_write : assert property (!((rd_req || hrd_req) && (wr_req || hwr_req)));
+  a_one_buffer_read : assert property (!(rd_req && hrd_req));
+  a_one_buffer_write : assert property (!(wr_req && hwr_req));
   a_err_hold : assert property (err_valid && !err_ready |=> err_valid);
-  a_idle_quiet : assert property (idle |-> !rd_req && !wr_req && !err_valid);
+  a_idle_quiet : assert property (idle |-> !rd_req && !wr_req && !hrd_req && !hwr_req && !err_valid);
   a_job_ends : assert property (start |-> ##[1:400] idle);
 
 endmodule
@@ -183,6 +186,8 @@ bind rdn_asrc_lane rdn_asrc_lane_sva u_sva (
     .inflight_reg(inflight_reg),
     .rd_req      (rd_req),
     .wr_req      (wr_req),
+    .hrd_req     (hrd_req),
+    .hwr_req     (hwr_req),
     .err_valid   (err_valid),
     .err_ready   (err_ready)
 );

@@ -54,21 +54,32 @@ module rdn_asrc_hbuf #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
-  // Read port: lane 0 first
+  // Read port: the lanes take turns when both read
   // ===========================================================================
-  assign lane0_rd_gnt = lane0_rd_req;
-  assign lane1_rd_gnt = lane1_rd_req && !lane0_rd_req;
+  // Both lanes can stream 80 reads at once, so a fixed priority would hold
+  // one lane's job for the whole burst of the other.
+  reg               prefer_reg;
+  reg  [       1:0] rd_bank_reg;
+
+  wire              lane1_first = prefer_reg && lane1_rd_req;
+
+  assign lane0_rd_gnt = lane0_rd_req && !lane1_first;
+  assign lane1_rd_gnt = lane1_rd_req && (lane1_first || !lane0_rd_req);
 
   wire              rd_en = lane0_rd_req || lane1_rd_req;
-  wire [ADDR_W-1:0] rd_addr = lane0_rd_req ? lane0_rd_addr : lane1_rd_addr;
-
-  reg  [       1:0] rd_bank_reg;
+  wire [ADDR_W-1:0] rd_addr = lane1_rd_gnt ? lane1_rd_addr : lane0_rd_addr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      prefer_reg  <= 1'b0;
       rd_bank_reg <= 2'd0;
-    end else if (rd_en) begin
-      rd_bank_reg <= rd_addr[7:6];
+    end else begin
+      if (lane0_rd_req && lane1_rd_req) begin
+        prefer_reg <= !prefer_reg;
+      end
+      if (rd_en) begin
+        rd_bank_reg <= rd_addr[7:6];
+      end
     end
   end
 

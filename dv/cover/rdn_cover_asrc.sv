@@ -117,3 +117,79 @@ bind rdn_asrc_regs rdn_cover_asrc_reset u_cover (
                  rb_wdata[`RDN_ASRC_CTRL_RESET] && !reset_reg[sel]),
     .enabled    (enable_reg[sel])
 );
+
+// =============================================================================
+// Lane jobs of both filters, and the repairs of failed and corrected taps
+// =============================================================================
+module rdn_cover_asrc_lane (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start,
+    input logic [1:0] job_kind,
+    input logic       fix_log,
+    input logic       fix_write,
+    input logic       fix_bad,
+    input logic       copy_marked,
+    input logic       sum_marked,
+    input logic       decimator_muted
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  c_asrc_job_direct : cover property (start && job_kind == `RDN_ASRC_JOB_DIRECT);
+  c_asrc_job_spread : cover property (start && job_kind == `RDN_ASRC_JOB_SPREAD);
+  c_asrc_job_emit   : cover property (start && job_kind == `RDN_ASRC_JOB_EMIT);
+  c_asrc_job_half   : cover property (start && job_kind == `RDN_ASRC_JOB_HALF);
+
+  c_asrc_repair_logged    : cover property (fix_log);
+  c_asrc_repair_marked    : cover property (fix_write && fix_bad);
+  c_asrc_repair_corrected : cover property (fix_write && !fix_bad);
+
+  c_asrc_half_copy_marked  : cover property (copy_marked);
+  c_asrc_half_sum_marked   : cover property (sum_marked);
+  c_asrc_decimator_muted   : cover property (decimator_muted);
+
+endmodule
+
+bind rdn_asrc_lane rdn_cover_asrc_lane u_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start),
+    .job_kind       (job_kind),
+    .fix_log        (fix_log),
+    .fix_write      (!fix_empty && write_done),
+    .fix_bad        (fix_bad),
+    // L_RESULT of the lane, writing the copied or the computed sample
+    .copy_marked    (state_reg == 5'd19 && inner_reg[0] && mid_bad_reg && write_done),
+    .sum_marked     (state_reg == 5'd19 && !inner_reg[0] && sum_bad_reg && write_done),
+    // L_ROUND of a decimation
+    .decimator_muted(state_reg == 5'd12 && is_emit && sum_bad_reg)
+);
+
+// =============================================================================
+// Lock held one short of the count until the history is full
+// =============================================================================
+module rdn_cover_asrc_fill (
+    input logic clk,
+    input logic rst_n,
+    input logic held,
+    input logic form
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (!rst_n);
+
+  c_asrc_lock_waits_fill_direct     : cover property (held && !form);
+  c_asrc_lock_waits_fill_transposed : cover property (held && form);
+
+endmodule
+
+bind rdn_asrc_seq rdn_cover_asrc_fill u_cover_fill (
+    .clk  (clk),
+    .rst_n(rst_n),
+    // P_LOCK in ACQ with the count due and the history short
+    .held (pstate_reg == 5'd13 && is_acq && !step_outside && !step_past && error_small &&
+           lock_next == cfg_lock_count && !filled),
+    .form (form_reg)
+);

@@ -177,11 +177,13 @@ module rdn_cover_err_asrc (
   c_err_asrc_buffer : cover property (err_valid && err_uncorr && err_synd == 8'h01);
   c_err_asrc_in     : cover property (err_valid && err_uncorr && err_synd == 8'h02);
   c_err_asrc_out    : cover property (err_valid && err_uncorr && err_synd == 8'h03);
+  c_err_asrc_half   : cover property (err_valid && err_uncorr && err_synd == 8'h04);
 
-  // corrected errors name their storage in address bits 13:12
-  c_err_asrc_buffer_corr : cover property (err_valid && !err_uncorr && err_addr[13:12] == 2'd1);
-  c_err_asrc_in_corr     : cover property (err_valid && !err_uncorr && err_addr[13:12] == 2'd2);
-  c_err_asrc_out_corr    : cover property (err_valid && !err_uncorr && err_addr[13:12] == 2'd3);
+  // corrected errors name their storage in address bits 14:12
+  c_err_asrc_buffer_corr : cover property (err_valid && !err_uncorr && err_addr[14:12] == 3'd1);
+  c_err_asrc_in_corr     : cover property (err_valid && !err_uncorr && err_addr[14:12] == 3'd2);
+  c_err_asrc_out_corr    : cover property (err_valid && !err_uncorr && err_addr[14:12] == 3'd3);
+  c_err_asrc_half_corr   : cover property (err_valid && !err_uncorr && err_addr[14:12] == 3'd4);
 
 endmodule
 

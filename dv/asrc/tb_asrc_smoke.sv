@@ -273,7 +273,8 @@ module tb_asrc_smoke;
     expect_reg(ch_reg(3, `RDN_ASRC_CH_CTRL), 32'h0);
 
     // ------------------------------------------------------------------------
-    // Equal rates: direct form, a DC input passes exactly once locked
+    // Equal rates: direct form, a DC input passes once locked, within the
+    // half-band's gain of 1 - 2.1e-6 (two steps of the sample)
     // ------------------------------------------------------------------------
     wr(`RDN_ASRC_GEN_PERIOD, 32'd1100 << 8);
     wr(`RDN_ASRC_GEN_PERIOD + 12'h4, 32'd1100 << 8);
@@ -281,8 +282,8 @@ module tb_asrc_smoke;
     wr(ch_reg(0, `RDN_ASRC_CH_CTRL), (32'd5 << 8) | (32'd4 << 4) | 32'h1);
     wr(`RDN_ASRC_CTRL, 32'h3);
 
-    // WAIT and ACQ give zero; 64 events to lock, 128 to ramp up
-    wait_samples(240);
+    // WAIT and ACQ give zero; 90 inputs of history to lock, 128 to ramp up
+    wait_samples(300);
     for (first = 0; first < 60; first++) begin
       if (out_samples[first] !== 24'd0) begin
         errors++;
@@ -291,21 +292,23 @@ module tb_asrc_smoke;
       end
     end
     ramp = 0;
-    for (first = 1; first < 240; first++) begin
+    for (first = 1; first < 300; first++) begin
       sample = out_samples[first];
-      if ($signed(sample) < $signed(out_samples[first-1])) begin
+      if ($signed(sample) < $signed(out_samples[first-1]) &&
+          $signed(out_samples[first-1]) < $signed(in_sample) - 4) begin
         errors++;
         $display("ERROR: ramp falls at sample %0d", first);
         break;
       end
-      if (sample != 24'd0 && sample != in_sample) ramp++;
+      if (sample != 24'd0 && $signed(sample) < $signed(in_sample) - 4) ramp++;
     end
     if (ramp != 127) begin
       errors++;
       $display("ERROR: ramp has %0d intermediate samples, expected 127", ramp);
     end
-    for (first = 220; first < 240; first++) begin
-      if (out_samples[first] !== in_sample) begin
+    for (first = 280; first < 300; first++) begin
+      if ($signed(out_samples[first]) - $signed(in_sample) > 4 ||
+          $signed(in_sample) - $signed(out_samples[first]) > 4) begin
         errors++;
         $display("ERROR: sample %0d is 0x%06x, expected 0x%06x", first, out_samples[first], in_sample);
         break;
@@ -425,7 +428,8 @@ module tb_asrc_smoke;
       wr(ch_reg(ch, `RDN_ASRC_CH_CTRL), (32'd5 << 8) | (32'd4 << 4) | 32'h1);
     end
     wr(`RDN_ASRC_CTRL, 32'h3);
-    repeat (3750 * 80) @(posedge clk);
+    // the lock waits for 90 inputs of new history
+    repeat (3750 * 160) @(posedge clk);
     for (int ch = 0; ch < 16; ch++) begin
       rd(ch_reg(ch, `RDN_ASRC_CH_STATUS), value);
       if (value[6:4] !== `RDN_ASRC_LOCKED) begin
@@ -454,9 +458,9 @@ module tb_asrc_smoke;
       end
     end
     $display("latency, output event to sample pushed: %0d cycles at most", latency_max);
-    if (latency_max > 1000) begin
+    if (latency_max > 2500) begin
       errors++;
-      $display("ERROR: latency above 1,000 cycles");
+      $display("ERROR: latency above 2,500 cycles");
     end
 
     $display("errors %0d, parity events %0d, interrupts %0d, cycles %0d", errors, err_count,

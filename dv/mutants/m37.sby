@@ -18,7 +18,7 @@ smtbmc
 [script]
 read_verilog -I. rdn_asrc_lane_gold.v
 rename rdn_asrc_lane gold
-read_verilog -I. rdn_asrc_lane.v rdn_asrc_mac.v rdn_asrc_coef.v rdn_asrc_add.v rdn_secded7_enc.v rdn_secded7_dec.v
+read_verilog -I. rdn_asrc_lane.v rdn_asrc_mac.v rdn_asrc_coef.v rdn_asrc_hb_coef.v rdn_asrc_add.v rdn_secded7_enc.v rdn_secded7_dec.v
 rename rdn_asrc_lane gate
 proc
 flatten gold gate
@@ -38,6 +38,7 @@ rdn_asrc_lane_gold.v gold/rtl/asrc/rdn_asrc_lane.v
 rdn_asrc_lane.v rtl/asrc/rdn_asrc_lane.v
 rdn_asrc_mac.v rtl/asrc/rdn_asrc_mac.v
 rdn_asrc_coef.v rtl/asrc/rdn_asrc_coef.v
+rdn_asrc_hb_coef.v rtl/asrc/rdn_asrc_hb_coef.v
 rdn_asrc_add.v rtl/asrc/rdn_asrc_add.v
 rdn_secded7_enc.v rtl/common/rdn_secded7_enc.v
 rdn_secded7_dec.v rtl/common/rdn_secded7_dec.v

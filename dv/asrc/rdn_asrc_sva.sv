@@ -38,7 +38,7 @@ module rdn_asrc_sva (
   // an uncorrectable error names its storage, a corrected one carries a
   // single-bit syndrome, which has odd weight
   a_err_class : assert property (err_valid && err_uncorr |->
-      (err_synd inside {`RDN_ASRC_SYND_BUF, `RDN_ASRC_SYND_IN, `RDN_ASRC_SYND_OUT}));
+      (err_synd inside {`RDN_ASRC_SYND_BUF, `RDN_ASRC_SYND_IN, `RDN_ASRC_SYND_OUT, `RDN_ASRC_SYND_HALF}));
   a_err_corrected : assert property (err_valid && !err_uncorr |->
       !err_synd[7] && (^err_synd[6:0]));
 

@@ -465,6 +465,75 @@ finding below is closed.
        unit.
 
 
+Review of the converter's half-band change
+==========================================
+
+The change that runs the quintic Farrow at twice the input or output rate,
+with a 2x half-band interpolator or decimator, was reviewed on paper
+against the requirements, the plan and the converter's specification. The
+RTL was not read for this review. The fixes were built afterwards, and the
+last column names the tests that check them and their results in
+Verilator by ``make sim`` with seed 1, the only runs made of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Status and covering test
+   * - CR-H1
+     - The sample buffer of 64 entries a channel cannot hold the half-band
+       history. At 44.1 to 48 kHz input ``k`` needs ``x[k - 73]``, which
+       sits in the entry that holds ``x[k - 9]``, so every computed sample
+       is wrong, and the history at the doubled rate has no room left. The
+       transposed form needs about 130 entries.
+     - high
+     - A half-band buffer of 256 entries a channel (four banks of 1,024
+       words of 47 bits, seven check bits) holds the input history of the
+       direct form (entries 0 to 127) and the decimator history of the
+       transposed form (even sums 0 to 127, odd sums 128 to 255). The
+       sample buffer keeps 64 entries for the history at the doubled rate
+       and the partial sums. A clearing writes both buffers in 64 cycles.
+     - HISTORY_STATUS
+   * - CR-H2
+     - The half-band reads each of its taps once, and one read port served
+       both lanes, so 16 channels at 96 kHz with events in one cycle took
+       about 1,380 cycles, past the 1,000 cycles specified.
+     - medium
+     - The half-band buffer has a read port of its own, which the lanes
+       take in turn when both stream, so the Farrow reads never wait for
+       it. The event latency bound is restated as 2,500 cycles for events
+       of one side of a channel at least 2,500 cycles apart, and the
+       two-entry queue and four-entry FIFOs are checked against it in the
+       specification.
+     - BURST_STATUS
+   * - CR-H3
+     - A channel at 48 to 192 kHz locked about 18 input samples after its
+       history was cleared, so the ramp-up played the filter's start-up (a
+       step of about -4 dBFS, -22 dBFS at 48 to 96 kHz).
+     - medium
+     - A fill count of the history written since the last clearing keeps
+       the lock count one short of ``LOCK_COUNT`` until it reaches 90: 90
+       inputs in the direct form, ``LAG`` plus 80 emissions in the
+       transposed form.
+     - ONSET_STATUS
+   * - CR-H4
+     - A double-bit error in half-band history or in a sum of the doubled
+       rate could pass as good samples for 74 input periods and be logged
+       74 times.
+     - high
+     - The first job that reads an uncorrectable unmarked entry logs it and
+       writes it back marked. A computed sample that reads a marked or
+       failed tap is written marked, an emitted sum of a failed partial sum
+       is written marked, and every output that reaches a marked entry is
+       zero without a further log: about 85 input periods in the direct
+       form, 80 outputs for an even sum and one for an odd sum in the
+       transposed form.
+     - MARK_STATUS
+
 Protocol model findings
 =======================
 

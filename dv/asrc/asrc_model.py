@@ -470,13 +470,13 @@ class Channel:
                 self.lock_run += 1
             else:
                 self.lock_run = 0
-            if self.lock_run >= cfg.lock_count and self.fill < FILL:
-                # the history is not yet full: the count waits one short
-                self.lock_run = cfg.lock_count - 1
-            elif self.lock_run >= cfg.lock_count:
+            if self.lock_run >= cfg.lock_count:
                 if self.form == 0 and self.past_locked_threshold():
                     self.set_status(RANGE_BIT)
                     self.enter_wait()
+                elif self.fill < FILL:
+                    # the history is not yet full: the count waits one short
+                    self.lock_run = cfg.lock_count - 1
                 else:
                     self.state = LOCKED
                     self.set_status(LOCK_BIT)

@@ -72,9 +72,12 @@ def limit_of(config, freq, level):
 # =============================================================================
 # Simulation runs
 # =============================================================================
+MAKE_ARGS = []
+
+
 def run_sim(test, build, extra, log):
     args = ["make", "--no-print-directory", "-C", ROOT, "sim", "TB=asrc/" + test,
-            "BUILD=" + build]
+            "BUILD=" + build] + MAKE_ARGS
     if extra:
         args.append("PLUSARGS=" + " ".join(extra))
     with open(log, "w") as handle:
@@ -313,7 +316,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
     parser.add_argument("--only", choices=["thdn", "checked", "relock", "load"], default=None)
+    parser.add_argument("--make-arg", action="append", default=[],
+                        help="added to every make command, such as VL_FLAGS=...")
     args = parser.parse_args()
+    MAKE_ARGS.extend(args.make_arg)
     build = os.path.abspath(args.build)
     failures = []
     rows = []

@@ -1075,7 +1075,9 @@ def scenario_burst(stim, length):
     for group in range(4):
         setup_group(stim, group, 0, 1, mixed_feeds(stim, length + 8, 96000))
     stim.wait(200)
-    stim.run_events(events, compress=False, hooks={locked + 2: lambda s: s.mark(1)})
+    # hooks run at the first event of an instant
+    after = next(i for i in range(locked + 2, len(events)) if events[i][0] != events[i - 1][0])
+    stim.run_events(events, compress=False, hooks={after: lambda s: s.mark(1)})
     stim.check_all()
     stim.end()
     for channel in range(16):
@@ -1581,6 +1583,7 @@ def scenario_hbmark(stim, length, flips=True):
     stim.end()
     if not flips:
         return
+    expect(len(flipped) == 5, "a flip hook did not run")
     reference = Stim(stim.name + "_clean", stim.seed)
     scenario_hbmark(reference, length, flips=False)
     for channel in range(8):

@@ -1101,38 +1101,23 @@ Measured figures
 The figures below were measured on the design as committed. The lane load
 and latency come from the smoke testbench with sixteen channels in the
 direct form at 96 kHz on both sides, all driven by the same two rate
-generators, so that their events arrive in the same cycle. The THD+N
-figures were computed from the samples that the converter delivered in the
-THD+N testbench of ``make asrc-measure``, which also compares every sample
-with the bit-exact model. The run was completed, with every sample equal
-to the model.
+generators, so that their events arrive in the same cycle. The smoke
+testbench was run in the four-state simulator only.
 
 ==============================================  ============  =====================================
 Figure                                          Value         Measured by
 ==============================================  ============  =====================================
-MAC lane load, 16 channels at 96 kHz            11.52 %       ``make sim TB=asrc/tb_asrc_smoke``
+MAC lane load, 16 channels at 96 kHz            33.71 %       ``make sim4 TB=asrc/tb_asrc_smoke``
 (both lanes, of two lanes)
-Latency, output event to sample pushed,         894 cycles    ``make sim4 TB=asrc/tb_asrc_smoke``
+Latency, output event to sample pushed,         2,256 cycles  ``make sim4 TB=asrc/tb_asrc_smoke``
 16 channels with simultaneous events
-Relock after a source-rate change (input        195 output    ``make sim TB=asrc/tb_asrc_smoke``
+Relock after a source-rate change (input        195 output    ``make sim4 TB=asrc/tb_asrc_smoke``
 period 1,100 to 1,320 cycles, output period     samples
 2,200 cycles, direct form), from the change
 to ``LOCK``
-THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,        -131.8 dB     ``make asrc-measure``
-20 Hz to 20 kHz
-THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz         -132.6 dB     ``make asrc-measure``
-(direct form), 20 Hz to 20 kHz
-THD+N, 10 kHz at -1 dBFS, 44.1 to 48 kHz        -51.7 dB      ``make asrc-measure``
-THD+N, 19 kHz at -1 dBFS, 44.1 to 48 kHz        -26.5 dB      ``make asrc-measure``
-THD+N, 10 kHz at -1 dBFS, 48 to 44.1 kHz        -52.9 dB      ``make asrc-measure``
-THD+N, 19 kHz at -1 dBFS, 48 to 44.1 kHz        -17.9 dB      ``make asrc-measure``
-THD+N, double-precision conversion with the     -145.1 dB     ``scripts/asrc_coef.py``
-coefficient table, 1 kHz at -1 dBFS,
-44.1 to 48 kHz, 20 Hz to 20 kHz
 ==============================================  ============  =====================================
 
-The 10 kHz and 19 kHz figures have no target. Their images lie outside the
-narrow stopbands of the eight-tap filter, and the 19 kHz tone is also
-attenuated in the passband (-4.6 dBFS delivered for -1 dBFS in). The 1 kHz
-figures from 96 and 192 kHz to 48 kHz (transposed form) were not measured
-on the design as committed.
+The latency is set by the half-band buffer's read port, which serves the
+16 half-band jobs of the burst one read a cycle, and by the processor,
+which waits for a free lane before it takes the next event. The THD+N
+figures are measured by ``make asrc-measure`` and are not repeated here.

@@ -42,8 +42,9 @@ OP_FLIP_HB = 0x11
 
 # real cycles between two event instants when time is compressed
 EVENT_GAP = 2100
-# real cycles from an event to a register access that reads its results
-SETTLE = 1100
+# real cycles from an event to a register access that reads its results,
+# past the latency bound
+SETTLE = 2600
 
 MAX_SAMPLES = 32768
 

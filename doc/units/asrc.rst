@@ -1087,13 +1087,20 @@ which crosses the unit's boundary and is timed with half the period. The
 processor unit could not be synthesized alone, because its state records
 exceed the synthesis memory limit.
 
-The lane now registers the spread window of its eight taps one cycle after
-the job starts, from the job's base and last emission, so the window
-subtractions feed neither the buffer write request nor the error log of a
-spread. With that register and the spread's own error log, the lane alone
-has a worst slack of +365.9 ps at the slow corner (``make pnr
-UNIT=asrc_lane PNR_STEPS=synth``). That step reports the slack only, so
-the path is not named here.
+The lane registers the spread window of its taps one cycle after the job
+starts, from the job's base and last emission, so the window subtractions
+feed neither the buffer write request nor the error log of a spread. The
+half-band and decimator products are issued from the decoder of the read
+register, with the coefficient index computed and the coefficient looked
+up one cycle ahead.
+
+With the half-band jobs and the repair queue, the lane alone has a worst
+slack of +325.7 ps at the slow corner (``make pnr UNIT=asrc_lane
+PNR_STEPS=synth``, 14,934 cells of which 2,547 registers). Its latest
+path runs from the lane's inner loop counter to the write data of the
+half-band buffer. The run of ``make synth`` of the whole design on this
+change had not finished when this section was written, so the slack of
+``u_asrc`` in the whole design is not given here.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -1126,5 +1126,26 @@ to ``LOCK``
 
 The latency is set by the half-band buffer's read port, which serves the
 16 half-band jobs of the burst one read a cycle, and by the processor,
-which waits for a free lane before it takes the next event. The THD+N
-figures are measured by ``make asrc-measure`` and are not repeated here.
+which waits for a free lane before it takes the next event.
+
+The THD+N figures below were computed by ``make asrc-measure`` from the
+bit-exact model, at -1 dBFS over 20 Hz to 20 kHz, on 8,192 output samples
+from output 2,048. No RTL run of the THD+N testbench finished on this
+change, so none of them is an RTL figure.
+
+==========================  ======  ======  ======  ======  ======  ======
+Conversion                  1 kHz   5 kHz   10 kHz  15 kHz  19 kHz  20 kHz
+==========================  ======  ======  ======  ======  ======  ======
+44.1 to 48 kHz              -126.5  -117.5  -111.8  -108.8  -107.2  -105.8
+48 to 44.1 kHz              -129.3  -118.6  -112.8  -109.3  -108.9  -107.9
+48 to 48 kHz, 100 ppm       -117.9  -104.0  -97.7   -94.2   -92.3   -94.3
+==========================  ======  ======  ======  ======  ======  ======
+
+The 1 kHz tone gives -116.1 dB from 96 kHz and -113.5 dB from 192 kHz to
+48 kHz, and -114.6 dB to 96 kHz and -136.0 dB to 192 kHz from 48 kHz (same
+target and model). The figures above 10 kHz miss the target of -110 dB,
+and at 48 kHz with a 100 ppm offset every figure from 5 kHz up misses it.
+They rise by about 6 dB an octave, which points at timing error of the
+output positions rather than at the images of the two filters, whose
+double-precision chain gives about -122 dB at 15 kHz and -108 dB at
+20 kHz for 44.1 to 48 kHz.

@@ -472,8 +472,9 @@ The change that runs the quintic Farrow at twice the input or output rate,
 with a 2x half-band interpolator or decimator, was reviewed on paper
 against the requirements, the plan and the converter's specification. The
 RTL was not read for this review. The fixes were built afterwards, and the
-last column names the tests that check them and their results in
-Verilator by ``make sim`` with seed 1, the only runs made of them.
+last column names the tests that check them, with seed 1 and the one
+simulator each was run in. None of them was run in the three runs of
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -497,7 +498,10 @@ Verilator by ``make sim`` with seed 1, the only runs made of them.
        transposed form (even sums 0 to 127, odd sums 128 to 255). The
        sample buffer keeps 64 entries for the history at the doubled rate
        and the partial sums. A clearing writes both buffers in 64 cycles.
-     - HISTORY_STATUS
+     - fixed. ``asrc/tb_asrc_hist`` (44.1 to 48 and 48 to 192 kHz in the
+       direct form, 192 and 96 to 48 kHz in the transposed form, each
+       history filled many times over, every sample checked against the
+       bit-exact model) passes in Verilator.
    * - CR-H2
      - The half-band reads each of its taps once, and one read port served
        both lanes, so 16 channels at 96 kHz with events in one cycle took
@@ -509,7 +513,12 @@ Verilator by ``make sim`` with seed 1, the only runs made of them.
        of one side of a channel at least 2,500 cycles apart, and the
        two-entry queue and four-entry FIFOs are checked against it in the
        specification.
-     - BURST_STATUS
+     - fixed. ``asrc/tb_asrc_burst`` (16 channels at 96 kHz on both sides
+       with all events in one cycle, through the simultaneous lock of all
+       16) passes in the four-state simulator, with 2,257 cycles at most
+       from an output event to its group's frame, before and after the
+       lock. ``asrc/tb_asrc_smoke`` measures 2,256 cycles to the sample
+       pushed and passes in the four-state simulator.
    * - CR-H3
      - A channel at 48 to 192 kHz locked about 18 input samples after its
        history was cleared, so the ramp-up played the filter's start-up (a
@@ -519,7 +528,9 @@ Verilator by ``make sim`` with seed 1, the only runs made of them.
        the lock count one short of ``LOCK_COUNT`` until it reaches 90: 90
        inputs in the direct form, ``LAG`` plus 80 emissions in the
        transposed form.
-     - ONSET_STATUS
+     - fixed. ``asrc/tb_asrc_onset`` (relock at 48 to 192 and 48 to 96 kHz,
+       the ramp-up equal to the model) passes in the four-state
+       simulator.
    * - CR-H4
      - A double-bit error in half-band history or in a sum of the doubled
        rate could pass as good samples for 74 input periods and be logged
@@ -532,7 +543,9 @@ Verilator by ``make sim`` with seed 1, the only runs made of them.
        zero without a further log: about 85 input periods in the direct
        form, 80 outputs for an even sum and one for an odd sum in the
        transposed form.
-     - MARK_STATUS
+     - fixed. ``asrc/tb_asrc_hbmark`` (double-bit errors in half-band
+       history and in sums of the doubled rate in both forms, every
+       affected output zero, one log each) passes in Verilator.
 
 Protocol model findings
 =======================

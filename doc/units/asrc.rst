@@ -1146,6 +1146,7 @@ The 1 kHz tone gives -116.1 dB from 96 kHz and -113.5 dB from 192 kHz to
 target and model). The figures above 10 kHz miss the target of -110 dB,
 and at 48 kHz with a 100 ppm offset every figure from 5 kHz up misses it.
 They rise by about 6 dB an octave, which points at timing error of the
-output positions rather than at the images of the two filters, whose
-double-precision chain gives about -122 dB at 15 kHz and -108 dB at
-20 kHz for 44.1 to 48 kHz.
+output positions rather than at the images of the two filters. A
+double-precision run of the two tables at exact positions, made outside
+the repository, gave about -122 dB at 15 kHz and -108 dB at 20 kHz for
+44.1 to 48 kHz.

@@ -58,10 +58,10 @@ module rdn_asrc_hbuf #(
   // ===========================================================================
   // Both lanes can stream 80 reads at once, so a fixed priority would hold
   // one lane's job for the whole burst of the other.
-  reg               prefer_reg;
-  reg  [       1:0] rd_bank_reg;
+  reg        prefer_reg;
+  reg  [1:0] rd_bank_reg;
 
-  wire              lane1_first = prefer_reg && lane1_rd_req;
+  wire       lane1_first = prefer_reg && lane1_rd_req;
 
   assign lane0_rd_gnt = lane0_rd_req && !lane1_first;
   assign lane1_rd_gnt = lane1_rd_req && (lane1_first || !lane0_rd_req);

@@ -1098,9 +1098,15 @@ With the half-band jobs and the repair queue, the lane alone has a worst
 slack of +325.7 ps at the slow corner (``make pnr UNIT=asrc_lane
 PNR_STEPS=synth``, 14,934 cells of which 2,547 registers). Its latest
 path runs from the lane's inner loop counter to the write data of the
-half-band buffer. The run of ``make synth`` of the whole design on this
-change had not finished when this section was written, so the slack of
-``u_asrc`` in the whole design is not given here.
+half-band buffer. In the run of ``make synth`` of the whole design on
+this change, ``u_asrc`` misses the 2,778 ps period at the slow corner by
+194.9 ps on 16 endpoints. The worst path runs from ``inner_reg`` of lane 0
+through the lane's write select (the emitted sum or computed sample picked
+by ``inner_reg``), the check-bit encoder and the half-band buffer's write
+arbiter into the write data of a bank macro. The fix to make is a register
+on the lane's write word after the encoder, which adds one cycle to each
+lane write and leaves the arithmetic unchanged. It was not made, so the
+converter does not meet the core clock in this change.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

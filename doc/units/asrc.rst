@@ -1100,7 +1100,8 @@ PNR_STEPS=synth``, 14,934 cells of which 2,547 registers). Its latest
 path runs from the lane's inner loop counter to the write data of the
 half-band buffer. In the run of ``make synth`` of the whole design on
 this change, ``u_asrc`` misses the 2,778 ps period at the slow corner by
-194.9 ps on 16 endpoints. The worst path runs from ``inner_reg`` of lane 0
+194.9 ps, at a logic depth of 16, and 192 endpoint lines of the report,
+all of them in the converter, have a negative slack. The worst path runs from ``inner_reg`` of lane 0
 through the lane's write select (the emitted sum or computed sample picked
 by ``inner_reg``), the check-bit encoder and the half-band buffer's write
 arbiter into the write data of a bank macro. The fix to make is a register

@@ -211,7 +211,12 @@ module rdn_asrc_lane (
   wire fix_bad = fix_bad_reg[fix_head_reg];
   wire fix_log = !fix_empty && fix_bad && !fix_logged_reg[fix_head_reg];
 
-  wire reading = (state_reg != L_IDLE) && (issue_reg < load_count) && fix_empty;
+  // Reads also wait for a half-band write still held in its register, so
+  // that no read overtakes it (the stream reads the entry that L_STORE has
+  // just written, and a repaired entry can be read again).
+  reg half_hold_reg;
+
+  wire reading = (state_reg != L_IDLE) && (issue_reg < load_count) && fix_empty && !half_hold_reg;
 
   assign rd_req   = reading && !stream_reg;
   assign rd_addr  = {channel_reg, read_entry[5:0]};
@@ -319,15 +324,41 @@ module rdn_asrc_lane (
   wire [ENTRY_W-1:0] write_word = {
     write_check ^ (write_mark ? BAD_MASK : {CHECK_W{1'b0}}), write_value
   };
-  wire write_gnt = write_half ? hwr_gnt : wr_gnt;
+  // Half-band writes are registered after the encoder, because the encoder
+  // and the bank arbiter do not fit in one cycle. A write is taken while the
+  // register is empty or drains in the same cycle. The job is not done
+  // before the register is empty, so the processor (history, clearing) and
+  // the other lane, which wait for the job, never see the old entry.
+  reg [11:0] half_addr_reg;
+  reg [ENTRY_W-1:0] half_word_reg;
+
+  wire half_take = !half_hold_reg || hwr_gnt;
+  wire write_gnt = write_half ? half_take : wr_gnt;
   wire write_done = write_req && write_gnt;
+  wire half_load = write_done && write_half;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      half_hold_reg <= 1'b0;
+      half_addr_reg <= 12'd0;
+      half_word_reg <= {ENTRY_W{1'b0}};
+    end else begin
+      if (half_load) begin
+        half_hold_reg <= 1'b1;
+        half_addr_reg <= {channel_reg, write_entry};
+        half_word_reg <= write_word;
+      end else if (hwr_gnt) begin
+        half_hold_reg <= 1'b0;
+      end
+    end
+  end
 
   assign wr_req   = write_req && !write_half;
   assign wr_addr  = {channel_reg, write_entry[5:0]};
   assign wr_data  = write_word;
-  assign hwr_req  = write_req && write_half;
-  assign hwr_addr = {channel_reg, write_entry};
-  assign hwr_data = write_word;
+  assign hwr_req  = half_hold_reg;
+  assign hwr_addr = half_addr_reg;
+  assign hwr_data = half_word_reg;
 
   // ===========================================================================
   // Read decode
@@ -498,6 +529,7 @@ module rdn_asrc_lane (
   );
 
   wire drained = (inflight_reg == 3'd0) && !op_valid;
+  wire writes_done = fix_empty && !half_hold_reg;
 
   // ===========================================================================
   // Rounding to a sample
@@ -819,7 +851,7 @@ module rdn_asrc_lane (
         end
 
         L_SUM_WAIT: begin
-          if (drained && fix_empty) begin
+          if (drained && writes_done) begin
             stream_reg <= 1'b0;
             state_reg  <= is_half ? L_RESULT : L_ROUND;
           end
@@ -856,7 +888,7 @@ module rdn_asrc_lane (
         end
 
         L_FINISH: begin
-          if (fix_empty && (!err_pending_reg || err_ready)) begin
+          if (writes_done && (!err_pending_reg || err_ready)) begin
             err_pending_reg <= 1'b0;
             done            <= 1'b1;
             done_channel    <= channel_reg;
@@ -873,7 +905,7 @@ module rdn_asrc_lane (
 
   // error of the job: failed taps as they are written back, and the first
   // corrected tap once at the end
-  wire finish_log = (state_reg == L_FINISH) && fix_empty && err_pending_reg;
+  wire finish_log = (state_reg == L_FINISH) && writes_done && err_pending_reg;
 
   assign idle = state_reg == L_IDLE;
   assign err_valid = fix_log || write_log || finish_log;

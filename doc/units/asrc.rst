@@ -974,7 +974,8 @@ uncorrectable and unmarked, or as corrected, enters the lane's repair
 queue of four entries with its entry and decoded data. The queue logs a
 failed tap and then writes it back marked, and writes a corrected tap back
 with new check bits. The lane issues no read while the queue holds an
-entry, so only the two reads already in flight can join it. The spread and
+entry or its half-band write is still waiting in the write register, so
+only the two reads already in flight can join the queue. The spread and
 the emission keep their write phase, which logs a failed tap before the
 write that marks or clears it.
 
@@ -1018,7 +1019,14 @@ bank ``e[7:6]`` at address ``64c + e[5:0]``, so the input history and the
 even decimator sums (entries 0 to 127) take banks 0 and 1, and the odd sums
 banks 2 and 3. Its read port serves the two lanes in turn when both read,
 and its write port serves the processor first (input history and the
-clearing of all four banks in one write), then lane 0, then lane 1. A lane waits for its grant. The read data is taken
+clearing of all four banks in one write), then lane 0, then lane 1. A
+lane's write word, with its check bits, is registered after the encoder and
+offered to the arbiter in the next cycle, and the lane waits for the grant
+before it registers another write. A lane issues no read while this
+register holds a write, and it reports its job done only after the write
+has been granted. A later access to the entry by the same lane, by the
+other lane or by the processor's history and clearing writes therefore
+comes after the write. The read data is taken
 into a read register in the cycle after the grant, and decoded from that
 register into the lane's tap registers one cycle later, so the decoder adds
 no logic after the RAM output. A direct-form job therefore takes one cycle
@@ -1094,20 +1102,26 @@ half-band and decimator products are issued from the decoder of the read
 register, with the coefficient index computed and the coefficient looked
 up one cycle ahead.
 
-With the half-band jobs and the repair queue, the lane alone has a worst
-slack of +325.7 ps at the slow corner (``make pnr UNIT=asrc_lane
-PNR_STEPS=synth``, 14,934 cells of which 2,547 registers). Its latest
-path runs from the lane's inner loop counter to the write data of the
-half-band buffer. In the run of ``make synth`` of the whole design on
-this change, ``u_asrc`` misses the 2,778 ps period at the slow corner by
-194.9 ps, at a logic depth of 16, and 192 endpoint lines of the report,
-all of them in the converter, have a negative slack. The worst path runs from ``inner_reg`` of lane 0
-through the lane's write select (the emitted sum or computed sample picked
-by ``inner_reg``), the check-bit encoder and the half-band buffer's write
-arbiter into the write data of a bank macro. The fix to make is a register
-on the lane's write word after the encoder, which adds one cycle to each
-lane write and leaves the arithmetic unchanged. It was not made, so the
-converter does not meet the core clock in this change.
+With the half-band jobs and the repair queue, and before the half-band
+write register was added, the lane alone had a worst slack of +325.7 ps at
+the slow corner (``make pnr UNIT=asrc_lane PNR_STEPS=synth``, 14,934 cells
+of which 2,547 registers). Its latest path ran from the lane's inner loop
+counter to the write data of the half-band buffer. In the whole design the
+same path, through the write select, the check-bit encoder and the
+buffer's write arbiter into a bank macro, missed the 2,778 ps period by
+194.9 ps. The lane's half-band write word is therefore registered after
+the encoder, as described in `RAM use`_.
+
+In the run of ``make synth`` of the whole design with that register,
+``u_asrc`` meets the 2,778 ps period at the slow corner with a worst slack
+of +246.7 ps at a logic depth of 33, on a path inside the MAC pipeline of
+lane 0 (from the operand register ``s1_b_reg`` to the partial products of
+stage 2). No endpoint of the design has a negative slack. The worst write
+input of a half-band bank has a slack of +606.2 ps, and the write data of
+the sample buffer, which is still formed and encoded in the cycle of the
+write, has +732.5 ps. The whole design has a worst slack of +126.1 ps, in
+the core's fetch unit. The lane was not synthesized alone with the
+register.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -1123,14 +1123,22 @@ write, has +732.5 ps. The whole design has a worst slack of +126.1 ps, in
 the core's fetch unit. The lane was not synthesized alone with the
 register.
 
+With the register, the testbenches ``tb_asrc``, ``tb_asrc_hist``,
+``tb_asrc_hbmark``, ``tb_asrc_burst``, ``tb_asrc_edc``, ``tb_asrc_mark``
+and ``tb_asrc_smoke`` of ``dv/asrc`` pass with seed 1 in both simulators
+(``make sim`` and ``make sim4``). The other converter testbenches and
+``make test`` were not run on this change.
+
 Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below were measured on the design as committed. The lane load
 and latency come from the smoke testbench with sixteen channels in the
 direct form at 96 kHz on both sides, all driven by the same two rate
-generators, so that their events arrive in the same cycle. The smoke
-testbench was run in the four-state simulator only.
+generators, so that their events arrive in the same cycle. With the
+half-band write register, the smoke testbench gives the same three figures
+in both simulators (``make sim TB=asrc/tb_asrc_smoke`` and ``make sim4
+TB=asrc/tb_asrc_smoke``, seed 1).
 
 ==============================================  ============  =====================================
 Figure                                          Value         Measured by

@@ -29,6 +29,7 @@
   localparam logic [7:0] OP_FLIP_FIFO = 8'h0E;
   localparam logic [7:0] OP_MARK = 8'h0F;
   localparam logic [7:0] OP_AFTER_RESET = 8'h10;
+  localparam logic [7:0] OP_FLIP_HB = 8'h11;
 
   localparam logic [11:0] LANE_BUSY0 = 12'h020;
   localparam logic [11:0] LANE_BUSY1 = 12'h024;
@@ -168,6 +169,7 @@
   int drain_stop_pos[4];
   int out_events[4];
   int irq_pulses = 0;
+  int script_mark = 0;
   string dump_path;
   int dump_fd = 0;
 
@@ -368,6 +370,15 @@
 `endif
   endtask
 
+  task automatic flip_halfband(int channel, int entry, int bit_index);
+`ifdef ASRC_HB_FLIP
+    `ASRC_HB_FLIP(channel, entry, bit_index);
+    `ASRC_HB_FLIP(channel, entry, (bit_index + 1) % `ASRC_BUFFER_BITS);
+`else
+    fail("no path to the half-band buffer RAM");
+`endif
+  endtask
+
   task automatic flip_out_fifo(int channel, int slot);
 `ifdef ASRC_OUT_FIFO_FLIP
     `ASRC_OUT_FIFO_FLIP(channel, slot);
@@ -431,6 +442,7 @@
         end
         OP_FLIP_RAM: flip_buffer(int'(a), int'(b));
         OP_FLIP_FIFO: flip_out_fifo(int'(a), int'(b));
+        OP_FLIP_HB: flip_halfband(int'(a), int'(b), int'(c));
         OP_FEED: begin
           if (b[1]) begin
             automatic int waited = 0;
@@ -481,9 +493,11 @@
               fail("lane load above half of two lanes");
           end
         end
-        OP_MARK:
-        $display("mark %0d: output events %0d %0d %0d %0d", a, out_events[0], out_events[1],
-                 out_events[2], out_events[3]);
+        OP_MARK: begin
+          script_mark = int'(a);
+          $display("mark %0d: output events %0d %0d %0d %0d", a, out_events[0], out_events[1],
+                   out_events[2], out_events[3]);
+        end
         OP_AFTER_RESET: begin
           automatic logic [11:0] ctrl_offset = 12'h100 + 12'(a) * 12'h20;
           automatic int polls = 0;
@@ -567,6 +581,9 @@
     end
 `ifdef ASRC_EDC
     edc_final();
+`endif
+`ifdef ASRC_FINAL
+    tb_final();
 `endif
     if (dump_fd != 0) $fclose(dump_fd);
     $display("%0d cycles, %0d errors", cycles, errors);

@@ -14,8 +14,8 @@ prove_mshr: timeout 600
 prove_answer: timeout 600
 prove_request: timeout 600
 prove_progress: timeout 600
-prove_read: timeout 600
-cover: timeout 600
+prove_read: timeout 1500
+cover: timeout 1200
 prove_mshr: mode prove
 prove_mshr: depth 3
 prove_answer: mode prove

@@ -489,7 +489,7 @@
                      100.0 * (real'(busy0_read) + real'(busy1_read)) / (2.0 * real'(cycles_read)));
             if ((cycles_read == 0) || (busy0_read + busy1_read == 0))
               fail("lane load: counters did not count");
-            else if (2 * (longint'(busy0_read) + longint'(busy1_read)) > longint'(cycles_read))
+            else if ((longint'(busy0_read) + longint'(busy1_read)) > longint'(cycles_read))
               fail("lane load above half of two lanes");
           end
         end

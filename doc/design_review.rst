@@ -528,12 +528,10 @@ simulator each was run in. None of them was run in the three runs of
        the lock count one short of ``LOCK_COUNT`` until it reaches 90: 90
        inputs in the direct form, ``LAG`` plus 80 emissions in the
        transposed form.
-     - fixed in the four-state simulator, open in Verilator.
-       ``asrc/tb_asrc_onset`` (relock at 48 to 192 and 48 to 96 kHz, the
-       ramp-up equal to the model) passes in the four-state simulator. Its
-       Verilator run differs from the model by one step of the sample in
-       8,732 of 23,496 samples from the first ramp-up on, for a cause not
-       yet found, and the test is listed in the known failures.
+     - fixed. ``asrc/tb_asrc_onset`` (lock and relock at 50 and 48 kHz to
+       192 and 96 kHz, the ramp-up equal to the model with no start-up of
+       the filters in it) passes in Verilator and in the four-state
+       simulator.
    * - CR-H4
      - A double-bit error in half-band history or in a sum of the doubled
        rate could pass as good samples for 74 input periods and be logged

@@ -169,6 +169,37 @@ design have moved single paths by 50 to 250 ps, so a margin below that is
 not firm. The timing after routing is measured by the layout flow and is
 not given here.
 
+Released design
+---------------
+
+The totals of the design with the L1 tags and the L2 line state in RAM,
+the split DMA, mover, issue and data memory files and the converter's
+half-band stage, measured by ``make synth`` at commit 3e35aa7 with the
+layout units kept whole, are listed below. The sections after this one
+describe the run at commit 660f043, before those changes.
+
+=================================  ==============================================
+Figure                             Value
+=================================  ==============================================
+cells                              438,794
+registers                          80,056
+area, all cells and macros         243,733 µm²
+worst slack, ``clk``               +52.9 ps
+total negative slack, ``clk``      0 ps
+layout estimate, ``clk``           met with 232 ps to spare
+=================================  ==============================================
+
+The worst path runs from the MAC operand register of issue
+(``u_issue/u_bundle.ex1_mul_op``) into the partial products of
+``g_mac[1].u_mac_alu``, at a depth of 45 cells. The worst slack of each
+unit in the same run is +52.9 ps for the core and the MAC slots, +112.7 ps
+for issue, +125.1 ps for the converter (its loop divider), +129.6 ps for
+the L2, +155.8 ps for the divider, +159.6 ps for fetch, +224.8 ps for the
+LSU, +247.6 ps for control, +253.4 ps for the DMA, +332.2 ps for the data
+memory, +339.1 ps for the TDM ports, +391.4 ps for the AXI master and
++684.1 ps for the register files. The core's margin is below the 50 to
+250 ps by which runs have moved single paths.
+
 Totals
 ------
 

@@ -185,6 +185,10 @@ module m36_miter #(
   wire [        1:0] out_seen_reg_gate;
   wire [COUNT_W-1:0] last_emit_reg_gold;
   wire [COUNT_W-1:0] last_emit_reg_gate;
+  wire [        6:0] fill_reg_gold;
+  wire [        6:0] fill_reg_gate;
+  wire               half_job_reg_gold;
+  wire               half_job_reg_gate;
   wire clear_after_reg_gold;
   wire clear_after_reg_gate;
   wire [COUNT_W-1:0] index_reg_gold;
@@ -276,6 +280,8 @@ module m36_miter #(
       assert (in_seen_reg_gold == in_seen_reg_gate);
       assert (out_seen_reg_gold == out_seen_reg_gate);
       assert (last_emit_reg_gold == last_emit_reg_gate);
+      assert (fill_reg_gold == fill_reg_gate);
+      assert (half_job_reg_gold == half_job_reg_gate);
       assert (clear_after_reg_gold == clear_after_reg_gate);
       assert (index_reg_gold == index_reg_gate);
       assert (clear_index_reg_gold == clear_index_reg_gate);
@@ -390,6 +396,8 @@ module m36_miter #(
       .in_seen_reg(in_seen_reg_gold),
       .out_seen_reg(out_seen_reg_gold),
       .last_emit_reg(last_emit_reg_gold),
+      .fill_reg(fill_reg_gold),
+      .half_job_reg(half_job_reg_gold),
       .clear_after_reg(clear_after_reg_gold),
       .index_reg(index_reg_gold),
       .clear_index_reg(clear_index_reg_gold),
@@ -503,6 +511,8 @@ module m36_miter #(
       .in_seen_reg(in_seen_reg_gate),
       .out_seen_reg(out_seen_reg_gate),
       .last_emit_reg(last_emit_reg_gate),
+      .fill_reg(fill_reg_gate),
+      .half_job_reg(half_job_reg_gate),
       .clear_after_reg(clear_after_reg_gate),
       .index_reg(index_reg_gate),
       .clear_index_reg(clear_index_reg_gate),

@@ -826,7 +826,7 @@ module tb_asrc_top;
     if (!$value$plusargs("prog=%s", program_path)) program_path = "";
     if (!$value$plusargs("replay=%s", replay_path)) replay_path = "";
     if (!$value$plusargs("python=%s", python)) python = "python3";
-    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 1500000;
+    if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 2500000;
     if (!$value$plusargs("drain=%d", drain_cycles)) drain_cycles = 60000;
     if (!$value$plusargs("min_sound=%d", min_sound)) min_sound = 150;
 

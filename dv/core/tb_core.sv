@@ -15,7 +15,7 @@ module tb_core;
   localparam integer MMIO_WORDS = 256;
   localparam integer EXC_MAX = 64;
   localparam integer ISS_ERRORS_MAX = 10;
-  localparam integer RESET_SWEEP = 60;
+  localparam integer RESET_SWEEP = 120;
   localparam integer INSTANCE_ID = 2;
   localparam [19:0] REG_DONE = 20'h00F00;
   localparam [19:0] REG_IRQ_SET = 20'h00F04;

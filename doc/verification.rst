@@ -763,6 +763,20 @@ the command also suits a machine of two cores:
 The runner prints the time of every build and run and of the whole
 command.
 
+On the design as released, ``make test`` on a clean clone took 56.4
+minutes on the eight-core machine (``.ci/run``, ``JOBS`` left at eight),
+while a synthesis run at low priority shared the machine for its first 40
+minutes. Its tasks took 8,444 s of builds, each counted on two cores, and
+9,371 s of runs, which fill eight cores for about 55 minutes, so the pool
+kept every core busy. The largest single tasks were the Verilator builds
+of ``exec/tb_lsu`` (633 s), ``top/tb_top`` (572 s) and
+``system/tb_system_faults`` (459 s) and of the other system testbenches
+(270 to 330 s each), and the Verilator runs of ``system/tb_system_hang``
+(421 s) and of the longer converter tests (``asrc/tb_asrc_form`` 405 s,
+``asrc/tb_asrc_switch`` 357 s). The command therefore misses the half
+hour that it aims at. The work of the converter tests grew with the
+half-band stage, and eight testbenches were added in this release.
+
 On the design as released, ``make mutants`` passed all 36 faults in the
 test command of CI. Each of the tests named in the table passed on its
 unmutated copy. Of the 36 faults, 30 are killed by the four-state run of

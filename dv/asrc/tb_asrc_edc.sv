@@ -20,6 +20,8 @@ module tb_asrc_edc;
   localparam int STORAGE_BUF = 1;
   localparam int STORAGE_IN = 2;
   localparam int STORAGE_OUT = 3;
+  localparam int STORAGE_HALF = 4;
+  localparam int HALF_DEPTH = 256;
   localparam int FLIP_GAP = 20_000;
   localparam int FLIP_START = 200_000;
   localparam int FLIP_TRIES = 4_000;
@@ -101,23 +103,26 @@ module tb_asrc_edc;
   } flip_t;
 
   flip_t flips[$];
-  int flips_made[4];
-  int logged[4];
+  int flips_made[5];
+  int logged[5];
   bit buffer_used[CHANNELS*DEPTH];
+  bit half_used[CHANNELS*HALF_DEPTH];
 
   task automatic edc_corrected(logic [7:0] synd, logic [31:0] addr);
-    automatic int storage = int'(addr[13:12]);
+    automatic int storage = int'(addr[14:12]);
     automatic int channel = int'(addr[11:8]);
-    automatic int entry = (storage == STORAGE_BUF) ? int'(addr[5:0]) : int'(addr[1:0]);
+    automatic int entry = (storage == STORAGE_BUF) ? int'(addr[5:0]) :
+                          (storage == STORAGE_HALF) ? int'(addr[7:0]) : int'(addr[1:0]);
     automatic int hit = -1;
     foreach (flips[i]) begin
       if ((hit < 0) && (flips[i].storage == storage) && (flips[i].channel == channel) &&
           (flips[i].entry == entry) && (flips[i].synd == synd[6:0]) &&
-          ((storage == STORAGE_BUF) || !flips[i].seen))
+          ((storage == STORAGE_BUF) || (storage == STORAGE_HALF) || !flips[i].seen))
         hit = i;
     end
-    if ((synd[7] !== 1'b0) || (addr[31:14] !== 18'd0) || (addr[7:6] !== 2'd0) ||
-        ((storage != STORAGE_BUF) && (addr[5:2] !== 4'd0)))
+    if ((synd[7] !== 1'b0) || (addr[31:15] !== 17'd0) ||
+        ((storage != STORAGE_HALF) && (addr[7:6] !== 2'd0)) ||
+        ((storage != STORAGE_BUF) && (storage != STORAGE_HALF) && (addr[5:2] !== 4'd0)))
       fail($sformatf("corrected error %02h/%08h has a malformed log", synd, addr));
     else if (hit < 0)
       fail($sformatf("corrected error %02h/%08h matches no flip made", synd, addr));
@@ -217,6 +222,14 @@ module tb_asrc_edc;
         buffer_used[channel*DEPTH+entry] = 1'b1;
         `ASRC_BUFFER_RAM.flip_bit(channel * DEPTH + entry, bit_index);
       end
+      STORAGE_HALF: begin
+        data_w    = 40;
+        entry     = rnd(0, HALF_DEPTH - 1);
+        bit_index = rnd(0, 46);
+        if (half_used[channel*HALF_DEPTH+entry]) return;
+        half_used[channel*HALF_DEPTH+entry] = 1'b1;
+        `ASRC_HB_FLIP(channel, entry, bit_index);
+      end
       STORAGE_IN: begin
         data_w = 32;
         if (dut.u_fifo.in_count_reg[channel] == 3'd0) return;
@@ -246,7 +259,7 @@ module tb_asrc_edc;
     wait (rst_n);
     repeat (FLIP_START) @(posedge clk);
     forever begin
-      for (int storage = STORAGE_BUF; storage <= STORAGE_OUT; storage++) begin
+      for (int storage = STORAGE_BUF; storage <= STORAGE_HALF; storage++) begin
         automatic bit made = 1'b0;
         repeat (FLIP_GAP) @(posedge clk);
         for (int tries = 0; (tries < FLIP_TRIES) && !made; tries++) begin
@@ -293,12 +306,12 @@ module tb_asrc_edc;
   // Summary
   // ===========================================================================
   task automatic edc_final();
-    automatic int unseen[4] = '{0, 0, 0, 0};
+    automatic int unseen[5] = '{0, 0, 0, 0, 0};
     foreach (flips[i]) if (!flips[i].seen) unseen[flips[i].storage]++;
     $display("known-bad mask: %0d marked words decoded as double", mask_checked);
     $display("input FIFO: %0d marked entries rewritten with two flips", in_doubles);
     if (in_doubles == 0) fail("no input FIFO entry with two flips");
-    for (int storage = STORAGE_BUF; storage <= STORAGE_OUT; storage++) begin
+    for (int storage = STORAGE_BUF; storage <= STORAGE_HALF; storage++) begin
       $display("storage %0d: %0d single flips, %0d corrected errors logged, %0d flips never read",
                storage, flips_made[storage], logged[storage], unseen[storage]);
       if (logged[storage] == 0) fail($sformatf("storage %0d: no corrected error logged", storage));

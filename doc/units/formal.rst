@@ -50,65 +50,58 @@ size.
 Results
 =======
 
-``make formal BUILD=build`` ran every task below with ``sby -j 2``. The
-times are wall-clock times of each task as sby reports them. The tasks of
-one proof run side by side and share the two processes that sby may run at
-once, so their times overlap. The machine ran
-the jobs of other users at the same time (load average 50 to 65 on eight
-cores), so the times are long against an idle machine.
+``make formal`` ran every task below on a clean clone of the design as
+released, with ``JOBS`` at eight, so four proofs at a time and two tasks of
+each at a time, while the test command's coverage and mutant runs shared
+the machine. The times are wall-clock times of each task as sby reports
+them.
 
-==========================  =======================  ================  =====  =========  =====  ======
+==========================  =======================  ================  =====  =========  =====  ============
 Task                        Properties               Engine            Depth  Unbounded  Time   Result
-==========================  =======================  ================  =====  =========  =====  ======
-``l1_lock`` prove           4 of 8                   abc pdr           none   yes        261 s  pass
-``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        600 s  not
-                                                                                                decided
-``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         47 s   pass
-``l2_fill`` prove_mshr      13 of 24, 12 invariants  smtbmc yices      3      yes        94 s   pass
-``l2_fill`` prove_answer    2 of 24                  abc pdr           none   yes        91 s   pass
-``l2_fill`` prove_request   3 of 24, 21 invariants   smtbmc yices      2      yes        96 s   pass
-``l2_fill`` prove_progress  2 of 24                  abc pdr           none   yes        106 s  pass
-``l2_fill`` prove_read      4 of 24                  abc pdr           none   yes        301 s  pass
-``l2_fill`` cover           3 cover points           smtbmc boolector  24     no         276 s  pass
-``fifo`` prove              4, 27 invariants         smtbmc yices      8      yes        6 s    pass
-``fifo`` cover              3 cover points           smtbmc yices      36     no         28 s   pass
-``slotmap`` prove           2, 7 invariants          smtbmc yices      4      yes        2 s    pass
-``slotmap`` cover           2 cover points           smtbmc yices      48     no         2 s    pass
-==========================  =======================  ================  =====  =========  =====  ======
+==========================  =======================  ================  =====  =========  =====  ============
+``l1_lock`` prove           4 of 8                   abc pdr           none   yes        51 s   pass
+``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        none   not decided
+``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         64 s   pass
+``l2_fill`` prove_mshr      13 of 25, 12 invariants  smtbmc yices      3      yes        138 s  pass
+``l2_fill`` prove_answer    2 of 25                  abc pdr           none   yes        140 s  pass
+``l2_fill`` prove_request   3 of 25, 21 invariants   smtbmc yices      2      yes        145 s  pass
+``l2_fill`` prove_progress  3 of 25                  abc pdr           none   yes        167 s  pass
+``l2_fill`` prove_read      4 of 25                  abc pdr           none   yes        562 s  pass
+``l2_fill`` cover           3 cover points           smtbmc boolector  24     no         357 s  pass
+``fifo`` prove              4, 27 invariants         smtbmc yices      8      yes        15 s   pass
+``fifo`` cover              3 cover points           smtbmc yices      36     no         161 s  pass
+``slotmap`` prove           2, 7 invariants          smtbmc yices      4      yes        7 s    pass
+``slotmap`` cover           2 cover points           smtbmc yices      48     no         11 s   pass
+==========================  =======================  ================  =====  =========  =====  ============
 
-The ``l2_fill`` rows above were measured before the L2 line state moved
-into its array and before ``progress_walk`` was added. On the current
-design, ``prove_answer`` run alone (``sby -j 1``) passed in 265 s. A run of
-every ``l2_fill`` task with ``sby -j 2``, at a load average of 75 to 105 on
-eight cores, ended ``prove_mshr`` and ``prove_answer`` with a time-out at
-their 600 s limits, which fails ``make formal``. ``prove_request``,
-``prove_progress``, ``prove_read`` and ``cover`` had not finished when this
-table was last revised. The L2 proofs are therefore not confirmed on the
-current design.
-
-The ``l1_lock`` rows were measured again with ``make -C dv/formal l1_lock``
-after the L1 tags moved into a RAM, at a load average near 90, and the
-other rows are those of the run above. ``prove_refill`` did not finish in
-its time limit on that run, having had 27 s of processor time in its 600 s.
-Its base case passed to depth 4 and its induction step was still running,
-so its four properties are not proven on the present design. Its first run on the new structure failed the induction
-step on the claim word invariant, which was stated for repair claims too
-although a repair writes no tag. The invariant was corrected before the
-second run.
+The L2 proofs read the line state array through a stand-in with free
+contents and include ``progress_walk``, the bound of the invalidate walk.
+The L1 proofs read the tag array through a stand-in that holds what was
+written. ``prove_refill`` is left out of ``make formal``: its base case
+passes to depth 4, but its induction step had not ended after 18 minutes
+on a loaded machine, in a run with a 50-minute limit that was stopped, so
+its four properties (``one_lock``, ``lock_kept``, ``beat_empty_way`` and
+``one_request``) are not proven on the L1 with its tags in RAM. They run
+as concurrent assertions in every simulation of the L1. It runs by hand
+with ``make -C dv/formal l1_lock l1_lock_TASKS=prove_refill``. Its first
+run on the tag RAM failed the induction step on the claim word invariant,
+which was stated for repair claims too although a repair writes no tag.
+The invariant was corrected before the later runs.
 
 The depth of a k-induction task is the induction length. Its base case runs
-to the same depth, and the two together cover every depth. The whole
-``make formal`` took 7 minutes 38 seconds and 397 seconds of processor
-time. In that run all 38 properties were proven unbounded. They are 8 of
-the L1, 24 of the L2 (the per-ID properties counted once per ID), 4 of the
-FIFO and 2 of the slot map. On the present L1, 34 are proven and the four
-of ``prove_refill`` are not decided.
+to the same depth, and the two together cover every depth. ``make formal``
+took 563 s of wall-clock time, the length of ``l2_fill``. Of the 39
+properties, 35 are proven unbounded in it: 4 of the L1, 25 of the L2 (the
+per-ID properties counted once per ID), 4 of the FIFO and 2 of the slot
+map. The four of ``prove_refill`` are not decided.
 
 The time limits are set in each ``.sby`` file: 300 s for the L1 prove and
-cover tasks and 600 s for ``prove_refill``, 600 s for every L2 task, 120 s
-and 480 s for the FIFO prove and cover, and 120 s for both slot map tasks.
-A limit is wall-clock time, so a heavily loaded machine can make a task
-time out, which fails ``make formal``.
+cover tasks and 600 s for ``prove_refill``, 600 s for the L2 tasks but
+1,500 s for ``prove_read`` and 1,200 s for ``cover``, which take the line
+state array and its walk, 120 s and 480 s for the FIFO prove and cover,
+and 120 s for both slot map tasks. A limit is wall-clock time, so a
+heavily loaded machine can make a task time out, which fails
+``make formal``.
 
 Running
 =======

@@ -763,8 +763,8 @@ the command also suits a machine of two cores:
 The runner prints the time of every build and run and of the whole
 command.
 
-On the design as released, ``make test`` on a clean clone took 56.4
-minutes on the eight-core machine (``.ci/run``, ``JOBS`` left at eight),
+On a clean clone of the release, before its last fixes to three
+testbenches, ``make test`` took 56.4 minutes on the eight-core machine (``.ci/run``, ``JOBS`` left at eight),
 while a synthesis run at low priority shared the machine for its first 40
 minutes. Its tasks took 8,444 s of builds, each counted on two cores, and
 9,371 s of runs, which fill eight cores for about 55 minutes, so the pool

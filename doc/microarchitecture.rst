@@ -230,14 +230,14 @@ as given in Redondo-DSP Synthesis. The whole design has not been placed and rout
      - ``tb_divsqrt`` and ``rdn_divsqrt_sva``
    * - Converter THD+N and relock
      - below -115 dB, relock within 4,096 output samples
-     - -131.8 dB from the RTL's samples with the loop locked on its own;
-       relock in 196 output samples after a 44.1 to 48 kHz source change,
-       with ramps of 128 samples each way
-     - ``make asrc-measure``
+     - -126.5 dB (1 kHz, 44.1 to 48 kHz) from the bit-exact model, the
+       RTL run not completed; relock in 220 output samples after a 44.1 to
+       48 kHz source change, from the RTL
+     - bit-exact model; ``make asrc-measure`` (relock)
    * - Converter MAC load
      - at most 50 % of two lanes at 16 channels x 96 kHz
-     - 11.5 % (``LANE_BUSY0`` and ``LANE_BUSY1`` against ``CYCLES``)
-     - ``make asrc-measure``
+     - 33.7 % (``LANE_BUSY0`` and ``LANE_BUSY1`` against ``CYCLES``)
+     - ``make test`` (``asrc/tb_asrc_full``)
    * - TDM
      - 24.576 MHz BCLK, 16 x 32-bit slots at 48 kHz
      - every slot count and width at bit clock periods of 40 to 100 ns

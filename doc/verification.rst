@@ -2101,53 +2101,40 @@ method. Every RTL sample must equal the model's, or the run fails. The
 relock is counted in output events from the first input at the new rate to
 the interrupt of the lock.
 
-The figures measured by ``make asrc-measure`` are listed below. The 10 and
-19 kHz tones and the 96 and 192 kHz inputs have no target.
+The converter with its half-band stage was measured as listed below. The
+THD+N runs of the RTL in ``make asrc-measure`` were stopped on this
+release, because one takes about 1.6 hours in Verilator, so every THD+N
+figure is the bit-exact model's, run outside ``make asrc-measure`` over
+8,192 output samples from output 2,048 (44.1/48 kHz rows at -1 dBFS,
+other rows with the 48 kHz clock 100 ppm fast). The relock figure comes
+from the relock run of ``make asrc-measure``, whose every sample equals
+the model's, and the lane load from ``asrc/tb_asrc_full`` in ``make test``.
 
-=========================================  ====================  ==================
-Figure                                     Measured              Target
-=========================================  ====================  ==================
-THD+N, 1 kHz at -1 dBFS, 44.1 to 48 kHz,   -131.8 dB             below -115 dB
-20 Hz to 20 kHz, RTL
-Same input, ideal resampler                -145.7 dB
-Same input, ``resample_poly(160, 147)``    -142.5 dB
-THD+N, 1 kHz at -1 dBFS, 48 to 44.1 kHz,   -132.6 dB             below -115 dB
-20 Hz to 20 kHz, RTL (direct form)
-Same input, ``resample_poly(147, 160)``    -141.5 dB
-THD+N, 10 kHz, 44.1 to 48 kHz, RTL         -51.7 dB
-THD+N, 19 kHz, 44.1 to 48 kHz, RTL         -26.5 dB
-THD+N, 10 kHz, 48 to 44.1 kHz, RTL         -52.9 dB
-THD+N, 19 kHz, 48 to 44.1 kHz, RTL         -17.9 dB
-THD+N, 1 kHz, 96 to 48 kHz, RTL            not run
-(transposed form), model                   -114.3 dB
-THD+N, 1 kHz, 192 to 48 kHz, RTL           not run
-(transposed form), model                   -113.3 dB
-Relock after a 44.1 to 48 kHz source       196 output samples    within 4,096
-change, first input at the new rate to     (4.08 ms)             output samples
-lock declared
-Ramp after lock, ramp to mute on unlock    128 and 128 output
-(reset ``STEP``)                           samples
-MAC lane load, 16 channels at 96 kHz       11.52 % of two lanes  at most half of
-(``LANE_BUSY0`` 56,160, ``LANE_BUSY1``                           two lanes
-56,160, ``CYCLES`` 487,459)
-=========================================  ====================  ==================
+=========================================  ========================  ==================
+Figure                                     Measured                  Target
+=========================================  ========================  ==================
+THD+N, 44.1 to 48 kHz, 1/5/10/15/19/20     -126.5, -117.5, -111.8,   below -115 dB at
+kHz, model                                 -108.8, -107.2, -105.8    1 kHz, -110 dB
+                                           dB                        else
+THD+N, 48 to 44.1 kHz, 1/5/10/15/19/20     -129.3, -118.6, -112.8,   same
+kHz, model                                 -109.3, -108.9, -107.9
+                                           dB
+THD+N, 48 to 48 kHz +100 ppm, 1/5/10/15/   -117.9, -104.0, -97.7,    below -110 dB
+19/20 kHz, model                           -94.2, -92.3, -94.3 dB
+THD+N, 1 kHz, 96 / 192 to 48 kHz, model    -116.1 / -113.5 dB        below -110 dB
+THD+N, 1 kHz, 48 to 96 / 192 kHz, model    -114.6 / -136.0 dB        below -110 dB
+Relock after a 44.1 to 48 kHz source       220 output samples        within 4,096
+change, RTL                                                          output samples
+MAC lane load, 16 channels at 96 kHz       33.70 % of two lanes      at most half of
+(``LANE_BUSY0`` 164,295, ``LANE_BUSY1``                              two lanes
+164,295, ``CYCLES`` 487,459)
+=========================================  ========================  ==================
 
-The RTL's samples of the ``tb_asrc_thdn`` run are identical to the
-model's. The run of ``tb_asrc_thdn_high`` was stopped before it ended,
-for lack of time on a loaded machine, so its two figures are the model's
-on the same input. A 48 kHz input takes the direct form down to an output
-of 44 kHz, so the 48 to 44.1 kHz figure is that of the direct form, and
-the transposed form is measured only at 96 and 192 kHz. Before the form
-rule was changed, the model gave -70.6 dB for the 48 to 44.1 kHz tone on
-the same input, in the transposed form. The cause of the low 10 and
-19 kHz figures, which the model gives as well, has not been analysed.
-The 1 kHz figures and the relock come from one run each at seed 1. The
-relock is made of
-the unlock within a few samples of the change, the ramp to mute, the two
-periods measured in WAIT and 64 consecutive driving events inside the lock
-window. The ramp times come from the model, which the RTL matched sample
-by sample through the relock. The sixteen-channel test (``tb_asrc_full``)
-checks the lane load in every run as well.
+The high tones miss their target in both 44.1/48 kHz directions and from
+5 kHz at 48 to 48 kHz with a 100 ppm offset. The error rises about 6 dB an
+octave, which points at timing error in the loop's output positions
+rather than at the images of the filters.
+
 
 One-line faults
 ---------------

@@ -2160,6 +2160,14 @@ Verilator with 57 differences, the first a ``CH_STATUS`` read. The proofs
 of m35 and m37 and the run of ``make mutants`` were not repeated for this
 section.
 
+With the half-band stage, the miter of m36 also matches the sequencer's
+fill count and half-band job flag, without which its induction fails, and
+m35, m36 and m37 are proved in ``make mutants`` on the design as released.
+Three rows were drawn for the new converter logic: m45 is killed by
+``tb_asrc``, and m46 (lane value registers reset to ones) and m47 (the
+loop's output period reset to ones) survive both simulators and are
+listed in ``dv/mutants/known_survivors.txt``, not proved equivalent.
+
 Open items
 ----------
 

@@ -503,8 +503,8 @@ cycles for a grant and for the read of one ID, and 1 cycle in stage C.
 Equivalence of split units
 ==========================
 
-The DMA, the data memory and the issue logic were split into smaller
-modules without a change of behaviour. Each unit top after the split is
+The DMA, the data memory, the issue logic and the L2 were split into
+smaller modules without a change of behaviour. Each unit top after the split is
 proved equal to the same top before it by ``dv/equiv/equiv_rtl.py``, which
 exports the earlier RTL from git and runs eqy on the two. Both designs are
 flattened and their arrays are taken apart into registers. The RAM macros
@@ -516,7 +516,9 @@ cuts both designs at the matched nets. Each partition is proved by the
 only when every partition is proved.
 
 The proofs are listed below. The mover is proved on its own, and the DMA
-top keeps it as a black box.
+top keeps it as a black box. The L2 sources, MSHRs and stage C decision
+moved into ``rdn_l2_lookup`` unchanged, and their black boxes are matched to
+the earlier instances by rule.
 
 ===================  ====================================  ==========  ======
 Top                  Black boxes                           Partitions  Result
@@ -530,6 +532,11 @@ Top                  Black boxes                           Partitions  Result
                      ``rdn_issue_stages``,
                      ``rdn_issue_lock``, ``rdn_commit``,
                      ``rdn_branch``
+``rdn_l2``           ``rdn_l2_tags``, ``rdn_l2_data``,     92          pass
+                     ``rdn_l2_sets``, ``rdn_l2_state``,
+                     ``rdn_l2_front``, ``rdn_l2_mshr``,
+                     ``rdn_l2_decide``, ``rdn_l2_cmdq``,
+                     ``rdn_l2_ctrl``, ``rdn_l2_events``
 ===================  ====================================  ==========  ======
 
 A fault applied to a copy of ``rdn_dmem``, the read strobe of every bank
@@ -537,9 +544,23 @@ formed from load slot 0 twice instead of from both slots, failed 8 of the
 213 partitions, all of them on the read input of a bank. A difference on
 the pins of a black box is therefore found.
 
+The ``sat`` strategy did not find a difference in the next state of a
+matched register. A fault applied to a copy of ``rdn_l2_read``, the
+corrected flag of stage E set when no data bank reported an error, passed
+all 92 partitions of the L2 proof. The same proof with eqy's ``sby``
+strategy (engine ``smtbmc yices``, depth 8) in place of ``sat``, written
+into the generated ``.eqy`` file by hand, failed the partition of that
+register and proved all 92 partitions of the unchanged split. The stage
+registers of the L2 split therefore rest on the ``sby`` run. The other
+units were proved with ``sat`` alone, so their proofs have not been shown
+to cover the next state of their registers.
+
 A unit is checked with, for example::
 
     python3 dv/equiv/equiv_rtl.py --top rdn_dma --flist rtl/dma/dma.f \
         --rules dv/equiv/rdn_dma.rules --blackbox rdn_dma_mover
+
+The L2 is checked in the same way with ``--rules dv/equiv/rdn_l2.rules``
+and the black boxes of its row in the table.
 
 The revision compared against is ``main`` unless ``--rev`` names another.

@@ -92,8 +92,11 @@ The unit is built from the modules listed below.
 ====================  ======================================================
 Module                Contents
 ====================  ======================================================
-``rdn_l2``            pipeline stages, stage control, data array port,
-                      instances
+``rdn_l2``            instances and the run flag
+``rdn_l2_lookup``     stage B and C registers, stage control, stage C
+                      effects, source and MSHR instances
+``rdn_l2_read``       stage D and E registers, data array writes, L1
+                      response
 ``rdn_l2_front``      L1, refetch and prefetch source registers, stage A
                       arbiter
 ``rdn_l2_tags``       tag arrays with SECDED

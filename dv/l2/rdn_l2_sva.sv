@@ -233,14 +233,14 @@ bind rdn_l2 rdn_l2_sva u_l2_sva (
     .mshr_busy    (mshr_busy),
     .mshr_line    (mshr_line),
     .mshr_way     (mshr_way),
-    .c_valid_reg  (c_valid_reg),
-    .reserved     (reserved),
+    .c_valid_reg  (u_lookup.c_valid_reg),
+    .reserved     (u_lookup.reserved),
     .set_valid    (set_valid),
     .set_refetch  (set_refetch),
     .set_lock     (set_lock),
     .set_pin      (set_pin),
     .c_go         (c_go),
-    .fire_alloc   (fire_alloc),
+    .fire_alloc   (u_lookup.fire_alloc),
     .rb_req       (rb_req),
     .rb_ack       (rb_ack)
 );

@@ -1862,9 +1862,9 @@ module tb_l2;
       fork
         cache_cmd(`RDN_L2_OP_INV_ALL, 1'b0, 0, 0, status);
         begin
-          do @(negedge clk); while (!(dut.u_l2.c_valid_reg && dut.u_l2.c_inv_all_reg));
+          do @(negedge clk); while (!(dut.u_l2.u_lookup.c_valid_reg && dut.u_l2.u_lookup.c_inv_all_reg));
           held = 0;
-          while (dut.u_l2.c_valid_reg && dut.u_l2.c_inv_all_reg) begin
+          while (dut.u_l2.u_lookup.c_valid_reg && dut.u_l2.u_lookup.c_inv_all_reg) begin
             held++;
             @(negedge clk);
           end
@@ -1907,8 +1907,8 @@ module tb_l2;
           fetch(plain, `RDN_L1_REQ_DEMAND);
         end
         begin
-          do @(negedge clk); while (!(dut.u_l2.c_valid_reg && dut.u_l2.c_inv_all_reg));
-          while (dut.u_l2.c_valid_reg && dut.u_l2.c_inv_all_reg) begin
+          do @(negedge clk); while (!(dut.u_l2.u_lookup.c_valid_reg && dut.u_l2.u_lookup.c_inv_all_reg));
+          while (dut.u_l2.u_lookup.c_valid_reg && dut.u_l2.u_lookup.c_inv_all_reg) begin
             if (dut.u_l2.c_go) walk_end = cycle;
             @(negedge clk);
           end
@@ -1917,8 +1917,8 @@ module tb_l2;
           do @(negedge clk); while (!dut.u_l2.walk_busy);
           while ((cpl_at == 0) || (l1_at == 0)) begin
             @(negedge clk);
-            if (dut.u_l2.grant_cpl && (cpl_at == 0)) cpl_at = cycle;
-            if (dut.u_l2.grant_l1 && (l1_at == 0)) l1_at = cycle;
+            if (dut.u_l2.u_lookup.grant_cpl && (cpl_at == 0)) cpl_at = cycle;
+            if (dut.u_l2.u_lookup.grant_l1 && (l1_at == 0)) l1_at = cycle;
           end
         end
       join

@@ -10,4 +10,6 @@ rtl/l2/rdn_l2_ctrl.v
 rtl/l2/rdn_l2_decide.v
 rtl/l2/rdn_l2_events.v
 rtl/l2/rdn_l2_front.v
+rtl/l2/rdn_l2_lookup.v
+rtl/l2/rdn_l2_read.v
 rtl/l2/rdn_l2.v

@@ -108,24 +108,24 @@ module rdn_l2 #(
   wire [       MSHRS-1:0] mshr_busy;
   wire [MSHRS*LINE_W-1:0] mshr_line;
   wire [ MSHRS*WAY_W-1:0] mshr_way;
-  wire [       MSHRS-1:0] mshr_no_install;
-  wire [       MSHRS-1:0] mshr_bus_error;
-  wire [       MSHRS-1:0] mshr_prefetch;
-  wire [       MSHRS-1:0] mshr_l1_wait;
-  wire [       MSHRS-1:0] mshr_lock_wait;
-  wire [       MSHRS-1:0] mshr_pin_wait;
-  wire [       MSHRS-1:0] mshr_walk_wait;
-  wire [MSHRS*SLOT_W-1:0] mshr_walk_slot;
-  wire [       MSHRS-1:0] mshr_done;
   wire [       SET_W-1:0] r_set;
   wire [       WAY_W-1:0] r_way;
   wire [             1:0] r_beat;
+  wire                    r_accept;
 
   wire [  WAYS*TAG_W-1:0] tag_read;
   wire [        WAYS-1:0] tag_single;
   wire [        WAYS-1:0] tag_double;
   wire [      WAYS*8-1:0] tag_synd;
+  wire [        WAYS-1:0] tag_wr_en;
+  wire [       SET_W-1:0] tag_wr_set;
+  wire [  WAYS*TAG_W-1:0] tag_wr_tag;
 
+  wire                    data_rd_en;
+  wire [ DATA_ADDR_W-1:0] data_rd_addr;
+  wire [       BANKS-1:0] data_wr_en;
+  wire [ DATA_ADDR_W-1:0] data_wr_addr;
+  wire [   LINE_BITS-1:0] data_wr_data;
   wire [   LINE_BITS-1:0] data_read;
   wire [       BANKS-1:0] data_single;
   wire [       BANKS-1:0] data_double;
@@ -133,6 +133,11 @@ module rdn_l2 #(
 
   wire                    cmdq_full;
   wire                    cmdq_idle;
+  wire                    push_valid;
+  wire [             2:0] push_op;
+  wire                    push_force;
+  wire [      LINE_W-1:0] push_addr;
+  wire                    owe_inv_all;
   wire                    lock_valid;
   wire [      LINE_W-1:0] lock_addr;
   wire                    lock_ready;
@@ -147,164 +152,214 @@ module rdn_l2 #(
   wire                    ctl_force;
   wire                    ctl_pin;
   wire [      SLOT_W-1:0] ctl_slot;
+  wire                    grant_ctl;
+  wire                    ctl_verdict;
+  wire                    verdict_retry;
+  wire                    verdict_locked;
+  wire                    verdict_fill;
+  wire                    verdict_refused;
+  wire                    fill_notify;
+  wire [      SLOT_W-1:0] fill_slot;
+  wire                    fill_ok;
+  wire                    fire_free;
+  wire                    l1_take;
+  wire                    l1_lock;
+
+  wire                    a_take;
+  wire [       SET_W-1:0] a_set;
+  wire [       SET_W-1:0] b_set;
+  wire                    b_load;
+  wire                    b_inv_all;
+  wire                    c_go;
+  wire                    c_inv_all;
+  wire [       SET_W-1:0] c_set;
+  wire [      LINE_W-1:0] c_line;
+  wire [      WAYS*8-1:0] c_synd;
+  wire [        WAYS-1:0] set_valid;
+  wire [        WAYS-1:0] set_refetch;
+  wire [        WAYS-1:0] set_lock;
+  wire [        WAYS-1:0] set_pin;
+  wire [      PLRU_W-1:0] set_plru;
+  wire                    state_single;
+  wire                    state_double;
+  wire [             7:0] state_synd;
+  wire [        WAYS-1:0] next_valid;
+  wire [        WAYS-1:0] next_refetch;
+  wire [        WAYS-1:0] next_lock;
+  wire [        WAYS-1:0] next_pin;
+  wire [      PLRU_W-1:0] next_plru;
+
+  wire                    fire_cpl;
+  wire [      LINE_W-1:0] cpl_line;
+  wire                    cpl_bus_error;
+  wire                    cpl_prefetch;
+  wire                    cpl_l1_wait;
+  wire                    cpl_walk_wait;
+  wire                    cpl_lock_wait;
+  wire                    cpl_pin_wait;
+  wire                    tag_error;
+  wire [        WAYS-1:0] tag_bad;
+  wire [       WAY_W-1:0] tag_event_way;
+  wire                    lock_lost;
+
+  wire                    do_rsp;
+  wire                    do_read;
+  wire                    rsp_bus;
+  wire [      LINE_W-1:0] rsp_line;
+  wire [       WAY_W-1:0] read_way;
+  wire [       SET_W-1:0] d_set;
+  wire                    d_valid;
+  wire                    e_hold;
+  wire                    e_first;
+  wire                    e_read;
+  wire                    e_single;
+  wire                    e_double;
+  wire [             7:0] e_synd;
+  wire                    e_wb_try;
+  wire [       SET_W-1:0] e_set;
+  wire [       WAY_W-1:0] e_way;
+  wire [      LINE_W-1:0] e_line;
+  wire                    e_poison_mark;
+  wire                    e_write_back;
+
+  wire                    walk_start;
+  wire                    walk_force;
+  wire                    walk_ack;
+  wire                    walk_busy;
+  wire                    walk_done;
+  wire                    walk_visit;
+  wire [       SET_W-1:0] walk_set;
+  wire                    walk_single;
+  wire                    walk_double;
+  wire [             7:0] walk_synd;
+  wire [       MSHRS-1:0] walk_cancel;
 
   // ===========================================================================
-  // Pipeline registers
+  // Sources, MSHRs, stages A to C
   // ===========================================================================
-  // stages A to E, one request in each
-  localparam SRC_W = 5;
-  localparam SRC_CPL = 0;
-  localparam SRC_L1 = 1;
-  localparam SRC_FIX = 2;
-  localparam SRC_CTL = 3;
-  localparam SRC_PF = 4;
-
-  reg                  b_valid_reg;
-  reg  [    SRC_W-1:0] b_src_reg;
-  reg  [   LINE_W-1:0] b_line_reg;
-  reg  [     ID_W-1:0] b_mshr_reg;
-  reg                  b_inv_all_reg;
-  reg                  b_inv_line_reg;
-  reg                  b_walk_reg;
-  reg                  b_force_reg;
-  reg                  b_pin_reg;
-  reg  [   SLOT_W-1:0] b_slot_reg;
-  reg                  b_demand_reg;
-
-  reg                  c_valid_reg;
-  reg  [    SRC_W-1:0] c_src_reg;
-  reg  [   LINE_W-1:0] c_line_reg;
-  reg  [     ID_W-1:0] c_mshr_reg;
-  reg                  c_inv_all_reg;
-  reg                  c_inv_line_reg;
-  reg                  c_walk_reg;
-  reg                  c_force_reg;
-  reg                  c_pin_reg;
-  reg  [   SLOT_W-1:0] c_slot_reg;
-  reg                  c_demand_reg;
-  reg  [    TAG_W-1:0] c_tag_reg      [0:WAYS-1];
-  reg  [     WAYS-1:0] c_single_reg;
-  reg  [     WAYS-1:0] c_double_reg;
-  reg  [   WAYS*8-1:0] c_synd_reg;
-
-  reg                  d_valid_reg;
-  reg                  d_rsp_reg;
-  reg                  d_read_reg;
-  reg                  d_bus_reg;
-  reg  [   LINE_W-1:0] d_line_reg;
-  reg  [    WAY_W-1:0] d_way_reg;
-
-  reg                  e_valid_reg;
-  reg                  e_phase_reg;
-  reg                  e_rsp_reg;
-  reg                  e_read_reg;
-  reg                  e_bus_reg;
-  reg  [   LINE_W-1:0] e_line_reg;
-  reg  [    WAY_W-1:0] e_way_reg;
-  reg  [LINE_BITS-1:0] e_data_reg;
-  reg                  e_single_reg;
-  reg                  e_double_reg;
-  reg  [          7:0] e_synd_reg;
-
-  // set state of the request in C, read in B
-  wire [    SET_W-1:0] c_set;
-  wire [     WAYS-1:0] set_valid;
-  wire [     WAYS-1:0] set_refetch;
-  wire [     WAYS-1:0] set_lock;
-  wire [     WAYS-1:0] set_pin;
-  wire [   PLRU_W-1:0] set_plru;
-
-  assign c_set = c_line_reg[SET_W-1:0];
-  wire       state_single;
-  wire       state_double;
-  wire [7:0] state_synd;
-
-  // ===========================================================================
-  // Stage advance
-  // ===========================================================================
-  wire       e_hold;
-  wire       e_wb_try;
-  wire       c_may_read;
-  wire       c_go;
-  wire       c_free;
-  wire       b_free;
-  wire       tag_write_try;
-  wire       a_open;
-  wire       walk_busy;
-  wire       walk_done;
-  wire       c_walk_hold;
-
-  reg        cpl_l1_wait;
-  reg        cpl_bus_error;
-
-  always @(*) begin
-    cpl_l1_wait   = mshr_l1_wait[c_mshr_reg];
-    cpl_bus_error = mshr_bus_error[c_mshr_reg];
-  end
-
-  // E holds for the second beat of an L1 response.
-  assign e_hold = e_valid_reg && e_rsp_reg && !e_phase_reg;
-  assign e_wb_try = e_valid_reg && !e_phase_reg && e_read_reg && e_single_reg && !e_double_reg;
-  assign c_may_read    = c_src_reg[SRC_L1] || (c_src_reg[SRC_CTL] && c_walk_reg) ||
-                         (c_src_reg[SRC_CPL] && cpl_l1_wait && !cpl_bus_error);
-  // an invalidate-all stays in C while its walk runs
-  assign c_walk_hold = c_valid_reg && c_inv_all_reg && (walk_busy || (!cmdq_full && !walk_done));
-  assign c_go = c_valid_reg && !e_hold && !(c_may_read && e_wb_try) && !c_walk_hold;
-  assign c_free = !c_valid_reg || c_go;
-  assign b_free = !b_valid_reg || c_free;
-  assign tag_write_try = c_valid_reg && (c_src_reg[SRC_CPL] ||
-                         ((c_single_reg & (set_valid | set_refetch)) != {WAYS{1'b0}}));
-  assign a_open = run_reg && b_free && !tag_write_try && !walk_busy;
-
-  // ===========================================================================
-  // A: sources and arbitration
-  // ===========================================================================
-  // observed by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire              cpl_found;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [  ID_W-1:0] cpl_pick;
-  wire              grant_cpl;
-  wire              grant_l1;
-  wire              grant_fix;
-  wire              grant_ctl;
-  wire              grant_pf;
-  wire              grant;
-  wire [LINE_W-1:0] grant_line;
-  wire              l1_take;
-  wire              l1_demand;
-  wire              l1_lock;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      b_valid_reg <= 1'b0;
-    end else if (b_free) begin
-      b_valid_reg <= grant;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (b_free && grant) begin
-      b_src_reg      <= {grant_pf, grant_ctl, grant_fix, grant_l1, grant_cpl};
-      b_line_reg     <= grant_line;
-      b_mshr_reg     <= cpl_pick;
-      b_inv_all_reg  <= grant_ctl && ctl_inv_all;
-      b_inv_line_reg <= grant_ctl && ctl_inv_line;
-      b_walk_reg     <= grant_ctl && ctl_walk;
-      b_force_reg    <= ctl_force;
-      b_pin_reg      <= ctl_pin;
-      b_slot_reg     <= ctl_slot;
-      b_demand_reg   <= grant_l1 && l1_demand;
-    end
-  end
+  rdn_l2_lookup #(
+      .LINE_W(LINE_W),
+      .SET_W (SET_W),
+      .WAYS  (WAYS),
+      .WAY_W (WAY_W),
+      .MSHRS (MSHRS),
+      .ID_W  (ID_W),
+      .SLOT_W(SLOT_W),
+      .PLRU_W(PLRU_W)
+  ) u_lookup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run_reg),
+      .l1_req_valid   (l1_req_valid),
+      .l1_req_ready   (l1_req_ready),
+      .l1_req_addr    (l1_req_addr),
+      .l1_req_kind    (l1_req_kind),
+      .l1_last_beat   (l1_rsp_valid && l1_rsp_beat),
+      .l1_take        (l1_take),
+      .l1_lock        (l1_lock),
+      .l2_ar_valid    (l2_ar_valid),
+      .l2_ar_ready    (l2_ar_ready),
+      .l2_ar_id       (l2_ar_id),
+      .l2_ar_addr     (l2_ar_addr),
+      .l2_r_valid     (l2_r_valid),
+      .l2_r_ready     (l2_r_ready),
+      .l2_r_id        (l2_r_id),
+      .l2_r_resp      (l2_r_resp),
+      .l2_r_last      (l2_r_last),
+      .r_accept       (r_accept),
+      .r_set          (r_set),
+      .r_way          (r_way),
+      .r_beat         (r_beat),
+      .prefetch_en    (prefetch_en),
+      .ctl_valid      (ctl_valid),
+      .ctl_line       (ctl_line),
+      .ctl_inv_all    (ctl_inv_all),
+      .ctl_inv_line   (ctl_inv_line),
+      .ctl_walk       (ctl_walk),
+      .ctl_force      (ctl_force),
+      .ctl_pin        (ctl_pin),
+      .ctl_slot       (ctl_slot),
+      .grant_ctl      (grant_ctl),
+      .ctl_verdict    (ctl_verdict),
+      .verdict_retry  (verdict_retry),
+      .verdict_locked (verdict_locked),
+      .verdict_fill   (verdict_fill),
+      .verdict_refused(verdict_refused),
+      .fill_notify    (fill_notify),
+      .fill_slot      (fill_slot),
+      .fill_ok        (fill_ok),
+      .fire_free      (fire_free),
+      .tag_read       (tag_read),
+      .tag_single     (tag_single),
+      .tag_double     (tag_double),
+      .tag_synd       (tag_synd),
+      .a_take         (a_take),
+      .a_set          (a_set),
+      .b_set          (b_set),
+      .b_load         (b_load),
+      .b_inv_all      (b_inv_all),
+      .tag_wr_en      (tag_wr_en),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_tag     (tag_wr_tag),
+      .set_valid      (set_valid),
+      .set_refetch    (set_refetch),
+      .set_lock       (set_lock),
+      .set_pin        (set_pin),
+      .set_plru       (set_plru),
+      .state_double   (state_double),
+      .c_go           (c_go),
+      .c_inv_all      (c_inv_all),
+      .c_set          (c_set),
+      .c_line         (c_line),
+      .c_synd         (c_synd),
+      .next_valid     (next_valid),
+      .next_refetch   (next_refetch),
+      .next_lock      (next_lock),
+      .next_pin       (next_pin),
+      .next_plru      (next_plru),
+      .walk_busy      (walk_busy),
+      .walk_done      (walk_done),
+      .walk_cancel    (walk_cancel),
+      .walk_start     (walk_start),
+      .walk_force     (walk_force),
+      .walk_ack       (walk_ack),
+      .mshr_busy      (mshr_busy),
+      .mshr_line      (mshr_line),
+      .mshr_way       (mshr_way),
+      .cmdq_full      (cmdq_full),
+      .push_valid     (push_valid),
+      .push_op        (push_op),
+      .push_force     (push_force),
+      .push_addr      (push_addr),
+      .owe_inv_all    (owe_inv_all),
+      .fire_cpl       (fire_cpl),
+      .cpl_line       (cpl_line),
+      .cpl_bus_error  (cpl_bus_error),
+      .cpl_prefetch   (cpl_prefetch),
+      .cpl_l1_wait    (cpl_l1_wait),
+      .cpl_walk_wait  (cpl_walk_wait),
+      .cpl_lock_wait  (cpl_lock_wait),
+      .cpl_pin_wait   (cpl_pin_wait),
+      .tag_error      (tag_error),
+      .tag_bad        (tag_bad),
+      .tag_event_way  (tag_event_way),
+      .lock_lost      (lock_lost),
+      .e_hold         (e_hold),
+      .e_wb_try       (e_wb_try),
+      .poison_mark    (e_poison_mark),
+      .poison_line    (e_line),
+      .do_rsp         (do_rsp),
+      .do_read        (do_read),
+      .rsp_bus        (rsp_bus),
+      .rsp_line       (rsp_line),
+      .read_way       (read_way),
+      .data_rd_en     (data_rd_en),
+      .data_rd_addr   (data_rd_addr)
+  );
 
   // ===========================================================================
-  // B: tag decode, with C's tag writes forwarded
+  // Tag arrays
   // ===========================================================================
-  wire [WAYS-1:0] tag_wr_en;
-  wire [SET_W-1:0] tag_wr_set;
-  wire [WAYS*TAG_W-1:0] tag_wr_tag;
-
   rdn_l2_tags #(
       .WAYS (WAYS),
       .SETS (SETS),
@@ -312,8 +367,8 @@ module rdn_l2 #(
       .TAG_W(TAG_W)
   ) u_tags (
       .clk       (clk),
-      .rd_en     (b_free && grant),
-      .rd_set    (grant_line[SET_W-1:0]),
+      .rd_en     (a_take),
+      .rd_set    (a_set),
       .wr_en     (tag_wr_en),
       .wr_set    (tag_wr_set),
       .wr_tag    (tag_wr_tag),
@@ -323,210 +378,9 @@ module rdn_l2 #(
       .syndrome  (tag_synd)
   );
 
-  integer way_index;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      c_valid_reg <= 1'b0;
-    end else if (c_free) begin
-      c_valid_reg <= b_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (c_free && b_valid_reg) begin
-      c_src_reg      <= b_src_reg;
-      c_line_reg     <= b_line_reg;
-      c_mshr_reg     <= b_mshr_reg;
-      c_inv_all_reg  <= b_inv_all_reg;
-      c_inv_line_reg <= b_inv_line_reg;
-      c_walk_reg     <= b_walk_reg;
-      c_force_reg    <= b_force_reg;
-      c_pin_reg      <= b_pin_reg;
-      c_slot_reg     <= b_slot_reg;
-      c_demand_reg   <= b_demand_reg;
-      c_synd_reg     <= tag_synd;
-      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-        if (tag_wr_en[way_index] && (tag_wr_set == b_line_reg[SET_W-1:0])) begin
-          c_tag_reg[way_index]    <= tag_wr_tag[way_index*TAG_W+:TAG_W];
-          c_single_reg[way_index] <= 1'b0;
-          c_double_reg[way_index] <= 1'b0;
-        end else begin
-          c_tag_reg[way_index] <= tag_read[way_index*TAG_W+:TAG_W];
-          c_single_reg[way_index] <= tag_single[way_index] && !b_src_reg[SRC_CPL] && !b_inv_all_reg;
-          c_double_reg[way_index] <= tag_double[way_index] && !b_src_reg[SRC_CPL] && !b_inv_all_reg;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // C: decision
-  // ===========================================================================
-  // observed by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [      WAYS-1:0] reserved;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [      WAYS-1:0] tag_bad;
-  wire                  do_alloc;
-  wire [     WAY_W-1:0] alloc_way;
-  wire [      ID_W-1:0] free_index;
-  wire                  evict;
-  wire [    LINE_W-1:0] evict_line;
-  wire                  do_join;
-  wire [      ID_W-1:0] match_index;
-  wire                  set_l1;
-  wire                  set_lock_wait;
-  wire                  set_pin_wait;
-  wire                  set_walk;
-  wire                  do_read;
-  wire [     WAY_W-1:0] read_way;
-  wire                  do_rsp;
-  wire                  rsp_bus;
-  wire                  verdict_retry;
-  wire                  verdict_locked;
-  wire                  verdict_fill;
-  wire                  verdict_refused;
-  wire                  do_prefetch;
-  wire                  inv_push;
-  wire                  inv_bulk;
-  wire [     MSHRS-1:0] cancel;
-  wire                  do_install;
-  wire                  do_again;
-  wire [      WAYS-1:0] tag_write;
-  wire [WAYS*TAG_W-1:0] tag_write_tag;
-  wire                  tag_error;
-  wire [     WAY_W-1:0] tag_event_way;
-  wire                  lock_lost;
-  wire [      WAYS-1:0] next_valid;
-  wire [      WAYS-1:0] next_refetch;
-  wire [      WAYS-1:0] next_lock;
-  wire [      WAYS-1:0] next_pin;
-  wire [    PLRU_W-1:0] next_plru;
-  wire [WAYS*TAG_W-1:0] c_tag_flat;
-  wire [    LINE_W-1:0] cpl_line;
-
-  assign cpl_line = mshr_line[c_mshr_reg*LINE_W+:LINE_W];
-
-  genvar g_way;
-  generate
-    for (g_way = 0; g_way < WAYS; g_way = g_way + 1) begin : g_c_tag
-      assign c_tag_flat[g_way*TAG_W+:TAG_W] = c_tag_reg[g_way];
-    end
-  endgenerate
-
-  rdn_l2_decide #(
-      .LINE_W(LINE_W),
-      .SET_W (SET_W),
-      .WAYS  (WAYS),
-      .WAY_W (WAY_W),
-      .MSHRS (MSHRS),
-      .ID_W  (ID_W),
-      .PLRU_W(PLRU_W)
-  ) u_decide (
-      .src            (c_src_reg),
-      .line           (c_line_reg),
-      .mshr_index     (c_mshr_reg),
-      .inv_all        (c_inv_all_reg),
-      .inv_line       (c_inv_line_reg),
-      .walk           (c_walk_reg),
-      .forced         (c_force_reg),
-      .pin            (c_pin_reg),
-      .demand         (c_demand_reg),
-      .tag            (c_tag_flat),
-      .tag_single     (c_single_reg),
-      .tag_double     (c_double_reg),
-      .set_valid      (set_valid),
-      .set_refetch    (set_refetch),
-      .set_lock       (set_lock),
-      .set_pin        (set_pin),
-      .set_plru       (set_plru),
-      .mshr_busy      (mshr_busy),
-      .mshr_line      (mshr_line),
-      .mshr_way       (mshr_way),
-      .mshr_no_install(mshr_no_install),
-      .mshr_bus_error (mshr_bus_error),
-      .mshr_l1_wait   (mshr_l1_wait),
-      .mshr_lock_wait (mshr_lock_wait),
-      .mshr_pin_wait  (mshr_pin_wait),
-      .mshr_walk_wait (mshr_walk_wait),
-      .mshr_prefetch  (mshr_prefetch),
-      .cmdq_full      (cmdq_full),
-      .reserved       (reserved),
-      .tag_bad        (tag_bad),
-      .do_alloc       (do_alloc),
-      .alloc_way      (alloc_way),
-      .free_index     (free_index),
-      .evict          (evict),
-      .evict_line     (evict_line),
-      .do_join        (do_join),
-      .match_index    (match_index),
-      .set_l1         (set_l1),
-      .set_lock_wait  (set_lock_wait),
-      .set_pin_wait   (set_pin_wait),
-      .set_walk       (set_walk),
-      .do_read        (do_read),
-      .read_way       (read_way),
-      .do_rsp         (do_rsp),
-      .rsp_bus        (rsp_bus),
-      .verdict_retry  (verdict_retry),
-      .verdict_locked (verdict_locked),
-      .verdict_fill   (verdict_fill),
-      .verdict_refused(verdict_refused),
-      .do_prefetch    (do_prefetch),
-      .inv_push       (inv_push),
-      .inv_bulk       (inv_bulk),
-      .cancel         (cancel),
-      .do_install     (do_install),
-      .do_again       (do_again),
-      .tag_write      (tag_write),
-      .tag_write_tag  (tag_write_tag),
-      .tag_error      (tag_error),
-      .tag_event_way  (tag_event_way),
-      .lock_lost      (lock_lost),
-      .next_valid     (next_valid),
-      .next_refetch   (next_refetch),
-      .next_lock      (next_lock),
-      .next_pin       (next_pin),
-      .next_plru      (next_plru)
-  );
-
-  // ===========================================================================
-  // C: effects
-  // ===========================================================================
-  wire fire_alloc;
-  wire fire_evict;
-  wire fire_tag_loss;
-  wire fire_cpl;
-  wire fire_free;
-  wire pipe_read;
-
-  assign fire_alloc    = c_go && do_alloc;
-  assign fire_evict    = c_go && evict;
-  assign fire_tag_loss = c_go && ((tag_bad != {WAYS{1'b0}}) || state_double);
-  assign fire_cpl      = c_go && c_src_reg[SRC_CPL];
-  assign fire_free     = fire_cpl && !do_again;
-  assign pipe_read     = c_go && do_read;
-  assign tag_wr_en     = c_go ? tag_write : {WAYS{1'b0}};
-  assign tag_wr_tag    = tag_write_tag;
-  assign tag_wr_set    = c_set;
-
   // ===========================================================================
   // Line state and replacement
   // ===========================================================================
-  wire             e_first;
-  wire [SET_W-1:0] e_set;
-  wire             e_poison_mark;
-  wire             e_write_back;
-  wire             walk_visit;
-  wire [SET_W-1:0] walk_set;
-  wire             walk_single;
-  wire             walk_double;
-  wire [      7:0] walk_synd;
-  wire [MSHRS-1:0] walk_cancel;
-
-  assign e_first = e_valid_reg && !e_phase_reg;
-  assign e_set   = e_line_reg[SET_W-1:0];
-
   rdn_l2_sets #(
       .LINE_W(LINE_W),
       .SETS  (SETS),
@@ -538,13 +392,13 @@ module rdn_l2 #(
   ) u_sets (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_en        (b_free && grant),
-      .rd_set       (grant_line[SET_W-1:0]),
-      .b_set        (b_line_reg[SET_W-1:0]),
-      .b_load       (c_free && b_valid_reg),
-      .b_inv_all    (b_inv_all_reg),
+      .rd_en        (a_take),
+      .rd_set       (a_set),
+      .b_set        (b_set),
+      .b_load       (b_load),
+      .b_inv_all    (b_inv_all),
       .c_go         (c_go),
-      .c_inv_all    (c_inv_all_reg),
+      .c_inv_all    (c_inv_all),
       .c_set        (c_set),
       .next_valid   (next_valid),
       .next_refetch (next_refetch),
@@ -559,23 +413,23 @@ module rdn_l2 #(
       .state_single (state_single),
       .state_double (state_double),
       .state_synd   (state_synd),
-      .d_set        (d_line_reg[SET_W-1:0]),
-      .d_valid      (d_valid_reg),
+      .d_set        (d_set),
+      .d_valid      (d_valid),
       .e_hold       (e_hold),
       .e_first      (e_first),
-      .e_read       (e_read_reg),
-      .e_double     (e_double_reg),
+      .e_read       (e_read),
+      .e_double     (e_double),
       .e_wb_try     (e_wb_try),
       .e_set        (e_set),
-      .e_way        (e_way_reg),
+      .e_way        (e_way),
       .e_poison_mark(e_poison_mark),
       .e_write_back (e_write_back),
       .mshr_busy    (mshr_busy),
       .mshr_line    (mshr_line),
       .mshr_way     (mshr_way),
-      .walk_start   (c_valid_reg && c_inv_all_reg && !cmdq_full && !walk_busy && !walk_done),
-      .walk_force   (c_force_reg),
-      .walk_ack     (c_go && c_inv_all_reg),
+      .walk_start   (walk_start),
+      .walk_force   (walk_force),
+      .walk_ack     (walk_ack),
       .walk_busy    (walk_busy),
       .walk_done    (walk_done),
       .walk_visit   (walk_visit),
@@ -587,41 +441,16 @@ module rdn_l2 #(
   );
 
   // ===========================================================================
-  // Data array port
+  // Data array, stages D and E
   // ===========================================================================
-  // E write-back, then C reads, then fill beats, which wait on l2_r_ready.
-  wire                      r_accept;
-  reg     [      BANKS-1:0] data_wr_en;
-  reg     [DATA_ADDR_W-1:0] data_wr_addr;
-  reg     [  LINE_BITS-1:0] data_wr_data;
-  integer                   bank;
-
-  assign l2_r_ready = run_reg && !e_wb_try && !(c_valid_reg && c_may_read);
-  assign r_accept   = l2_r_valid && l2_r_ready;
-
-  always @(*) begin
-    data_wr_en   = {BANKS{1'b0}};
-    data_wr_addr = {r_set, r_way};
-    data_wr_data = {4{l2_r_data}};
-    if (e_write_back) begin
-      data_wr_en   = {BANKS{1'b1}};
-      data_wr_addr = {e_set, e_way_reg};
-      data_wr_data = e_data_reg;
-    end else if (r_accept) begin
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        data_wr_en[bank] = (bank[2:1] == r_beat);
-      end
-    end
-  end
-
   rdn_l2_data #(
       .BANKS (BANKS),
       .DEPTH (SETS * WAYS),
       .ADDR_W(DATA_ADDR_W)
   ) u_data (
       .clk       (clk),
-      .rd_en     (pipe_read),
-      .rd_addr   ({c_set, read_way}),
+      .rd_en     (data_rd_en),
+      .rd_addr   (data_rd_addr),
       .wr_en     (data_wr_en),
       .wr_addr   (data_wr_addr),
       .wr_data   (data_wr_data),
@@ -631,186 +460,54 @@ module rdn_l2 #(
       .syndrome  (data_synd)
   );
 
-  // ===========================================================================
-  // D and E
-  // ===========================================================================
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      d_valid_reg <= 1'b0;
-    end else if (!e_hold) begin
-      d_valid_reg <= c_go && (do_rsp || do_read);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!e_hold && c_go) begin
-      d_rsp_reg  <= do_rsp;
-      d_read_reg <= do_read;
-      d_bus_reg  <= rsp_bus;
-      d_line_reg <= c_src_reg[SRC_CPL] ? cpl_line : c_line_reg;
-      d_way_reg  <= read_way;
-    end
-  end
-
-  reg [7:0] first_synd;
-  always @(*) begin
-    first_synd = 8'd0;
-    for (bank = BANKS - 1; bank >= 0; bank = bank - 1) begin
-      if (data_single[bank] || data_double[bank]) first_synd = data_synd[bank*8+:8];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      e_valid_reg <= 1'b0;
-      e_phase_reg <= 1'b0;
-    end else if (e_hold) begin
-      e_phase_reg <= 1'b1;
-    end else begin
-      e_valid_reg <= d_valid_reg;
-      e_phase_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!e_hold && d_valid_reg) begin
-      e_rsp_reg    <= d_rsp_reg;
-      e_read_reg   <= d_read_reg;
-      e_bus_reg    <= d_bus_reg;
-      e_line_reg   <= d_line_reg;
-      e_way_reg    <= d_way_reg;
-      e_data_reg   <= data_read;
-      e_single_reg <= d_read_reg && (data_single != {BANKS{1'b0}});
-      e_double_reg <= d_read_reg && (data_double != {BANKS{1'b0}});
-      e_synd_reg   <= first_synd;
-    end
-  end
-
-  assign l1_rsp_valid = e_valid_reg && e_rsp_reg;
-  assign l1_rsp_beat = e_phase_reg;
-  assign l1_rsp_data   = e_phase_reg ? e_data_reg[LINE_BITS-1:LINE_BITS/2] :
-                                       e_data_reg[LINE_BITS/2-1:0];
-  assign l1_rsp_status = e_bus_reg    ? `RDN_FILL_BUS_ERROR :
-                         e_double_reg ? `RDN_FILL_POISONED :
-                         e_single_reg ? `RDN_FILL_CORRECTED : `RDN_FILL_GOOD;
-
-  // ===========================================================================
-  // Sources
-  // ===========================================================================
-  rdn_l2_front #(
-      .LINE_W(LINE_W),
-      .MSHRS (MSHRS),
-      .ID_W  (ID_W)
-  ) u_front (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .run           (run_reg),
-      .a_open        (a_open),
-      .l1_req_valid  (l1_req_valid),
-      .l1_req_ready  (l1_req_ready),
-      .l1_req_addr   (l1_req_addr),
-      .l1_req_kind   (l1_req_kind),
-      .l1_last_beat  (l1_rsp_valid && e_phase_reg),
-      .l1_take       (l1_take),
-      .l1_demand     (l1_demand),
-      .l1_lock       (l1_lock),
-      .mshr_done     (mshr_done),
-      .mshr_line     (mshr_line),
-      .ctl_valid     (ctl_valid),
-      .ctl_line      (ctl_line),
-      .prefetch_en   (prefetch_en),
-      .prefetch_valid(c_go && do_prefetch),
-      .prefetch_line (c_line_reg + 1'b1),
-      .poison_mark   (e_poison_mark),
-      .poison_line   (e_line_reg),
-      .verdict_valid (c_go),
-      .verdict_l1    (c_src_reg[SRC_L1]),
-      .verdict_fix   (c_src_reg[SRC_FIX]),
-      .verdict_retry (verdict_retry),
-      .mshr_freed    (fire_free),
-      .cpl_found     (cpl_found),
-      .cpl_pick      (cpl_pick),
-      .grant_cpl     (grant_cpl),
-      .grant_l1      (grant_l1),
-      .grant_fix     (grant_fix),
-      .grant_ctl     (grant_ctl),
-      .grant_pf      (grant_pf),
-      .grant         (grant),
-      .grant_line    (grant_line)
-  );
-
-  // ===========================================================================
-  // MSHRs
-  // ===========================================================================
-  rdn_l2_mshr #(
-      .MSHRS (MSHRS),
+  rdn_l2_read #(
       .LINE_W(LINE_W),
       .SET_W (SET_W),
       .WAY_W (WAY_W),
-      .ID_W  (ID_W),
-      .SLOT_W(SLOT_W)
-  ) u_mshr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_valid (fire_alloc),
-      .alloc_index (free_index),
-      .alloc_line  (c_line_reg),
-      .alloc_way   (alloc_way),
-      .join_valid  (c_go && do_join),
-      .join_index  (match_index),
-      .set_l1      (set_l1),
-      .set_lock    (set_lock_wait),
-      .set_pin     (set_pin_wait),
-      .set_walk    (set_walk),
-      .set_prefetch(c_src_reg[SRC_PF]),
-      .set_slot    (c_slot_reg),
-      .cancel      (c_go ? cancel : walk_cancel),
-      .free_valid  (fire_free),
-      .free_index  (c_mshr_reg),
-      .again_valid (fire_cpl && do_again),
-      .again_index (c_mshr_reg),
-      .done        (mshr_done),
-      .done_take   (grant_cpl),
-      .done_index  (cpl_pick),
-      .busy        (mshr_busy),
-      .line        (mshr_line),
-      .way         (mshr_way),
-      .no_install  (mshr_no_install),
-      .bus_error   (mshr_bus_error),
-      .prefetch    (mshr_prefetch),
-      .l1_wait     (mshr_l1_wait),
-      .lock_wait   (mshr_lock_wait),
-      .pin_wait    (mshr_pin_wait),
-      .walk_wait   (mshr_walk_wait),
-      .walk_slot   (mshr_walk_slot),
-      .ar_valid    (l2_ar_valid),
-      .ar_ready    (l2_ar_ready),
-      .ar_id       (l2_ar_id),
-      .ar_addr     (l2_ar_addr),
-      .r_accept    (r_accept),
-      .r_id        (l2_r_id),
-      .r_resp      (l2_r_resp),
-      .r_last      (l2_r_last),
-      .r_set       (r_set),
-      .r_way       (r_way),
-      .r_beat      (r_beat)
+      .BANKS (BANKS)
+  ) u_read (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .c_go         (c_go),
+      .do_rsp       (do_rsp),
+      .do_read      (do_read),
+      .rsp_bus      (rsp_bus),
+      .rsp_line     (rsp_line),
+      .read_way     (read_way),
+      .l2_r_data    (l2_r_data),
+      .r_accept     (r_accept),
+      .r_set        (r_set),
+      .r_way        (r_way),
+      .r_beat       (r_beat),
+      .e_write_back (e_write_back),
+      .data_wr_en   (data_wr_en),
+      .data_wr_addr (data_wr_addr),
+      .data_wr_data (data_wr_data),
+      .data_read    (data_read),
+      .data_single  (data_single),
+      .data_double  (data_double),
+      .data_synd    (data_synd),
+      .d_set        (d_set),
+      .d_valid      (d_valid),
+      .e_hold       (e_hold),
+      .e_first      (e_first),
+      .e_read       (e_read),
+      .e_single     (e_single),
+      .e_double     (e_double),
+      .e_synd       (e_synd),
+      .e_wb_try     (e_wb_try),
+      .e_set        (e_set),
+      .e_way        (e_way),
+      .e_line       (e_line),
+      .l1_rsp_valid (l1_rsp_valid),
+      .l1_rsp_beat  (l1_rsp_beat),
+      .l1_rsp_data  (l1_rsp_data),
+      .l1_rsp_status(l1_rsp_status)
   );
 
   // ===========================================================================
   // L1 command queue
   // ===========================================================================
-  // An eviction that finds the queue full owes L1 an invalidate-all instead,
-  // and so does a lost tag, whose line address is unknown.
-  wire              push_valid;
-  wire [       2:0] push_op;
-  wire              push_force;
-  wire [LINE_W-1:0] push_addr;
-
-  assign push_valid = (c_go && inv_push) || (fire_evict && !cmdq_full);
-  assign push_op    = (c_go && inv_push && inv_bulk) ? `RDN_L1_CMD_INV_ALL : `RDN_L1_CMD_INV_LINE;
-  assign push_force = c_go && inv_push && c_force_reg;
-  assign push_addr  = (c_go && inv_push) ? c_line_reg : evict_line;
-
   rdn_l2_cmdq #(
       .LINE_W(LINE_W)
   ) u_cmdq (
@@ -821,7 +518,7 @@ module rdn_l2 #(
       .push_force  (push_force),
       .push_addr   (push_addr),
       .full        (cmdq_full),
-      .owe_inv_all (fire_tag_loss || (fire_evict && cmdq_full)),
+      .owe_inv_all (owe_inv_all),
       .lock_valid  (lock_valid),
       .lock_addr   (lock_addr),
       .lock_ready  (lock_ready),
@@ -838,12 +535,6 @@ module rdn_l2 #(
   // ===========================================================================
   // Control window and walkers
   // ===========================================================================
-  wire ctl_verdict;
-  wire fill_notify;
-
-  assign ctl_verdict = c_go && c_src_reg[SRC_CTL];
-  assign fill_notify = fire_free && mshr_walk_wait[c_mshr_reg];
-
   rdn_l2_ctrl #(
       .LINE_W(LINE_W),
       .SLOT_W(SLOT_W)
@@ -875,8 +566,8 @@ module rdn_l2 #(
       .verdict_fill   (verdict_fill),
       .verdict_refused(verdict_refused),
       .fill_valid     (fill_notify),
-      .fill_slot      (mshr_walk_slot[c_mshr_reg*SLOT_W+:SLOT_W]),
-      .fill_ok        (do_install && (mshr_lock_wait[c_mshr_reg] || mshr_pin_wait[c_mshr_reg])),
+      .fill_slot      (fill_slot),
+      .fill_ok        (fill_ok),
       .lock_valid     (lock_valid),
       .lock_addr      (lock_addr),
       .lock_ready     (lock_ready),
@@ -898,23 +589,23 @@ module rdn_l2 #(
       .rst_n          (rst_n),
       .fire_cpl       (fire_cpl),
       .cpl_line       (cpl_line),
-      .cpl_bus_error  (mshr_bus_error[c_mshr_reg]),
-      .cpl_prefetch   (mshr_prefetch[c_mshr_reg]),
-      .cpl_l1_wait    (mshr_l1_wait[c_mshr_reg]),
-      .cpl_walk_wait  (mshr_walk_wait[c_mshr_reg]),
-      .cpl_lock_wait  (mshr_lock_wait[c_mshr_reg]),
-      .cpl_pin_wait   (mshr_pin_wait[c_mshr_reg]),
+      .cpl_bus_error  (cpl_bus_error),
+      .cpl_prefetch   (cpl_prefetch),
+      .cpl_l1_wait    (cpl_l1_wait),
+      .cpl_walk_wait  (cpl_walk_wait),
+      .cpl_lock_wait  (cpl_lock_wait),
+      .cpl_pin_wait   (cpl_pin_wait),
       .l1_lock        (l1_lock),
       .l1_take        (l1_take),
       .l1_req_addr    (l1_req_addr),
       .l1_fault_valid (l1_fault_valid),
       .l1_fault_line  (l1_fault_line),
       .c_go           (c_go),
-      .c_line         (c_line_reg),
+      .c_line         (c_line),
       .tag_error      (tag_error),
       .tag_bad        (tag_bad),
       .tag_event_way  (tag_event_way),
-      .tag_synd       (c_synd_reg),
+      .tag_synd       (c_synd),
       .state_single   (state_single),
       .state_double   (state_double),
       .state_synd     (state_synd),
@@ -926,11 +617,11 @@ module rdn_l2 #(
       .walk_double    (walk_double),
       .walk_synd      (walk_synd),
       .e_first        (e_first),
-      .e_read         (e_read_reg),
-      .e_single       (e_single_reg),
-      .e_double       (e_double_reg),
-      .e_synd         (e_synd_reg),
-      .e_line         (e_line_reg),
+      .e_read         (e_read),
+      .e_single       (e_single),
+      .e_double       (e_double),
+      .e_synd         (e_synd),
+      .e_line         (e_line),
       .err_data_valid (err_data_valid),
       .err_data_uncorr(err_data_uncorr),
       .err_data_synd  (err_data_synd),

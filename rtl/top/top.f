@@ -40,6 +40,8 @@ rtl/l2/rdn_l2_ctrl.v
 rtl/l2/rdn_l2_decide.v
 rtl/l2/rdn_l2_events.v
 rtl/l2/rdn_l2_front.v
+rtl/l2/rdn_l2_lookup.v
+rtl/l2/rdn_l2_read.v
 rtl/l2/rdn_l2.v
 rtl/axi/rdn_axi_slice.v
 rtl/axi/rdn_axi_master.v

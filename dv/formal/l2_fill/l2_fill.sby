@@ -35,7 +35,7 @@ prove_read: abc pdr
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL -I . l2_fill_formal.sv rdn_ram_free.sv rdn_ram_1r1w_free.sv rdn_l2_tags.v rdn_l2_data.v rdn_l2_state.v rdn_l2_sets.v rdn_l2_mshr.v rdn_l2_cmdq.v rdn_l2_ctrl.v rdn_l2_decide.v rdn_l2_events.v rdn_l2_front.v rdn_l2.v rdn_secded_enc.v rdn_secded_dec.v rdn_secded7_enc.v rdn_secded7_dec.v --top l2_fill_formal
+read_slang -D FORMAL -I . l2_fill_formal.sv rdn_ram_free.sv rdn_ram_1r1w_free.sv rdn_l2_tags.v rdn_l2_data.v rdn_l2_state.v rdn_l2_sets.v rdn_l2_mshr.v rdn_l2_cmdq.v rdn_l2_ctrl.v rdn_l2_decide.v rdn_l2_events.v rdn_l2_front.v rdn_l2_lookup.v rdn_l2_read.v rdn_l2.v rdn_secded_enc.v rdn_secded_dec.v rdn_secded7_enc.v rdn_secded7_dec.v --top l2_fill_formal
 hierarchy -top l2_fill_formal
 setundef -undriven -anyseq
 prep -top l2_fill_formal
@@ -70,6 +70,8 @@ rdn_ram_1r1w_free.sv
 ../../../rtl/l2/rdn_l2_decide.v
 ../../../rtl/l2/rdn_l2_events.v
 ../../../rtl/l2/rdn_l2_front.v
+../../../rtl/l2/rdn_l2_lookup.v
+../../../rtl/l2/rdn_l2_read.v
 ../../../rtl/l2/rdn_l2.v
 ../../../rtl/common/rdn_secded_enc.v
 ../../../rtl/common/rdn_secded_dec.v

@@ -271,12 +271,12 @@ module l2_fill_formal (
   reg [1:0] id_state_reg[0:MSHRS-1];
   reg [MSHRS-1:0] cpl_granted_reg;
 
-  wire fire_alloc = dut.fire_alloc;
-  wire [1:0] alloc_index = dut.free_index;
-  wire grant_cpl = dut.grant_cpl;
-  wire [1:0] grant_index = dut.cpl_pick;
+  wire fire_alloc = dut.u_lookup.fire_alloc;
+  wire [1:0] alloc_index = dut.u_lookup.free_index;
+  wire grant_cpl = dut.u_lookup.grant_cpl;
+  wire [1:0] grant_index = dut.u_lookup.cpl_pick;
   wire fire_cpl = dut.fire_cpl;
-  wire [1:0] cpl_index = dut.c_mshr_reg;
+  wire [1:0] cpl_index = dut.u_lookup.c_mshr_reg;
   wire [MSHRS-1:0] mshr_busy = dut.mshr_busy;
 
   always @(posedge clk) begin
@@ -290,7 +290,7 @@ module l2_fill_formal (
       if (grant_cpl) cpl_granted_reg[grant_index] <= 1'b1;
       // a failed prefetch with joined requesters reads its line again
       if (fire_cpl) begin
-        id_state_reg[cpl_index]    <= dut.do_again ? ID_ALLOC : ID_FREE;
+        id_state_reg[cpl_index]    <= dut.u_lookup.do_again ? ID_ALLOC : ID_FREE;
         cpl_granted_reg[cpl_index] <= 1'b0;
       end
     end
@@ -309,7 +309,7 @@ module l2_fill_formal (
 
           // each beat of its read is counted once
           id_beats :
-          assert ((id_state_reg[id] != ID_READ) || (dut.u_mshr.beat_reg[id] == r_count_reg[id]));
+          assert ((id_state_reg[id] != ID_READ) || (dut.u_lookup.u_mshr.beat_reg[id] == r_count_reg[id]));
         end
       end
     end
@@ -332,7 +332,7 @@ module l2_fill_formal (
       rsp_second :
       assert ((l1_state_reg != L1_BEAT1) ||
                            (l1_rsp_valid && l1_rsp_beat && (l1_rsp_status == l1_status_reg)));
-      rsp_line : assert (!l1_rsp_valid || (dut.e_line_reg == l1_line_reg));
+      rsp_line : assert (!l1_rsp_valid || (dut.u_read.e_line_reg == l1_line_reg));
       req_ready_idle : assert (!l1_req_ready || (l1_state_reg == L1_IDLE));
     end
   end
@@ -346,20 +346,20 @@ module l2_fill_formal (
       always @(*) begin
         if (rst_n && run_reg) begin
           granted_taken :
-          assert (!cpl_granted_reg[id] || (dut.u_mshr.taken_reg[id] && dut.u_mshr.busy_reg[id]));
+          assert (!cpl_granted_reg[id] || (dut.u_lookup.u_mshr.taken_reg[id] && dut.u_lookup.u_mshr.busy_reg[id]));
 
           // an ID reads only between its read address and its last beat,
           // and its beat count starts at zero
           read_open : assert (ar_open_reg[id] == (id_state_reg[id] == ID_READ));
           count_clear : assert ((id_state_reg[id] == ID_READ) || (r_count_reg[id] == 2'd0));
-          alloc_beat : assert ((id_state_reg[id] != ID_ALLOC) || (dut.u_mshr.beat_reg[id] == 2'd0));
-          pend_alloc : assert (!dut.u_mshr.ar_pend_reg[id] || (id_state_reg[id] == ID_ALLOC));
+          alloc_beat : assert ((id_state_reg[id] != ID_ALLOC) || (dut.u_lookup.u_mshr.beat_reg[id] == 2'd0));
+          pend_alloc : assert (!dut.u_lookup.u_mshr.ar_pend_reg[id] || (id_state_reg[id] == ID_ALLOC));
           granted_done : assert (!cpl_granted_reg[id] || (id_state_reg[id] == ID_DONE));
           read_done :
-          assert (!(dut.u_mshr.busy_reg[id] && dut.u_mshr.done_reg[id]) || (id_state_reg[id] == ID_DONE));
+          assert (!(dut.u_lookup.u_mshr.busy_reg[id] && dut.u_lookup.u_mshr.done_reg[id]) || (id_state_reg[id] == ID_DONE));
           alloc_pending :
-          assert ((id_state_reg[id] != ID_ALLOC) || dut.u_mshr.ar_pend_reg[id] ||
-                  (dut.u_mshr.ar_valid_reg && (dut.u_mshr.ar_id_reg == id)));
+          assert ((id_state_reg[id] != ID_ALLOC) || dut.u_lookup.u_mshr.ar_pend_reg[id] ||
+                  (dut.u_lookup.u_mshr.ar_valid_reg && (dut.u_lookup.u_mshr.ar_id_reg == id)));
         end
       end
     end
@@ -368,14 +368,14 @@ module l2_fill_formal (
   always @(*) begin
     if (rst_n && run_reg) begin
       // a completion in the pipeline was granted
-      b_granted : assert (!(dut.b_valid_reg && dut.b_src_reg[0]) || cpl_granted_reg[dut.b_mshr_reg]);
-      c_granted : assert (!(dut.c_valid_reg && dut.c_src_reg[0]) || cpl_granted_reg[dut.c_mshr_reg]);
+      b_granted : assert (!(dut.u_lookup.b_valid_reg && dut.u_lookup.b_src_reg[0]) || cpl_granted_reg[dut.u_lookup.b_mshr_reg]);
+      c_granted : assert (!(dut.u_lookup.c_valid_reg && dut.u_lookup.c_src_reg[0]) || cpl_granted_reg[dut.u_lookup.c_mshr_reg]);
       bc_distinct :
-      assert (!(dut.b_valid_reg && dut.b_src_reg[0] && dut.c_valid_reg && dut.c_src_reg[0]) ||
-              (dut.b_mshr_reg != dut.c_mshr_reg));
+      assert (!(dut.u_lookup.b_valid_reg && dut.u_lookup.b_src_reg[0] && dut.u_lookup.c_valid_reg && dut.u_lookup.c_src_reg[0]) ||
+              (dut.u_lookup.b_mshr_reg != dut.u_lookup.c_mshr_reg));
       ar_sent_once :
-      assert (!dut.u_mshr.ar_valid_reg || ((id_state_reg[dut.u_mshr.ar_id_reg] == ID_ALLOC) &&
-                                           !dut.u_mshr.ar_pend_reg[dut.u_mshr.ar_id_reg]));
+      assert (!dut.u_lookup.u_mshr.ar_valid_reg || ((id_state_reg[dut.u_lookup.u_mshr.ar_id_reg] == ID_ALLOC) &&
+                                           !dut.u_lookup.u_mshr.ar_pend_reg[dut.u_lookup.u_mshr.ar_id_reg]));
     end
   end
 
@@ -387,25 +387,25 @@ module l2_fill_formal (
   // stage D or E.
   localparam SRC_L1 = 1;
 
-  wire             answer_in_b = dut.b_valid_reg && dut.b_src_reg[SRC_L1];
-  wire             answer_in_c = dut.c_valid_reg && dut.c_src_reg[SRC_L1];
-  wire             answer_in_d = dut.d_valid_reg && dut.d_rsp_reg;
-  wire             answer_in_e = dut.e_valid_reg && dut.e_rsp_reg;
+  wire             answer_in_b = dut.u_lookup.b_valid_reg && dut.u_lookup.b_src_reg[SRC_L1];
+  wire             answer_in_c = dut.u_lookup.c_valid_reg && dut.u_lookup.c_src_reg[SRC_L1];
+  wire             answer_in_d = dut.u_read.d_valid_reg && dut.u_read.d_rsp_reg;
+  wire             answer_in_e = dut.u_read.e_valid_reg && dut.u_read.e_rsp_reg;
   wire [MSHRS-1:0] answer_in_mshr;
-  wire             l1_hold = dut.u_front.l1_hold_reg;
-  wire             l1_inflight = dut.u_front.l1_inflight_reg;
-  wire             l1_sleep = dut.u_front.l1_sleep_reg;
+  wire             l1_hold = dut.u_lookup.u_front.l1_hold_reg;
+  wire             l1_inflight = dut.u_lookup.u_front.l1_inflight_reg;
+  wire             l1_sleep = dut.u_lookup.u_front.l1_sleep_reg;
 
   generate
     for (id = 0; id < MSHRS; id = id + 1) begin : g_answer
-      assign answer_in_mshr[id] = dut.u_mshr.busy_reg[id] && dut.u_mshr.l1_reg[id];
+      assign answer_in_mshr[id] = dut.u_lookup.u_mshr.busy_reg[id] && dut.u_lookup.u_mshr.l1_reg[id];
 
       always @(*) begin
         if (rst_n && run_reg && answer_in_mshr[id]) begin
           answer_mshr_alone :
           assert ((l1_state_reg == L1_WAIT) && !l1_hold && !answer_in_d && !answer_in_e &&
                   ((answer_in_mshr & ~(4'd1 << id)) == 4'd0));
-          answer_mshr_line : assert (dut.u_mshr.line_reg[id] == l1_line_reg);
+          answer_mshr_line : assert (dut.u_lookup.u_mshr.line_reg[id] == l1_line_reg);
         end
       end
     end
@@ -414,32 +414,32 @@ module l2_fill_formal (
   always @(*) begin
     if (rst_n && run_reg) begin
       answer_state : assert (l1_state_reg != 2'd3);
-      answer_busy : assert (dut.u_front.l1_busy_reg == (l1_state_reg != L1_IDLE));
+      answer_busy : assert (dut.u_lookup.u_front.l1_busy_reg == (l1_state_reg != L1_IDLE));
       answer_none_idle :
       assert ((l1_state_reg != L1_IDLE) ||
               (!l1_hold && (answer_in_mshr == 4'd0) && !answer_in_d && !answer_in_e));
       answer_somewhere :
       assert ((l1_state_reg != L1_WAIT) || l1_hold || (answer_in_mshr != 4'd0) || answer_in_d ||
-              (answer_in_e && !dut.e_phase_reg));
-      answer_held_line : assert ((l1_state_reg == L1_IDLE) || (dut.u_front.l1_line_reg == l1_line_reg));
+              (answer_in_e && !dut.u_read.e_phase_reg));
+      answer_held_line : assert ((l1_state_reg == L1_IDLE) || (dut.u_lookup.u_front.l1_line_reg == l1_line_reg));
       answer_hold_alone : assert (!l1_hold || (!answer_in_d && !answer_in_e));
       answer_inflight : assert (l1_inflight == (answer_in_b || answer_in_c));
       answer_one_stage : assert (!(answer_in_b && answer_in_c));
       answer_inflight_held : assert (!l1_inflight || l1_hold);
       answer_sleep : assert (!l1_sleep || (l1_hold && !l1_inflight));
-      answer_b_line : assert (!answer_in_b || (dut.b_line_reg == l1_line_reg));
-      answer_c_line : assert (!answer_in_c || (dut.c_line_reg == l1_line_reg));
+      answer_b_line : assert (!answer_in_b || (dut.u_lookup.b_line_reg == l1_line_reg));
+      answer_c_line : assert (!answer_in_c || (dut.u_lookup.c_line_reg == l1_line_reg));
       answer_d : assert (!answer_in_d || ((l1_state_reg == L1_WAIT) && !answer_in_e &&
-                                          (dut.d_line_reg == l1_line_reg)));
+                                          (dut.u_read.d_line_reg == l1_line_reg)));
       answer_e_first :
-      assert (!(answer_in_e && !dut.e_phase_reg) || ((l1_state_reg == L1_WAIT) &&
-                                                     (dut.e_line_reg == l1_line_reg)));
+      assert (!(answer_in_e && !dut.u_read.e_phase_reg) || ((l1_state_reg == L1_WAIT) &&
+                                                     (dut.u_read.e_line_reg == l1_line_reg)));
       answer_e_second :
-      assert (!(answer_in_e && dut.e_phase_reg) || ((l1_state_reg == L1_BEAT1) &&
-                                                    (dut.e_line_reg == l1_line_reg)));
-      answer_phase : assert (!dut.e_phase_reg || answer_in_e);
-      answer_b_source : assert (!dut.b_valid_reg || ($countones(dut.b_src_reg) == 1));
-      answer_c_source : assert (!dut.c_valid_reg || ($countones(dut.c_src_reg) == 1));
+      assert (!(answer_in_e && dut.u_read.e_phase_reg) || ((l1_state_reg == L1_BEAT1) &&
+                                                    (dut.u_read.e_line_reg == l1_line_reg)));
+      answer_phase : assert (!dut.u_read.e_phase_reg || answer_in_e);
+      answer_b_source : assert (!dut.u_lookup.b_valid_reg || ($countones(dut.u_lookup.b_src_reg) == 1));
+      answer_c_source : assert (!dut.u_lookup.c_valid_reg || ($countones(dut.u_lookup.c_src_reg) == 1));
     end
   end
 
@@ -447,9 +447,9 @@ module l2_fill_formal (
   always @(*) begin
     if (rst_n && !run_reg) begin
       answer_reset :
-      assert (!dut.run_reg && (l1_state_reg == L1_IDLE) && !dut.u_front.l1_busy_reg && !l1_hold && !l1_inflight &&
-              !l1_sleep && !dut.b_valid_reg && !dut.c_valid_reg && !dut.d_valid_reg && !dut.e_valid_reg &&
-              !dut.e_phase_reg && (dut.mshr_busy == 4'd0));
+      assert (!dut.run_reg && (l1_state_reg == L1_IDLE) && !dut.u_lookup.u_front.l1_busy_reg && !l1_hold && !l1_inflight &&
+              !l1_sleep && !dut.u_lookup.b_valid_reg && !dut.u_lookup.c_valid_reg && !dut.u_read.d_valid_reg && !dut.u_read.e_valid_reg &&
+              !dut.u_read.e_phase_reg && (dut.mshr_busy == 4'd0));
     end
   end
 
@@ -476,17 +476,17 @@ module l2_fill_formal (
       stage_c_wait_reg <= 3'd0;
       walk_wait_reg    <= 4'd0;
     end else begin
-      if (dut.c_walk_hold) begin
+      if (dut.u_lookup.c_walk_hold) begin
         if (walk_wait_reg != 4'd15) walk_wait_reg <= walk_wait_reg + 4'd1;
       end else begin
         walk_wait_reg <= 4'd0;
       end
-      if (dut.cpl_found && !grant_cpl && !dut.walk_busy) begin
+      if (dut.u_lookup.cpl_found && !grant_cpl && !dut.walk_busy) begin
         if (grant_wait_reg != 3'd7) grant_wait_reg <= grant_wait_reg + 3'd1;
       end else begin
         grant_wait_reg <= 3'd0;
       end
-      if (dut.c_valid_reg && !dut.c_go && !dut.c_walk_hold) begin
+      if (dut.u_lookup.c_valid_reg && !dut.c_go && !dut.u_lookup.c_walk_hold) begin
         if (stage_c_wait_reg != 3'd7) stage_c_wait_reg <= stage_c_wait_reg + 3'd1;
       end else begin
         stage_c_wait_reg <= 3'd0;
@@ -510,7 +510,7 @@ module l2_fill_formal (
 
   always @(posedge clk) begin
     for (index = 0; index < MSHRS; index = index + 1) begin
-      if (!rst_n || !dut.mshr_done[index] || (grant_cpl && (grant_index == index)) || dut.walk_busy) begin
+      if (!rst_n || !dut.u_lookup.mshr_done[index] || (grant_cpl && (grant_index == index)) || dut.walk_busy) begin
         read_wait_reg[index] <= 5'd0;
       end else if (read_wait_reg[index] != 5'd31) begin
         read_wait_reg[index] <= read_wait_reg[index] + 5'd1;

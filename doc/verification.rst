@@ -2494,17 +2494,19 @@ L2 invalidate walk
 ``l2/tb_l2_walk`` uses the same bench. The walk length is taken from the
 ``RDN_L1_CMD_INV_ALL`` that the walk queues in its last cycle in stage C,
 and must be 515 cycles. A hit on a locked line, taken 1, 100, 300 and 510
-cycles into the walk, must wait and enter stage C in the first or second
-cycle after the walk, because the document gives both. The first request
-after reset, to a line of set 511, must be read from AXI after the 512
-cycles of the clearing walk.
+cycles into the walk, must wait, be granted in the command's decision
+cycle (cycle 514 of the walk) and return beat 0 in cycle 518. The first
+request after reset, to a line of set 511, must be read from AXI after the
+512 cycles of the clearing walk.
 
 Twenty walks then run with a plain line, a locked line (LOCK_L2), a pinned
 line (LOCK_L1) and a held prefetch fill in sets spread over the walk. A
 demand of a plain line early or late in the walk is taken in the middle of
 the walk or 513 to 518 cycles after it began, and the held fill ends its
-last beat in the middle or at the same points. Every access must miss and
-be read again, the fill must be answered and not installed, and after the
+last beat in the middle or at the same points. An access taken during the
+walk must be granted in cycle 514, or in cycle 515 when the fill ended its
+last beat during the walk, which is checked from the cycle of its AXI
+read. Every access must miss and be read again, the fill must be answered and not installed, and after the
 walk the other plain line must miss, the locked and pinned lines must hit
 for a plain walk and miss for a forced one, and no lock may be reported
 lost. One ``RDN_L1_CMD_INV_ALL`` must leave with the command's force.
@@ -2543,10 +2545,6 @@ replacement tree not forwarded into stage B           tb_l2_set     demand hit a
 walk clears locked and pinned lines when not forced   tb_l2_walk    first walk, a lock left on a line no
                                                                     longer held (``owned_held``)
 ====================================================  ============  ======================================
-
-The ``tb_l2_walk`` check of the request behind the walk accepts two
-cycles, because the L2 Instruction Cache document gives the cycle in two
-ways that differ by one.
 
 Formal proofs
 =============

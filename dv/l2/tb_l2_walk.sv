@@ -13,6 +13,9 @@ module tb_l2_walk;
   localparam int WALK_CYCLES = SETS + 3;
   // a hit answers three cycles after its stage C
   localparam int HIT_AFTER_C = 3;
+  // the walk writes its last set in cycle SETS + 1, and the command's
+  // decision and the first grant follow in the next cycle
+  localparam int WALK_LAST = SETS + 1;
 
   `include "tb_l2_bench.svh"
 
@@ -120,6 +123,19 @@ module tb_l2_walk;
     stage_c = started + lead_i + 2;
     if (started != entry) `TB_FAIL(("%s: command started %0d cycles late", what, started - entry))
 
+    // An access taken during the walk is granted in the command's decision
+    // cycle, or in the next one behind a completion whose last beat came
+    // during the walk, and leaves for AXI as a demand taken in the cycle
+    // before its grant.
+    if (access_at < WALK_CYCLES) begin
+      longint as_taken;
+      as_taken = stage_c + WALK_LAST + 1;
+      if (line_last_at[fill_line] - stage_c <= WALK_LAST) as_taken++;
+      if (line_ar_at[access_line] != as_taken + miss_ar)
+        `TB_FAIL(("%s: access read at %0d, expected at %0d", what, line_ar_at[access_line] - stage_c,
+                  as_taken + miss_ar - stage_c))
+    end
+
     // the fill in flight was cancelled unless the line got in after the walk
     if (reads_of(fill_line) - reads_fill != 1)
       `TB_FAIL(("%s: fill line %h read %0d times", what, fill_line, reads_of(fill_line) - reads_fill))
@@ -155,10 +171,9 @@ module tb_l2_walk;
   // ===========================================================================
   // The L1 INV_ALL is queued in the last cycle of the command in stage C,
   // and leaves for L1 as an eviction invalidate does after its decision.
-  // A hit taken in the middle of the walk waits in its source register and
-  // enters stage C after the command. The document places that entry in
-  // the cycle after the command's 515 cycles, or answers it five cycles
-  // after the command leaves stage C, so either of two cycles is taken.
+  // A hit taken in the middle of the walk waits in its source register, is
+  // granted in the command's decision cycle and returns beat 0 four cycles
+  // later, which places it in stage C one cycle after the command's 515.
   task automatic walk_length(int taken_at);
     bit [31:0] status;
     longint    entry;
@@ -198,8 +213,9 @@ module tb_l2_walk;
              taken_at, length, behind);
     if (length != WALK_CYCLES)
       `TB_FAIL(("walk held stage C %0d cycles, expected %0d", length, WALK_CYCLES))
-    if ((behind != WALK_CYCLES) && (behind != WALK_CYCLES + 1))
-      `TB_FAIL(("request behind the walk entered stage C %0d cycles after it began", behind))
+    if (behind != WALK_CYCLES + 1)
+      `TB_FAIL(("request behind the walk entered stage C %0d cycles after it began, expected %0d",
+                behind, WALK_CYCLES + 1))
     if (reads_of(line) != reads_before) `TB_FAIL(("locked line %h read again after the walk", line))
     cache_cmd(`RDN_L2_OP_INV_ALL, 1'b1, 0, 0, status);
   endtask

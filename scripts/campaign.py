@@ -5,8 +5,9 @@
 """Runs the injection programs (directed, random seeds at marks, and random
 seeds at marks and random cycles) in tb_top in Verilator and in the
 four-state simulator, then sums the injection report lines of every run per
-array and class, and per trigger. Exits non-zero when a run fails or its
-summary line is missing."""
+array and class, and per trigger. Exits non-zero when a run fails, its
+summary line is missing, an array and class is never injected or an
+injection is not recovered."""
 
 import argparse
 import concurrent.futures
@@ -15,8 +16,8 @@ import re
 import subprocess
 import sys
 
-DIRECTED = ["inject_dmem", "inject_lock", "inject_straddle", "inject_wrong_path", "fetch_error",
-            "prefetch_error"]
+DIRECTED = ["inject_dmem", "inject_lock", "inject_straddle", "inject_wrong_path", "inject_l1_syllable",
+            "inject_tags", "fetch_error", "prefetch_error"]
 SIMS = {"verilator": "sim-run", "four-state": "sim4"}
 REPORT = re.compile(r"^inject: (\S+)\s+(\S+)\s+injected (\d+), events checked (\d+), recovered (\d+)$")
 SUMMARY = re.compile(r"^inject: (\d+) marks, (\d+) injections, (\d+) skipped, (\d+) repeated events, "
@@ -27,6 +28,13 @@ TRIGGER = re.compile(r"^inject: trigger (\S+)\s+injected (\d+), skipped (\d+)$")
 KIND = re.compile(r"^inject: cycle \d+ kind (\d+) at [0-9a-f]{8}$")
 # kinds of the random draw, each of which must be drawn somewhere in the campaign
 RANDOM_KINDS = list(range(1, 12)) + [14, 15, 16]
+# arrays and classes that every simulator must inject, the scrubber's only
+# with injections at random cycles
+ARRAY_CLASSES = [("l1_data", "single"), ("l1_data", "double"), ("l1_parity", "single"), ("l1_tag", "single"),
+                 ("l1_tag", "double"), ("l2_data", "single"), ("l2_data", "double"), ("l2_tag", "single"),
+                 ("l2_tag", "double"), ("l2_state", "single"), ("l2_state", "double"), ("dmem", "single"),
+                 ("dmem", "double")]
+SCRUB_CLASSES = [("dmem_scrub", "single"), ("dmem_scrub", "double")]
 
 
 def make(args, log):
@@ -124,6 +132,14 @@ def main():
         missing = [kind for kind in RANDOM_KINDS if kinds[sim].get(kind, 0) == 0]
         if missing and (args.seeds.split() or args.cycle_seeds.split()):
             failures.append("%s: kinds %s never drawn" % (sim, " ".join(str(kind) for kind in missing)))
+    required = ARRAY_CLASSES + (SCRUB_CLASSES if args.cycle_seeds.split() else [])
+    for sim in SIMS:
+        missing = ["%s %s" % pair for pair in required if totals.get((sim,) + pair, [0])[0] == 0]
+        if missing:
+            failures.append("%s: never injected: %s" % (sim, ", ".join(missing)))
+    for key in sorted(totals):
+        if totals[key][2] != totals[key][0]:
+            failures.append("%s %s %s: %d of %d injections recovered" % (key + (totals[key][2], totals[key][0])))
     lines.append("%d runs, %d failed" % (len(cases) * len(SIMS), failed_runs))
     lines += ["FAIL " + failure for failure in failures]
     text = "\n".join(lines) + "\n"

@@ -284,6 +284,12 @@
     if (!inj_optional) inj_records[inj_records.size() - 1].events_left++;
   endfunction
 
+  // a line whose L2 way is lost must come from system memory again
+  function automatic void expect_refetch(input logic [31:0] line);
+    refetch_lines.push_back(line);
+    refetch_reads.push_back(u_memory.reads_of(line));
+  endfunction
+
   function automatic void new_record(input int kind, input int array, input int class_index,
                                      input logic [31:0] addr, input bit expect_mc);
     inj_record_t record;
@@ -507,8 +513,7 @@
                        32'hFFFF_FFFF);
           either_lines.push_back(line);
           either_owners.push_back(inj_records.size() - 1);
-          refetch_lines.push_back(line);
-          refetch_reads.push_back(u_memory.reads_of(line));
+          expect_refetch(line);
         end else if (inj_wrong_path) begin
           second = (first + 1 + inj_random(71)) % 72;
           new_record(kind, ARRAY_WRONG, CLASS_DOUBLE, line, 0);
@@ -516,8 +521,7 @@
           inj_l2_data_flip(bank, {set, 2'(way)}, second);
           expect_event(`RDN_ERR_L2_DATA, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, line,
                        32'hFFFF_FFFF);
-          refetch_lines.push_back(line);
-          refetch_reads.push_back(u_memory.reads_of(line));
+          expect_refetch(line);
         end else begin
           second = (first + 1 + inj_random(71)) % 72;
           new_record(kind, ARRAY_L2_DATA, CLASS_DOUBLE, line, 1);
@@ -525,6 +529,7 @@
           inj_l2_data_flip(bank, {set, 2'(way)}, second);
           expect_event(`RDN_ERR_L2_DATA, 1, entry_column(first, 64) ^ entry_column(second, 64), 1, line,
                        32'hFFFF_FFFF);
+          expect_refetch(line);
           // The model faults the first bundle that uses the line, or with an
           // L1 copy the packet whose parity error sends the repair to L2.
           if (iss_code_fault(also_l1 ? {addr[31:5], 5'b0} : line, also_l1 ? 32 : 64, `RDN_CAUSE_FETCH_MC, 1) != 0) begin
@@ -552,6 +557,7 @@
           inj_expected[inj_expected.size() - 1].any_request = 1;
           expect_event(`RDN_ERR_LOCK, 1, 8'h01, 1, line, 32'hFFFF_FFFF);
           inj_expected[inj_expected.size() - 1].any_request = 1;
+          expect_refetch(line);
         end
       end
       default: begin
@@ -568,6 +574,7 @@
           inj_l2_tag_flip(way, set, second);
           expect_event(`RDN_ERR_L2_TAG, 1, entry_column(first, 17) ^ entry_column(second, 17), 1, line,
                        32'hFFFF_FFFF);
+          expect_refetch(line);
         end
         inj_expected[inj_expected.size() - 1].any_request = 1;
       end
@@ -1275,7 +1282,8 @@
 
     foreach (refetch_lines[i]) begin
       if (u_memory.reads_of(refetch_lines[i]) <= refetch_reads[i]) begin
-        $error("inject: poisoned line %08h was not read again from system memory", refetch_lines[i]);
+        $error("inject: line %08h was not read again from system memory after its double-bit error",
+               refetch_lines[i]);
         test_failed = 1;
       end
     end

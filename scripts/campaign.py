@@ -96,7 +96,7 @@ def main():
                 counts = triggers.setdefault((sim, match.group(1)), [0, 0])
                 counts[0] += int(match.group(2))
                 counts[1] += int(match.group(3))
-            if case.startswith("inj"):
+            if case.startswith(("inj_", "injc_")):
                 for match in filter(None, (KIND.match(line) for line in lines)):
                     kind = int(match.group(1))
                     kinds[sim][kind] = kinds[sim].get(kind, 0) + 1

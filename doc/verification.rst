@@ -279,6 +279,11 @@ Program                 What it shows
                         bundle is refetched from L2 and runs as written,
                         with one correctable ``L1I_DATA`` event and no
                         exception
+``inject_tags``         single-bit and double-bit errors in the L2 tag entry
+                        and the L2 line state word of a line held in L2
+                        only, then in the L1 tag entry of the line: each
+                        logged with its syndrome, no exception, and the
+                        line runs as written after each
 ``inject_straddle``     a loop end bundle that straddles into a line which is
                         missing (with next-line prefetch on, two SLVERR
                         answers, of which the prefetch and flushed fetches
@@ -875,9 +880,13 @@ uncorrectable ``L2_DATA`` event, and requires system memory to be read
 again for the line before the end of the run.
 
 The directed programs ``inject_dmem``, ``inject_lock``,
-``inject_straddle`` and ``inject_wrong_path`` name the kind and the target,
-and call ``inject_settle`` after each access, which waits until the
-testbench has cleared every log, so that each log holds one event.
+``inject_l1_syllable``, ``inject_tags``, ``inject_straddle`` and
+``inject_wrong_path`` name the kind and the target, and call
+``inject_settle`` after each access, which waits until the testbench has
+cleared every log, so that each log holds one event. ``inject_tags`` waits
+in a counted branch loop between the mark and the access. The loop's exit
+is mispredicted, so fetch reaches the access only after the mark has
+committed and the error is in place.
 
 Random programs
 ---------------
@@ -896,14 +905,13 @@ outstanding and the pass is not one of the last two, the testbench
 injects at 60 % of the marks (``+inject_percent``). It chooses one of the
 kinds 1 to 11 and 14 to 16 and a target with a generator of its own, seeded
 from ``+seed`` and the program seed, so both simulators make the same
-choices. Kind 14 is drawn with the weight of one kind among twelve. Half of
-the draws of kinds 8 and 9 become kinds 15 and 16, which damage the line
-state word of the same set instead of its tag. Kinds 15 and 16 were added
-after the last ``make campaign`` run and have not been run by it yet. Its expected
-outcome is that of every L1 double: one correctable ``L1I_DATA`` event
-with the one syndrome bit of the syllable, a repair from L2 and no machine
-check. ``make campaign`` lists the random injections of each kind and
-fails when a kind of the draw was never drawn.
+choices. Kind 14 is drawn with the weight of one kind among twelve, and its
+expected outcome is that of every L1 double: one correctable ``L1I_DATA``
+event with the one syndrome bit of the syllable, a repair from L2 and no
+machine check. Half of the draws of kinds 8 and 9 become kinds 15 and 16,
+which damage the line state word of the same set instead of its tag.
+``make campaign`` lists the random injections of each kind and fails when a
+kind of the draw was never drawn.
 The targets of the next function and of the one after it are left out,
 because fetch and the load pipe may already be reading them, and an L2
 target must not be held in L1. An injection is outstanding until its
@@ -1016,7 +1024,8 @@ one that is not met.
   or a flushed fetch may take) is checked for its syndrome, address and
   class only. The fault bits are cleared once no required event is
   awaited, so an optional event may find them cleared.
-* A line poisoned for a flushed fetch has been read again from system
+* A line that lost its L2 way to a double-bit error (in its data, its tag
+  entry or the line state word of its set) has been read again from system
   memory by the end of the run, and a line named by ``+line_reads`` has
   been read at least ``+line_reads_min`` times. Every SLVERR answer asked
   for has been given.
@@ -1029,26 +1038,27 @@ one that is not met.
 Campaign
 --------
 
-``make campaign`` runs ``inject_dmem``, ``inject_lock``,
-``inject_straddle``, ``inject_wrong_path``, ``fetch_error``,
-``prefetch_error``, ``inj_1`` to ``inj_40`` (``CAMPAIGN_SEEDS``) and
-``injc_1`` to ``injc_40`` (``CAMPAIGN_CYCLE_SEEDS``) in Verilator and in the
-four-state simulator, and writes the sums of the runs to
-``campaign/summary.txt`` in the build folder. ``make test`` runs the
-directed programs, ``inj_1``, ``inj_2`` and ``injc_1`` in all three ways. A
-run takes about 1 s in Verilator and 5 to 10 s in the four-state simulator,
-without the builds.
+``make campaign`` runs the directed programs ``inject_dmem``,
+``inject_lock``, ``inject_l1_syllable``, ``inject_tags``,
+``inject_straddle``, ``inject_wrong_path``, ``fetch_error`` and
+``prefetch_error``, then ``inj_1`` to ``inj_40`` (``CAMPAIGN_SEEDS``) and
+``injc_1`` to ``injc_40`` (``CAMPAIGN_CYCLE_SEEDS``), in Verilator and in
+the four-state simulator. It writes the sums of the runs to
+``campaign/summary.txt`` in the build folder. The campaign fails when a run
+fails or has no summary line, when a kind of the random draw is never
+drawn, when an array and class of the table below is never injected in one
+of the simulators (the scrubber rows only with cycle seeds), and when the
+recovered count of a row is less than its injected count. ``make test``
+runs the directed programs, ``inj_1``, ``inj_2`` and ``injc_1`` in all
+three ways. The four-state simulator compiles the testbench for every run.
 
-The counts below come from ``make campaign JOBS=2`` on the design as
-released, whose RTL and testbench are those of the commit that adds the
-equivalence proof of mutant m36. Every one of the 172 runs passed, in 537 s
-of wall time on the eight-core machine while the checks of CI ran beside
-it. The run before it, on the same RTL, failed once in Verilator
-(``injc_15``): a double-bit L1 tag error and a two-flip syllable error
-went into the same line in one cycle, the tag error took the line away,
-and the syllable error was never read. The testbench now keeps a
-double-bit L1 tag error and an L1 data or check-bit error from being
-outstanding together, as it already did for a double-bit L2 tag error.
+The counts below come from ``make campaign JOBS=3`` on the design as
+released, with the L1 tags and the L2 line state in RAM, at commit
+``cf26ec3``, whose RTL is that of the release. Every one of the 176 runs
+passed, 88 in each simulator, in 1,427 s of wall time on the eight-core
+machine shared with other work. A run of the same RTL before
+``inject_l1_syllable`` and ``inject_tags`` joined the list, and before the
+refetch check of the lost L2 ways, also passed all of its 172 runs.
 
 The two simulators draw the AXI model's latencies differently, so the runs
 differ in timing and the random choices that follow, and the counts are
@@ -1063,40 +1073,47 @@ Array       Class   Injected and         Injected and       Machine checks
                     recovered in         recovered in
                     Verilator            four-state
 ==========  ======  ===================  =================  =============================
-L1 data     single  238                  233                none expected
-L1 data     double  464                  464                none expected
-L1 check    single  296                  306                none expected
+L1 data     single  246                  237                none expected
+L1 data     double  441                  434                none expected
+L1 check    single  299                  297                none expected
 bits
-L1 tags     single  261                  258                none expected
-L1 tags     double  198                  184                none expected
-L2 data     single  218                  228                none expected
-L2 data     double  242                  246                cause 4 at a bundle touching
+L1 tags     single  235                  236                none expected
+L1 tags     double  201                  198                none expected
+L2 data     single  223                  228                none expected
+L2 data     double  232                  232                cause 4 at a bundle touching
                                                             the line, see below
 L2 data,    double  1                    1                  none, line read again
 flushed
 fetch
-L2 tags     single  227                  222                none expected
-L2 tags     double  198                  199                none expected
-DMEM        single  288                  306                none expected
-DMEM        double  295                  311                cause 7 at the bundle the ISS
+L2 tags     single  119                  109                none expected
+L2 tags     double  118                  110                none, line read again
+L2 line     single  120                  118                none expected
+state
+L2 line     double  115                  106                none, line read again
+state
+DMEM        single  288                  288                none expected
+DMEM        double  293                  293                cause 7 at the bundle the ISS
                                                             gave, except the hidden one
-DMEM,       single  40                   38                 none expected
+DMEM,       single  37                   44                 none expected
 scrubber
-DMEM,       double  27                   31                 none expected
+DMEM,       double  34                   31                 none expected
 scrubber
 AXI read    SLVERR  2                    3                  cause 3 at the bundle the ISS
                                                             gave
 ==========  ======  ===================  =================  =============================
 
-Every injection was also checked, in both simulators: 2,995 in Verilator
-and 3,030 in the four-state simulator. The L1 data doubles hold both kinds
-of two-flip injection, one flip in each of two syllables of a packet and
-two flips in one syllable (drawn 243 and 241 times at random). Of the
-double-bit L2 errors of the random programs, 240 (Verilator) and 243
-(four-state) took their machine check, and one in the four-state simulator
-was read first by a fetch on a flushed path and took none, its line read
-again. The SLVERR rows count the bus errors that reached bundles. Every
-``L2_TAG`` event named its target line exactly.
+Every injection was recovered, in both simulators: 3,004 in Verilator and
+2,965 in the four-state simulator. The random draws gave kind 15 119 and
+117 times and kind 16 114 and 105 times (Verilator, four-state), and
+``inject_tags`` gave one of each of kinds 4, 5, 8, 9, 15 and 16. The L1
+data doubles hold both kinds of two-flip injection, one flip in each of two
+syllables of a packet (drawn 207 and 197 times at random) and two flips in
+one syllable (233 and 236). Of the double-bit L2 data errors of the random
+programs, 230 (Verilator) and 229 (four-state) took their machine check,
+and one in the four-state simulator was read first by a fetch on a flushed
+path and took none, its line read again. The SLVERR rows count the bus
+errors that reached bundles. Every ``L2_TAG`` event, of the tags and of the
+line state, named its target line exactly.
 
 The injections at random cycles, by trigger, are listed below. The repair
 row counts both the L1 parity error and the second error.
@@ -1105,17 +1122,24 @@ row counts both the L1 parity error and the second error.
 Trigger   Injected,  Skipped,    Injected,   Skipped,
           Verilator  Verilator   four-state  four-state
 ========  =========  ==========  ==========  ===========
-time      82         6           81          6
-fill      43         18          55          17
-repair    146        28          143         26
-drain     84         8           88          10
-DMA       66         29          85          16
-scrubber  67         25          69          22
+time      83         3           88          4
+fill      53         26          46          19
+repair    140        37          129         34
+drain     83         8           87          9
+DMA       67         17          69          18
+scrubber  71         18          75          20
 ========  =========  ==========  ==========  ===========
 
-The DMEM injections fell on banks 0 to 7 as 89, 81, 66, 68, 64, 74, 69 and
-72 in Verilator and 89, 77, 68, 66, 82, 72, 81 and 82 in the four-state
+The DMEM injections fell on banks 0 to 7 as 104, 71, 67, 64, 62, 72, 69 and
+72 in Verilator and 97, 66, 74, 70, 64, 64, 69 and 77 in the four-state
 simulator. No run found a fault in the design.
+
+The check that a line which lost its L2 way is read again was tried on a
+copy of the design in which a double-bit line state error leaves the
+decoded word in place instead of clearing the set. ``inject_tags`` in the
+four-state simulator (``make sim-top CASE=inject_tags TOP_SIM=sim4``)
+passed on that copy without the check and fails with it, because the
+target line is never read again from system memory.
 
 Before the fetch and L2 changes above, further Verilator runs were made
 with ``make sim-top CASE=inj_<seed> SEED=<seed>`` and the plusargs named
@@ -1141,8 +1165,14 @@ Limits
   option 1 of ``INJ_DMEM2``, which makes its event optional, because
   whether the hidden word is read is not specified. The run then checks
   only that no machine check is taken.
-* The L1 and L2 valid, lock and replacement flops carry no protection and
-  are not injected.
+* The L1 valid, lock and LRU flops and the L2 replacement flops carry no
+  protection and are not injected.
+* Line state errors are injected in ``tb_top`` only into sets whose target
+  line is out of L1 and unlocked, and are found by a fetch. A line state
+  error found by the invalidate walk, one in a set that holds a lock or pin
+  (a real lock loss) and one in a set with a fill outstanding are not
+  injected there. Phase 18 of ``tb_l2`` injects the first two and not the
+  third.
 * The bus-error programs run with next-line prefetch on. In
   ``fetch_error`` and ``prefetch_error`` the first read of the failing line
   is its prefetch, because the prefetch is armed by the demand miss of the
@@ -1171,9 +1201,9 @@ Limits
   fetch to reach the next line within the divide's 20 cycles. Were it not
   so, the poisoned line would be read by the later call and the model
   would see an unexpected machine check, which fails the run.
-* The testbench finds entries through the L1 and L2 valid and lock flops
-  and the L1 tag flops by name, besides the RAM models. A change of their
-  names or hierarchy needs the paths file updated.
+* The testbench finds entries through the L1 valid and lock flops by name,
+  besides the RAM models. A change of their names or hierarchy needs the
+  paths file updated.
 
 Open items
 ==========

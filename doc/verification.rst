@@ -1054,8 +1054,8 @@ three ways. The four-state simulator compiles the testbench for every run.
 
 The counts below come from ``make campaign JOBS=3`` on the design as
 released, with the L1 tags and the L2 line state in RAM, at commit
-``cf26ec3``, whose RTL is that of the release. Every one of the 176 runs
-passed, 88 in each simulator, in 1,427 s of wall time on the eight-core
+``ba8f675``, whose RTL is that of the release. Every one of the 176 runs
+passed, 88 in each simulator, in 999 s of wall time on the eight-core
 machine shared with other work. A run of the same RTL before
 ``inject_l1_syllable`` and ``inject_tags`` joined the list, and before the
 refetch check of the lost L2 ways, also passed all of its 172 runs.

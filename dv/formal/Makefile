@@ -17,11 +17,7 @@ export TMPDIR := /tmp
 # failure, a time-out or an undecided proof, which stops make.
 PROOFS        := l1_lock l2_fill fifo slotmap
 
-# prove_refill is left out until it is decided on the L1 tag RAM: its
-# induction step had not ended after 18 minutes on a loaded machine, in a
-# run with a 50-minute limit that was then stopped. It runs with
-# make l1_lock l1_lock_TASKS=prove_refill.
-l1_lock_TASKS ?= prove cover
+l1_lock_TASKS ?= prove prove_refill cover
 l2_fill_TASKS ?= prove_mshr prove_answer prove_request prove_progress prove_read cover
 fifo_TASKS    ?= prove cover
 slotmap_TASKS ?= prove cover

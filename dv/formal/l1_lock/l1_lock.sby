@@ -8,7 +8,7 @@ cover
 
 [options]
 prove: timeout 300
-prove_refill: timeout 600
+prove_refill: timeout 300
 cover: timeout 300
 prove: mode prove
 prove_refill: mode prove

@@ -189,6 +189,8 @@ module l1_lock_formal (
                                     coded[way_index][set_index]);
             present_once : assert (!(valid_of[way_index][set_index] || lock_of[way_index][set_index]) ||
                                     !other_same);
+            present_narrow : assert (!(valid_of[way_index][set_index] || lock_of[way_index][set_index]) ||
+                                      (tag_of[way_index][set_index][TAG_W-1:TAG_FREE_W] == 0));
           end
         end
       end
@@ -203,16 +205,31 @@ module l1_lock_formal (
   wire [TAG_W-1:0] repair_tag = dut.u_fill.repair_line_reg[25:SET_W];
   wire repair_way = dut.u_fill.repair_way_reg;
 
+  // A repair claim writes no tag, so its way holds the fill's tag already.
+  wire fill_tagged = dut.u_fill.fill_active_reg && (!claim_pending || dut.u_fill.claim_repair_reg);
+
   always @(*) begin
     if (rst_n && !first_reg) begin
       // fill in flight
-      fill_way_tag : assert (!(dut.u_fill.fill_active_reg && !claim_pending) || (tag_of[fill_way][fill_set] == fill_tag));
-      fill_way_coded : assert (!(dut.u_fill.fill_active_reg && !claim_pending) || coded[fill_way][fill_set]);
+      fill_way_tag : assert (!fill_tagged || (tag_of[fill_way][fill_set] == fill_tag));
+      fill_way_coded : assert (!fill_tagged || coded[fill_way][fill_set]);
       fill_other_absent :
-      assert (!(dut.u_fill.fill_active_reg && !claim_pending) ||
+      assert (!fill_tagged ||
               !((valid_of[!fill_way][fill_set] || lock_of[!fill_way][fill_set]) &&
                 (tag_of[!fill_way][fill_set] == fill_tag)));
       fill_line_set : assert (!dut.u_fill.fill_active_reg || (dut.u_fill.fill_line_reg[SET_W-1:0] == fill_set));
+      fill_way_empty : assert (!(dut.u_fill.fill_active_reg && !claim_pending) || !valid_of[fill_way][fill_set]);
+
+      // lines held by the fill, the repair, F2 and a command use the low tag
+      // bits only, as the addresses do
+      fill_narrow : assert (!dut.u_fill.fill_active_reg || (fill_tag[TAG_W-1:TAG_FREE_W] == 0));
+      repair_narrow : assert (!dut.u_fill.repair_valid_reg || (repair_tag[TAG_W-1:TAG_FREE_W] == 0));
+      f2_narrow : assert (!dut.f2_valid_reg || (dut.f2_addr_reg[26:SET_W+1+TAG_FREE_W] == 0));
+      cmd_narrow :
+      assert ((dut.u_cmd.state_reg == 3'd0) || (dut.u_cmd.addr_reg[25:SET_W+TAG_FREE_W] == 0));
+
+      // set and way of the properties chosen
+      picked : assert (dut.u_l1i_props.picked_reg);
 
       // way claimed in this cycle
       claim_locked_tag :
@@ -223,6 +240,11 @@ module l1_lock_formal (
               !((valid_of[!fill_way][fill_set] || lock_of[!fill_way][fill_set]) &&
                 (tag_of[!fill_way][fill_set] == fill_tag)));
       claim_fill : assert (!claim_pending || dut.u_fill.fill_active_reg);
+      claim_locked_empty :
+      assert (!(claim_pending && !dut.u_fill.claim_drop_reg && lock_of[fill_way][fill_set]) ||
+              !valid_of[fill_way][fill_set]);
+      claim_kind : assert (!(dut.u_fill.claim_drop_reg && dut.u_fill.claim_repair_reg));
+      claim_request : assert (!claim_pending || dut.u_fill.req_valid_reg);
 
       // repair waiting for the request port
       repair_tag_kept : assert (!dut.u_fill.repair_valid_reg || (tag_of[repair_way][repair_set] == repair_tag));
@@ -231,6 +253,10 @@ module l1_lock_formal (
       assert (!dut.u_fill.repair_valid_reg ||
               !((valid_of[!repair_way][repair_set] || lock_of[!repair_way][repair_set]) &&
                 (tag_of[!repair_way][repair_set] == repair_tag)));
+      repair_way_empty : assert (!dut.u_fill.repair_valid_reg || !valid_of[repair_way][repair_set]);
+      repair_way_free :
+      assert (!(dut.u_fill.repair_valid_reg && dut.u_fill.fill_active_reg) ||
+              (fill_set != repair_set) || (fill_way != repair_way));
       repair_not_filling :
       assert (!(dut.u_fill.repair_valid_reg && dut.u_fill.fill_active_reg) || (dut.u_fill.fill_line_reg != dut.u_fill.repair_line_reg));
 

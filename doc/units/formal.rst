@@ -53,15 +53,17 @@ Results
 ``make formal`` ran every task below on a clean clone of the design as
 released, with ``JOBS`` at eight, so four proofs at a time and two tasks of
 each at a time, while the test command's coverage and mutant runs shared
-the machine. The times are wall-clock times of each task as sby reports
-them.
+the machine. The three ``l1_lock`` rows were measured later by
+``make -C dv/formal l1_lock SBY_JOBS=2``, after the invariants of section
+`L1 lock retention`_ were added, on a machine shared with other jobs. The
+times are wall-clock times of each task as sby reports them.
 
 ==========================  =======================  ================  =====  =========  =====  ============
 Task                        Properties               Engine            Depth  Unbounded  Time   Result
 ==========================  =======================  ================  =====  =========  =====  ============
-``l1_lock`` prove           4 of 8                   abc pdr           none   yes        51 s   pass
-``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        none   not decided
-``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         64 s   pass
+``l1_lock`` prove           4 of 8                   abc pdr           none   yes        33 s   pass
+``l1_lock`` prove_refill    4 of 8, 35 invariants    smtbmc boolector  4      yes        33 s   pass
+``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         43 s   pass
 ``l2_fill`` prove_mshr      13 of 25, 12 invariants  smtbmc yices      3      yes        138 s  pass
 ``l2_fill`` prove_answer    2 of 25                  abc pdr           none   yes        140 s  pass
 ``l2_fill`` prove_request   3 of 25, 21 invariants   smtbmc yices      2      yes        145 s  pass
@@ -77,26 +79,23 @@ Task                        Properties               Engine            Depth  Un
 The L2 proofs read the line state array through a stand-in with free
 contents and include ``progress_walk``, the bound of the invalidate walk.
 The L1 proofs read the tag array through a stand-in that holds what was
-written. ``prove_refill`` is left out of ``make formal``: its base case
-passes to depth 4, but its induction step had not ended after 18 minutes
-on a loaded machine, in a run with a 50-minute limit that was stopped, so
-its four properties (``one_lock``, ``lock_kept``, ``beat_empty_way`` and
-``one_request``) are not proven on the L1 with its tags in RAM. They run
-as concurrent assertions in every simulation of the L1. It runs by hand
-with ``make -C dv/formal l1_lock l1_lock_TASKS=prove_refill``. Its first
-run on the tag RAM failed the induction step on the claim word invariant,
-which was stated for repair claims too although a repair writes no tag.
-The invariant was corrected before the later runs.
+written. When the tags first moved into RAM, the induction step of
+``prove_refill`` had not ended after 18 minutes. With the invariants that
+keep every tag in use to the two low tag bits (section `L1 lock
+retention`_) it ends in under a minute, so the task is part of ``make
+formal`` again. ``make -C dv/formal l1_lock SBY_JOBS=2`` took 44 s of
+wall-clock time for its three tasks.
 
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. ``make formal``
-took 563 s of wall-clock time, the length of ``l2_fill``. Of the 39
-properties, 35 are proven unbounded in it: 4 of the L1, 25 of the L2 (the
-per-ID properties counted once per ID), 4 of the FIFO and 2 of the slot
-map. The four of ``prove_refill`` are not decided.
+took 563 s of wall-clock time, the length of ``l2_fill``, in the run of the
+table, which left ``prove_refill`` out. The whole of ``make formal`` was
+not run again with it. Across the tasks of the table, all 39 properties
+are proven unbounded: 8 of the L1, 25 of the L2 (the per-ID properties
+counted once per ID), 4 of the FIFO and 2 of the slot map.
 
-The time limits are set in each ``.sby`` file: 300 s for the L1 prove and
-cover tasks and 600 s for ``prove_refill``, 600 s for the L2 tasks but
+The time limits are set in each ``.sby`` file: 300 s for each of the three
+L1 tasks, 600 s for the L2 tasks but
 1,500 s for ``prove_read`` and 1,200 s for ``cover``, which take the line
 state array and its walk, 120 s and 480 s for the FIFO prove and cover,
 and 120 s for both slot map tasks. A limit is wall-clock time, so a
@@ -208,24 +207,48 @@ Property                      Statement                                         
 ``prove`` proves four properties with PDR, and ``one_lock`` for every set at
 once (``set_one_lock``). ``prove_refill`` proves the other four by
 k-induction and takes the first four and ``set_one_lock`` as assumptions,
-which is sound because PDR shows that they hold in every reachable state. PDR alone had left
-these four undecided after 900 s. The invariants of ``prove_refill`` are
-assertions of the harness and hold for every set and way. Each tag of a
-valid or locked way, of the way of a fill in flight and of a waiting repair
-carries correct check bits, because the tags are never reset and only the
-cache writes them. A set holds a line in at most one of its ways that are
-valid or locked. The way of a fill in flight
-holds the fill's tag and the other way holds no copy of that line, the same
-holds for a way claimed in this cycle, and a claim of a locked way keeps
-its tag. A waiting repair keeps the tag of its way, has no copy in the other
-way and is not the line being filled. The tag word used in F2, the word
-held by a command from its execute cycle on and the word held for a claim
-each equal the stored word of their set, and no lookup is in F2 in the
-execute cycle of a command. Fill beats wait only for the fill in flight after its
-request was taken, and beat 1 comes after beat 0. With the same-cycle yield
-of the repair taken out of the RTL, which is the case of the counterexample
-below, ``prove_refill`` fails on ``repair_tag_kept``. The cover task reaches
-a lock preload installed in 9 cycles and a refetch of a locked way in 9.
+which is sound because PDR shows that they hold in every reachable state.
+PDR alone had left these four undecided after 900 s.
+
+The 35 invariants of ``prove_refill`` are assertions of the harness, so
+the task proves them too, and they hold for every set and way. No
+assumption is made about the tag array beyond the stand-in described in
+section `Abstractions`_. The invariants are listed below.
+
+* Each tag of a valid or locked way, of the way of a fill in flight and of
+  a waiting repair carries correct check bits, because the tags are never
+  reset and only the cache writes them.
+* Each tag of a valid or locked way, the line of a fill in flight, of a
+  waiting repair, of the lookup in F2 and of a command past its idle state
+  use the two low tag bits only, as the harness's addresses do. The check
+  bit encoders of the induction step then see two free bits instead of 25.
+  A run at depth 1 with Yices and every invariant but these five was
+  stopped after ten minutes without a result.
+* A set holds a line in at most one of its ways that are valid or locked.
+* The way of a fill in flight holds the fill's tag, also in the cycle of a
+  repair's claim, which writes no tag. The other way holds no copy of that
+  line, and after the claim the fill's way is not valid.
+* A claim of this cycle comes from a request that is still pending and
+  is never both a repair and dropped. It finds no copy of its line in the
+  other way, and a claim of a locked way finds the way not valid and
+  keeps its tag.
+* A waiting repair keeps the tag of its way, whose valid bit is clear. Its
+  line has no copy in the other way, and a fill in flight uses neither its
+  line nor its way.
+* The tag word used in F2, the word held by a command from its execute
+  cycle on and the word held for a claim each equal the stored word of
+  their set, and no lookup is in F2 in the execute cycle of a command.
+* Fill beats wait only for the fill in flight after its request was taken,
+  and beat 1 comes after beat 0.
+* The set and way that the properties check are chosen once, in the first
+  cycle.
+
+The case of the counterexample below was applied to a copy of
+``rdn_l1i_fill``, the same-cycle yield of the repair taken out. On that
+copy the induction step of ``prove_refill`` fails on ``repair_way_free``,
+and the same task run by hand in bmc mode to depth 18 fails the same
+invariant from reset at step 15. The cover task reaches a lock preload
+installed in 9 cycles and a refetch of a locked way in 9.
 
 Counterexample
 --------------

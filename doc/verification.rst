@@ -2164,9 +2164,11 @@ With the half-band stage, the miter of m36 also matches the sequencer's
 fill count and half-band job flag, without which its induction fails, and
 m35, m36 and m37 are proved in ``make mutants`` on the design as released.
 Three rows were drawn for the new converter logic: m45 is killed by
-``tb_asrc``, and m46 (lane value registers reset to ones) and m47 (the
-loop's output period reset to ones) survive both simulators and are
-listed in ``dv/mutants/known_survivors.txt``, not proved equivalent.
+``tb_asrc``, and m46 (lane value registers reset to ones) survives both
+simulators and is listed in ``dv/mutants/known_survivors.txt``, not proved
+equivalent. m47 (the loop's output period reset to ones) is proved
+equivalent by ``m47.sby``, which the Redondo-DSP Formal Proofs describe.
+The proof was run by hand in a copy, not in ``make mutants``.
 
 Open items
 ----------

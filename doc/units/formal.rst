@@ -566,3 +566,81 @@ A unit is checked with, for example::
         --rules dv/equiv/rdn_dma.rules --blackbox rdn_dma_mover
 
 The revision compared against is ``main`` unless ``--rev`` names another.
+
+Converter faults proved equivalent
+==================================
+
+A one-line fault of ``make mutants`` that its test does not catch, and that
+has a proof file ``dv/mutants/m<id>.sby``, is decided by that proof.
+``scripts/mutants.py`` runs the proof in the copy that holds the fault, with
+the unchanged file under ``gold/``. Each proof is a miter of the two
+versions from a reset in the first cycle, with every other input free and
+shared, proved by k-induction. The invariants are assertions of the miter,
+so the proof checks them as well. The two faults below reset a register to
+ones instead of zero, and each was reported as surviving the four-state run
+of ``asrc/tb_asrc``.
+
+=====  ==============================  ===========  ============  =====  =====  ==========
+Fault  Register                        Proof        Engine        Depth  Time   Result
+=====  ==============================  ===========  ============  =====  =====  ==========
+m47    ``out_period_reg`` of           ``m47.sby``  smtbmc yices  2      103 s  pass
+       ``rdn_asrc_loop``
+m46    ``value_reg`` of                none         none          none   none   not proven
+       ``rdn_asrc_lane``
+=====  ==============================  ===========  ============  =====  =====  ==========
+
+The m47 proof was run by hand as ``scripts/mutants.py`` runs it, in a copy
+of the design with the fault applied and the unchanged loop under
+``gold/``. ``make mutants`` was not run for it. The time is the wall-clock
+time that sby reports.
+
+Loop output period (m47)
+------------------------
+
+The output period is read only at the range step, through the locked
+threshold of the direct form, and by the form choice. The check step of
+the sequencer loads it for every event that is not a clearing. After a
+reset the sequencer goes from idle through the load step, and either
+clears the channel and stores it, or reaches the start and check steps.
+The range step and the form choice come only after a check step.
+
+The miter drives the loop, divider and form choice of both versions
+(``rdn_asrc_track``) from one sequencer, which is fed by the outputs of
+the unchanged version. This is sound because everything else in the
+converter is the same in both versions. While the two tracks give the same
+outputs, a sequencer fed by the faulty one sees the same inputs and stays
+in step with this one. The sequencer's own inputs, such as the channel
+record, the picks and the FIFO heads, are free, which covers every
+behaviour of the rest of the converter.
+
+The miter asserts that every output and register of the two tracks match,
+and the output period from the first check step after reset on. Before
+that step the period is zero in one version and all ones in the other,
+the sequencer is in one of the steps on the path from reset to the check
+step (a clearing that was entered from the load step, not from the loss
+step), and the form choice is idle.
+
+The same proof was run on a copy whose sequencer goes from the start step
+straight to the loss step, so that the period is never loaded. Its
+induction step fails on the invariant that places the sequencer before the
+first check step.
+
+Lane value registers (m46)
+--------------------------
+
+m46 is not proven and stays in ``dv/mutants/known_survivors.txt``. By
+reading of the lane, entries 0 to 5 of ``value_reg`` are written before the
+MAC takes them and entries 6 to 15 are never read. Entry 0 is written when
+a job starts. A spread job writes entries 1 to 5 with its chain of powers
+before its branch products read them, a direct job writes entries 0 to 4
+with its branch results before its Horner chain preloads them, and an emit
+job writes entries 0 and 1 in its scale step and waits for the MAC to drain
+before it stores them. The MAC takes its operands only when ``op_valid`` is
+set.
+
+A miter of two lanes needs every register of both lanes and of their MACs
+to match, each value entry to match once it has been written, and
+invariants that place the results of the branch products in the five MAC
+stages, because a direct job enters its chain while the last results are
+still in flight. The lane alone has 135 registers after its arrays are
+mapped, and elaborating it took 104 s in Yosys. This proof was not written.

@@ -218,9 +218,9 @@ section `Abstractions`_. The invariants are listed below.
 * Each tag of a valid or locked way, of the way of a fill in flight and of
   a waiting repair carries correct check bits, because the tags are never
   reset and only the cache writes them.
-* Each tag of a valid or locked way, the line of a fill in flight, of a
-  waiting repair, of the lookup in F2 and of a command past its idle state
-  use the two low tag bits only, as the harness's addresses do. The check
+* The tags of valid or locked ways and the lines of a fill in flight, a
+  waiting repair, the lookup in F2 and a command past its idle state use
+  only the two low tag bits, as the harness's addresses do. The check
   bit encoders of the induction step then see two free bits instead of 25.
   A run at depth 1 with Yices and every invariant but these five was
   stopped after ten minutes without a result.
@@ -228,8 +228,8 @@ section `Abstractions`_. The invariants are listed below.
 * The way of a fill in flight holds the fill's tag, also in the cycle of a
   repair's claim, which writes no tag. The other way holds no copy of that
   line, and after the claim the fill's way is not valid.
-* A claim of this cycle comes from a request that is still pending and
-  is never both a repair and dropped. It finds no copy of its line in the
+* A claim of this cycle comes from a request that L2 has not yet taken,
+  and is never both a repair and dropped. It finds no copy of its line in the
   other way, and a claim of a locked way finds the way not valid and
   keeps its tag.
 * A waiting repair keeps the tag of its way, whose valid bit is clear. Its

@@ -623,7 +623,10 @@ step), and the form choice is idle.
 The same proof was run on a copy whose sequencer goes from the start step
 straight to the loss step, so that the period is never loaded. Its
 induction step fails on the invariant that places the sequencer before the
-first check step.
+first check step. A bounded run of that copy from reset to depth 30, with
+the miter's two invariants on the sequencer and the form choice left out,
+fails at step 10, where the form choice hands the divider a different
+output period.
 
 Lane value registers (m46)
 --------------------------

@@ -641,9 +641,16 @@ job writes entries 0 and 1 in its scale step and waits for the MAC to drain
 before it stores them. The MAC takes its operands only when ``op_valid`` is
 set.
 
-A miter of two lanes needs every register of both lanes and of their MACs
-to match, each value entry to match once it has been written, and
-invariants that place the results of the branch products in the five MAC
-stages, because a direct job enters its chain while the last results are
-still in flight. The lane alone has 135 registers after its arrays are
-mapped, and elaborating it took 104 s in Yosys. This proof was not written.
+A miter of two lanes was tried by hand and is not part of the design. It
+asks every register of both lanes to match, the operands of a MAC stage
+while the stage is valid, and each value entry where a step reads it. Its
+invariants tie the job kind, the loop counts and the stream flag to each
+step, count the operations in flight, and place the last branch result of
+a direct job and the two sums of an emission in the five MAC stages,
+because a direct job enters its chain and an emission its scale wait while
+those results are still in flight. The lane's coefficient tables had to be
+mapped to logic, because a table kept as a memory has free contents in the
+induction step. Counterexamples of the induction step at depth 1 with
+Boolector were removed one by one with further invariants. The last run
+had not ended after nine minutes when it was stopped, so m46 is neither
+proven nor shown to differ.

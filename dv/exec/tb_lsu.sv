@@ -881,7 +881,25 @@ module tb_lsu;
     end
   endtask
 
+  // One process runs every cycle for all callers. Verilator copies a task
+  // into each place that calls it, and the copies of this one made the
+  // build take over ten minutes.
+  bit cycle_asked;
+
   task automatic cycle();
+    cycle_asked = 1'b1;
+    wait (!cycle_asked);
+  endtask
+
+  initial begin
+    forever begin
+      wait (cycle_asked);
+      run_cycle();
+      cycle_asked = 1'b0;
+    end
+  end
+
+  task automatic run_cycle();
     bit commit;
     bit flush;
     bit hold;

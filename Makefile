@@ -47,21 +47,26 @@ all: lint test elab
 # ------------------------------------------------------------------------------
 # one testbench
 # ------------------------------------------------------------------------------
-# TB=<unit>/tb_<name>; RANDINIT=1 starts the DUT from random state
+# TB=<unit>/tb_<name>; RANDINIT=1 starts the DUT from random state. A test
+# named in BENCHES (<test>=<testbench> words of the tests.mk files) runs on
+# the build of that testbench, which its tests.mk tells what to run.
 TBTOP         = $(notdir $(TB))
-TBF           = dv/$(TB).f
+BENCH         = $(or $(patsubst $(TB)=%,%,$(filter $(TB)=%,$(BENCHES))),$(TB))
+BENCHTOP      = $(notdir $(BENCH))
+TBF           = dv/$(BENCH).f
 
 RUNDIR       ?= $(BUILD)/vl/$(TBTOP)
-VL_BIN        = $(abspath $(BUILD))/vl/$(TBTOP)/V$(TBTOP)
+VL_BIN        = $(abspath $(BUILD))/vl/$(BENCHTOP)/V$(BENCHTOP)
 
 sim: sim-build sim-run
 
 sim-build:
 	@test -n "$(TB)" || { echo "sim: TB is not set"; exit 2; }
-	@mkdir -p $(BUILD)/vl/$(TBTOP)
-	$(VERILATOR) $(VL_FLAGS) $(if $(COV),$(VL_COV_FLAGS)) -f $(TBF) -f $(COVER_F) --top-module $(TBTOP) \
-	  -Mdir $(BUILD)/vl/$(TBTOP) -o V$(TBTOP) > $(BUILD)/vl/$(TBTOP)/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/vl/$(TBTOP)/build.log; exit 1; }
+	@mkdir -p $(BUILD)/vl/$(BENCHTOP)
+	$(VERILATOR) $(VL_FLAGS) $(if $(COV),$(VL_COV_FLAGS)) -f $(TBF) -f $(COVER_F) --top-module $(BENCHTOP) \
+	  -Mdir $(BUILD)/vl/$(BENCHTOP) -o V$(BENCHTOP) > $(BUILD)/vl/$(BENCHTOP)/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/vl/$(BENCHTOP)/build.log; exit 1; }
+	@test -x $(VL_BIN) || { echo "sim-build: $(VL_BIN) was not written"; exit 1; }
 
 sim-run:
 	@test -x $(VL_BIN) || { echo "sim-run: $(VL_BIN) is not built"; exit 2; }
@@ -79,7 +84,7 @@ sim4:
 	@test -n "$(TB)" || { echo "sim4: TB is not set"; exit 2; }
 	@mkdir -p $(SIM4_DIR)
 	cd $(SIM4_DIR) && ln -sfn $(CURDIR)/rtl rtl && ln -sfn $(CURDIR)/dv dv && \
-	  $(if $(RANDINIT),$(call SIM4_RUN_RAND,$(TBF) -f $(COVER_F),$(TBTOP),$(SEED),$(SIM4_ARGS),$(TBTOP).dut),$(call SIM4_RUN,$(TBF) -f $(COVER_F),$(TBTOP),$(SEED),$(SIM4_ARGS))) \
+	  $(if $(RANDINIT),$(call SIM4_RUN_RAND,$(TBF) -f $(COVER_F),$(BENCHTOP),$(SEED),$(SIM4_ARGS),$(BENCHTOP).dut),$(call SIM4_RUN,$(TBF) -f $(COVER_F),$(BENCHTOP),$(SEED),$(SIM4_ARGS))) \
 	  > run.log 2>&1; rc=$$?; tail -5 run.log; \
 	  test $$rc -eq 0 && grep -q '^TEST PASSED' run.log
 
@@ -90,7 +95,7 @@ sim4:
 # data for make coverage.
 test:
 	@$(PYTHON) scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --known "$(KNOWN_FAIL)" \
-	  --selftest "$(SELFTESTS)" $(TESTS)
+	  --selftest "$(SELFTESTS)" --benches "$(BENCHES)" $(TESTS)
 
 # ------------------------------------------------------------------------------
 # line and branch coverage of the RTL and the cover points over every test
@@ -98,7 +103,7 @@ test:
 # merges the data of make test, running again only what is missing or stale
 coverage:
 	@$(PYTHON) scripts/coverage.py --jobs $(JOBS) --build $(BUILD)/test --known "$(KNOWN_FAIL)" \
-	  $(TESTS)
+	  --benches "$(BENCHES)" $(TESTS)
 
 # ------------------------------------------------------------------------------
 # proofs, each with its time limit

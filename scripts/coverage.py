@@ -54,16 +54,17 @@ def model_current(tb, shared):
     return all((mtime(name) or float("inf")) <= built for name in sources)
 
 
-def data_current(test, build, shared, programs):
+def data_current(test, build, shared, programs, bench):
     """The verdict and coverage data of the last Verilator run of test, or
-    None when they are missing or older than its model or its program."""
+    None when they are missing or older than its model (that of bench) or its
+    program."""
     rundir = os.path.join(build, "runs", run_tests.run_tag(test, "verilator"))
     dat = os.path.join(rundir, "coverage.dat")
     verdict = os.path.join(rundir, "verdict")
     written = mtime(verdict)
     if written is None:
         return None
-    top = os.path.basename(test.partition(":")[0])
+    top = os.path.basename(bench)
     if written < (mtime(os.path.join(shared, "vl", top, "V" + top)) or float("inf")):
         return None
     if ":" in test and written < programs:
@@ -166,6 +167,7 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--known", default="")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    parser.add_argument("--benches", default="", help="<test>=<testbench> words")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
 
@@ -181,12 +183,14 @@ def main():
     # data of make test, builds and runs where it is missing or stale
     # ------------------------------------------------------------------------
     programs = max(mtime(name) for pattern in PROGRAM_SOURCES for name in glob.glob(pattern))
-    benches = sorted({t.partition(":")[0] for t in args.tests})
+    bench = run_tests.read_benches(args.benches)
+    bench = {test: run_tests.bench_of(test, bench) for test in args.tests}
+    benches = sorted(set(bench.values()))
     stale = [tb for tb in benches if not model_current(tb, shared)]
-    runs = [data_current(test, build, shared, programs) for test in args.tests]
+    runs = [data_current(test, build, shared, programs, bench[test]) for test in args.tests]
     # a model built again here makes the data of all its tests stale
     again = [test for test, run in zip(args.tests, runs)
-             if run is None or test.partition(":")[0] in stale]
+             if run is None or bench[test] in stale]
     built = {tb: "pass" for tb in benches}
     expected = run_tests.Times(build)
 
@@ -203,9 +207,10 @@ def main():
         tasks[("build", tb)] = {"work": lambda t=tb: build_bench(t), "after": (), "cores": cores,
                                 "weight": expected("build", tb)}
     for test in again:
-        tb = test.partition(":")[0]
+        tb = bench[test]
         tasks[("verilator", test)] = {
-            "work": lambda t=test: run_tests.run_one(t, "verilator", build, shared, TIMEOUT, built),
+            "work": lambda t=test, b=tb: run_tests.run_one(t, "verilator", build, shared, TIMEOUT,
+                                                           built, b),
             "after": (("build", tb),) if tb in stale else (),
             "weight": expected("verilator", test)}
     run_tests.run_pool(tasks, args.jobs)
@@ -214,7 +219,7 @@ def main():
         print("coverage build failed: " + " ".join(failed_builds))
         return 1
 
-    runs = [data_current(test, build, shared, programs) or
+    runs = [data_current(test, build, shared, programs, bench[test]) or
             (test, "FAIL", "", 0.0) for test in args.tests]
     for test, status, dat, seconds in runs:
         state = "pass" if status == "pass" else ("known failure" if test in known else "FAIL")

@@ -215,11 +215,12 @@ def run_four_state(test, work):
 def run_verilator(test, work):
     """Builds and runs one test in Verilator: pass, killed, does not build or
     time-out."""
-    tb = os.path.basename(test)
+    # sim-build fails when it leaves no model, which may be that of another
+    # testbench shared by this test
     code, _ = make_run(["sim-build", "TB=" + test, "BUILD=build"], work)
     if code is None:
         return "time-out"
-    if code != 0 or not os.path.exists(os.path.join(work, "build", "vl", tb, "V" + tb)):
+    if code != 0:
         return "does not build"
     code, _ = make_run(["sim-run", "TB=" + test, "BUILD=build"], work)
     if code is None:

@@ -5,7 +5,8 @@
 """Build each testbench once for Verilator with coverage, then run every test
 in Verilator, in the four-state simulator and in the four-state simulator from
 a random start. A test word is <unit>/tb_<name>, or <unit>/tb_<name>:<case>
-for a top-level program. Each Verilator run leaves its coverage data and its
+for a top-level program. Tests named in --benches run on the build of the
+testbench given there, which serves several tests. Each Verilator run leaves its coverage data and its
 verdict in its run folder, where coverage.py takes them up. Prints one line a
 build and a run and a closing count."""
 
@@ -40,19 +41,37 @@ def make(args, log, timeout):
     return status, time.time() - start
 
 
+def read_benches(words):
+    """{test: testbench} of the <test>=<testbench> words of BENCHES."""
+    benches = {}
+    for word in words.split():
+        test, _, bench = word.partition("=")
+        if not test or not bench:
+            raise SystemExit(f"expected <test>=<testbench> in the test benches, got '{word}'")
+        benches[test] = bench
+    return benches
+
+
+def bench_of(test, benches):
+    """Testbench whose Verilator build runs test."""
+    tb = test.partition(":")[0]
+    return benches.get(tb, tb)
+
+
 def run_tag(test, label):
     tb, _, case = test.partition(":")
     return (tb + ("_" + case if case else "")).replace("/", "_") + "_" + label.replace(" ", "_")
 
 
-def run_one(test, label, build, shared, timeout, built):
+def run_one(test, label, build, shared, timeout, built, bench=None):
     tb, _, case = test.partition(":")
+    bench = bench or tb
     tag = run_tag(test, label)
     log = os.path.join(build, "logs", tag + ".log")
     rundir = os.path.join(build, "runs", tag)
     if label == "verilator":
-        if built.get(tb) != "pass":
-            return test, label, "FAIL (build)", 0.0, built.get(tb + ".log", "")
+        if built.get(bench) != "pass":
+            return test, label, "FAIL (build)", 0.0, built.get(bench + ".log", "")
         base = ["TB=" + tb, "BUILD=" + shared, "RUNDIR=" + rundir]
         sim = "sim-run"
     else:
@@ -183,6 +202,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--known", default="")
     parser.add_argument("--selftest", default="")
+    parser.add_argument("--benches", default="", help="<test>=<testbench> words")
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--build-timeout", type=int, default=3600)
@@ -199,6 +219,7 @@ def main():
     shared = os.path.join(build, "shared")
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     known = set(args.known.split())
+    benches = read_benches(args.benches)
     expected = Times(build)
     built = {}
     tasks = {}
@@ -214,7 +235,8 @@ def main():
         tasks[("self", target)] = {"work": lambda t=target: self_test(t), "after": (),
                                    "weight": expected("self", target)}
 
-    # one Verilator build per testbench, before the Verilator runs of its tests
+    # one Verilator build per testbench, before the Verilator runs of its
+    # tests
     def build_bench(tb):
         start = time.time()
         _, status, log = build_one(tb, build, shared, args.build_timeout, cores)
@@ -223,15 +245,17 @@ def main():
         return tb, "build", status, time.time() - start, log
 
     cores = min(BUILD_CORES, max(1, args.jobs))
-    for tb in sorted({t.partition(":")[0] for t in args.tests}):
+    for tb in sorted({bench_of(t, benches) for t in args.tests}):
         tasks[("build", tb)] = {"work": lambda t=tb: build_bench(t), "after": (), "cores": cores,
                                 "weight": expected("build", tb)}
 
     for test in args.tests:
         for label in RUNS:
-            after = (("build", test.partition(":")[0]),) if label == "verilator" else ()
+            bench = bench_of(test, benches)
+            after = (("build", bench),) if label == "verilator" else ()
             tasks[(label, test)] = {
-                "work": lambda t=test, l=label: run_one(t, l, build, shared, args.timeout, built),
+                "work": lambda t=test, l=label, b=bench: run_one(t, l, build, shared, args.timeout,
+                                                                 built, b),
                 "after": after, "weight": expected(KINDS[label], test)}
 
     done = run_pool(tasks, args.jobs)

@@ -729,6 +729,20 @@ the command also suits a machine of two cores:
   model serves every test of the testbench, the top-level programs of
   ``tb_top`` included. ``make coverage`` then merges the counts that
   ``make test`` left and builds nothing.
+* Tests that would build the same design share one testbench and its
+  build, and each stays a test of its own, with its own runs in both
+  simulators, its log, its verdict and its coverage data. The ten system
+  tests are scopes of ``tb_system``, which runs the one named by
+  ``+test=`` (for example ``+test=tb_system_hang``) and fails on any other
+  name. The body of a test that is not chosen never starts, and its
+  monitors are gated off. The converter tests that differ only in their
+  script run on the build of ``tb_asrc``, each with its own script. The
+  ``BENCHES`` words of the ``tests.mk`` files map a test to the testbench
+  that it runs on, and ``make sim``, ``make sim4``, the runner and
+  ``make coverage`` follow them.
+* ``tb_lsu`` runs its cycle task in one process for every caller, because
+  Verilator copies a task into each place that calls it and the copies
+  took its build to over ten minutes.
 * Slow code, which holds the coverage table and runs once, is compiled
   without optimization, and the evaluation code at ``-O1``.
 * ``make test`` runs the self-tests, the builds and the runs in one pool

@@ -2,7 +2,7 @@
 # tests.mk : top-level audio tests under faults and resets
 # ==============================================================================
 
-TESTS         += system/tb_system_faults system/tb_system_reset system/tb_system_rst system/tb_system_soft
+SYSTEM_TESTS  := faults reset rst soft
 
 SOFT_PROGRAM  := system_soft_reset
 SOFT_HEX       = $(abspath $(BUILD)/system_progs/$(SOFT_PROGRAM).hex)
@@ -18,12 +18,20 @@ override PLUSARGS += +prog=$(SOFT_HEX)
 endif
 
 # frame FIFO parity on every port, for the error source cover points
-TESTS         += system/tb_system_parity
+SYSTEM_TESTS  += parity
 
 # port resets on the DMA endpoints, DMA error events that meet, stored-sample
 # errors corrected or muted
-TESTS         += system/tb_system_hang system/tb_system_cut system/tb_system_errmeet system/tb_system_secded
+SYSTEM_TESTS  += hang cut errmeet secded
 
 # DMA TX channel on a converter group sink, closed while the group has no
 # active channel
-TESTS         += system/tb_system_group
+SYSTEM_TESTS  += group
+
+# one build of tb_system for all, each test chosen by plusarg
+TESTS         += $(addprefix system/tb_system_,$(SYSTEM_TESTS))
+BENCHES       += $(foreach name,$(SYSTEM_TESTS),system/tb_system_$(name)=system/tb_system)
+
+ifneq ($(filter $(addprefix system/tb_system_,$(SYSTEM_TESTS)),$(TB)),)
+override PLUSARGS += +test=$(notdir $(TB))
+endif

@@ -1,16 +1,6 @@
 // =============================================================================
-// tb_system_errmeet.sv : DMA AXI error and data error logged together
+// tb_system_errmeet.svh : DMA AXI error and data error logged together
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-
-module tb_system_errmeet;
-
-  `include "tb_system_env.svh"
 
   int seed;
 
@@ -39,7 +29,7 @@ module tb_system_errmeet;
   // DECERR on its way into the design.
   bit decerr;
 
-  always @* begin
+  always @* if (on) begin
     if (decerr) begin
       force dut.m_axi_bresp = m_axi_bresp == RESP_SLVERR ? RESP_DECERR : m_axi_bresp;
       force dut.m_axi_rresp = m_axi_rresp == RESP_SLVERR ? RESP_DECERR : m_axi_rresp;
@@ -53,7 +43,7 @@ module tb_system_errmeet;
   longint axi_error_cycle;
   longint data_error_cycle;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (rst_n && m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1 && m_axi_bresp != 2'b00) axi_error_cycle = cycle;
     if (rst_n && m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && m_axi_rresp != 2'b00 && m_axi_rlast === 1'b1) begin
       axi_error_cycle = cycle;
@@ -212,7 +202,7 @@ module tb_system_errmeet;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     fork
@@ -252,5 +242,3 @@ module tb_system_errmeet;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -1,16 +1,6 @@
 // =============================================================================
-// tb_system_soft.sv : core soft reset with stores and audio in flight
+// tb_system_soft.svh : core soft reset with stores and audio in flight
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-
-module tb_system_soft;
-
-  `include "tb_system_env.svh"
 
   localparam int          TRIALS       = 4;
   localparam logic [19:0] TDM3_TIMEOUT = {4'h0, `RDN_WIN_TDM3, `RDN_TDM_TIMEOUT};
@@ -47,7 +37,7 @@ module tb_system_soft;
   logic        core_reset_q;
   logic        mmio_req_q;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     core_reset_q <= core_reset;
     mmio_req_q   <= mmio_req;
     mmio_wdata_q <= mmio_wdata;
@@ -156,7 +146,7 @@ module tb_system_soft;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("prog=%s", program_path)) program_path = "";
@@ -185,5 +175,3 @@ module tb_system_soft;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

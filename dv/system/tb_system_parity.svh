@@ -1,16 +1,6 @@
 // =============================================================================
-// tb_system_parity.sv : frame FIFO errors on every port, DMA frame errors
+// tb_system_parity.svh : frame FIFO errors on every port, DMA frame errors
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-
-module tb_system_parity;
-
-  `include "tb_system_env.svh"
 
   // channels without descriptors drain the RX side and feed the TX side of
   // each port, so no port logs an overflow or an underflow
@@ -22,7 +12,7 @@ module tb_system_parity;
   // Port 0 runs TX only here, because its RX side is checked by the frame
   // model of the environment. Its RX endpoint carries silent frames, and
   // the model is told to expect them.
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (!rx_mute.exists(rx_next)) rx_mute[rx_next] = 1;
   end
 
@@ -259,7 +249,7 @@ module tb_system_parity;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     logic [15:0] valid;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -296,5 +286,3 @@ module tb_system_parity;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -1,16 +1,6 @@
 // =============================================================================
-// tb_system_reset.sv : channel, port and mclk resets under audio traffic
+// tb_system_reset.svh : channel, port and mclk resets under audio traffic
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-
-module tb_system_reset;
-
-  `include "tb_system_env.svh"
 
   int seed;
 
@@ -125,7 +115,7 @@ module tb_system_reset;
   longint      tx_reset_cycle;
 
   // sink offers around a TX channel reset, for the log
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (tx_reset_cycle != 0 && cycle < tx_reset_cycle + 60 && ep_tx_valid === 1'b1 && ep_tx_ready !== 1'b1) begin
       $display("tb_system_reset: TX sample %08h offered and waiting %0d cycles after the reset write began",
                dut.u_dma.m_ep_data[31:0], cycle - tx_reset_cycle);
@@ -225,7 +215,7 @@ module tb_system_reset;
 
   int unsigned copy_writes;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (rst_n && dma_req_valid === 1'b1 && dma_req_ready === 1'b1 && dma_req_write === 1'b1 &&
         {dma_req_addr, 3'b000} >= COPY_DST && {dma_req_addr, 3'b000} < COPY_DST + 4 * COPY_WORDS * COPY_JOBS) begin
       copy_writes++;
@@ -306,7 +296,7 @@ module tb_system_reset;
   // ===========================================================================
   bit port_in_reset;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (port_in_reset && cycle > last_ready_cycle + 1 && ep_rx_valid === 1'b1) begin
       fail("RX endpoint valid while its port is in reset");
     end
@@ -426,7 +416,7 @@ module tb_system_reset;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     logic [31:0] value;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -459,5 +449,3 @@ module tb_system_reset;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -1,16 +1,6 @@
 // =============================================================================
-// tb_system_cut.sv : RX port reset in the middle of a DMA frame
+// tb_system_cut.svh : RX port reset in the middle of a DMA frame
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-
-module tb_system_cut;
-
-  `include "tb_system_env.svh"
 
   int seed;
 
@@ -27,7 +17,7 @@ module tb_system_cut;
   longint rx_first_take;
   int     take_delay;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (!rst_n) begin
       rx_taken   = 0;
       rx_offered = 0;
@@ -106,7 +96,7 @@ module tb_system_cut;
     data_stored++;
   endfunction
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (rx_dma_frames != stored_seen) begin
       check(rx_dma_frames == stored_seen + 1, "two RX frames stored in one cycle");
       stored_seen = rx_dma_frames;
@@ -290,7 +280,7 @@ module tb_system_cut;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -325,5 +315,3 @@ module tb_system_cut;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -1,16 +1,6 @@
 // =============================================================================
-// tb_system_hang.sv : TDM port resets with a TX sample on offer
+// tb_system_hang.svh : TDM port resets with a TX sample on offer
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-
-module tb_system_hang;
-
-  `include "tb_system_env.svh"
 
   int seed;
 
@@ -32,7 +22,7 @@ module tb_system_hang;
     return 32'h3C00_0000 | 32'(index);
   endfunction
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (rst_n && dma_req_valid === 1'b1 && dma_req_ready === 1'b1 && dma_req_write === 1'b1 &&
         {14'h0, dma_req_addr, 3'b000} == COPY_RING && dma_req_mask[7:4] != 0 &&
         !dma_req_wdata[32+`RDN_DMA_DESC_OWN]) begin
@@ -99,7 +89,7 @@ module tb_system_hang;
   longint      last_store_cycle;
   int unsigned last_store_count;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (rx_dma_frames != last_store_count || !progress_watch) begin
       last_store_count = rx_dma_frames;
       last_store_cycle = cycle;
@@ -121,7 +111,7 @@ module tb_system_hang;
   int     held_taken;
   longint tx_offer_start;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (!rst_n) begin
       tx_taken   = 0;
       tx_offered = 0;
@@ -378,7 +368,7 @@ module tb_system_hang;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     logic [15:0] valid;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -425,5 +415,3 @@ module tb_system_hang;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -1,17 +1,6 @@
 // =============================================================================
-// tb_system_group.sv : DMA TX channel on a converter group sink
+// tb_system_group.svh : DMA TX channel on a converter group sink
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-`include "rdn_asrc_regs.vh"
-
-module tb_system_group;
-
-  `include "tb_system_env.svh"
 
   int seed;
 
@@ -66,7 +55,7 @@ module tb_system_group;
   bit          fault_seen;
   bit          sink_closed;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (!rst_n) begin
       frame_now    = -1;
       position_now = 0;
@@ -303,7 +292,7 @@ module tb_system_group;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     logic [31:0] subst;
     logic [31:0] frames;
     logic [31:0] status;
@@ -353,5 +342,3 @@ module tb_system_group;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -1,16 +1,6 @@
 // =============================================================================
-// tb_system_rst.sv : rst_n with AXI bursts and audio in flight
+// tb_system_rst.svh : rst_n with AXI bursts and audio in flight
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-
-module tb_system_rst;
-
-  `include "tb_system_env.svh"
 
   localparam int          COPY_CH    = 4;
   localparam int          COPY_WORDS = 16;
@@ -29,7 +19,7 @@ module tb_system_rst;
   bit     pin_low;
   int unsigned axi_outstanding_at_reset;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (pin_low || (rise_cycle != 0 && cycle <= rise_cycle + 2)) begin
       if (cycle >= fall_cycle + 3) begin
         if ({m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready} !== 5'b0) begin
@@ -97,7 +87,7 @@ module tb_system_rst;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     logic [31:0] value;
     logic [31:0] id;
     bit          err;
@@ -254,5 +244,3 @@ module tb_system_rst;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -4,4 +4,4 @@
 dv/top/tb_axi_mem.sv
 dv/top/tb_tdm_codec.sv
 dv/audio/tb_audio_sink.sv
-dv/system/tb_system_reset.sv
+dv/system/tb_system.sv

@@ -1,12 +1,6 @@
 // =============================================================================
-// tb_system_secded.sv : stored-sample errors corrected or muted at the top
+// tb_system_secded.svh : stored-sample errors corrected or muted at the top
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
 
 // storage of a TDM frame FIFO (frame index and position) and of the DMA
 // frame buffer (entry x 16 + position), each word a sample with its check
@@ -14,10 +8,6 @@
 `define SECDED_RX_FIFO dut.g_tdm[RX_PORT].u_tdm.u_rx_fifo
 `define SECDED_TX_FIFO dut.g_tdm[TX_PORT].u_tdm.u_tx_fifo
 `define SECDED_BUFFER  dut.u_dma.u_mover.u_buf.buf_reg
-
-module tb_system_secded;
-
-  `include "tb_system_env.svh"
 
   int seed;
 
@@ -253,7 +243,7 @@ module tb_system_secded;
 
   bit buffer_filling;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     buffer_filling <= (ep_rx_valid === 1'b1 && ep_rx_ready === 1'b1) || dut.u_dma.dma_rsp_valid === 1'b1;
   end
 
@@ -497,7 +487,7 @@ module tb_system_secded;
   wire [31:0] ep_tx_data  = dut.u_dma.m_ep_data[32*TX_PORT+:32];
   logic       ep_tx_offer_q;
 
-  always @(posedge clk) ep_tx_offer_q <= ep_tx_offer;
+  always @(posedge clk) if (on) ep_tx_offer_q <= ep_tx_offer;
 
   function automatic int late_bit();
     return $urandom_range(CHECK_LSB + CHECK_BITS - 1);
@@ -681,7 +671,7 @@ module tb_system_secded;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     int waited;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -756,5 +746,3 @@ module tb_system_secded;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -1,16 +1,6 @@
 // =============================================================================
-// tb_system_faults.sv : audio path under stored-bit faults and frame faults
+// tb_system_faults.svh : audio path under stored-bit faults and frame faults
 // =============================================================================
-`timescale 1ps / 1ps
-`include "rdn_defs.vh"
-`include "rdn_ctrl_regs.vh"
-`include "rdn_tdm_regs.vh"
-`include "rdn_dma_regs.vh"
-`include "rdn_dmem_regs.vh"
-
-module tb_system_faults;
-
-  `include "tb_system_env.svh"
 
   // ===========================================================================
   // Injection results, per array and class
@@ -237,7 +227,7 @@ module tb_system_faults;
   // sample or the data memory returned one.
   bit mover_filling;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     mover_filling <= (ep_rx_valid === 1'b1 && ep_rx_ready === 1'b1) || dut.u_dma.dma_rsp_valid === 1'b1;
   end
 
@@ -367,7 +357,7 @@ module tb_system_faults;
   int unsigned reads_of_word;
   logic [14:0] watched_word;
 
-  always @(posedge clk) begin
+  always @(posedge clk) if (on) begin
     if (rst_n && dma_req_valid === 1'b1 && dma_req_ready === 1'b1 && dma_req_write === 1'b0 &&
         dma_req_addr == watched_word) begin
       reads_of_word++;
@@ -764,7 +754,7 @@ module tb_system_faults;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
-  initial begin
+  initial if (on) begin
     logic [31:0] value;
     logic [31:0] unf;
     logic [31:0] rx_ch_subst;
@@ -859,5 +849,3 @@ module tb_system_faults;
     if (!test_failed) $display("TEST PASSED");
     $finish;
   end
-
-endmodule

@@ -740,9 +740,15 @@ the command also suits a machine of two cores:
   ``BENCHES`` words of the ``tests.mk`` files map a test to the testbench
   that it runs on, and ``make sim``, ``make sim4``, the runner and
   ``make coverage`` follow them.
-* ``tb_lsu`` runs its cycle task in one process for every caller, because
-  Verilator copies a task into each place that calls it and the copies
-  took its build to over ten minutes.
+* Verilator copies a task into each place that calls it. ``tb_lsu`` runs
+  its cycle task in one process for every caller, because the copies took
+  its build to over ten minutes. The system environment drives every APB
+  access from one process for the same reason, because each of some 6,000
+  copies of the access added delayed assignments that every clock edge
+  tested, which made the shared model four times slower than a model of
+  one test. A caller waits for any change of the count of finished
+  accesses and then compares it with its own ticket, because a wait on its
+  ticket alone would give each copy a trigger that every evaluation tests.
 * Slow code, which holds the coverage table and runs once, is compiled
   without optimization, and the evaluation code at ``-O1``.
 * ``make test`` runs the self-tests, the builds and the runs in one pool
@@ -789,7 +795,10 @@ of ``exec/tb_lsu`` (633 s), ``top/tb_top`` (572 s) and
 (421 s) and of the longer converter tests (``asrc/tb_asrc_form`` 405 s,
 ``asrc/tb_asrc_switch`` 357 s). The command therefore misses the half
 hour that it aims at. The work of the converter tests grew with the
-half-band stage, and eight testbenches were added in this release.
+half-band stage, and eight testbenches were added in this release. The
+shared builds of the system and converter tests, which take 25 builds out
+of that command, the shorter ``tb_lsu`` build and the single APB driver
+came after this measurement.
 
 On the design as released, ``make mutants`` passed all 36 faults in the
 test command of CI. Each of the tests named in the table passed on its

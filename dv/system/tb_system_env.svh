@@ -294,19 +294,43 @@
   bit     apb_busy;
   longint last_ready_cycle;
 
+  // One process drives every access for all callers. Verilator copies a
+  // task into each place that calls it, and some 6,000 copies of the access
+  // made every clock edge test as many delayed assignments.
+  int unsigned apb_started;
+  int unsigned apb_finished;
+  bit          apb_op_write;
+  logic [19:0] apb_op_addr;
+  logic [31:0] apb_op_wdata;
+  logic [31:0] apb_op_rdata;
+  bit          apb_op_err;
+
   task automatic apb_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
+    int unsigned ticket;
+    while (apb_busy) @(posedge clk);
+    apb_busy     = 1;
+    apb_op_write = write;
+    apb_op_addr  = addr;
+    apb_op_wdata = wdata;
+    ticket       = apb_started + 1;
+    apb_started  = ticket;
+    // a wait on the ticket itself would give every copy a trigger of its own
+    do @(apb_finished); while (apb_finished != ticket);
+    rdata = apb_op_rdata;
+    err   = apb_op_err;
+  endtask
+
+  task automatic apb_drive();
     int   waited;
     logic ready;
-    while (apb_busy) @(posedge clk);
-    apb_busy = 1;
     @(posedge clk);
     s_apb_psel    <= 1'b1;
     s_apb_penable <= 1'b0;
-    s_apb_pwrite  <= write;
-    s_apb_paddr   <= addr;
-    s_apb_pwdata  <= write ? wdata : 32'h0;
-    s_apb_pstrb   <= write ? 4'hF : 4'h0;
+    s_apb_pwrite  <= apb_op_write;
+    s_apb_paddr   <= apb_op_addr;
+    s_apb_pwdata  <= apb_op_write ? apb_op_wdata : 32'h0;
+    s_apb_pstrb   <= apb_op_write ? 4'hF : 4'h0;
     s_apb_pprot   <= 3'b000;
     @(posedge clk);
     s_apb_penable <= 1'b1;
@@ -315,21 +339,29 @@
     // sampled at the falling edge, clear of the design's own updates
     do begin
       @(negedge clk);
-      ready = s_apb_pready;
-      rdata = s_apb_prdata;
-      err   = s_apb_pslverr;
+      ready        = s_apb_pready;
+      apb_op_rdata = s_apb_prdata;
+      apb_op_err   = s_apb_pslverr;
       if (ready === 1'b1) last_ready_cycle = cycle;
       @(posedge clk);
       waited++;
     end while (ready !== 1'b1 && waited < 2000);
     if (ready !== 1'b1) begin
-      fail($sformatf("APB access to %05h got no PREADY", addr));
-      err = 1;
+      fail($sformatf("APB access to %05h got no PREADY", apb_op_addr));
+      apb_op_err = 1;
     end
     s_apb_psel    <= 1'b0;
     s_apb_penable <= 1'b0;
     apb_busy = 0;
   endtask
+
+  initial begin
+    forever begin
+      wait (apb_started != apb_finished);
+      apb_drive();
+      apb_finished++;
+    end
+  end
 
   task automatic apb_write(input logic [19:0] addr, input logic [31:0] data);
     logic [31:0] unused;

@@ -779,6 +779,9 @@ the command also suits a machine of two cores:
 * ``tb_system_cut`` waits for three stored frames after each port reset
   instead of ten (section `Endpoint closing, late flips and aimed
   resets`_).
+* ``tb_system_hang`` waits for two checked TX frames before each trial
+  after the first instead of six, because every trial ends on six checked
+  TX frames. It makes the same 36 trials with the same checks.
 
 The runner prints the time of every build and run and of the whole
 command.

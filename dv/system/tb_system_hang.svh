@@ -202,16 +202,16 @@
                                                          rx_dma_frames - rx_before, frames));
   endtask
 
-  task automatic wait_tx_flowing(input string what);
+  task automatic wait_tx_flowing(input string what, input int frames = 6);
     int unsigned tx_before;
     int          waited;
     tx_before = tx_frames_checked;
     waited    = 0;
-    while (tx_frames_checked < tx_before + 6 && waited < 40 * FRAME_CYCLES) begin
+    while (tx_frames_checked < tx_before + frames && waited < 40 * FRAME_CYCLES) begin
       @(posedge clk);
       waited++;
     end
-    check(tx_frames_checked >= tx_before + 6, $sformatf("%s: TX frames did not flow", what));
+    check(tx_frames_checked >= tx_before + frames, $sformatf("%s: TX frames did not flow", what));
   endtask
 
   task automatic reset_tx_channel();
@@ -240,7 +240,9 @@
     int unsigned rounds_before;
     longint      ack;
 
-    wait_tx_flowing("before the trial");
+    // every trial ends on six TX frames checked, so only the first waits for
+    // six here
+    wait_tx_flowing("before the trial", trials == 0 ? 6 : 2);
     apb_read(tdm_reg(RX_PORT, `RDN_TDM_OVF_CNT), ovf_before);
     apb_read(dma_reg(RX_CH, `RDN_DMA_CH_SUBST), subst_before);
     apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), tx_subst_before);
@@ -333,7 +335,7 @@
     logic [31:0] tx_subst_before;
     longint      ack;
 
-    wait_tx_flowing("before the trial with TX kept");
+    wait_tx_flowing("before the trial with TX kept", 2);
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_STATUS), 32'hFFFF_FFFF);
     apb_write(tdm_reg(TX_PORT, `RDN_TDM_UNF_CNT), 32'h0);
     apb_read(dma_reg(TX_CH, `RDN_DMA_CH_SUBST), tx_subst_before);

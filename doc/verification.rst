@@ -1846,7 +1846,11 @@ and lands before the frame, on its offer or after its first sample.
 In ``make sim TB=system/tb_system_hang`` (Verilator) 18 of the 20 aimed
 resets and all 12 with TX kept found a TX sample on offer, against 5 of 30
 before the aim, and the run took 1,581,365 cycles instead of some 2.1
-million. In ``make sim TB=system/tb_system_cut``, with each reset timed
+million. With two checked TX frames before each trial after the first,
+``make sim-run`` of the shared model (Verilator) took 1,318,888 cycles,
+with 20 of the 20 aimed resets and all 12 with TX kept on an offered
+sample, and ``make sim4`` took 1,318,918 cycles from reset (18 of 20
+aimed) and passed from a random start. In ``make sim TB=system/tb_system_cut``, with each reset timed
 from the offer of the frame before, 5 of the 18 resets aimed inside a frame
 cut it after one to three samples, short of the half that the test
 requires, and every design check of that run passed. With the resets aimed

@@ -734,6 +734,26 @@ the command also suits a machine of two cores:
   model serves every test of the testbench, the top-level programs of
   ``tb_top`` included. ``make coverage`` then merges the counts that
   ``make test`` left and builds nothing.
+* Tests that would build the same design share one testbench and its
+  build, and each stays a test of its own, with its own runs in both
+  simulators, its log, its verdict and its coverage data. The ten system
+  tests are scopes of ``tb_system``, which runs the one named by
+  ``+test=`` (for example ``+test=tb_system_hang``) and fails on any other
+  name. The body of a test that is not chosen never starts, and its
+  monitors are gated off. The converter tests that differ only in their
+  script run on the build of ``tb_asrc``, each with its own script. The
+  ``BENCHES`` words of the ``tests.mk`` files map a test to the testbench
+  that it runs on, and ``make sim``, ``make sim4``, the runner and
+  ``make coverage`` follow them.
+* Verilator copies a task into each place that calls it. ``tb_lsu`` runs
+  its cycle task in one process for every caller, because the copies took
+  its build to over ten minutes. The system environment drives every APB
+  access from one process for the same reason, because each of some 6,000
+  copies of the access added delayed assignments that every clock edge
+  tested, which made the shared model four times slower than a model of
+  one test. A caller waits for any change of the count of finished
+  accesses and then compares it with its own ticket, because a wait on its
+  ticket alone would give each copy a trigger that every evaluation tests.
 * Slow code, which holds the coverage table and runs once, is compiled
   without optimization, and the evaluation code at ``-O1``.
 * ``make test`` runs the self-tests, the builds and the runs in one pool
@@ -764,6 +784,9 @@ the command also suits a machine of two cores:
 * ``tb_system_cut`` waits for three stored frames after each port reset
   instead of ten (section `Endpoint closing, late flips and aimed
   resets`_).
+* ``tb_system_hang`` waits for two checked TX frames before each trial
+  after the first instead of six, because every trial ends on six checked
+  TX frames. It makes the same 36 trials with the same checks.
 
 The runner prints the time of every build and run and of the whole
 command.
@@ -780,7 +803,10 @@ of ``exec/tb_lsu`` (633 s), ``top/tb_top`` (572 s) and
 (421 s) and of the longer converter tests (``asrc/tb_asrc_form`` 405 s,
 ``asrc/tb_asrc_switch`` 357 s). The command therefore misses the half
 hour that it aims at. The work of the converter tests grew with the
-half-band stage, and eight testbenches were added in this release.
+half-band stage, and eight testbenches were added in this release. The
+shared builds of the system and converter tests, which take 25 builds out
+of that command, the shorter ``tb_lsu`` build and the single APB driver
+came after this measurement.
 
 On the design as released, ``make mutants`` passed all 36 faults in the
 test command of CI. Each of the tests named in the table passed on its
@@ -1850,7 +1876,11 @@ and lands before the frame, on its offer or after its first sample.
 In ``make sim TB=system/tb_system_hang`` (Verilator) 18 of the 20 aimed
 resets and all 12 with TX kept found a TX sample on offer, against 5 of 30
 before the aim, and the run took 1,581,365 cycles instead of some 2.1
-million. In ``make sim TB=system/tb_system_cut``, with each reset timed
+million. With two checked TX frames before each trial after the first,
+``make sim-run`` of the shared model (Verilator) took 1,318,888 cycles,
+with 20 of the 20 aimed resets and all 12 with TX kept on an offered
+sample, and ``make sim4`` took 1,318,918 cycles from reset (18 of 20
+aimed) and passed from a random start. In ``make sim TB=system/tb_system_cut``, with each reset timed
 from the offer of the frame before, 5 of the 18 resets aimed inside a frame
 cut it after one to three samples, short of the half that the test
 requires, and every design check of that run passed. With the resets aimed

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_asrc_thdn.sv : converter THD+N records of tones, both ways
+// tb_asrc_thdn.sv : converter measurement runs, THD+N, relock and load
 // =============================================================================
 `timescale 1ps / 1ps
 `include "rdn_defs.vh"

@@ -10,9 +10,9 @@ TESTS         += asrc/tb_asrc_mark asrc/tb_asrc_hist asrc/tb_asrc_burst asrc/tb_
 
 # testbenches run against the model, and the measurement ones
 ASRC_MODEL_TB  = tb_asrc tb_asrc_ratios tb_asrc_random tb_asrc_full tb_asrc_switch \
-                 tb_asrc_band tb_asrc_gen tb_asrc_thdn tb_asrc_thdn_high tb_asrc_relock \
+                 tb_asrc_band tb_asrc_gen tb_asrc_thdn tb_asrc_relock \
                  tb_asrc_edge tb_asrc_lock tb_asrc_evt tb_asrc_edc tb_asrc_loss \
-                 tb_asrc_fsync tb_asrc_offer tb_asrc_mark tb_asrc_thdn_near tb_asrc_hist \
+                 tb_asrc_fsync tb_asrc_offer tb_asrc_mark tb_asrc_hist \
                  tb_asrc_burst tb_asrc_onset tb_asrc_hbmark
 
 # tb_asrc_edc adds its single flips to the script of tb_asrc
@@ -35,7 +35,23 @@ endif
 # ------------------------------------------------------------------------------
 # THD+N, relock and lane load of the converter (outside CI)
 # ------------------------------------------------------------------------------
-.PHONY: asrc-measure
+# The measurement testbench is built without assertions and cover points and
+# with full optimization, because its runs last tens of millions of cycles.
+ASRC_MEASURE_DIR  = $(BUILD)/asrc_measure
+ASRC_MEASURE_BIN  = $(ASRC_MEASURE_DIR)/vl/Vtb_asrc_thdn
+ASRC_MEASURE_JOBS ?= 3
+ASRC_MEASURE_VL   = --binary --timing -j $(VL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                    --x-assign unique --x-initial unique -O3 +incdir+rtl/include \
+                    -MAKEFLAGS OPT_FAST=-O3 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O2
 
-asrc-measure:
-	$(PYTHON) dv/asrc/asrc_measure.py --build $(abspath $(BUILD))
+.PHONY: asrc-measure asrc-measure-build
+
+asrc-measure-build:
+	@mkdir -p $(ASRC_MEASURE_DIR)/vl
+	$(VERILATOR) $(ASRC_MEASURE_VL) -f dv/asrc/tb_asrc_thdn.f --top-module tb_asrc_thdn \
+	  -Mdir $(ASRC_MEASURE_DIR)/vl -o Vtb_asrc_thdn > $(ASRC_MEASURE_DIR)/vl/build.log 2>&1 \
+	  || { tail -40 $(ASRC_MEASURE_DIR)/vl/build.log; exit 1; }
+
+asrc-measure: asrc-measure-build
+	$(PYTHON) dv/asrc/asrc_measure.py --build $(abspath $(BUILD)) --binary $(abspath $(ASRC_MEASURE_BIN)) \
+	  --jobs $(ASRC_MEASURE_JOBS)

@@ -143,7 +143,7 @@ def build_stim(run, length=None):
     """The stimulus of a run, with the model run over it."""
     if run in ("up", "down"):
         stim = st.Stim("tb_asrc_thdn")
-        scenario_cross(stim, run == "up", length or RECORD_START + RECORD + 64)
+        scenario_cross(stim, run == "up", length or RECORD_START + RECORD + 128)
         return stim
     if run == "near":
         stim = st.Stim("tb_asrc_thdn")
@@ -289,8 +289,11 @@ def rtl_figures(results, failures):
             figure = {"config": config, "freq": freq, "value": value[0], "level": value[2],
                       "source": "RTL", "checked": checked}
             if freq in CROSS_TONES:
-                poly = th.polyphase_reference(fact["feed"], up, down)
-                figure["poly"] = th.thdn(record_of(poly), rate)[0]
+                poly, edge = th.polyphase_reference(fact["feed"], up, down, rate * down / up)
+                if len(poly) < RECORD_START + RECORD + edge:
+                    failures.append("%s: resample_poly record reaches its end" % label)
+                else:
+                    figure["poly"] = th.thdn(record_of(poly), rate)[0]
             if run == "up" and freq == 1000.0:
                 in_times, out_times = result["exact_times"]
                 ideal = asrc_ideal.resample(in_times, fact["feed"][:len(in_times)],

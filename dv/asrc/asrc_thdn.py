@@ -11,6 +11,11 @@ from scipy import signal
 
 KAISER_BETA = 20.0
 
+# reference filter of the polyphase cross-check
+PASS_EDGE = 20000.0
+STOP_EDGE = 24100.0
+REFERENCE_DB = 150.0
+
 
 def fit(record, rate, freq):
     """Least-squares fit of a constant and a tone at freq; returns the fit
@@ -61,8 +66,19 @@ def tone(count, rate, freq=1000.0, level_db=-1.0, bits=24):
     return np.round(amplitude * np.sin(phase)).astype(np.int64)
 
 
-def polyphase_reference(samples, up=160, down=147):
-    """The same input converted by SciPy's polyphase resampler, with a
-    Kaiser window long and deep enough to stay below the 24-bit floor."""
-    return signal.resample_poly(np.asarray(samples, dtype=np.float64), up, down,
-                                window=("kaiser", 14.0))
+def reference_filter(up, rate):
+    """Kaiser-windowed low-pass at up times the input rate, flat to 20 kHz
+    and REFERENCE_DB down from 24.1 kHz, the nearest image of a 20 kHz tone
+    converted from 44.1 kHz."""
+    fs = up * rate
+    count, beta = signal.kaiserord(REFERENCE_DB, (STOP_EDGE - PASS_EDGE) / (fs / 2.0))
+    return signal.firwin(count | 1, (PASS_EDGE + STOP_EDGE) / 2.0, window=("kaiser", beta), fs=fs)
+
+
+def polyphase_reference(samples, up, down, rate):
+    """The same input converted by SciPy's polyphase resampler, and the
+    number of output samples at each end that the filter reaches past the
+    input."""
+    taps = reference_filter(up, rate)
+    converted = signal.resample_poly(np.asarray(samples, dtype=np.float64), up, down, window=taps)
+    return converted, len(taps) // (2 * down) + 1

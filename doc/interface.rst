@@ -955,7 +955,7 @@ Offset         Name          Access  Reset        Fields
 0x000          ASRC_CTRL     RW      0x0          3:0 GEN_EN, rate generator enables
 0x004          LOCK_CFG      RW      0x0004_0A40  7:0 LOCK_COUNT (0 stands for 256), 12:8
                                                   LOCK_SH, 20:16 UNLOCK_SH
-0x008          GAIN_CFG      RW      0x1007_0602  4:0 KP_ACQ, 12:8 KI_ACQ, 20:16 KP_TRK,
+0x008          GAIN_CFG      RW      0x1008_0602  4:0 KP_ACQ, 12:8 KI_ACQ, 20:16 KP_TRK,
                                                   28:24 KI_TRK (each 1 to 31)
 0x00C          RAMP_CFG      RW      0x100        16:0 STEP (1 to 32768)
 0x010 + 4g     GEN_PERIOD    RW      0x0          31:0 period of rate generator g in core

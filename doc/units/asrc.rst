@@ -774,7 +774,7 @@ Setting         Reset  Effect
 ==============  =====  ==========================================
 ``KP_ACQ``      2      acquisition bandwidth, about 32 samples
 ``KI_ACQ``      6
-``KP_TRK``      7      tracking bandwidth, about 1,000 samples
+``KP_TRK``      8      tracking bandwidth, about 2,000 samples
 ``KI_TRK``      16
 ``LOCK_SH``     10     lock when ``|e|`` is below 2^-10 sample
 ``LOCK_COUNT``  64     consecutive driving events inside

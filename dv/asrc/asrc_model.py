@@ -125,7 +125,7 @@ class Config:
     def __init__(self):
         self.gen_en = 0
         self.lock_cfg = 0x0004_0A40
-        self.gain_cfg = 0x1007_0602
+        self.gain_cfg = 0x1008_0602
         self.ramp_cfg = 0x100
 
     @property

@@ -260,7 +260,7 @@ module tb_asrc_smoke;
 
     // reset values and error answers
     expect_reg(`RDN_ASRC_LOCK_CFG, 32'h0004_0A40);
-    expect_reg(`RDN_ASRC_GAIN_CFG, 32'h1007_0602);
+    expect_reg(`RDN_ASRC_GAIN_CFG, 32'h1008_0602);
     expect_reg(`RDN_ASRC_RAMP_CFG, 32'h0000_0100);
     expect_reg(`RDN_ASRC_CTRL, 32'h0);
     expect_err(1'b0, 12'h034);

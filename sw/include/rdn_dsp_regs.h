@@ -507,7 +507,7 @@
 
 /* reset values */
 #define RDN_ASRC_LOCK_CFG_RESET             0x00040A40u
-#define RDN_ASRC_GAIN_CFG_RESET             0x10070602u
+#define RDN_ASRC_GAIN_CFG_RESET             0x10080602u
 #define RDN_ASRC_RAMP_CFG_RESET             0x00000100u
 
 /* channel registers */

@@ -1157,25 +1157,55 @@ The latency is set by the half-band buffer's read port, which serves the
 16 half-band jobs of the burst one read a cycle, and by the processor,
 which waits for a free lane before it takes the next event.
 
-The THD+N figures below were computed by ``make asrc-measure`` from the
-bit-exact model, at -1 dBFS over 20 Hz to 20 kHz, on 8,192 output samples
-from output 2,048. No RTL run of the THD+N testbench finished on this
-change, so none of them is an RTL figure.
+The THD+N figures below come from the bit-exact model with ``GAIN_CFG``
+at its reset value, at -1 dBFS over 20 Hz to 20 kHz, on 8,192 output
+samples from output 2,048 of the stimulus of the THD+N testbenches
+(``python3 dv/asrc/asrc_model_thdn.py``). None of them is an RTL figure.
 
 ==========================  ======  ======  ======  ======  ======  ======
 Conversion                  1 kHz   5 kHz   10 kHz  15 kHz  19 kHz  20 kHz
 ==========================  ======  ======  ======  ======  ======  ======
-44.1 to 48 kHz              -126.5  -117.5  -111.8  -108.8  -107.2  -105.8
-48 to 44.1 kHz              -129.3  -118.6  -112.8  -109.3  -108.9  -107.9
-48 to 48 kHz, 100 ppm       -117.9  -104.0  -97.7   -94.2   -92.3   -94.3
+44.1 to 48 kHz              -127.3  -120.9  -116.0  -113.5  -109.3  -107.4
+48 to 44.1 kHz              -130.9  -123.2  -117.8  -114.3  -112.3  -110.6
+48 to 48 kHz, 100 ppm       -116.8  -102.9  -96.7   -93.1   -91.3   -93.3
 ==========================  ======  ======  ======  ======  ======  ======
 
-The 1 kHz tone gives -116.1 dB from 96 kHz and -113.5 dB from 192 kHz to
-48 kHz, and -114.6 dB to 96 kHz and -136.0 dB to 192 kHz from 48 kHz (same
-target and model). The figures above 10 kHz miss the target of -110 dB,
-and at 48 kHz with a 100 ppm offset every figure from 5 kHz up misses it.
-They rise by about 6 dB an octave, which points at timing error of the
-output positions rather than at the images of the two filters. A
-double-precision run of the two tables at exact positions, made outside
-the repository, gave about -122 dB at 15 kHz and -108 dB at 20 kHz for
-44.1 to 48 kHz.
+The 1 kHz tone gives -116.5 dB from 96 kHz and -115.9 dB from 192 kHz to
+48 kHz, and -114.4 dB to 96 kHz and -137.5 dB to 192 kHz from 48 kHz
+(same command). The 19 kHz and 20 kHz tones from 44.1 kHz and every tone
+from 5 kHz up at 48 kHz with a 100 ppm offset miss the target of -110 dB.
+
+The error that remains is mostly timing error of the output positions.
+The phase detector sees each event at a whole core cycle, so every
+measured position carries the rounding of two timestamps, about 0.4 cycle
+rms. The rounding follows the fraction of the event period in cycles, and
+its low-frequency part is an idle tone rather than white noise. Between
+44.1 and 48 kHz it lies near 1 kHz, where the tracking loop attenuates it,
+and a ``KP_TRK`` of 8 in place of 7 halves the timing error of the 48 to
+44.1 kHz record. At 48 kHz with a 100 ppm offset the output period is
+7,499.250075 cycles, so the rounding error averaged over four events
+drifts through one cycle every 3,333 output samples. The result is a
+sawtooth at 14.4 Hz of about 1/8 cycle peak. Attenuating it eightfold
+takes a tracking bandwidth near 1 Hz, whose time constant of about 8,000
+output samples is longer than the lead of the record.
+
+With ``--exact`` the direct form interpolates at the exact positions of the
+event clocks instead of the loop's, which leaves the error of the two
+filters alone. The table below gives the rms timing error of the loop's
+positions over the record and over its second half, and the THD+N at
+exact positions (``python3 dv/asrc/asrc_model_thdn.py --exact``).
+
+=====================  ========  ========  ======  ======  ======  ======  ======  ======
+Conversion             Timing    Second    1 kHz   5 kHz   10 kHz  15 kHz  19 kHz  20 kHz
+                       (rms)     half
+=====================  ========  ========  ======  ======  ======  ======  ======  ======
+44.1 to 48 kHz         39.5 ps   23.0 ps   -127.8  -124.0  -121.8  -123.0  -111.0  -108.4
+48 to 44.1 kHz         18.5 ps   18.2 ps   -131.6  -127.9  -123.9  -120.6  -114.7  -112.1
+48 to 48 kHz, 100 ppm  233.9 ps  244.0 ps  -135.4  -130.7  -125.6  -122.1  -114.9  -116.7
+=====================  ========  ========  ======  ======  ======  ======  ======  ======
+
+The 20 kHz tone from 44.1 kHz misses the target at exact positions by
+1.6 dB, so no loop setting can bring it below -110 dB. At 19 kHz from 44.1
+kHz the filters leave 1 dB of margin, which the timing error of the first
+half of the record, where the loop is still settling from its gear shift,
+takes up.

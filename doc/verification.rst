@@ -2082,58 +2082,126 @@ DMA takes it.
 Measurements
 ------------
 
-``make asrc-measure`` runs the measurement testbenches and prints the
-figures below. THD+N is computed from the samples the RTL delivered for
-tones at -1 dBFS on asynchronous event clocks with the loops locked by
-themselves. ``tb_asrc_thdn`` converts 1, 10 and 19 kHz from 44.1 to 48 kHz
-on channels 0 to 2 (input period 8,163.27 cycles, output period 7,500.02
-cycles at 360 MHz) and the same tones from 48 to 44.1 kHz on channels 4 to
-6, with the event times rounded to whole cycles. ``tb_asrc_thdn_high``
-converts 1 kHz from 96 and from 192 kHz to 48 kHz, with the output clock
-100 ppm fast so that the step of the 192 kHz channel stays inside the
-rated range. The record is 16,384 output samples from output 2,048 on
-(4,096 in ``tb_asrc_thdn_high``). The constant and the fundamental are
-fitted by least squares and removed, and the rest is integrated over
-20 Hz to 20 kHz under a Kaiser window. The same input converted by SciPy's
-``resample_poly`` (160/147 up, 147/160 down) with a Kaiser window of beta
-14, by the model and, upwards, by the ideal resampler cross-checks the
-method. Every RTL sample must equal the model's, or the run fails. The
-relock is counted in output events from the first input at the new rate to
-the interrupt of the lock.
+``make asrc-measure`` builds the testbench ``tb_asrc_thdn`` once and runs
+every measurement stimulus in it, at most three at a time
+(``ASRC_MEASURE_JOBS``). The build leaves out the assertions and cover
+points and is compiled at ``-O3``. Each run writes its script and the
+model's results as the other tests do, and the testbench compares every
+output sample, register read and parity error with the model. Every
+measured channel must have locked once, stayed locked and played at full
+gain over its whole record, or its figure fails. The runs are listed
+below.
 
-The converter with its half-band stage was measured as listed below. The
-THD+N runs of the RTL in ``make asrc-measure`` were stopped on this
-release, because one takes about 1.6 hours in Verilator, so every THD+N
-figure is the bit-exact model's, run outside ``make asrc-measure`` over
-8,192 output samples from output 2,048 (44.1/48 kHz rows at -1 dBFS,
-other rows with the 48 kHz clock 100 ppm fast). The relock figure comes
-from the relock run of ``make asrc-measure``, whose every sample equals
-the model's, and the lane load from ``asrc/tb_asrc_full`` in ``make test``.
+==========  =====================================================  ===========
+Run         Stimulus                                               Figures
+==========  =====================================================  ===========
+``up``      1, 5, 10, 15, 19 and 20 kHz at -1 dBFS, one channel    RTL
+            per tone, 44.1 to 48 kHz, 10,368 output samples
+``down``    the same tones, 48 to 44.1 kHz, 10,368 output samples  RTL
+``near``    the same tones, 48 kHz to an output 100 ppm fast,      model
+            2,400 output samples
+``high``    1 kHz at -1 dBFS from 96 and from 192 kHz to 48 kHz    model
+            and from 48 kHz to 96 and to 192 kHz, one channel in
+            a group each, 2,400 periods of the 48 kHz clock
+``relock``  the script of ``tb_asrc_relock``                       RTL
+``load``    the script of ``tb_asrc_full``                         RTL
+==========  =====================================================  ===========
 
-=========================================  ========================  ==================
-Figure                                     Measured                  Target
-=========================================  ========================  ==================
-THD+N, 44.1 to 48 kHz, 1/5/10/15/19/20     -126.5, -117.5, -111.8,   below -115 dB at
-kHz, model                                 -108.8, -107.2, -105.8    1 kHz, -110 dB
-                                           dB                        else
-THD+N, 48 to 44.1 kHz, 1/5/10/15/19/20     -129.3, -118.6, -112.8,   same
-kHz, model                                 -109.3, -108.9, -107.9
-                                           dB
-THD+N, 48 to 48 kHz +100 ppm, 1/5/10/15/   -117.9, -104.0, -97.7,    below -110 dB
-19/20 kHz, model                           -94.2, -92.3, -94.3 dB
-THD+N, 1 kHz, 96 / 192 to 48 kHz, model    -116.1 / -113.5 dB        below -110 dB
-THD+N, 1 kHz, 48 to 96 / 192 kHz, model    -114.6 / -136.0 dB        below -110 dB
-Relock after a 44.1 to 48 kHz source       220 output samples        within 4,096
-change, RTL                                                          output samples
-MAC lane load, 16 channels at 96 kHz       33.70 % of two lanes      at most half of
-(``LANE_BUSY0`` 164,295, ``LANE_BUSY1``                              two lanes
+The 44.1 kHz events come every 8,163.27 cycles on port 0 and the 48 kHz
+events every 7,500.02 cycles on port 1, at 360 MHz, with the timestamps
+rounded to whole cycles. In the ``high`` run the 48 kHz clock runs
+100 ppm fast, so that the step of the 192 kHz channel stays inside the
+rated range. The timestamps are those of the event clocks, but each new
+event instant reaches the unit 1,000 cycles after the previous one, in
+place of the 2,100 cycles of the other tests and the real time of the
+former high-rate run. By the cycle counts of the Sample-Rate Converter
+document (sections Event processor pipeline and Lane scheduler and
+lanes), six channels finish their events in about 800 cycles. An event
+dropped or served late would show as a difference from the model.
+
+THD+N is computed on 8,192 output samples from output 2,048, about 1,950
+samples after the lock. The channels lock at output 98 (44.1 to 48 kHz)
+and 83 (48 to 44.1 kHz), as early as the fill of 90 inputs and the lock
+count of 64 allow, and reach full gain 128 samples later. The record
+starts later than that because the tracking loop is still settling from
+its gear shift. On the model, the 19 kHz figure at 44.1 to 48 kHz is
+18 dB worse from output 300 and changes by 0.1 dB between a start at
+output 1,536 and at 2,048. The constant and the fundamental are fitted by
+least squares and removed, and the rest is integrated over 20 Hz to
+20 kHz under a Kaiser window of beta 20.
+
+The 1 kHz and 19 kHz inputs of both directions are also converted by
+SciPy's ``resample_poly`` (160/147 up, 147/160 down) through a
+Kaiser-windowed low-pass of 17,029 taps at 7.056 MHz, flat to 20 kHz and
+150 dB down from 24.1 kHz, the nearest image of a 20 kHz tone converted
+from 44.1 kHz. Its floor is about -145.5 dB for a 24-bit tone. The default
+filter of ``resample_poly`` has a transition band some 20 kHz wide at
+these ratios, and on this input it gave -82.8 dB (up) and -51.7 dB (down)
+at 19 kHz, so it is not used. The 1 kHz input upwards also goes through
+the ideal resampler.
+
+The ``near`` and ``high`` figures come from a model run of 10,640 output
+events at 48 kHz on the same stimulus, whose first samples must equal
+those of the RTL run. The RTL must equal the model over at least 2,000
+output samples of every channel after its lock. The relock is counted in
+output events from the first input at the new rate to the interrupt of
+the lock, and the ramps are read from the model's trace of the same run.
+
+The figures below were measured by ``make asrc-measure`` with ``GAIN_CFG``
+at its reset value. Every run passed its comparison with the model, and
+the RTL matched the model over 10,270 (``up``), 10,285 (``down``), 2,309
+(``near``) and at least 2,308 (``high``) output samples of each channel
+after its lock. The make target returns a failure, because seven THD+N
+figures miss their target.
+
+===========================================  ================================  ===============  ======
+Figure                                       Measured                          Target           Source
+===========================================  ================================  ===============  ======
+THD+N, 44.1 to 48 kHz, 1/5/10/15/19/20 kHz   -127.3, -120.9, -116.0, -113.5,   below -115 dB    RTL
+                                             -109.3, -107.4 dB                 at 1 kHz,
+                                                                               -110 dB else
+THD+N, 48 to 44.1 kHz, 1/5/10/15/19/20 kHz   -130.9, -123.2, -117.8, -114.3,   same             RTL
+                                             -112.3, -110.6 dB
+THD+N, 48 to 48 kHz +100 ppm,                -116.8, -102.9, -96.7, -93.1,     below -110 dB    model
+1/5/10/15/19/20 kHz                          -91.3, -93.3 dB
+THD+N, 1 kHz, 96 / 192 to 48 kHz             -116.5 / -115.9 dB                below -110 dB    model
+THD+N, 1 kHz, 48 to 96 / 192 kHz             -114.4 / -137.5 dB                below -110 dB    model
+Relock after a 44.1 to 48 kHz source         220 output samples                within 4,096     RTL
+change                                                                         output samples
+Ramp down on unlock, ramp up after lock      128 and 128 output samples        none             model
+MAC lane load, 16 channels at 96 kHz         33.70 % of two lanes              at most half of  RTL
+(``LANE_BUSY0`` 164,295, ``LANE_BUSY1``                                        two lanes
 164,295, ``CYCLES`` 487,459)
-=========================================  ========================  ==================
+===========================================  ================================  ===============  ======
 
-The high tones miss their target in both 44.1/48 kHz directions and from
-5 kHz at 48 to 48 kHz with a 100 ppm offset. The error rises about 6 dB an
-octave, which points at timing error in the loop's output positions
-rather than at the images of the filters.
+The same inputs give the cross-check figures below.
+
+=======================================  ==================  ===============
+Input                                    ``resample_poly``   Ideal resampler
+=======================================  ==================  ===============
+1 kHz, 44.1 to 48 kHz                    -145.7 dB           -145.7 dB
+19 kHz, 44.1 to 48 kHz                   -145.4 dB           not run
+1 kHz, 48 to 44.1 kHz                    -145.9 dB           not run
+19 kHz, 48 to 44.1 kHz                   -146.1 dB           not run
+=======================================  ==================  ===============
+
+The 19 kHz and 20 kHz tones from 44.1 kHz and every tone from 5 kHz up at
+48 kHz with a 100 ppm offset miss the target of -110 dB. The 20 kHz tone
+from 48 kHz meets it by 0.6 dB. On the design with a ``KP_TRK`` of 7,
+the same command gave -126.5, -117.5, -111.8, -108.8, -107.2 and
+-105.8 dB at 44.1 to 48 kHz and -129.3, -118.6, -112.8, -109.3, -108.9 and
+-107.9 dB at 48 to 44.1 kHz from the RTL, with every sample equal to the
+model's.
+
+The whole command took 985 s on a shared machine whose load average
+stood between 27 and 37 on its eight cores. The ``up`` and ``down`` runs are the longest, with
+19.9 and 21.7 million cycles in 772 s and 852 s. The simulator's cost per
+cycle barely depends on the number of active channels (about 54,000
+cycles per second of processor time for one channel and for sixteen), so
+the event spacing sets the time. A profile of the ``up`` stimulus put
+89 % of the time in the clocked logic of the design, which the simulator
+evaluates every cycle, led by the FIFO unit, the lanes, the processor and
+the register window.
 
 
 One-line faults

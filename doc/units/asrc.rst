@@ -1157,23 +1157,30 @@ The latency is set by the half-band buffer's read port, which serves the
 16 half-band jobs of the burst one read a cycle, and by the processor,
 which waits for a free lane before it takes the next event.
 
-The THD+N figures below come from the bit-exact model with ``GAIN_CFG``
-at its reset value, at -1 dBFS over 20 Hz to 20 kHz, on 8,192 output
-samples from output 2,048 of the stimulus of the THD+N testbenches
-(``python3 dv/asrc/asrc_model_thdn.py``). None of them is an RTL figure.
+The THD+N figures below were measured by ``make asrc-measure`` with
+``GAIN_CFG`` at its reset value, at -1 dBFS over 20 Hz to 20 kHz, on 8,192
+output samples from output 2,048. The rows of 44.1 to 48 kHz and 48 to
+44.1 kHz are RTL figures, computed from the samples that the RTL
+delivered, each of them equal to the model's. The row at 48 kHz with a
+100 ppm offset comes from the bit-exact model, after the RTL matched it
+over at least 2,000 output samples of every tone after the lock
+(Redondo-DSP Top-Level Verification, section Measurements).
+``python3 dv/asrc/asrc_model_thdn.py`` gives the same figures from the
+model alone.
 
-==========================  ======  ======  ======  ======  ======  ======
-Conversion                  1 kHz   5 kHz   10 kHz  15 kHz  19 kHz  20 kHz
-==========================  ======  ======  ======  ======  ======  ======
-44.1 to 48 kHz              -127.3  -120.9  -116.0  -113.5  -109.3  -107.4
-48 to 44.1 kHz              -130.9  -123.2  -117.8  -114.3  -112.3  -110.6
-48 to 48 kHz, 100 ppm       -116.8  -102.9  -96.7   -93.1   -91.3   -93.3
-==========================  ======  ======  ======  ======  ======  ======
+==========================  ======  ======  ======  ======  ======  ======  ======
+Conversion                  1 kHz   5 kHz   10 kHz  15 kHz  19 kHz  20 kHz  Source
+==========================  ======  ======  ======  ======  ======  ======  ======
+44.1 to 48 kHz              -127.3  -120.9  -116.0  -113.5  -109.3  -107.4  RTL
+48 to 44.1 kHz              -130.9  -123.2  -117.8  -114.3  -112.3  -110.6  RTL
+48 to 48 kHz, 100 ppm       -116.8  -102.9  -96.7   -93.1   -91.3   -93.3   model
+==========================  ======  ======  ======  ======  ======  ======  ======
 
 The 1 kHz tone gives -116.5 dB from 96 kHz and -115.9 dB from 192 kHz to
-48 kHz, and -114.4 dB to 96 kHz and -137.5 dB to 192 kHz from 48 kHz
-(same command). The 19 kHz and 20 kHz tones from 44.1 kHz and every tone
-from 5 kHz up at 48 kHz with a 100 ppm offset miss the target of -110 dB.
+48 kHz, and -114.4 dB to 96 kHz and -137.5 dB to 192 kHz from 48 kHz, from
+the model after the same check (``make asrc-measure``). The 19 kHz and
+20 kHz tones from 44.1 kHz and every tone from 5 kHz up at 48 kHz with a
+100 ppm offset miss the target of -110 dB.
 
 The error that remains is mostly timing error of the output positions.
 The phase detector sees each event at a whole core cycle, so every

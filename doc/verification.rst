@@ -2196,12 +2196,12 @@ model's.
 The whole command took 985 s on a shared machine whose load average
 stood between 27 and 37 on its eight cores. The ``up`` and ``down`` runs are the longest, with
 19.9 and 21.7 million cycles in 772 s and 852 s. The simulator's cost per
-cycle barely depends on the number of active channels (about 54,000
-cycles per second of processor time for one channel and for sixteen), so
-the event spacing sets the time. A profile of the ``up`` stimulus put
-89 % of the time in the clocked logic of the design, which the simulator
+cycle barely depends on the number of active channels, so the event
+spacing sets the time. In a profile of the ``up`` stimulus, most of the
+time went to the clocked logic of the design, which the simulator
 evaluates every cycle, led by the FIFO unit, the lanes, the processor and
-the register window.
+the register window. Leaving out the assertions and cover points and
+compiling at ``-O3`` saves little against the build of ``make sim``.
 
 
 One-line faults

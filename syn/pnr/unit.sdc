@@ -22,11 +22,17 @@ if {[llength [get_ports -quiet clk]]} {
   create_clock -name clk -period $core_period
 }
 
-# TDM port: master clock, slave bit clock and the clocks the port derives
-set tdm_port [expr {[llength [get_ports -quiet mclk]] > 0}]
-if {$tdm_port} {
+# master clock and slave bit clock, where the unit has their ports
+if {[llength [get_ports -quiet mclk]]} {
   create_clock -name mclk -period $mclk_period [get_ports mclk]
-  create_clock -name bclk -period $bclk_period [get_ports tdm_bclk_i]
+}
+if {[llength [get_ports -quiet tdm_bclk_i*]]} {
+  create_clock -name bclk -period $bclk_period [get_ports tdm_bclk_i*]
+}
+
+# TDM port: the clocks that the port derives
+set tdm_port [expr {[llength [get_cells -quiet u_div.bclk_reg*]] > 0}]
+if {$tdm_port} {
 
   # Master bit clock from the divider on the falling edge of mclk. DIV = 0
   # is the fastest setting, so every other divider is timed by it.
@@ -112,6 +118,12 @@ if {$tdm_port} {
   }
 }
 
+# The subsystem's own logic has only the reset synchronizer of the master
+# clock on it, and no crossing that is timed.
+if {!$tdm_port && [llength [get_clocks -quiet mclk]]} {
+  set_clock_groups -asynchronous -group clk -group mclk
+}
+
 # =============================================================================
 # Core-domain ports
 # =============================================================================
@@ -150,9 +162,11 @@ foreach port [all_outputs] {
 # that samples, so inputs count from the falling edge and outputs are due
 # at the rising one. Each pin is timed against the slave pin clock and
 # against the forwarded master clock.
-if {$tdm_port} {
+if {[llength [get_ports -quiet mclk_rst_n]]} {
   set_input_delay -clock mclk -max [expr {0.3 * $mclk_period}] [get_ports mclk_rst_n]
   set_input_delay -clock mclk -min 0                           [get_ports mclk_rst_n]
+}
+if {$tdm_port} {
 
   set serial_in  [get_ports {tdm_fsync_i tdm_sdin}]
   set serial_out [get_ports {tdm_fsync_o tdm_sdout tdm_sdout_oe}]

@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_body.py : own logic of a layout unit that holds other units
+# =============================================================================
+import argparse
+from collections import Counter
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+MODULE = re.compile(r"^\s*module\s+(\w+)", re.M)
+INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*(?:\[[^\]]*\]\s*)?\()", re.M)
+PORT = re.compile(r"^\s*(input|output)\s*(\[(\d+):(\d+)\])?\s*(\\\S+|\w+)\s*;", re.M)
+TOKEN = re.compile(r"\\\S+|[A-Za-z_$][\w$]*")
+WHOLE_ASSIGN = re.compile(r"^\s*assign\s+(\\\S+ |\w+)\s*=\s*(\\\S+ |\w+)\s*;", re.M)
+KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "always", "if", "else",
+            "case", "for", "begin", "end", "function", "localparam", "parameter", "generate", "integer"}
+
+
+class Failure(Exception):
+    pass
+
+
+def layout_units(path):
+    units = {}
+    for line in path.read_text().splitlines():
+        fields = line.split("#", 1)[0].split()
+        if fields:
+            units[fields[0]] = (fields[1], fields[2])
+    return units
+
+
+def sources(filelist):
+    found = []
+    for line in Path(filelist).read_text().splitlines():
+        line = re.sub(r"(//|#).*$", "", line).strip()
+        if not line or line.startswith("+incdir+"):
+            continue
+        nested = re.match(r"^-f\s+(\S+)$", line)
+        if nested:
+            found += sources(nested.group(1))
+        else:
+            found.append(line)
+    return found
+
+
+def held_units(top, filelist, unit_modules):
+    """Modules of other units reached from top, without looking inside them."""
+    children = {}
+    for source in sources(filelist):
+        text = re.sub(r"//.*$", "", Path(source).read_text(), flags=re.M)
+        for body in re.split(r"\bendmodule\b", text):
+            name = MODULE.search(body)
+            if name:
+                children[name.group(1)] = {match for match in INSTANCE.findall(body)
+                                           if match not in KEYWORDS}
+    if top not in children:
+        raise Failure(f"module {top} is not in {filelist}")
+    held, seen, queue = set(), set(), [top]
+    while queue:
+        module = queue.pop()
+        for child in children.get(module, ()):
+            if child in seen:
+                continue
+            seen.add(child)
+            if child in unit_modules:
+                held.add(child)
+            else:
+                queue.append(child)
+    return held
+
+
+def port_name(name):
+    """Plain name of a port made by the cut, as the budgets name it."""
+    return re.sub(r"[^A-Za-z0-9_]", "_", name.lstrip("\\").strip())
+
+
+def yosys(script, log):
+    with log.open("w") as handle:
+        result = subprocess.run(["yosys", "-q", "-s", str(script)], stdout=handle,
+                                stderr=subprocess.STDOUT)
+    if result.returncode:
+        raise Failure(f"yosys stopped with exit {result.returncode}, log in {log}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="own logic of a unit that holds other units")
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--units", type=Path, required=True, help="list of layout units")
+    parser.add_argument("--out", type=Path, required=True, help="folder of the cut sources")
+    parser.add_argument("--blackbox", action="append", default=[], help="macro kept as a cell")
+    args = parser.parse_args()
+
+    try:
+        units = layout_units(args.units)
+        if args.unit not in units:
+            raise Failure(f"{args.unit} is not a layout unit")
+        top, filelist = units[args.unit]
+        unit_modules = {module for module, _ in units.values()} - {top}
+        held = held_units(top, filelist, unit_modules)
+        shutil.rmtree(args.out, ignore_errors=True)
+        if not held:
+            return 0
+        args.out.mkdir(parents=True)
+
+        # The units below are read as black boxes and cut out at their pins,
+        # which become ports named after the instance and the pin.
+        boxes = " ".join(f"--blackboxed-module {module}" for module in sorted(held | set(args.blackbox)))
+        cells = " ".join(f"{top}/t:{module}" for module in sorted(held))
+        raw = args.out / "cut.v"
+        cut = args.out / "cut.il"
+        (args.out / "cut.ys").write_text(
+            f"read_slang -f {filelist} --top {top} {boxes}\n"
+            f"hierarchy -top {top}\n"
+            "proc\n"
+            f"expose -evert -sep __ {cells}\n"
+            "opt_clean\n"
+            f"write_rtlil {cut}\n"
+            f"write_verilog -noattr {raw}\n")
+        yosys(args.out / "cut.ys", args.out / "cut.log")
+
+        # A port copied whole to another port is a wire between two units
+        # and holds no cell, so both ends leave the body where nothing else
+        # uses them.
+        text = raw.read_text()
+        ports = {match.group(5): match.group(1) for match in PORT.finditer(text)}
+        copies = [(target.strip(), source.strip()) for target, source in WHOLE_ASSIGN.findall(text)
+                  if ports.get(target.strip()) == "output" and ports.get(source.strip()) == "input"]
+        dropped = {target for target, _ in copies}
+        uses = Counter(TOKEN.findall(text))
+        copy_count = {}
+        for _, source in copies:
+            copy_count[source] = copy_count.get(source, 0) + 1
+        for source, count in copy_count.items():
+            # header, input and wire declarations, and the copies themselves
+            if uses[source] == 3 + count:
+                dropped.add(source)
+
+        renamed = {name: port_name(name) for name in ports}
+        if len(set(renamed.values())) != len(renamed):
+            raise Failure("two ports of the cut take the same plain name")
+
+        body = args.out / f"{top}.v"
+        lines = [f"read_rtlil {cut}", f"cd {top}"]
+        for name, plain in sorted(renamed.items()):
+            if name.startswith("\\"):
+                lines.append(f"rename {name[1:]} {plain}")
+        lines.append("cd")
+        for name in sorted(dropped):
+            lines.append(f"delete -port {top}/w:{renamed[name]}")
+        lines += ["opt_clean", f"write_verilog -noattr {body}"]
+        (args.out / "ports.ys").write_text("\n".join(lines) + "\n")
+        yosys(args.out / "ports.ys", args.out / "ports.log")
+
+        (args.out / "body.f").write_text(f"{body}\n")
+        bits = sum(abs(int(match.group(3) or 0) - int(match.group(4) or 0)) + 1
+                   for match in PORT.finditer(body.read_text()))
+        print(f"pnr_body: {args.unit}: {len(held)} units cut out, {len(dropped)} ports of wires "
+              f"between them dropped, {bits} port bits left")
+    except Failure as failure:
+        print(f"pnr_body: {failure}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -39,7 +39,12 @@ elapsed() { echo "$1 $(( $(date +%s) - $2 ))" >> "$times"; }
 
 # the commit that each step ran from, with a mark for uncommitted changes
 commit=$(git rev-parse --short HEAD)
-git diff --quiet HEAD -- rtl syn tools || commit="$commit+"
+git diff --quiet HEAD -- rtl syn tools scripts/pnr_body.py || commit="$commit+"
+
+# A unit that holds other units is laid out as its own logic, with those
+# units cut out at their pins, from the sources that scripts/pnr_body.py
+# writes.
+body=$out/body
 
 # -----------------------------------------------------------------------------
 # synthesis at the slow corner
@@ -48,6 +53,11 @@ if [[ " $steps " == *" synth "* ]]; then
   rm -rf "$out/synth" "$times"
   mkdir -p "$out/synth"
   start=$(date +%s)
+  boxes=()
+  for box in $BLACKBOXES; do boxes+=(--blackbox "$box"); done
+  python3 scripts/pnr_body.py --unit "$unit" --units syn/pnr/units.txt --out "$body" "${boxes[@]}" \
+    || { elapsed synth "$start"; exit 1; }
+  [ -s "$body/body.f" ] && filelist=$body/body.f
   TMPDIR=/tmp $SYNTH --run-record "$out/synth/run.json" "$here/pnr_synth.tcl" \
     "$top" "$filelist" "$params" "$sdc" "$out/synth" "$NUM_CORES" \
     "$SLOW_LIBS" "$MACRO_LIBS" "$DONT_USE" "$BLACKBOXES" "$keeps" > "$out/synth/synth.log" 2>&1
@@ -96,6 +106,7 @@ fi
 # every input is copied one folder below it.
 if [[ " $steps " == *" eq "* ]]; then
   [ -s "$results/6_final.v" ] || { echo "pnr: $results/6_final.v is missing"; exit 1; }
+  [ -s "$body/body.f" ] && filelist=$body/body.f
   eq=$out/eq
   rm -rf "$eq"
   mkdir -p "$eq/in"

@@ -77,6 +77,10 @@ def port_name(name):
     return re.sub(r"[^A-Za-z0-9_]", "_", name.lstrip("\\").strip())
 
 
+def kept_ports(ports, dropped):
+    return [name for name in ports if name not in dropped]
+
+
 def yosys(script, log):
     with log.open("w") as handle:
         result = subprocess.run(["yosys", "-q", "-s", str(script)], stdout=handle,
@@ -153,6 +157,19 @@ def main():
         lines += ["opt_clean", f"write_verilog -noattr {body}"]
         (args.out / "ports.ys").write_text("\n".join(lines) + "\n")
         yosys(args.out / "ports.ys", args.out / "ports.log")
+
+        # Every pin of a unit left as a port must have its budget, but for
+        # the clock pins, which the budgets do not time.
+        budget = args.units.parent / "budgets" / f"{args.unit}.sdc"
+        if not budget.is_file():
+            raise Failure(f"{budget} is missing")
+        budgeted = {re.sub(r"\[\d+\]$", "", name) for name in re.findall(r"[\w\[\]]+", budget.read_text())}
+        unbudgeted = sorted(renamed[name] for name in kept_ports(ports, dropped)
+                            if "__" in renamed[name] and renamed[name] not in budgeted
+                            and not re.search(r"__(clk|mclk|tdm_bclk_i)$", renamed[name]))
+        if unbudgeted:
+            raise Failure(f"{len(unbudgeted)} ports have no budget in {budget}, "
+                          f"among them {' '.join(unbudgeted[:5])}")
 
         (args.out / "body.f").write_text(f"{body}\n")
         bits = sum(abs(int(match.group(3) or 0) - int(match.group(4) or 0)) + 1

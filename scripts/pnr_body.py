@@ -154,7 +154,8 @@ def main():
         lines.append("cd")
         for name in sorted(dropped):
             lines.append(f"delete -port {top}/w:{renamed[name]}")
-        lines += ["opt_clean", f"write_verilog -noattr {body}"]
+        # the bit-wise mux has no Verilog form of its own
+        lines += ["opt_clean", "bwmuxmap", f"write_verilog -noattr {body}"]
         (args.out / "ports.ys").write_text("\n".join(lines) + "\n")
         yosys(args.out / "ports.ys", args.out / "ports.log")
 

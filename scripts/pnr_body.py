@@ -172,7 +172,11 @@ def main():
             raise Failure(f"{len(unbudgeted)} ports have no budget in {budget}, "
                           f"among them {' '.join(unbudgeted[:5])}")
 
-        (args.out / "body.f").write_text(f"{body}\n")
+        # the models of the macros, which synthesis and the check read as
+        # black boxes
+        models = [source for source in sources(filelist)
+                  if set(MODULE.findall(Path(source).read_text())) & set(args.blackbox)]
+        (args.out / "body.f").write_text("\n".join([str(body)] + models) + "\n")
         bits = sum(abs(int(match.group(3) or 0) - int(match.group(4) or 0)) + 1
                    for match in PORT.finditer(body.read_text()))
         print(f"pnr_body: {args.unit}: {len(held)} units cut out, {len(dropped)} ports of wires "

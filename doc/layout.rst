@@ -12,7 +12,7 @@ Flow
 ====
 
 The subsystem is laid out unit by unit, because the whole design of about
-517,000 cells is far past the 40,000 cells up to which a block is taken
+439,000 cells is far past the 40,000 cells up to which a block is taken
 whole. Each unit is timed at its ports by the budget that the whole design
 leaves it, which ``make synth`` followed by ``make budgets`` writes into
 ``syn/pnr/budgets`` (section `Port budgets`_). ``make pnr UNIT=name`` takes
@@ -28,6 +28,20 @@ into ``$(BUILD)/pnr/name``.
    ASAP7 kit.
 #. An equivalence check of the routed netlist against the unit's RTL, with
    the RAM macros as black boxes compared at their pins.
+
+The unit ``top`` holds the subsystem's own logic, which is the logic of
+``rdn_dsp_top``, ``rdn_core``, ``rdn_fetch``, ``rdn_l2``, ``rdn_dma``,
+``rdn_dmem`` and ``rdn_asrc`` outside every other unit. Before the first
+step, ``scripts/pnr_body.py`` reads the RTL of the top with Yosys, with the
+module of every other unit as a black box, and cuts each instance of those
+modules out. The pins of an instance become ports of ``top``, named after
+the instance and the pin with every other character replaced by ``_``
+(``u_core.u_issue`` pin ``wb_pc`` becomes ``u_core_u_issue__wb_pc``). A
+port that is only copied to another port is a wire between two units with
+no cell on it, and both are left out. The three steps then read the cut
+sources in place of the unit's file list. The cut itself is Yosys's
+reading of the RTL and is not checked against it, so the equivalence check
+of ``top`` compares the routed netlist with the cut sources.
 
 ``scripts/pnr_report.py`` then reads the reports of each unit into one
 table (section `Results`_), with the commit that each unit ran from. It
@@ -82,6 +96,16 @@ Unit           Setting                                       Reason
 ``l2_data``    macro halo 10 µm, core utilization 20 %       the write data runs from the ports to the data
                                                              pins of 16 macros with no register, and its
                                                              hold repair needs rows beside those pins
+``top``        die of 299.97 by 299.97 µm                    about 22,700 port bits, which take about half
+                                                             the pin tracks of that die
+``l1i``        the five register files in one row,           as for ``asrc_buf``, the tie-cell wires of the
+               mirrored, pin edges at 17.5 µm plus           tag file's unused pins touched their
+               multiples of 24.192 µm, the SRAMs where the   neighbours where the macro placer left the
+               macro placer put them                         pin edges
+``l2_sets``    die of 110.16 by 110.16 µm, the four          as for ``l1i``
+               register files in one row, mirrored, pin
+               edges at 17.5 µm plus multiples of
+               24.192 µm
 ``asrc_buf``   die of 200.88 by 60.48 µm, the eight          the macro placer left some pin edges at
                register files in one row, mirrored, pin      offsets from the M4 and M5 tracks where the
                edges at 17.5 µm plus multiples of            router extended the pins into the 24 nm gap
@@ -91,78 +115,71 @@ Unit           Setting                                       Reason
 Units
 =====
 
-The units and the size of their netlists are listed below. Cells are those
-of the synthesized netlist of each layout unit before layout, as
-``make pnr`` gives them, and macros are counted apart. Where a unit of the
-design is past 40,000 cells, the first line gives the whole unit and the
-lines below it the modules that were laid out in its place.
+The layout units are listed below with the size of their netlists in
+cells, with macros counted apart. "In synth" counts the cells of the
+unit's module in the netlist of ``make synth`` at commit 475516b (the
+largest instance where there are several, and for ``top`` the cells of
+``rdn_dsp_top`` outside every kept module). "Unit synth" counts the cells
+of the unit's own synthesized netlist before layout, as ``make pnr`` gives
+them, for the units run on the released design. A unit of the design with
+several instances is laid out once. Every cell of the design is inside
+one of these units.
 
-=========================  ====================  =======  ========================  ===========================
-Unit of the design         Layout unit           Cells    Macros                    Taken as
-=========================  ====================  =======  ========================  ===========================
-divider                    ``div``               2,881    none                      whole
-one MAC/ALU slot           ``mac``               7,052    none                      whole
-load-store unit            ``lsu``               12,529   none                      whole
-issue                      ``issue``             19,429   none                      whole, without decode
-register files             ``regfile``           27,147   none                      whole
-decode                     ``decode``            1,298    none                      whole
-fetch with the L1 cache    (``rdn_fetch``)       82,929   2 of 256x256              split
-                           ``l1i``               31,733   4 of 64x256               L1 at 64 sets of 128
-                           ``align``             15,832   none                      whole
-                           ``btb``               10,534   none                      whole
-AXI master                 ``axi``               2,542    none                      whole
-control unit               ``ctrl``              5,892    none                      whole
-one TDM port               ``tdm``               22,192   none                      whole
-one DMEM bank              ``dmem_bank``         1,417    4 of 2048x39              bank without its arbiter
-DMA                        (``rdn_dma``)         45,813   none                      split
-                           ``mover``             18,881   none                      whole
-L2                         (``rdn_l2``)          76,902   16 of 2048x39, 8 of       split
-                                                          256x32
-                           ``l2_data``           5,631    16 of 2048x39             whole
-                           ``l2_tags``           1,081    8 of 256x32               whole
-                           ``l2_decide``         803      none                      whole
-                           ``l2_mshr``           777      none                      whole
-                           ``l2_cmdq``           604      none                      whole
-                           ``l2_ctrl``           1,278    none                      whole
-converter                  (``rdn_asrc``)        82,819   8 of 128x64 (register     split
-                                                          files)
-                           ``asrc_proc``         24,347   none                      whole
-                           ``asrc_lane``         10,504   none                      one of two lanes
-                           ``asrc_fifo``         16,628   none                      whole
-                           ``asrc_event``        11,426   none                      whole
-                           ``asrc_regs``         9,512    none                      whole
-                           ``asrc_buf``          294      8 of 128x64 (register     whole
-                                                          files)
-                           ``asrc_sched``        9        none                      whole
-=========================  ====================  =======  ========================  ===========================
+==========================  ================  ==========  ==========  ============================  =========
+Part of the design          Layout unit       In synth    Unit synth  Macros                        Instances
+==========================  ================  ==========  ==========  ============================  =========
+divider                     ``div``           2,960       2,865       none                          1
+MAC/ALU slot                ``mac``           6,693       6,407       none                          2
+load-store unit             ``lsu``           13,491      11,126      none                          1
+issue                       ``issue``         19,069      19,165      none                          1
+register files              ``regfile``       27,288      25,664      none                          1
+decode                      ``decode``        1,162       978         none                          1
+L1 instruction cache        ``l1i``           13,805      13,412      2 of 256x256, 5 of 128x64     1
+fetch aligner               ``align``         15,393      15,540      none                          1
+branch target buffer        ``btb``           10,330      10,198      none                          1
+AXI master                  ``axi``           2,549       2,534       none                          1
+control unit                ``ctrl``          6,565       5,902       none                          1
+TDM port                    ``tdm``           29,287      28,807      none                          4
+data memory bank            ``dmem_bank``     1,407       1,353       4 of 2048x39                  8
+data memory bank arbiter    ``dmem_arb``      64          59          none                          8
+DMA mover                   ``mover``         25,322      23,977      none                          1
+DMA channel scheduler       ``dma_sched``     970         923         none                          1
+DMA descriptor engine       ``dma_desc``      813         796         none                          1
+DMA registers               ``dma_csr``       362         309         none                          1
+DMA error queue             ``dma_errq``      434         426         none                          1
+DMA memory port             ``dma_port``      428         409         none                          1
+L2 tags                     ``l2_tags``       1,070       990         8 of 256x32                   1
+L2 data banks               ``l2_data``       5,365       4,889       16 of 2048x39                 1
+L2 decision                 ``l2_decide``     914         770         none                          1
+L2 MSHRs                    ``l2_mshr``       806         775         none                          1
+L2 command queue            ``l2_cmdq``       604         603         none                          1
+L2 control                  ``l2_ctrl``       1,308       1,305       none                          1
+L2 set state                ``l2_sets``       8,215       7,469       4 of 128x64                   1
+L2 sources and arbiter      ``l2_front``      399         405         none                          1
+L2 error events             ``l2_events``     608         617         none                          1
+converter processor         ``asrc_proc``     27,357      26,966      none                          1
+converter MAC lane          ``asrc_lane``     14,838      14,953      none                          2
+converter FIFOs             ``asrc_fifo``     19,327      18,997      none                          1
+converter registers         ``asrc_regs``     9,926       9,427       none                          1
+converter events            ``asrc_event``    12,113      11,362      none                          1
+converter sample buffer     ``asrc_buf``      314         309         8 of 128x64                   1
+converter scheduler         ``asrc_sched``    10          10          none                          1
+own logic of the subsystem  ``top``           37,673      40,492      32 of 128x64                  1
+==========================  ================  ==========  ==========  ============================  =========
 
-The L1 instruction cache alone is 56,658 cells at its full 128 sets, most of
-them the tag array, which is held in registers. It is taken with
-``SET_W`` = 6 (64 sets), which halves the tags and keeps every other part.
-At full size the three modules add up to the 82,929 cells of the whole
-fetch unit within 0.1 %, so the fetch unit holds no logic of its own worth
-taking apart.
+Every unit but ``top`` is a module of the RTL, at its full size. Decode holds no
+register. The converter's two MAC lanes, the two MAC/ALU slots, the eight
+data memory banks with their arbiters and the four TDM ports are copies of
+the unit laid out.
 
-Some units cannot be taken as the requirement names them, because no module
-of the RTL holds exactly that unit and the RTL is not changed for layout.
-
-* Issue, decode and the register files are three instances of the core
-  (``rdn_issue``, ``rdn_decode``, ``rdn_regfile``), so they are laid out
-  apart. Decode holds no register.
-* The per-bank arbiter of the data memory is a generate block of
-  ``rdn_dmem``, not a module, so the bank (``rdn_dmem_bank``) is laid out
-  without it.
-* ``rdn_l2`` holds about 67,400 of its 76,902 cells in its own body (the
-  per-set state, the pipeline registers and the line ECC), outside the six
-  modules below it. Its set count does not shrink that logic (74,669 cells
-  at 128 sets), and it cannot be laid out apart from its modules, so it is
-  not laid out.
-* ``rdn_dma`` holds about 27,000 cells outside its mover (the channel
-  scheduler and the descriptor engine), which cannot be laid out apart from
-  the mover, so only the mover is laid out.
-
-The converter's modules add up to the whole converter, with its two MAC
-lanes taken as one.
+``top`` holds the logic of ``rdn_dsp_top``, ``rdn_core``, ``rdn_fetch``,
+``rdn_l2``, ``rdn_dma``, ``rdn_dmem`` and ``rdn_asrc`` outside the modules
+of the other units, with the 32 register files of the converter's
+half-band buffers. Its synthesized netlist holds 40,492 cells, just
+past the 40,000 up to which a block is taken
+whole, and it is taken whole. The L2 split, which moves the stages of
+the L2 into ``rdn_l2_lookup`` and ``rdn_l2_read``, takes part of that
+logic out of it (section `Not run`_).
 
 Constraints
 ===========
@@ -175,8 +192,10 @@ clock ports that it has. Every unit has the core clock ``clk`` at 2778 ps
 (360 MHz). The TDM port also has ``mclk`` at 20345 ps, its slave bit clock
 ``bclk`` on ``tdm_bclk_i`` at 40690 ps, and the clocks that it derives:
 ``bclk_div`` and ``bclk_pin`` from the falling edges of ``mclk``, and
-``sclk_master`` and ``sclk_slave`` at the output of the clock mux. No clock
-is relaxed.
+``sclk_master`` and ``sclk_slave`` at the output of the clock mux. The
+unit ``top`` has ``clk`` and ``mclk``, which clocks only the reset
+synchronizer of the master clock there, and the two are asynchronous
+groups. No clock is relaxed.
 
 Port delays
 -----------
@@ -238,13 +257,22 @@ required time of a pin are those of the joined path through it, so the
 two sides of a border add up to the period less its slack in the whole
 design. ``make budgets`` fails where a border takes more than the period.
 
-The budgets of commit 660f043 cover 29,184 border pins, of which 2,280
-have no timed path. No border takes more than the period. The tightest
-border is the input of ``u_core.u_fetch.u_align`` from the write-back PC
-of issue, with 378 ps of slack in the timer, where the path report of
-synthesis meets the same path by 122 ps. The timer thus reads the joined
-paths some 250 ps shorter than synthesis does, and the budgets leave the
-two sides of a border that much more between them.
+The unit ``top`` takes the same border times from the other side. A pin
+that leaves a unit is an input of ``top`` with the arrival at that pin as
+its delay, and a pin that enters a unit is an output of ``top`` whose
+delay is the period less the time at which the unit needs it. The
+resets and ``instance_id`` take the figures of the subsystem's
+constraints (833 ps, and 0 ps for hold). Each group of ports is applied
+to the ports that the cut keeps.
+
+The budgets of commit 33238eb were read from the netlist of ``make synth``
+at commit 475516b. They cover 32,171 pins of unit instances, and no border
+takes more than the period. The tightest border is the MAC operand input
+of ``u_core.g_mac[1].u_mac_alu`` from issue (``ex1_mul_op[69]``), with
+397.9 ps of slack in the timer, where the path report of synthesis meets
+the worst path into the same unit by 52.9 ps. The timer thus reads the
+joined paths some 345 ps shorter than synthesis does, and the budgets leave
+the two sides of a border that much more between them.
 
 Exceptions
 ----------
@@ -271,80 +299,138 @@ last exception applies to the layout alone.
 Results
 =======
 
-The figures of the units laid out under the port budgets are listed below,
-as ``make pnr UNIT=name`` measured them and as ``scripts/pnr_report.py``
-reads them. Slacks are in picoseconds, after extraction of the routed
-layout. WS is the worst slack and TNS the sum of the negative slacks of all
-endpoints, of setup and hold at each corner. DRC counts the violations left
-by the router, and unrouted counts the signal nets without wires together
-with the opens found in the wiring. Reg WS is the worst setup slack of the
-paths from register to register inside the unit, marked - for a unit
-without registers. Minutes are the wall time of synthesis, layout and
-equivalence together, on a machine shared with other work and loaded many
-times over, and the commit is the one that the unit ran from.
+The figures of the units laid out on the released design are listed
+below, as ``make pnr UNIT=name`` measured them and as
+``scripts/pnr_report.py`` reads them (``make pnr-report`` prints the same
+table). Slacks are in picoseconds, after extraction of the routed layout.
+WS is the worst slack and TNS the sum of the negative slacks of all
+endpoints, of setup and hold at each corner. DRC counts the violations
+left by the router, and unrouted counts the signal nets without wires
+together with the opens found in the wiring. Reg WS is the worst setup
+slack of the paths from register to register inside the unit, marked -
+for a unit without registers. Minutes are the wall time of synthesis,
+layout and equivalence together, on a machine shared with other work and
+loaded many times over, and the commit is the one that the unit ran from.
 
-==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
-Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrouted  Equiv  Minutes  Reg WS    Commit
-==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
-``decode``      WC      779.9      0           40.4      0          0     0         pass   2.5      -         660f043
-                BC      1,520      0           20.6      0          0     0                         -
-``div``         WC      653.1      0           70.0      0          0     0         pass   2.8      653.1     660f043
-                BC      1,478      0           37.4      0          0     0                         1,761
-``mac``         WC      442.2      0           59.9      0          0     0         pass   2.2      645.8     660f043
-                BC      1,042      0           36.2      0          0     0                         1,741
-``lsu``         WC      416.9      0           55.2      0          0     0         pass   2.6      715.7     ac01b92
-                BC      718.3      0           30.9      0          0     0                         1,807
-``regfile``     WC      403.3      0           56.7      0          0     0         pass   4.7      2,449     7419474
-                BC      480.2      0           43.7      0          0     0                         2,625
-``align``       WC      469.8      0           54.7      0          0     0         pass   3.0      555.4     7419474
-                BC      488.8      0           36.3      0          0     0                         1,698
-``btb``         WC      561.5      0           68.0      0          0     0         pass   2.2      1,206     ac01b92
-                BC      1,266      0           43.2      0          0     0                         2,014
-``l2_data``     WC      253.8      0           55.3      0          0     0         pass   7.0      2,181     660f043
-                BC      1,049      0           44.7      0          0     0                         2,485
-``l2_tags``     WC      1,270      0           81.6      0          0     0         pass   2.8      2,356     660f043
-                BC      1,294      0           47.8      0          0     0                         2,497
-``l2_mshr``     WC      957.7      0           61.3      0          0     0         pass   2.1      2,170     660f043
-                BC      1,071      0           41.7      0          0     0                         2,484
-``l2_cmdq``     WC      1,262      0           47.7      0          0     0         pass   2.0      2,250     660f043
-                BC      1,382      0           26.7      0          0     0                         2,525
-``l2_ctrl``     WC      434.2      0           54.1      0          0     0         pass   1.7      1,493     660f043
-                BC      928.5      0           40.6      0          0     0                         2,172
-``dmem_bank``   WC      596.7      0           87.3      0          0     0         pass   1.9      846.5     660f043
-                BC      1,124      0           42.0      0          0     0                         1,733
-``axi``         WC      748.1      0           25.4      0          0     0         pass   2.3      1,755     660f043
-                BC      755.2      0           15.1      0          0     0                         2,286
-``ctrl``        WC      637.9      0           28.6      0          0     0         pass   2.0      717.2     660f043
-                BC      790.4      0           23.8      0          0     0                         1,778
-``asrc_buf``    WC      1,356      0           75.3      0          0     0         pass   6.8      2,473     660f043
-                BC      1,449      0           54.0      0          0     0                         2,633
-``asrc_sched``  WC      1,841      0           109.1     0          0     0         pass   2.3      2,555     660f043
-                BC      1,899      0           50.3      0          0     0                         2,670
-==============  ======  =========  ==========  ========  =========  ====  ========  =====  =======  ========  ========
+==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
+Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrouted  Equiv    Minutes  Reg WS    Commit
+==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
+``div``         WC      656.7      0           72.4      0          0     0         pass     1.5      656.7     4c3118f
+                BC      1,411      0           41.2      0                                            1,752
+``mac``         WC      485.5      0           49.1      0          0     0         pass     2.8      639.4     992adf2
+                BC      1,044      0           29.1      0                                            1,738
+``lsu``         WC      429.0      0           52.8      0          0     0         pass     2.4      809.7     4c3118f
+                BC      676.3      0           33.6      0                                            1,832
+``issue``       WC      278.2      0           40.8      0          0     0         pass     9.4      704.5     33238eb
+                BC      398.6      0           26.7      0                                            1,765
+``regfile``     WC      360.0      0           62.0      0          0     0         pass     4.4      2,429     4c3118f
+                BC      448.1      0           43.9      0                                            2,614
+``decode``      WC      711.0      0           40.6      0          0     0         pass     1.7      -         992adf2
+                BC      1,373      0           20.7      0                                            -
+``l1i``         WC      544.8      0           58.2      0          0     0         pass     4.4      959.1     992adf2
+                BC      1,156      0           23.8      0                                            1,829
+``align``       WC      390.1      0           51.8      0          0     0         pass     3.1      470.2     4c3118f
+                BC      640.5      0           39.2      0                                            1,651
+``btb``         WC      568.8      0           66.4      0          0     0         pass     1.9      1,200     4c3118f
+                BC      1,072      0           43.0      0                                            2,006
+``axi``         WC      631.3      0           26.6      0          0     0         pass     1.5      1,899     4c3118f
+                BC      643.5      0           15.7      0                                            2,351
+``ctrl``        WC      626.2      0           30.8      0          0     0         pass     1.6      754.5     4c3118f
+                BC      738.1      0           25.8      0                                            1,804
+``tdm``         WC      1,164      0           56.6      0          0     0         pass     14.3     1,164     33238eb
+                BC      1,434      0           26.0      0                                            1,999
+``dmem_bank``   WC      566.3      0           78.1      0          0     0         pass     1.6      1,028     4c3118f
+                BC      981.9      0           41.5      0                                            1,785
+``mover``       WC      683.5      0           59.9      0          0     0         pass     8.3      883.4     d0bc547
+                BC      1,024      0           36.3      0                                            1,866
+``dma_sched``   WC      670.6      0           71.3      0          0     0         pass     3.0      1,226     d2bab29
+                BC      774.0      0           34.0      0                                            2,041
+``dma_desc``    WC      951.6      0           58.7      0          0     0         pass     2.9      1,824     b3b0f83
+                BC      1,028      0           23.0      0                                            2,317
+``dma_csr``     WC      888.2      0           68.8      0          0     0         pass     2.7      2,169     992adf2
+                BC      925.2      0           27.6      0                                            2,494
+``dma_errq``    WC      1,528      0           38.3      0          0     0         pass     1.8      2,160     992adf2
+                BC      1,556      0           42.1      0                                            2,479
+``dma_port``    WC      655.9      0           32.4      0          0     0         pass     2.1      1,900     992adf2
+                BC      722.5      0           21.7      0                                            2,350
+``dmem_arb``    WC      609.1      0           81.1      0          0     0         pass     2.3      2,299     992adf2
+                BC      703.7      0           37.6      0                                            2,551
+``l2_tags``     WC      1,258      0           95.1      0          0     0         pass     1.5      2,382     4c3118f
+                BC      1,297      0           45.9      0                                            2,532
+``l2_data``     WC      234.6      0           12.6      0          0     0         pass     3.7      2,182     992adf2
+                BC      1,173      0           49.2      0                                            2,457
+``l2_decide``   WC      524.4      0           87.8      0          0     0         pass     2.7      -         992adf2
+                BC      1,052      0           47.6      0                                            -
+``l2_mshr``     WC      639.0      0           60.1      0          0     0         pass     1.4      2,177     4c3118f
+                BC      757.6      0           40.4      0                                            2,494
+``l2_cmdq``     WC      1,227      0           49.8      0          0     0         pass     1.5      2,232     4c3118f
+                BC      1,357      0           27.4      0                                            2,514
+``l2_ctrl``     WC      476.6      0           52.9      0          0     0         pass     1.3      1,454     4c3118f
+                BC      1,018      0           35.2      0                                            2,149
+``l2_sets``     WC      777.5      0           75.4      0          0     0         pass     1.7      1,295     4c3118f
+                BC      931.9      0           24.3      0                                            1,962
+``l2_front``    WC      958.3      0           34.8      0          0     0         pass     2.6      2,356     992adf2
+                BC      1,103      0           40.9      0                                            2,575
+``l2_events``   WC      1,510      0           33.0      0          0     0         pass     1.4      2,193     992adf2
+                BC      1,545      0           27.9      0                                            2,505
+``asrc_proc``   WC      708.9      0           75.2      0          0     0         pass     10.6     708.9     33238eb
+                BC      1,115      0           34.1      0                                            1,777
+``asrc_lane``   WC      752.0      0           54.8      0          0     0         exit 2   20.8     824.5     33238eb
+                BC      1,117      0           32.5      0                                            1,829
+``asrc_buf``    WC      1,081      0           52.5      0          0     0         pass     1.4      2,447     4c3118f
+                BC      1,246      0           38.7      0                                            2,620
+``asrc_fifo``   WC      1,066      0           50.2      0          0     0         pass     7.4      1,066     d0bc547
+                BC      1,197      0           33.7      0                                            1,955
+``asrc_regs``   WC      752.9      0           55.0      0          0     0         pass     4.1      1,322     d2bab29
+                BC      877.8      0           38.4      0                                            2,089
+``asrc_event``  WC      1,260      0           45.5      0          0     0         pass     5.2      1,260     d2bab29
+                BC      1,586      0           33.3      0                                            2,039
+``asrc_sched``  WC      1,857      0           101.5     0          0     0         pass     1.2      2,549     4c3118f
+                BC      1,924      0           47.1      0                                            2,665
+==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
 
 Every unit above meets setup and hold at both corners, routes with no
-violation and no unrouted net, and its routed netlist is equivalent to its
-RTL. Commits ac01b92 and 7419474 differ from 660f043 in the documents
-alone.
+violation and no unrouted net, and its routed netlist is equivalent to
+its RTL, except ``asrc_lane``. Its equivalence check ended undecided
+(exit 2) after 16 minutes, on the cones of its multiplier (up to 10,638
+gates over 790 inputs and registers), and it therefore fails. The check
+ran once, in the same mode as every other unit, and no second attempt
+(for example a check from reset) was run.
 
-Only the units above ran under the budgets. The other units of
-``syn/pnr/units.txt`` (``issue``, ``l1i``, ``tdm``, ``mover``,
-``l2_decide`` and the converter's ``asrc_proc``, ``asrc_lane``, ``asrc_fifo``, ``asrc_regs`` and
-``asrc_event``) were not laid out under them, and no figure is given for
-them here. Runs under the earlier rule, which gave every border half
-the period on each side, are superseded and are not listed.
+The commits of the table share the RTL, the constraints of every unit
+but ``top`` and the port budgets of commit 33238eb. The later ones add
+the layout of ``top`` (the cut, its budget file, the clock of
+``mclk`` in ``syn/pnr/unit.sdc``) and the macro placement of ``l1i``
+and ``l2_sets``.
+``tdm`` ran before the clocks of ``syn/pnr/unit.sdc`` were moved out of
+its TDM section. The new file is meant to create the same clocks and
+delays for the TDM port, but ``tdm`` was not run again with it.
 
-``l2_data`` meets hold at the write-data pins of its macros. Its repair
-after the clock tree inserted 6,118 hold buffers, which the channels of
-20 µm between the macros hold beside the pins (section `Settings`_). With
-a halo of 2 µm and half the period at every border it had missed hold
-there by 280 ps.
+``l1i`` missed on its first attempt at commit 33238eb. Placed by the macro
+placer, the pin edges of its register files fell at offsets from the
+tracks where the wires of the tie cells on the unused pins of the tag file
+touched their neighbours, and extraction stopped on 83 such faults, so no
+timing was reported. On the second attempt the five register files are
+placed in one row at fixed offsets (section `Settings`_), as in
+``asrc_buf``, and the unit meets every figure. ``l2_sets`` stopped in
+extraction the same way on its first attempt at commit 992adf2 (87
+faults), and its second attempt places its four register files in the
+same way on a die of fixed size.
 
-``asrc_buf`` routes with no violation since its register files are placed
-in one row at fixed offsets from the tracks (section `Settings`_). Placed
-by the macro placer with a halo of 8 µm on a larger die, it had ended
-routing with 858 violations, and with M4 blocked beside the pins, with more
-than 4,000.
+``top`` was not finished. Its synthesized netlist holds 40,492 cells and
+32 register files, with 22,738 port bits on a die of 299.97 by 299.97 µm
+(17 % utilization). After the clock tree it missed setup by 44.5 ps, and
+after global routing by 97.7 ps, on the paths from the L2 stage C line
+register (``u_l2.c_line_reg``) to the ``line`` input of ``l2_decide``,
+which holds no register. The budget leaves that path 31 % of the period,
+and the wire from the register to a pin on the edge of the die takes more.
+Detailed routing had 4,401, 3,562 and 3,036 violations after its third to
+fifth iterations when the run was stopped at the end of the time given to
+this work, so no routed figure, DRC count or equivalence result exists
+for it. Its synthesis also found 77 port bits without a budget (such as
+``u_dma_u_desc__de_fetch_addr[2]``), which are pins of units that the
+netlist of the whole design leaves without a connection, so the border
+times have no row for them.
 
 Equivalence
 ===========
@@ -365,15 +451,18 @@ Not run
 The parts of the design below are not laid out, and nothing is claimed
 for them.
 
-* The units of ``syn/pnr/units.txt`` that are not in section `Results`_.
-* The own logic of ``rdn_l2`` (about 67,400 cells) and of ``rdn_dma``
-  outside its mover (about 27,000 cells), for the reasons given in section
-  `Units`_.
-* The arbiter of each data memory bank, which is a generate block of
-  ``rdn_dmem``.
-* The logic of ``rdn_core`` and ``rdn_dsp_top`` outside their units, the
-  wires between units and the clock tree of the whole design.
-* The second MAC/ALU slot, the other seven data memory banks and the other
-  three TDM ports, which are copies of the units laid out.
+* ``top``, which was stopped during detailed routing (section `Results`_).
+* The wires between units, the clock tree of the whole design and the
+  floorplan that places the units beside each other.
+* The copies of units with several instances (section `Units`_).
+* The modules ``rdn_l2_lookup`` and ``rdn_l2_read`` of the L2 split. The
+  netlist of ``make synth`` from which the budgets were read predates the
+  split, so these modules have no budget files and ``make pnr`` stops for
+  them. ``rdn_l2_lookup`` holds three other units (``l2_decide``,
+  ``l2_front`` and ``l2_mshr``), and the border script of ``make budgets``
+  reads only the units at the top of the design's hierarchy, so it must
+  read nested units before the budgets of the split design can be taken.
+  Until then ``make pnr UNIT=top`` stops as well, because the cut finds
+  pins of the two new modules without a budget.
 
 No gate-level simulation of a routed netlist is part of ``make pnr``.

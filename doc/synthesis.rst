@@ -174,9 +174,13 @@ Released design
 
 The totals of the design with the L1 tags and the L2 line state in RAM,
 the split DMA, mover, issue and data memory files and the converter's
-half-band stage, measured by ``make synth`` at commit 3e35aa7 with the
-layout units kept whole, are listed below. The sections after this one
-describe the run at commit 660f043, before those changes.
+half-band stage, measured by ``make synth`` at commit 475516b with the
+layout units kept whole, are listed below. The run at commit 3e35aa7,
+whose RTL, constraints and scripts are the same, gave the same figures.
+The committed port budgets of the layout units, the gate-level runs and
+the layout of every unit were made from the netlist of the run at 475516b.
+The sections after this one describe the run at commit 660f043, before
+those changes.
 
 =================================  ==============================================
 Figure                             Value
@@ -187,7 +191,13 @@ area, all cells and macros         243,733 µm²
 worst slack, ``clk``               +52.9 ps
 total negative slack, ``clk``      0 ps
 layout estimate, ``clk``           met with 232 ps to spare
+processor time                     249 s
+peak memory                        1,688 MB
 =================================  ==============================================
+
+The netlist holds 107 macros: 48 of ``fakeram7_2048x39``, 2 of
+``fakeram7_256x256``, 8 of ``fakeram7_256x32`` and 49 of
+``fakeregfile_128x64``. The run took 103 s of wall time.
 
 The worst path runs from the MAC operand register of issue
 (``u_issue/u_bundle.ex1_mul_op``) into the partial products of
@@ -204,9 +214,7 @@ Totals
 ------
 
 The totals of the whole design, measured by ``make synth`` at commit
-660f043 with the layout units kept whole, are listed below. The netlist of
-that run is the same, byte for byte, as the one from which the committed
-port budgets of the layout units were read.
+660f043 with the layout units kept whole, are listed below.
 
 =================================  ==============================================
 Figure                             Value

@@ -2617,17 +2617,15 @@ ports. An output that is unknown in any of these cycles fails the test.
 Results
 -------
 
-The runs below used the netlist of ``make synth``, seed 1, on the machine
-shared with other jobs. ``make gate-fir`` ran on a netlist of 472,911 cells
-(404 s of synthesis), and ``make gate-reset`` on one of 474,450 cells
-(762 s) after the SDOUT enable of each TDM port was gated with the run flag
-of its core side. The times are wall-clock times of compile and run
-together, as the make targets print them.
+The runs below used the netlist of ``make synth`` at commit 475516b
+(438,794 cells), seed 1 and one simulator thread (``GATE_THREADS=1``), on
+the machine shared with other jobs. The times are wall-clock times of
+compile and run together, as the make targets print them.
 
 ====================  ======  ========  ==============================================
 Target                Result  Time      Figures
 ====================  ======  ========  ==============================================
-``make gate-fir``     pass    91 s      6,913 bundles in the ISS, data memory
+``make gate-fir``     pass    236 s     6,913 bundles in the ISS, data memory
                                         initialized at cycle 4,102, program ended
                                         within 8,032 cycles of the start, all 148
                                         words (64 of them nonzero) equal to the

@@ -53,15 +53,17 @@ Results
 ``make formal`` ran every task below on a clean clone of the design as
 released, with ``JOBS`` at eight, so four proofs at a time and two tasks of
 each at a time, while the test command's coverage and mutant runs shared
-the machine. The times are wall-clock times of each task as sby reports
-them.
+the machine. The three ``l1_lock`` rows were measured later by
+``make -C dv/formal l1_lock SBY_JOBS=2``, after the invariants of section
+`L1 lock retention`_ were added, on a machine shared with other jobs. The
+times are wall-clock times of each task as sby reports them.
 
 ==========================  =======================  ================  =====  =========  =====  ============
 Task                        Properties               Engine            Depth  Unbounded  Time   Result
 ==========================  =======================  ================  =====  =========  =====  ============
-``l1_lock`` prove           4 of 8                   abc pdr           none   yes        51 s   pass
-``l1_lock`` prove_refill    4 of 8, 23 invariants    smtbmc boolector  4      yes        none   not decided
-``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         64 s   pass
+``l1_lock`` prove           4 of 8                   abc pdr           none   yes        33 s   pass
+``l1_lock`` prove_refill    4 of 8, 35 invariants    smtbmc boolector  4      yes        33 s   pass
+``l1_lock`` cover           2 cover points           smtbmc boolector  20     no         43 s   pass
 ``l2_fill`` prove_mshr      13 of 25, 12 invariants  smtbmc yices      3      yes        138 s  pass
 ``l2_fill`` prove_answer    2 of 25                  abc pdr           none   yes        140 s  pass
 ``l2_fill`` prove_request   3 of 25, 21 invariants   smtbmc yices      2      yes        145 s  pass
@@ -77,26 +79,23 @@ Task                        Properties               Engine            Depth  Un
 The L2 proofs read the line state array through a stand-in with free
 contents and include ``progress_walk``, the bound of the invalidate walk.
 The L1 proofs read the tag array through a stand-in that holds what was
-written. ``prove_refill`` is left out of ``make formal``: its base case
-passes to depth 4, but its induction step had not ended after 18 minutes
-on a loaded machine, in a run with a 50-minute limit that was stopped, so
-its four properties (``one_lock``, ``lock_kept``, ``beat_empty_way`` and
-``one_request``) are not proven on the L1 with its tags in RAM. They run
-as concurrent assertions in every simulation of the L1. It runs by hand
-with ``make -C dv/formal l1_lock l1_lock_TASKS=prove_refill``. Its first
-run on the tag RAM failed the induction step on the claim word invariant,
-which was stated for repair claims too although a repair writes no tag.
-The invariant was corrected before the later runs.
+written. When the tags first moved into RAM, the induction step of
+``prove_refill`` had not ended after 18 minutes. With the invariants that
+keep every tag in use to the two low tag bits (section `L1 lock
+retention`_) it ends in under a minute, so the task is part of ``make
+formal`` again. ``make -C dv/formal l1_lock SBY_JOBS=2`` took 44 s of
+wall-clock time for its three tasks.
 
 The depth of a k-induction task is the induction length. Its base case runs
 to the same depth, and the two together cover every depth. ``make formal``
-took 563 s of wall-clock time, the length of ``l2_fill``. Of the 39
-properties, 35 are proven unbounded in it: 4 of the L1, 25 of the L2 (the
-per-ID properties counted once per ID), 4 of the FIFO and 2 of the slot
-map. The four of ``prove_refill`` are not decided.
+took 563 s of wall-clock time, the length of ``l2_fill``, in the run of the
+table, which left ``prove_refill`` out. The whole of ``make formal`` was
+not run again with it. Across the tasks of the table, all 39 properties
+are proven unbounded: 8 of the L1, 25 of the L2 (the per-ID properties
+counted once per ID), 4 of the FIFO and 2 of the slot map.
 
-The time limits are set in each ``.sby`` file: 300 s for the L1 prove and
-cover tasks and 600 s for ``prove_refill``, 600 s for the L2 tasks but
+The time limits are set in each ``.sby`` file: 300 s for each of the three
+L1 tasks, 600 s for the L2 tasks but
 1,500 s for ``prove_read`` and 1,200 s for ``cover``, which take the line
 state array and its walk, 120 s and 480 s for the FIFO prove and cover,
 and 120 s for both slot map tasks. A limit is wall-clock time, so a
@@ -208,24 +207,48 @@ Property                      Statement                                         
 ``prove`` proves four properties with PDR, and ``one_lock`` for every set at
 once (``set_one_lock``). ``prove_refill`` proves the other four by
 k-induction and takes the first four and ``set_one_lock`` as assumptions,
-which is sound because PDR shows that they hold in every reachable state. PDR alone had left
-these four undecided after 900 s. The invariants of ``prove_refill`` are
-assertions of the harness and hold for every set and way. Each tag of a
-valid or locked way, of the way of a fill in flight and of a waiting repair
-carries correct check bits, because the tags are never reset and only the
-cache writes them. A set holds a line in at most one of its ways that are
-valid or locked. The way of a fill in flight
-holds the fill's tag and the other way holds no copy of that line, the same
-holds for a way claimed in this cycle, and a claim of a locked way keeps
-its tag. A waiting repair keeps the tag of its way, has no copy in the other
-way and is not the line being filled. The tag word used in F2, the word
-held by a command from its execute cycle on and the word held for a claim
-each equal the stored word of their set, and no lookup is in F2 in the
-execute cycle of a command. Fill beats wait only for the fill in flight after its
-request was taken, and beat 1 comes after beat 0. With the same-cycle yield
-of the repair taken out of the RTL, which is the case of the counterexample
-below, ``prove_refill`` fails on ``repair_tag_kept``. The cover task reaches
-a lock preload installed in 9 cycles and a refetch of a locked way in 9.
+which is sound because PDR shows that they hold in every reachable state.
+PDR alone had left these four undecided after 900 s.
+
+The 35 invariants of ``prove_refill`` are assertions of the harness, so
+the task proves them too, and they hold for every set and way. No
+assumption is made about the tag array beyond the stand-in described in
+section `Abstractions`_. The invariants are listed below.
+
+* Each tag of a valid or locked way, of the way of a fill in flight and of
+  a waiting repair carries correct check bits, because the tags are never
+  reset and only the cache writes them.
+* The tags of valid or locked ways and the lines of a fill in flight, a
+  waiting repair, the lookup in F2 and a command past its idle state use
+  only the two low tag bits, as the harness's addresses do. The check
+  bit encoders of the induction step then see two free bits instead of 25.
+  A run at depth 1 with Yices and every invariant but these five was
+  stopped after ten minutes without a result.
+* A set holds a line in at most one of its ways that are valid or locked.
+* The way of a fill in flight holds the fill's tag, also in the cycle of a
+  repair's claim, which writes no tag. The other way holds no copy of that
+  line, and after the claim the fill's way is not valid.
+* A claim of this cycle comes from a request that L2 has not yet taken,
+  and is never both a repair and dropped. It finds no copy of its line in the
+  other way, and a claim of a locked way finds the way not valid and
+  keeps its tag.
+* A waiting repair keeps the tag of its way, whose valid bit is clear. Its
+  line has no copy in the other way, and a fill in flight uses neither its
+  line nor its way.
+* The tag word used in F2, the word held by a command from its execute
+  cycle on and the word held for a claim each equal the stored word of
+  their set, and no lookup is in F2 in the execute cycle of a command.
+* Fill beats wait only for the fill in flight after its request was taken,
+  and beat 1 comes after beat 0.
+* The set and way that the properties check are chosen once, in the first
+  cycle.
+
+The case of the counterexample below was applied to a copy of
+``rdn_l1i_fill``, the same-cycle yield of the repair taken out. On that
+copy the induction step of ``prove_refill`` fails on ``repair_way_free``,
+and the same task run by hand in bmc mode to depth 18 fails the same
+invariant from reset at step 15. The cover task reaches a lock preload
+installed in 9 cycles and a refetch of a locked way in 9.
 
 Counterexample
 --------------
@@ -503,8 +526,8 @@ cycles for a grant and for the read of one ID, and 1 cycle in stage C.
 Equivalence of split units
 ==========================
 
-The DMA, the data memory and the issue logic were split into smaller
-modules without a change of behaviour. Each unit top after the split is
+The DMA, the data memory, the issue logic and the L2 were split into
+smaller modules without a change of behaviour. Each unit top after the split is
 proved equal to the same top before it by ``dv/equiv/equiv_rtl.py``, which
 exports the earlier RTL from git and runs eqy on the two. Both designs are
 flattened and their arrays are taken apart into registers. The RAM macros
@@ -516,7 +539,9 @@ cuts both designs at the matched nets. Each partition is proved by the
 only when every partition is proved.
 
 The proofs are listed below. The mover is proved on its own, and the DMA
-top keeps it as a black box.
+top keeps it as a black box. The L2 sources, MSHRs and stage C decision
+moved into ``rdn_l2_lookup`` unchanged, and their black boxes are matched to
+the earlier instances by rule.
 
 ===================  ====================================  ==========  ======
 Top                  Black boxes                           Partitions  Result
@@ -530,6 +555,11 @@ Top                  Black boxes                           Partitions  Result
                      ``rdn_issue_stages``,
                      ``rdn_issue_lock``, ``rdn_commit``,
                      ``rdn_branch``
+``rdn_l2``           ``rdn_l2_tags``, ``rdn_l2_data``,     92          pass
+                     ``rdn_l2_sets``, ``rdn_l2_state``,
+                     ``rdn_l2_front``, ``rdn_l2_mshr``,
+                     ``rdn_l2_decide``, ``rdn_l2_cmdq``,
+                     ``rdn_l2_ctrl``, ``rdn_l2_events``
 ===================  ====================================  ==========  ======
 
 A fault applied to a copy of ``rdn_dmem``, the read strobe of every bank
@@ -537,9 +567,111 @@ formed from load slot 0 twice instead of from both slots, failed 8 of the
 213 partitions, all of them on the read input of a bank. A difference on
 the pins of a black box is therefore found.
 
+The ``sat`` strategy did not find a difference in the next state of a
+matched register. A fault applied to a copy of ``rdn_l2_read``, the
+corrected flag of stage E set when no data bank reported an error, passed
+all 92 partitions of the L2 proof. The same proof with eqy's ``sby``
+strategy (engine ``smtbmc yices``, depth 8) in place of ``sat``, written
+into the generated ``.eqy`` file by hand, failed the partition of that
+register and proved all 92 partitions of the unchanged split. The stage
+registers of the L2 split therefore rest on the ``sby`` run. The other
+units were proved with ``sat`` alone, so their proofs have not been shown
+to cover the next state of their registers.
+
 A unit is checked with, for example::
 
     python3 dv/equiv/equiv_rtl.py --top rdn_dma --flist rtl/dma/dma.f \
         --rules dv/equiv/rdn_dma.rules --blackbox rdn_dma_mover
 
+The L2 is checked in the same way with ``--rules dv/equiv/rdn_l2.rules``
+and the black boxes of its row in the table.
+
 The revision compared against is ``main`` unless ``--rev`` names another.
+
+Converter faults proved equivalent
+==================================
+
+A one-line fault of ``make mutants`` that its test does not catch, and that
+has a proof file ``dv/mutants/m<id>.sby``, is decided by that proof.
+``scripts/mutants.py`` runs the proof in the copy that holds the fault, with
+the unchanged file under ``gold/``. Each proof is a miter of the two
+versions from a reset in the first cycle, with every other input free and
+shared, proved by k-induction. The invariants are assertions of the miter,
+so the proof checks them as well. The two faults below reset a register to
+ones instead of zero, and each was reported as surviving the four-state run
+of ``asrc/tb_asrc``.
+
+=====  ==============================  ===========  ============  =====  =====  ==========
+Fault  Register                        Proof        Engine        Depth  Time   Result
+=====  ==============================  ===========  ============  =====  =====  ==========
+m47    ``out_period_reg`` of           ``m47.sby``  smtbmc yices  2      103 s  pass
+       ``rdn_asrc_loop``
+m46    ``value_reg`` of                none         none          none   none   not proven
+       ``rdn_asrc_lane``
+=====  ==============================  ===========  ============  =====  =====  ==========
+
+The m47 proof was run by hand as ``scripts/mutants.py`` runs it, in a copy
+of the design with the fault applied and the unchanged loop under
+``gold/``. ``make mutants`` was not run for it. The time is the wall-clock
+time that sby reports.
+
+Loop output period (m47)
+------------------------
+
+The output period is read only at the range step, through the locked
+threshold of the direct form, and by the form choice. The check step of
+the sequencer loads it for every event that is not a clearing. After a
+reset the sequencer goes from idle through the load step, and either
+clears the channel and stores it, or reaches the start and check steps.
+The range step and the form choice come only after a check step.
+
+The miter drives the loop, divider and form choice of both versions
+(``rdn_asrc_track``) from one sequencer, which is fed by the outputs of
+the unchanged version. This is sound because everything else in the
+converter is the same in both versions. While the two tracks give the same
+outputs, a sequencer fed by the faulty one sees the same inputs and stays
+in step with this one. The sequencer's own inputs, such as the channel
+record, the picks and the FIFO heads, are free, which covers every
+behaviour of the rest of the converter.
+
+The miter asserts that every output and register of the two tracks match,
+and the output period from the first check step after reset on. Before
+that step the period is zero in one version and all ones in the other,
+the sequencer is in one of the steps on the path from reset to the check
+step (a clearing that was entered from the load step, not from the loss
+step), and the form choice is idle.
+
+The same proof was run on a copy whose sequencer goes from the start step
+straight to the loss step, so that the period is never loaded. Its
+induction step fails on the invariant that places the sequencer before the
+first check step. A bounded run of that copy from reset to depth 30, with
+the miter's two invariants on the sequencer and the form choice left out,
+fails at step 10, where the form choice hands the divider a different
+output period.
+
+Lane value registers (m46)
+--------------------------
+
+m46 is not proven and stays in ``dv/mutants/known_survivors.txt``. By
+reading of the lane, entries 0 to 5 of ``value_reg`` are written before the
+MAC takes them and entries 6 to 15 are never read. Entry 0 is written when
+a job starts. A spread job writes entries 1 to 5 with its chain of powers
+before its branch products read them, a direct job writes entries 0 to 4
+with its branch results before its Horner chain preloads them, and an emit
+job writes entries 0 and 1 in its scale step and waits for the MAC to drain
+before it stores them. The MAC takes its operands only when ``op_valid`` is
+set.
+
+A miter of two lanes was tried by hand and is not part of the design. It
+asks every register of both lanes to match, the operands of a MAC stage
+while the stage is valid, and each value entry where a step reads it. Its
+invariants tie the job kind, the loop counts and the stream flag to each
+step, count the operations in flight, and place the last branch result of
+a direct job and the two sums of an emission in the five MAC stages,
+because a direct job enters its chain and an emission its scale wait while
+those results are still in flight. The lane's coefficient tables had to be
+mapped to logic, because a table kept as a memory has free contents in the
+induction step. Counterexamples of the induction step at depth 1 with
+Boolector were removed one by one with further invariants. The last run
+had not ended after nine minutes when it was stopped, so m46 is neither
+proven nor shown to differ.

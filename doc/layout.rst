@@ -167,8 +167,8 @@ converter scheduler         ``asrc_sched``    10          10          none      
 own logic of the subsystem  ``top``           37,673      40,492      32 of 128x64                  1
 ==========================  ================  ==========  ==========  ============================  =========
 
-Every unit but ``top`` is a module of the RTL, at its full size. Decode holds no
-register. The converter's two MAC lanes, the two MAC/ALU slots, the eight
+Every unit but ``top`` is a module of the RTL, at its full size. Decode
+holds no register. The converter's two MAC lanes, the two MAC/ALU slots, the eight
 data memory banks with their arbiters and the four TDM ports are copies of
 the unit laid out.
 

@@ -8,6 +8,12 @@ black boxes, compared at their pins. A rule file names the registers that
 moved into a new instance, one line each:
 
     gate-match <name in the new design> <name in the old design>
+
+The sby strategy proves each partition by k-induction with smtbmc and
+yices, which covers the next state of the matched registers. The sat
+strategy is faster but was seen to pass a register whose next state had
+been changed. Every partition must be proved, so one that is not
+equivalent, undecided or out of time fails the run.
 """
 
 import argparse
@@ -17,6 +23,7 @@ import subprocess
 import sys
 import tarfile
 import io
+import glob
 
 
 def expand(flist, root):
@@ -54,6 +61,36 @@ def read_script(root, flist, top, blackboxes):
     return lines
 
 
+def export(rev, root):
+    os.makedirs(root)
+    archive = subprocess.run(["git", "archive", rev, "rtl"], check=True,
+                             capture_output=True).stdout
+    tarfile.open(fileobj=io.BytesIO(archive)).extractall(root)
+
+
+def strategy_section(args):
+    lines = [f"[strategy {args.strategy}]", f"use {args.strategy}", f"depth {args.depth}"]
+    if args.strategy == "sby":
+        lines.append("engine smtbmc yices")
+    if args.timeout:
+        lines.append(f"timeout {args.timeout}")
+    return lines + [""]
+
+
+def partition_status(run, strategy):
+    # A partition without a status file never finished, so it counts as an error.
+    partitions = {}
+    for path in glob.glob(os.path.join(run, "partitions", "*.il")):
+        name = os.path.splitext(os.path.basename(path))[0]
+        status_file = os.path.join(run, "strategies", name, strategy, "status")
+        verdict = "ERROR"
+        if os.path.exists(status_file):
+            words = open(status_file).read().split()
+            verdict = words[0] if words else "ERROR"
+        partitions[name] = verdict
+    return partitions
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
@@ -62,22 +99,27 @@ def main():
     parser.add_argument("--rev", default="main")
     parser.add_argument("--rules", help="file of gate-match rules")
     parser.add_argument("--blackbox", nargs="*", default=[])
+    parser.add_argument("--strategy", choices=("sby", "sat"), default="sby")
     parser.add_argument("--depth", type=int, default=8)
+    parser.add_argument("--timeout", type=int, default=3600,
+                        help="seconds allowed for one partition, 0 for none")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--build", default="build/equiv")
     parser.add_argument("--gate-root", default=".", help="tree that holds the new RTL")
+    parser.add_argument("--gate-rev", help="revision that holds the new RTL, in place of --gate-root")
     args = parser.parse_args()
 
     work = os.path.abspath(os.path.join(args.build, args.top))
     gold_root = os.path.join(work, "gold_src")
     shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(gold_root)
-    archive = subprocess.run(["git", "archive", args.rev, "rtl"], check=True,
-                             capture_output=True).stdout
-    tarfile.open(fileobj=io.BytesIO(archive)).extractall(gold_root)
+    export(args.rev, gold_root)
+    gate_root = os.path.abspath(args.gate_root)
+    if args.gate_rev:
+        gate_root = os.path.join(work, "gate_src")
+        export(args.gate_rev, gate_root)
 
     gold = read_script(gold_root, args.gold_flist or args.flist, args.top, args.blackbox)
-    gate = read_script(os.path.abspath(args.gate_root), args.flist, args.top, args.blackbox)
+    gate = read_script(gate_root, args.flist, args.top, args.blackbox)
 
     config = ["[options]", "insbuf off", "", "[gold]"] + gold + ["", "[gate]"] + gate + [""]
     if args.rules:
@@ -87,18 +129,28 @@ def main():
             if line:
                 config.append(line)
         config.append("")
-    config += ["[strategy sat]", "use sat", f"depth {args.depth}", ""]
+    config += strategy_section(args)
     eqy_file = os.path.join(work, f"{args.top}.eqy")
     with open(eqy_file, "w") as handle:
         handle.write("\n".join(config))
 
-    result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d",
-                             os.path.join(work, "run"), eqy_file])
+    run = os.path.join(work, "run")
+    result = subprocess.run(["eqy", "-f", "-k", "-j", str(args.jobs), "-d", run, eqy_file])
+
     # eqy leaves a file named after its verdict in the work folder
     verdicts = [name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
-                if os.path.exists(os.path.join(work, "run", name))]
+                if os.path.exists(os.path.join(run, name))]
     status = verdicts[0] if len(verdicts) == 1 else "ERROR"
-    print(f"{args.top}: {status}")
+
+    # partition verdicts
+    partitions = partition_status(run, args.strategy)
+    unproved = {name: verdict for name, verdict in partitions.items() if verdict != "PASS"}
+    for name, verdict in sorted(unproved.items()):
+        print(f"{args.top}: partition {name}: {verdict}")
+    if not partitions or unproved:
+        status = "FAIL" if status == "PASS" else status
+    print(f"{args.top}: {status}, strategy {args.strategy}, "
+          f"{len(partitions) - len(unproved)} of {len(partitions)} partitions proved")
     sys.exit(0 if (result.returncode == 0 and status == "PASS") else 1)
 
 

@@ -24,6 +24,7 @@ import sys
 import tarfile
 import io
 import glob
+import fnmatch
 
 
 def expand(flist, root):
@@ -77,6 +78,26 @@ def strategy_section(args):
     return lines + [""]
 
 
+def run_selected(args, run, eqy_file):
+    # A selection never passes, because the partitions left out are not proved.
+    setup = subprocess.run(["eqy", "-f", "-m", "-d", run, eqy_file])
+    if setup.returncode != 0:
+        return setup
+    names = [os.path.splitext(os.path.basename(path))[0]
+             for path in glob.glob(os.path.join(run, "partitions", "*.il"))]
+    targets = [f"strategies/{name}/{args.strategy}/status" for name in sorted(names)
+               if any(fnmatch.fnmatch(name, pattern) for pattern in args.partition)]
+    if not targets:
+        print(f"{args.top}: no partition matches {' '.join(args.partition)}")
+        return setup
+    result = subprocess.run(["make", "-k", "-j", str(args.jobs), "-C", run,
+                             "-f", "strategies.mk"] + targets)
+    for verdict in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT"):
+        if os.path.exists(os.path.join(run, verdict)):
+            os.remove(os.path.join(run, verdict))
+    return result
+
+
 def partition_status(run, strategy):
     # A partition without a status file never finished, so it counts as an error.
     partitions = {}
@@ -104,6 +125,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600,
                         help="seconds allowed for one partition, 0 for none")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--partition", nargs="*", default=[],
+                        help="prove only the partitions that match these patterns")
     parser.add_argument("--build", default="build/equiv")
     parser.add_argument("--gate-root", default=".", help="tree that holds the new RTL")
     parser.add_argument("--gate-rev", help="revision that holds the new RTL, in place of --gate-root")
@@ -135,7 +158,10 @@ def main():
         handle.write("\n".join(config))
 
     run = os.path.join(work, "run")
-    result = subprocess.run(["eqy", "-f", "-k", "-j", str(args.jobs), "-d", run, eqy_file])
+    if args.partition:
+        result = run_selected(args, run, eqy_file)
+    else:
+        result = subprocess.run(["eqy", "-f", "-k", "-j", str(args.jobs), "-d", run, eqy_file])
 
     # eqy leaves a file named after its verdict in the work folder
     verdicts = [name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
@@ -144,7 +170,17 @@ def main():
 
     # partition verdicts
     partitions = partition_status(run, args.strategy)
+    if args.partition:
+        selected = {name: verdict for name, verdict in partitions.items()
+                    if any(fnmatch.fnmatch(name, pattern) for pattern in args.partition)}
+        print(f"{args.top}: {len(partitions) - len(selected)} of {len(partitions)} "
+              f"partitions not run")
+        partitions = selected
     unproved = {name: verdict for name, verdict in partitions.items() if verdict != "PASS"}
+    if args.partition:
+        status = "FAIL" if unproved else "PARTIAL"
+        if result.returncode != 0 or not partitions:
+            status = "ERROR"
     for name, verdict in sorted(unproved.items()):
         print(f"{args.top}: partition {name}: {verdict}")
     if not partitions or unproved:

@@ -511,56 +511,107 @@ flattened and their arrays are taken apart into registers. The RAM macros
 and the unchanged modules named in the table stay black boxes, whose pins
 are compared. Every register of the earlier top is matched to one register
 of the new top, by name or by a rule of the unit's ``.rules`` file, and eqy
-cuts both designs at the matched nets. Each partition is proved by the
-``sat`` strategy, temporal induction of up to 8 steps, and the run passes
-only when every partition is proved.
+cuts both designs at the matched nets.
 
-The proofs are listed below. The mover is proved on its own, and the DMA
+Each partition is proved by eqy's ``sby`` strategy, k-induction of depth 8
+with the ``smtbmc yices`` engine and a limit of one hour per partition.
+The run passes only when every partition is proved. A partition that is
+found not equivalent, is left undecided or runs out of time fails the run,
+and the script lists each such partition with its verdict. The ``sat``
+strategy can still be selected, but it is not used for the results below
+because it passed a fault in the next state of a matched register (section
+`Planted faults`_).
+
+The options of the script are listed below.
+
+==================  =========================================  ============
+Option              Meaning                                    Default
+==================  =========================================  ============
+``--top``           unit top, the same name in both designs    none
+``--flist``         file list of the new design                none
+``--rev``           revision of the earlier design             ``main``
+``--rules``         file of ``gate-match`` rules               none
+``--blackbox``      modules kept as black boxes                none
+``--strategy``      ``sby`` or ``sat``                         ``sby``
+``--depth``         induction depth                            8
+``--timeout``       seconds for one partition, 0 for no limit  3600
+``--jobs``          partitions proved at once                  2
+``--partition``     patterns of the only partitions to prove   all
+``--gate-root``     tree that holds the new RTL                ``.``
+``--gate-rev``      revision that holds the new RTL            none
+==================  =========================================  ============
+
+Proof results
+-------------
+
+Each proof below compares the RTL of this release with the revision just
+before the unit's split. The RTL of the DMA has changed since its split in
+a port comment of the frame buffer only, and the other units have not
+changed since their splits. The mover is proved on its own, and the DMA
 top keeps it as a black box. The L2 sources, MSHRs and stage C decision
-moved into ``rdn_l2_lookup`` unchanged, and their black boxes are matched to
-the earlier instances by rule.
+moved into ``rdn_l2_lookup`` unchanged, and their black boxes are matched
+to the earlier instances by rule. Every proof ran with ``--jobs 2`` while
+other jobs shared the machine.
 
-===================  ====================================  ==========  ======
-Top                  Black boxes                           Partitions  Result
-===================  ====================================  ==========  ======
-``rdn_dmem``         ``rdn_dmem_bank``, ``rdn_dmem_csr``,  213         pass
+===================  ====================================  ========  ========  ==========  ======
+Top                  Black boxes                           Compared  Strategy  Partitions  Result
+                                                           against
+===================  ====================================  ========  ========  ==========  ======
+``rdn_dmem``         ``rdn_dmem_bank``, ``rdn_dmem_csr``,  e599c74   sby       213         pass
                      ``rdn_dmem_errq``, ``rdn_dmem_init``,
                      ``rdn_secded_enc``
-``rdn_dma``          ``rdn_dma_mover``                     411         pass
-``rdn_dma_mover``    none                                  332         pass
-``rdn_issue``        ``rdn_issue_steer``,                  75          pass
+``rdn_dma``          ``rdn_dma_mover``                     95cd8f6   sby       411         open
+``rdn_dma_mover``    none                                  95cd8f6   sby       332         open
+``rdn_issue``        ``rdn_issue_steer``,                  6e61e6b   sby       75          pass
                      ``rdn_issue_stages``,
                      ``rdn_issue_lock``, ``rdn_commit``,
                      ``rdn_branch``
-``rdn_l2``           ``rdn_l2_tags``, ``rdn_l2_data``,     92          pass
+``rdn_l2``           ``rdn_l2_tags``, ``rdn_l2_data``,     475516b   sby       92          pass
                      ``rdn_l2_sets``, ``rdn_l2_state``,
                      ``rdn_l2_front``, ``rdn_l2_mshr``,
                      ``rdn_l2_decide``, ``rdn_l2_cmdq``,
                      ``rdn_l2_ctrl``, ``rdn_l2_events``
-===================  ====================================  ==========  ======
-
-A fault applied to a copy of ``rdn_dmem``, the read strobe of every bank
-formed from load slot 0 twice instead of from both slots, failed 8 of the
-213 partitions, all of them on the read input of a bank. A difference on
-the pins of a black box is therefore found.
-
-The ``sat`` strategy did not find a difference in the next state of a
-matched register. A fault applied to a copy of ``rdn_l2_read``, the
-corrected flag of stage E set when no data bank reported an error, passed
-all 92 partitions of the L2 proof. The same proof with eqy's ``sby``
-strategy (engine ``smtbmc yices``, depth 8) in place of ``sat``, written
-into the generated ``.eqy`` file by hand, failed the partition of that
-register and proved all 92 partitions of the unchanged split. The stage
-registers of the L2 split therefore rest on the ``sby`` run. The other
-units were proved with ``sat`` alone, so their proofs have not been shown
-to cover the next state of their registers.
+===================  ====================================  ========  ========  ==========  ======
 
 A unit is checked with, for example::
 
     python3 dv/equiv/equiv_rtl.py --top rdn_dma --flist rtl/dma/dma.f \
-        --rules dv/equiv/rdn_dma.rules --blackbox rdn_dma_mover
+        --rev 95cd8f6 --rules dv/equiv/rdn_dma.rules --blackbox rdn_dma_mover
 
 The L2 is checked in the same way with ``--rules dv/equiv/rdn_l2.rules``
 and the black boxes of its row in the table.
 
-The revision compared against is ``main`` unless ``--rev`` names another.
+Planted faults
+--------------
+
+One fault in the next state of a matched register was planted in a copy of
+the RTL for each unit, and the proof of the unit was run with ``sby`` on
+the copy, with ``--gate-root`` pointing at it. Each fault is a deliberate
+test bug and was never applied to the design. Only the partitions of the
+register at fault were proved, with ``--partition``, because a full run of
+the larger units takes more than an hour on a shared machine. A run limited
+in this way can fail but never passes. The faults are listed below with
+the number of partitions that failed of those proved.
+
+===================  ========================  ==============================================  ==========
+Top                  Module of the fault       Planted fault                                   Failed
+===================  ========================  ==============================================  ==========
+``rdn_dmem``         ``rdn_dmem_arb``          the scrubber wait counter is not cleared when    8 of 8
+                                               the scrubber wins the bank
+``rdn_dma``          ``rdn_dma_sched``         the round-robin pointer follows a pick that      1 of 1
+                                               waits for the mover
+``rdn_dma_mover``    ``rdn_dma_sink``          the spare sample stays valid when the drain      1 of 1
+                                               closes
+``rdn_issue``        ``rdn_issue_bundle``      the IS next PC is loaded with the sequential     1 of 1
+                                               PC
+``rdn_l2``           ``rdn_l2_read``           the stage E corrected flag is set when no data   1 of 1
+                                               bank reported an error
+===================  ========================  ==============================================  ==========
+
+The L2 fault passed all 92 partitions of the L2 proof with the ``sat``
+strategy (temporal induction of up to 8 steps), which therefore does not
+cover the next state of a matched register. A fault on the read strobe of
+every bank of ``rdn_dmem``, formed from load slot 0 twice instead of from
+both slots, failed 8 of its 213 partitions with ``sat``, all of them on
+the read input of a bank, so ``sat`` does find a difference on the pins of
+a black box.

@@ -553,25 +553,25 @@ moved into ``rdn_l2_lookup`` unchanged, and their black boxes are matched
 to the earlier instances by rule. Every proof ran with ``--jobs 2`` while
 other jobs shared the machine.
 
-===================  ====================================  ========  ========  ==========  ======
-Top                  Black boxes                           Compared  Strategy  Partitions  Result
-                                                           against
-===================  ====================================  ========  ========  ==========  ======
-``rdn_dmem``         ``rdn_dmem_bank``, ``rdn_dmem_csr``,  e599c74   sby       213         pass
+===================  ======================================  ========  ========  ==========  ======
+Top                  Black boxes                             Compared  Strategy  Partitions  Result
+                                                             against
+===================  ======================================  ========  ========  ==========  ======
+``rdn_dmem``         ``rdn_dmem_bank``, ``rdn_dmem_csr``,    e599c74   sby       213         pass
                      ``rdn_dmem_errq``, ``rdn_dmem_init``,
                      ``rdn_secded_enc``
-``rdn_dma``          ``rdn_dma_mover``                     95cd8f6   sby       411         open
-``rdn_dma_mover``    none                                  95cd8f6   sby       332         open
-``rdn_issue``        ``rdn_issue_steer``,                  6e61e6b   sby       75          pass
+``rdn_dma``          ``rdn_dma_mover``                       95cd8f6   sby       411         open
+``rdn_dma_mover``    none                                    95cd8f6   sby       332         open
+``rdn_issue``        ``rdn_issue_steer``,                    6e61e6b   sby       75          pass
                      ``rdn_issue_stages``,
                      ``rdn_issue_lock``, ``rdn_commit``,
                      ``rdn_branch``
-``rdn_l2``           ``rdn_l2_tags``, ``rdn_l2_data``,     475516b   sby       92          pass
+``rdn_l2``           ``rdn_l2_tags``, ``rdn_l2_data``,       475516b   sby       92          pass
                      ``rdn_l2_sets``, ``rdn_l2_state``,
                      ``rdn_l2_front``, ``rdn_l2_mshr``,
                      ``rdn_l2_decide``, ``rdn_l2_cmdq``,
                      ``rdn_l2_ctrl``, ``rdn_l2_events``
-===================  ====================================  ========  ========  ==========  ======
+===================  ======================================  ========  ========  ==========  ======
 
 A unit is checked with, for example::
 

@@ -560,7 +560,7 @@ Top                  Black boxes                             Compared  Strategy 
 ``rdn_dmem``         ``rdn_dmem_bank``, ``rdn_dmem_csr``,    e599c74   sby       213         pass
                      ``rdn_dmem_errq``, ``rdn_dmem_init``,
                      ``rdn_secded_enc``
-``rdn_dma``          ``rdn_dma_mover``                       95cd8f6   sby       411         open
+``rdn_dma``          ``rdn_dma_mover``                       95cd8f6   sby       411         pass
 ``rdn_dma_mover``    none                                    95cd8f6   sby       332         open
 ``rdn_issue``        ``rdn_issue_steer``,                    6e61e6b   sby       75          pass
                      ``rdn_issue_stages``,
@@ -590,8 +590,10 @@ the copy, with ``--gate-root`` pointing at it. Each fault is a deliberate
 test bug and was never applied to the design. Only the partitions of the
 register at fault were proved, with ``--partition``, because a full run of
 the larger units takes more than an hour on a shared machine. A run limited
-in this way can fail but never passes. The faults are listed below with
-the number of partitions that failed of those proved.
+in this way can fail but never passes. The issue logic was also run in
+full on its copy, and only the partition of the register at fault failed.
+The faults are listed below with the number of partitions that failed of
+those proved.
 
 ===================  ========================  ==============================================  ==========
 Top                  Module of the fault       Planted fault                                   Failed
@@ -602,7 +604,7 @@ Top                  Module of the fault       Planted fault                    
                                                waits for the mover
 ``rdn_dma_mover``    ``rdn_dma_sink``          the spare sample stays valid when the drain      1 of 1
                                                closes
-``rdn_issue``        ``rdn_issue_bundle``      the IS next PC is loaded with the sequential     1 of 1
+``rdn_issue``        ``rdn_issue_bundle``      the IS next PC is loaded with the sequential     1 of 75
                                                PC
 ``rdn_l2``           ``rdn_l2_read``           the stage E corrected flag is set when no data   1 of 1
                                                bank reported an error

@@ -573,6 +573,13 @@ Top                  Black boxes                             Compared  Strategy 
                      ``rdn_l2_ctrl``, ``rdn_l2_events``
 ===================  ======================================  ========  ========  ==========  ======
 
+The mover proof did not finish in the time available. Of its 332
+partitions, 254 were proved and none failed. The other 78 were not run,
+among them 32 of the 64 partitions of the frame buffer (``buf_reg``) and
+those of the tag, source and AXI read response registers, so the mover is
+not yet shown equal to the revision before the split and its row stays
+open.
+
 A unit is checked with, for example::
 
     python3 dv/equiv/equiv_rtl.py --top rdn_dma --flist rtl/dma/dma.f \

@@ -611,8 +611,45 @@ A unit is checked with, for example::
 The L2 is checked in the same way with ``--rules dv/equiv/rdn_l2.rules``
 and the black boxes of its row in the table.
 
-The revision compared against is ``main`` unless ``--rev`` names another.
+Planted faults
+--------------
 
+One fault in the next state of a matched register was planted in a copy of
+the RTL for each unit, and the proof of the unit was run with ``sby`` on
+the copy, with ``--gate-root`` pointing at it. Each fault is a deliberate
+test bug and was never applied to the design. Only the partitions of the
+register at fault were proved, with ``--partition``, because a full run of
+the larger units takes more than an hour on a shared machine. A run limited
+in this way can fail but never passes. The issue logic was also run in
+full on its copy, and only the partition of the register at fault failed.
+The faults are listed below with the number of partitions that failed of
+those proved.
+
+===================  ========================  ==============================================  ==========
+Top                  Module of the fault       Planted fault                                   Failed
+===================  ========================  ==============================================  ==========
+``rdn_dmem``         ``rdn_dmem_arb``          the scrubber wait counter is not cleared when    8 of 8
+                                               the scrubber wins the bank
+``rdn_dma``          ``rdn_dma_sched``         the round-robin pointer follows a pick that      1 of 1
+                                               waits for the mover
+``rdn_dma_mover``    ``rdn_dma_sink``          the spare sample stays valid when the drain      1 of 1
+                                               closes
+``rdn_issue``        ``rdn_issue_bundle``      the IS next PC is loaded with the sequential     1 of 75
+                                               PC
+``rdn_l2``           ``rdn_l2_read``           the stage E corrected flag is set when no data   1 of 1
+                                               bank reported an error
+===================  ========================  ==============================================  ==========
+
+The L2 fault passed all 92 partitions of the L2 proof with the ``sat``
+strategy (temporal induction of up to 8 steps), which therefore does not
+cover the next state of a matched register. A fault on the read strobe of
+every bank of ``rdn_dmem``, formed from load slot 0 twice instead of from
+both slots, failed 8 of its 213 partitions with ``sat``, all of them on
+the read input of a bank, so ``sat`` does find a difference on the pins of
+a black box.
+
+Converter faults proved equivalent
+==================================
 
 A one-line fault of ``make mutants`` that its test does not catch, and that
 has a proof file ``dv/mutants/m<id>.sby``, is decided by that proof.
@@ -698,43 +735,3 @@ induction step. Counterexamples of the induction step at depth 1 with
 Boolector were removed one by one with further invariants. The last run
 had not ended after nine minutes when it was stopped, so m46 is neither
 proven nor shown to differ.
-=======
-Planted faults
---------------
-
-One fault in the next state of a matched register was planted in a copy of
-the RTL for each unit, and the proof of the unit was run with ``sby`` on
-the copy, with ``--gate-root`` pointing at it. Each fault is a deliberate
-test bug and was never applied to the design. Only the partitions of the
-register at fault were proved, with ``--partition``, because a full run of
-the larger units takes more than an hour on a shared machine. A run limited
-in this way can fail but never passes. The issue logic was also run in
-full on its copy, and only the partition of the register at fault failed.
-The faults are listed below with the number of partitions that failed of
-those proved.
-
-===================  ========================  ==============================================  ==========
-Top                  Module of the fault       Planted fault                                   Failed
-===================  ========================  ==============================================  ==========
-``rdn_dmem``         ``rdn_dmem_arb``          the scrubber wait counter is not cleared when    8 of 8
-                                               the scrubber wins the bank
-``rdn_dma``          ``rdn_dma_sched``         the round-robin pointer follows a pick that      1 of 1
-                                               waits for the mover
-``rdn_dma_mover``    ``rdn_dma_sink``          the spare sample stays valid when the drain      1 of 1
-                                               closes
-``rdn_issue``        ``rdn_issue_bundle``      the IS next PC is loaded with the sequential     1 of 75
-                                               PC
-``rdn_l2``           ``rdn_l2_read``           the stage E corrected flag is set when no data   1 of 1
-                                               bank reported an error
-===================  ========================  ==============================================  ==========
-
-The L2 fault passed all 92 partitions of the L2 proof with the ``sat``
-strategy (temporal induction of up to 8 steps), which therefore does not
-cover the next state of a matched register. A fault on the read strobe of
-every bank of ``rdn_dmem``, formed from load slot 0 twice instead of from
-both slots, failed 8 of its 213 partitions with ``sat``, all of them on
-the read input of a bank, so ``sat`` does find a difference on the pins of
-a black box.
-
-Converter faults proved equivalent
-===========================

@@ -791,30 +791,32 @@ the command also suits a machine of two cores:
 The runner prints the time of every build and run and of the whole
 command.
 
-On a clean clone of the release, before its last fixes to three
-testbenches, ``make test`` took 56.4 minutes on the eight-core machine (``.ci/run``, ``JOBS`` left at eight),
-while a synthesis run at low priority shared the machine for its first 40
-minutes. Its tasks took 8,444 s of builds, each counted on two cores, and
-9,371 s of runs, which fill eight cores for about 55 minutes, so the pool
-kept every core busy. The largest single tasks were the Verilator builds
-of ``exec/tb_lsu`` (633 s), ``top/tb_top`` (572 s) and
-``system/tb_system_faults`` (459 s) and of the other system testbenches
-(270 to 330 s each), and the Verilator runs of ``system/tb_system_hang``
-(421 s) and of the longer converter tests (``asrc/tb_asrc_form`` 405 s,
-``asrc/tb_asrc_switch`` 357 s). The command therefore misses the half
-hour that it aims at. The work of the converter tests grew with the
-half-band stage, and eight testbenches were added in this release. The
-shared builds of the system and converter tests, which take 25 builds out
-of that command, the shorter ``tb_lsu`` build and the single APB driver
-came after this measurement.
+On a clean clone of the release (``.ci/run``, eight cores, ``JOBS`` left
+at eight), ``make test`` passed its 315 tasks in 56.3 minutes, while a
+layout run of ``make pnr`` used two to three cores of the machine for the
+whole of it. Its tasks took 5,355 s of builds, each counted on two cores,
+and 15,052 s of runs, against 8,444 s and 9,371 s before the shared builds.
+The runs took about twice their earlier time for the same work, because
+the machine was shared: ``asrc/tb_asrc_form`` ran for 833 s against 405 s
+before, and ``system/tb_system_hang`` for 713 s. The largest tasks were the
+builds of ``top/tb_top`` (852 s) and ``system/tb_system`` (710 s) and the
+Verilator runs of ``asrc/tb_asrc_form``, ``system/tb_system_hang`` and the
+longer converter tests (400 to 520 s each). From the times of the earlier
+run on a machine of its own, with the measured changes put in, the
+command needs about 16,800 core-seconds, or about 35 minutes on eight
+cores. The command therefore still misses the half hour that it aims at.
+The Verilator runs of the converter take 4 to 15 times as long as its
+four-state runs, in the design's own evaluation, and the ``tb_top`` build
+holds the injection tasks copied into every caller, as ``tb_lsu`` did
+before its fix.
 
-On the design as released, ``make mutants`` passed all 36 faults in the
-test command of CI. Each of the tests named in the table passed on its
-unmutated copy. Of the 36 faults, 30 are killed by the four-state run of
-their test, m11 and m14 survive it under their waivers, and m20, m35, m36
-and m37 are decided by their proofs. The test of m21 (``tb_dma``) now puts
-its double flip on a copy channel whose completion interrupts are off, so
-the missing interrupt of the muted frame is seen on every seed.
+On the design as released, ``make mutants`` passed all 44 rows of the
+table in the test command of CI (``.ci/run`` above). Each of the tests
+named in the table passed on its unmutated copy. Of the 44 faults, 36 are
+killed by the four-state run of their test, m11 and m14 survive it under
+their waivers, m20, m35, m36, m37 and m47 are decided by their proofs, and
+m46 survives both simulators and is listed in
+``dv/mutants/known_survivors.txt``, which the run reports without failing.
 
 Error injection
 ===============

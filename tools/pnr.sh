@@ -6,6 +6,7 @@
 # The libraries, black boxes and flow settings come from the environment
 # that tools/pnr.mk exports.
 set -uo pipefail
+EQUIV_RESET_UNITS=${EQUIV_RESET_UNITS:-}
 unit=$1; out=$2; steps=${3:-synth flow eq}
 repo=$(pwd -P)
 here=$repo/tools
@@ -140,6 +141,7 @@ if [[ " $steps " == *" eq "* ]]; then
     echo "coarse_cells: true"
     [ -n "$clocks" ] && echo "clock: [$clocks]"
     [[ "$clocks" == *,* ]] && echo "control_rule: off"
+    [[ " $EQUIV_RESET_UNITS " == *" $unit "* ]] && printf "reset: {rst_n: 0}\nreset_cycles: 2\n"
     echo "hints: ['in/stages']"
     echo "budget_wall_s: $EQUIV_BUDGET"
     echo "threads: $NUM_CORES"

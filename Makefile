@@ -163,9 +163,9 @@ include syn/asap7.mk
 # logic is reported with the issue registers that it feeds. Cells of a
 # module kept for layout follow its instance after a / and others after a
 # dot, so ? stands for either.
-SYNTH_UNITS   = u_core.* u_core.u_fetch?* u_core.u_issue?* u_core.u_regfile?* \
-                u_core.g_mac* u_core.u_divsqrt?* u_core.u_lsu?* \
-                u_l2.* u_axi?* u_dmem.* g_tdm* u_dma.* u_ctrl?* u_asrc.*
+SYNTH_UNITS   = u_core[./]* u_core?u_fetch?* u_core?u_issue?* u_core?u_regfile?* \
+                u_core?g_mac* u_core?u_divsqrt?* u_core?u_lsu?* \
+                u_l2?* u_axi?* u_dmem.* g_tdm* u_dma.* u_ctrl?* u_asrc.*
 
 # modules of the layout units, kept whole so that their borders are timed
 LAYOUT_MODULES := $(shell sed -e 's/\#.*//' syn/pnr/units.txt | awk 'NF {print $$2}' | sort -u)
@@ -188,6 +188,7 @@ budgets:
 	@test -s $(BUILD)/synth/rdn_dsp_top.v || { echo "budgets: run make synth first"; exit 1; }
 	@test -s $(BUILD)/synth/wire_load.txt || { echo "budgets: $(BUILD)/synth/wire_load.txt is missing"; exit 1; }
 	@mkdir -p $(BUDGET_DIR)
+	@rm -f $(BUDGET_DIR)/borders.tsv
 	BORDER_NETLIST=$(BUILD)/synth/rdn_dsp_top.v BORDER_TOP=rdn_dsp_top BORDER_SDC=syn/rdn_dsp_top.sdc \
 	  BORDER_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" BORDER_MODULES="$(LAYOUT_MODULES)" \
 	  BORDER_WIRE=$$(awk '$$1 == "per_sink" {print $$2}' $(BUILD)/synth/wire_load.txt) \
@@ -195,7 +196,7 @@ budgets:
 	  $(STA) -no_init -exit scripts/pnr_border_times.tcl > $(BUDGET_DIR)/sta.log 2>&1
 	@test -s $(BUDGET_DIR)/borders.tsv || { echo "budgets: the timer wrote no border times"; tail -5 $(BUDGET_DIR)/sta.log; exit 1; }
 	$(PYTHON) scripts/pnr_budgets.py --borders $(BUDGET_DIR)/borders.tsv --sdc syn/rdn_dsp_top.sdc \
-	  --units syn/pnr/units.txt --out syn/pnr/budgets
+	  --netlist $(BUILD)/synth/rdn_dsp_top.v --units syn/pnr/units.txt --out syn/pnr/budgets
 
 # ------------------------------------------------------------------------------
 # layout of one unit at both corners, and its routed netlist against the RTL

@@ -4,6 +4,7 @@
 # =============================================================================
 import argparse
 from collections import Counter
+import fnmatch
 import re
 import shutil
 import subprocess
@@ -15,6 +16,14 @@ INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*(?:\[[^\]]*\]\s*)?\()", re.M
 PORT = re.compile(r"^\s*(input|output)\s*(\[(\d+):(\d+)\])?\s*(\\\S+|\w+)\s*;", re.M)
 TOKEN = re.compile(r"\\\S+|[A-Za-z_$][\w$]*")
 WHOLE_ASSIGN = re.compile(r"^\s*assign\s+(\\\S+ |\w+)\s*=\s*(\\\S+ |\w+)\s*;", re.M)
+SUBSYSTEM = "rdn_dsp_top"
+
+# pins of the subsystem, which keep the figures of its constraints
+TOP_INPUTS = ("s_apb_*", "m_axi_*")
+TOP_OUTPUTS = ("s_apb_*", "m_axi_*", "irq_host", "fault_*", "tdm_bclk_oe", "tdm_fsync_oe")
+SERIAL_PINS = ("clk", "mclk", "tdm_bclk_i", "mclk_rst_n", "tdm_fsync_i", "tdm_sdin", "tdm_fsync_o",
+               "tdm_sdout", "tdm_sdout_oe", "tdm_bclk_o")
+
 KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "always", "if", "else",
             "case", "for", "begin", "end", "function", "localparam", "parameter", "generate", "integer"}
 
@@ -77,8 +86,23 @@ def port_name(name):
     return re.sub(r"[^A-Za-z0-9_]", "_", name.lstrip("\\").strip())
 
 
-def kept_ports(ports, dropped):
-    return [name for name in ports if name not in dropped]
+def port_bits(text):
+    bits = []
+    for match in PORT.finditer(text):
+        direction, _, high, low, name = match.groups()
+        if high is None:
+            bits.append((direction, name))
+        else:
+            bits += [(direction, f"{name}[{bit}]") for bit in range(min(int(high), int(low)),
+                                                                  max(int(high), int(low)) + 1)]
+    return bits
+
+
+def top_pin(name, direction):
+    """A pin of the subsystem, which the unit constraints time."""
+    bare = name.split("[", 1)[0]
+    patterns = TOP_INPUTS if direction == "input" else TOP_OUTPUTS
+    return bare in SERIAL_PINS or any(fnmatch.fnmatchcase(bare, pattern) for pattern in patterns)
 
 
 def yosys(script, log):
@@ -159,17 +183,28 @@ def main():
         (args.out / "ports.ys").write_text("\n".join(lines) + "\n")
         yosys(args.out / "ports.ys", args.out / "ports.log")
 
-        # Every pin of a unit left as a port must have its budget, but for
-        # the clock pins, which the budgets do not time.
+        # Every port bit must have its budget, but for the clocks, which the
+        # budgets do not time, and the pins of the subsystem, which the unit
+        # constraints time.
         budget = args.units.parent / "budgets" / f"{args.unit}.sdc"
         if not budget.is_file():
             raise Failure(f"{budget} is missing")
-        budgeted = {re.sub(r"\[\d+\]$", "", name) for name in re.findall(r"[\w\[\]]+", budget.read_text())}
-        unbudgeted = sorted(renamed[name] for name in kept_ports(ports, dropped)
-                            if "__" in renamed[name] and renamed[name] not in budgeted
-                            and not re.search(r"__(clk|mclk|tdm_bclk_i)$", renamed[name]))
+        listed = set()
+        for group in re.findall(r"\{([^{}]*)\}", budget.read_text()):
+            listed.update(group.split())
+        patterns = [name for name in listed if "*" in name]
+        unbudgeted = []
+        for direction, bit in port_bits(body.read_text()):
+            base = bit.split("[", 1)[0]
+            if re.fullmatch(r"(\w+__)?(clk|mclk|tdm_bclk_i)", base):
+                continue
+            if bit in listed or any(fnmatch.fnmatchcase(bit, pattern) for pattern in patterns):
+                continue
+            if top == SUBSYSTEM and "__" not in base and top_pin(bit, direction):
+                continue
+            unbudgeted.append(bit)
         if unbudgeted:
-            raise Failure(f"{len(unbudgeted)} ports have no budget in {budget}, "
+            raise Failure(f"{len(unbudgeted)} port bits have no budget in {budget}, "
                           f"among them {' '.join(unbudgeted[:5])}")
 
         # the models of the macros, which synthesis and the check read as
@@ -177,8 +212,7 @@ def main():
         models = [source for source in sources(filelist)
                   if set(MODULE.findall(Path(source).read_text())) & set(args.blackbox)]
         (args.out / "body.f").write_text("\n".join([str(body)] + models) + "\n")
-        bits = sum(abs(int(match.group(3) or 0) - int(match.group(4) or 0)) + 1
-                   for match in PORT.finditer(body.read_text()))
+        bits = len(port_bits(body.read_text()))
         print(f"pnr_body: {args.unit}: {len(held)} units cut out, {len(dropped)} ports of wires "
               f"between them dropped, {bits} port bits left")
     except Failure as failure:

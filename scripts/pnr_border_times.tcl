@@ -79,28 +79,49 @@ proc time_pins {delay} {
 # -----------------------------------------------------------------------------
 # Leaf pins on the net of a border pin
 # -----------------------------------------------------------------------------
-# A border net is seen at the top, where it meets top-level cells, ports and
-# the ports of other units, and inside each unit under the name of its port.
-# Each leaf is listed with its kind (driver or load) and its side.
-proc leaf_entries {net side} {
+# Units can sit inside other units, so a border net is followed through
+# every level: down through the pins of the instances on it, and up through
+# the port of its own module, whose pin on the parent instance carries the
+# port's name. Each leaf is listed with its kind (driver or load) and its
+# side, inside the unit when its name starts with the instance's.
+set parent_of {}
+
+proc net_leaves {net scope} {
+  global parent_of visited leaves ports
+  set name [get_full_name $net]
+  if {[dict exists $visited $name]} return
+  dict set visited $name 1
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[$pin is_leaf]} {
+      lappend leaves $pin
+      continue
+    }
+    set inner [get_nets -quiet [get_full_name $pin]]
+    if {[llength $inner]} { net_leaves $inner [get_full_name [$pin instance]] }
+  }
+  if {$scope eq ""} {
+    set ports [concat $ports [get_ports -quiet -of_objects $net]]
+    return
+  }
+  set local [string range $name [string length $scope/] end]
+  set up [get_pins -quiet $scope/$local]
+  if {[llength $up]} { net_leaves [$up net] [dict get $parent_of $scope] }
+}
+
+proc border_leaves {pin scope} {
+  global visited leaves ports
+  set visited {}
+  set leaves {}
+  set ports {}
+  net_leaves [$pin net] $scope
+  set instance [get_full_name [$pin instance]]
   set entries {}
-  foreach leaf [get_pins -quiet -of_objects $net] {
-    if {![$leaf is_leaf]} continue
+  foreach leaf $leaves {
+    set side [expr {[string first $instance/ [get_full_name $leaf]] == 0 ? "inside" : "outside"}]
     if {[$leaf is_driver]} { lappend entries [list $leaf driver $side] }
     if {[$leaf is_load]} { lappend entries [list $leaf load $side] }
   }
-  return $entries
-}
-
-proc border_leaves {pin} {
-  set instance [get_full_name [$pin instance]]
-  set entries [leaf_entries [get_nets [get_full_name $pin]] inside]
-  set entries [concat $entries [leaf_entries [$pin net] outside]]
-  foreach other [get_pins -quiet -of_objects [$pin net]] {
-    if {[$other is_leaf] || [get_full_name [$other instance]] eq $instance} continue
-    set entries [concat $entries [leaf_entries [get_nets [get_full_name $other]] outside]]
-  }
-  foreach port [get_ports -quiet -of_objects [$pin net]] {
+  foreach port $ports {
     set kind [expr {[get_property $port direction] eq "input" ? "driver" : "load"}]
     lappend entries [list [get_full_name $port] $kind port]
   }
@@ -127,9 +148,26 @@ proc slack {object kind} {
 # -----------------------------------------------------------------------------
 set wanted {}
 foreach module $modules { dict set wanted $module 1 }
+
+# every hierarchical instance, with its parent, down from the top
+set instances {}
+set queue [list {}]
+while {[llength $queue]} {
+  set scope [lindex $queue 0]
+  set queue [lrange $queue 1 end]
+  set pattern [expr {$scope eq "" ? "*" : "$scope/*"}]
+  foreach cell [get_cells -quiet $pattern] {
+    if {![get_property $cell is_hierarchical]} continue
+    set instance [get_full_name $cell]
+    dict set parent_of $instance $scope
+    lappend instances [list $cell $scope]
+    lappend queue $instance
+  }
+}
+
 set borders {}
-foreach cell [get_cells *] {
-  if {![get_property $cell is_hierarchical]} continue
+foreach entry $instances {
+  lassign $entry cell scope
   set module [get_property $cell ref_name]
   regsub {(\$v?\d+|__[0-9a-f]+)$} $module {} module
   if {![dict exists $wanted $module]} continue
@@ -137,7 +175,7 @@ foreach cell [get_cells *] {
   foreach pin [get_pins -of_objects $cell] {
     set name [string range [get_full_name $pin] [string length $instance/] end]
     if {[lsearch -exact {clk mclk tdm_bclk_i} [regsub {\[.*$} $name {}]] >= 0} continue
-    lappend borders [list $instance $module [get_property $pin direction] $name [border_leaves $pin]]
+    lappend borders [list $instance $module [get_property $pin direction] $name [border_leaves $pin $scope]]
   }
 }
 

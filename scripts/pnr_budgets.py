@@ -4,21 +4,15 @@
 # =============================================================================
 import argparse
 import csv
-import fnmatch
 import math
 import re
 import sys
 from collections import defaultdict
 from pathlib import Path
 
-from pnr_body import port_name
+from pnr_body import port_name, top_pin
 
-# pins of the subsystem, which keep the figures of its constraints
-TOP_INPUTS = ("s_apb_*", "m_axi_*")
-TOP_OUTPUTS = ("s_apb_*", "m_axi_*", "irq_host", "fault_*", "tdm_bclk_oe", "tdm_fsync_oe")
 STATIC_INPUTS = ("rst_n", "instance_id")
-SERIAL_PINS = ("clk", "mclk", "tdm_bclk_i", "mclk_rst_n", "tdm_fsync_i", "tdm_sdin", "tdm_fsync_o",
-               "tdm_sdout", "tdm_sdout_oe", "tdm_bclk_o")
 
 
 class Failure(Exception):
@@ -63,12 +57,44 @@ def layout_units(units_file):
     return units
 
 
-def top_pin(name, direction):
-    bare = name.split("[", 1)[0]
-    if bare in SERIAL_PINS:
-        return True
-    patterns = TOP_INPUTS if direction == "input" else TOP_OUTPUTS
-    return any(fnmatch.fnmatchcase(bare, pattern) for pattern in patterns)
+def port_widths(netlist):
+    """Bits of every port of each module kept in the netlist of synthesis."""
+    widths = defaultdict(dict)
+    module = None
+    for line in netlist.read_text().splitlines():
+        match = re.match(r"^\s*module\s+(\\\S+|\w+)", line)
+        if match:
+            module = re.sub(r"(\$v?\d+|__[0-9a-f]+)$", "", match.group(1).lstrip("\\"))
+            continue
+        match = re.match(r"^\s*(input|output)\s*(?:\[(\d+):(\d+)\])?\s*(\w+)\s*;", line)
+        if module and match:
+            direction, high, low, name = match.groups()
+            if high is None:
+                bits = [name]
+            else:
+                bits = [f"{name}[{bit}]" for bit in range(min(int(high), int(low)),
+                                                        max(int(high), int(low)) + 1)]
+            widths[module].update({bit: direction for bit in bits})
+    return widths
+
+
+def add_unconnected(rows, widths):
+    """Rows for the port bits that the netlist leaves unconnected at an
+    instance, which no path crosses and the timer does not list."""
+    listed = defaultdict(set)
+    modules = {}
+    for row in rows:
+        listed[row["instance"]].add(row["pin"])
+        modules[row["instance"]] = row["module"]
+    added = []
+    for instance, module in modules.items():
+        for bit, direction in widths.get(module, {}).items():
+            if bit in listed[instance] or bit.split("[", 1)[0] in ("clk", "mclk", "tdm_bclk_i"):
+                continue
+            added.append({"instance": instance, "module": module, "direction": direction, "pin": bit,
+                          "arrival_max": "-", "required_max": "-", "arrival_min": "-",
+                          "required_min": "-"})
+    return rows + added, len(added)
 
 
 def bit_order(name):
@@ -139,9 +165,31 @@ def write_budget(path, unit, module, pins, generator):
     return sum(len(names) for names in inputs.values()) + sum(len(names) for names in outputs.values())
 
 
-def write_body_budget(path, unit, rows, period, generator):
-    """Budgets of the subsystem's own logic, whose ports are the pins of the
-    units cut out of it, seen from outside those units."""
+def held_rows(rows, module, modules, top):
+    """Border rows of the units directly inside the instance of a module,
+    with the instance named as in the cut of that module."""
+    if module == top:
+        prefix = ""
+    else:
+        instances = sorted({row["instance"] for row in rows if row["module"] == module})
+        if len(instances) != 1:
+            raise Failure(f"module {module} has {len(instances)} instances, not one")
+        prefix = instances[0] + "/"
+    held = []
+    for row in rows:
+        if not row["instance"].startswith(prefix) or row["module"] == module:
+            continue
+        local = row["instance"][len(prefix):]
+        if "/" in local or row["module"] not in modules:
+            continue
+        held.append(dict(row, instance=local))
+    return held
+
+
+def write_body_budget(path, unit, module, rows, pins, period, generator, top, own):
+    """Budgets of the own logic of a module that holds units, whose ports
+    are the pins of those units, seen from outside them, and the module's
+    own pins."""
     table = defaultdict(lambda: {"max": [], "min": []})
     for row in rows:
         base, bit = bit_order(row["pin"])
@@ -162,6 +210,15 @@ def write_body_budget(path, unit, rows, period, generator):
         if delay_min is not None:
             entry["min"].append(delay_min)
 
+    # the module's own pins, timed from outside it
+    if own:
+        for (owner, name), pin in pins.items():
+            if owner != module:
+                continue
+            entry = table[(pin["direction"], name)]
+            entry["max"].extend(pin["max"])
+            entry["min"].extend(pin["min"])
+
     groups = defaultdict(list)
     untimed = 0
     for (direction, name), entry in table.items():
@@ -171,6 +228,7 @@ def write_body_budget(path, unit, rows, period, generator):
         delay_min = math.floor(min(entry["min"])) if entry["min"] else 0
         groups[(direction, delay_max, delay_min)].append(name)
 
+    static = " ".join(name + "*" for name in STATIC_INPUTS)
     lines = [
         "# " + "=" * 77,
         f"# {path.name} : port budgets of the layout unit {unit}",
@@ -178,16 +236,21 @@ def write_body_budget(path, unit, rows, period, generator):
         f"# Generated by {generator} from the synthesis of the whole design.",
         "# Times in picoseconds on the core clock, from the static timer on the",
         "# netlist of synthesis, with wire loads for max delays and none for min.",
-        "# Each port is a pin of a unit cut out of this one, timed from the other",
-        "# side. Ports of the wires that join two units alone are not in the",
-        "# layout, so each group applies to the ports that it finds.",
+        "# Each port that joins the pin of a unit cut out of this one is timed",
+        "# from the other side of that pin. Ports of the wires that join two units",
+        "# alone are not in the layout, so each group applies to the ports that",
+        "# it finds.",
         f"# Pins that no timed path crosses in the design: {untimed}.",
         "",
-        "# resets and the instance number, as in the subsystem's constraints",
-        f"set_input_delay -clock clk -max {0.3 * period:g} "
-        f"[get_ports -quiet {{{' '.join(name + '*' for name in STATIC_INPUTS)}}}]",
-        f"set_input_delay -clock clk -min 0 [get_ports -quiet {{{' '.join(name + '*' for name in STATIC_INPUTS)}}}]",
-        "",
+    ]
+    if not own:
+        lines += [
+            "# resets and the instance number, as in the subsystem's constraints",
+            f"set_input_delay -clock clk -max {0.3 * period:g} [get_ports -quiet {{{static}}}]",
+            f"set_input_delay -clock clk -min 0 [get_ports -quiet {{{static}}}]",
+            "",
+        ]
+    lines += [
         "proc budget {command delay_max delay_min names} {",
         "  set ports [get_ports -quiet $names]",
         "  if {[llength $ports]} {",
@@ -212,6 +275,7 @@ def main():
     parser.add_argument("--sdc", type=Path, required=True, help="constraints of the subsystem")
     parser.add_argument("--units", type=Path, required=True, help="list of layout units")
     parser.add_argument("--out", type=Path, required=True, help="folder of the budget files")
+    parser.add_argument("--netlist", type=Path, required=True, help="netlist of synthesis")
     parser.add_argument("--top", default="rdn_dsp_top", help="top module of the design")
     parser.add_argument("only", nargs="*", help="units to write, all by default")
     args = parser.parse_args()
@@ -220,9 +284,14 @@ def main():
         period = core_period(args.sdc)
         rows = read_table(args.borders, ("instance", "module", "direction", "pin", "arrival_max",
                                          "required_max", "arrival_min", "required_min"))
+        if not args.netlist.is_file():
+            raise Failure(f"{args.netlist} is missing")
+        rows, unconnected = add_unconnected(rows, port_widths(args.netlist))
+        print(f"pnr_budgets: {unconnected} port bits that the netlist leaves unconnected")
         pins = budgets(rows, period, args.borders)
         units = layout_units(args.units)
         modules = {module for module, _ in pins}
+        unit_modules = set(units.values())
         args.out.mkdir(parents=True, exist_ok=True)
 
         failed = False
@@ -230,10 +299,12 @@ def main():
             if unit not in units:
                 raise Failure(f"{unit} is not a layout unit")
             module = units[unit]
-            if module == args.top:
-                count = write_body_budget(args.out / f"{unit}.sdc", unit, rows, period,
-                                          "scripts/pnr_budgets.py")
-                print(f"pnr_budgets: {unit}: {count} pins of the units inside it")
+            held = held_rows(rows, module, unit_modules, args.top) if module in modules or \
+                module == args.top else []
+            if held:
+                count = write_body_budget(args.out / f"{unit}.sdc", unit, module, held, pins, period,
+                                          "scripts/pnr_budgets.py", args.top, module != args.top)
+                print(f"pnr_budgets: {unit}: {count} pins of its own and of the units inside it")
                 continue
             if module not in modules:
                 print(f"pnr_budgets: {unit}: module {module} is not in the design")

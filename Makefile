@@ -196,7 +196,8 @@ budgets:
 	  $(STA) -no_init -exit scripts/pnr_border_times.tcl > $(BUDGET_DIR)/sta.log 2>&1
 	@test -s $(BUDGET_DIR)/borders.tsv || { echo "budgets: the timer wrote no border times"; tail -5 $(BUDGET_DIR)/sta.log; exit 1; }
 	$(PYTHON) scripts/pnr_budgets.py --borders $(BUDGET_DIR)/borders.tsv --sdc syn/rdn_dsp_top.sdc \
-	  --netlist $(BUILD)/synth/rdn_dsp_top.v --units syn/pnr/units.txt --out syn/pnr/budgets
+	  --cuts $(BUDGET_DIR)/cuts $(foreach box,$(MACROS),--blackbox $(box)) \
+	  --units syn/pnr/units.txt --out syn/pnr/budgets
 
 # ------------------------------------------------------------------------------
 # layout of one unit at both corners, and its routed netlist against the RTL

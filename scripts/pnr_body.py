@@ -113,6 +113,73 @@ def yosys(script, log):
         raise Failure(f"yosys stopped with exit {result.returncode}, log in {log}")
 
 
+def cut_body(unit, units_path, out, blackboxes):
+    """Cut the units held by a unit out of its RTL. Gives the body's source,
+    the number of held units and of dropped ports, or None for a unit that
+    holds no other unit."""
+    units = layout_units(units_path)
+    if unit not in units:
+        raise Failure(f"{unit} is not a layout unit")
+    top, filelist = units[unit]
+    unit_modules = {module for module, _ in units.values()} - {top}
+    held = held_units(top, filelist, unit_modules)
+    shutil.rmtree(out, ignore_errors=True)
+    if not held:
+        return None
+    out.mkdir(parents=True)
+
+    # The units below are read as black boxes and cut out at their pins,
+    # which become ports named after the instance and the pin.
+    boxes = " ".join(f"--blackboxed-module {module}" for module in sorted(held | set(blackboxes)))
+    cells = " ".join(f"{top}/t:{module}" for module in sorted(held))
+    raw = out / "cut.v"
+    cut = out / "cut.il"
+    (out / "cut.ys").write_text(
+        f"read_slang -f {filelist} --top {top} {boxes}\n"
+        f"hierarchy -top {top}\n"
+        "proc\n"
+        f"expose -evert -sep __ {cells}\n"
+        "opt_clean\n"
+        f"write_rtlil {cut}\n"
+        f"write_verilog -noattr {raw}\n")
+    yosys(out / "cut.ys", out / "cut.log")
+
+    # A port copied whole to another port is a wire between two units and
+    # holds no cell, so both ends leave the body where nothing else uses
+    # them.
+    text = raw.read_text()
+    ports = {match.group(5): match.group(1) for match in PORT.finditer(text)}
+    copies = [(target.strip(), source.strip()) for target, source in WHOLE_ASSIGN.findall(text)
+              if ports.get(target.strip()) == "output" and ports.get(source.strip()) == "input"]
+    dropped = {target for target, _ in copies}
+    uses = Counter(TOKEN.findall(text))
+    copy_count = {}
+    for _, source in copies:
+        copy_count[source] = copy_count.get(source, 0) + 1
+    for source, count in copy_count.items():
+        # header, input and wire declarations, and the copies themselves
+        if uses[source] == 3 + count:
+            dropped.add(source)
+
+    renamed = {name: port_name(name) for name in ports}
+    if len(set(renamed.values())) != len(renamed):
+        raise Failure("two ports of the cut take the same plain name")
+
+    body = out / f"{top}.v"
+    lines = [f"read_rtlil {cut}", f"cd {top}"]
+    for name, plain in sorted(renamed.items()):
+        if name.startswith("\\"):
+            lines.append(f"rename {name[1:]} {plain}")
+    lines.append("cd")
+    for name in sorted(dropped):
+        lines.append(f"delete -port {top}/w:{renamed[name]}")
+    # the bit-wise mux has no Verilog form of its own
+    lines += ["opt_clean", "bwmuxmap", f"write_verilog -noattr {body}"]
+    (out / "ports.ys").write_text("\n".join(lines) + "\n")
+    yosys(out / "ports.ys", out / "ports.log")
+    return body, len(held), len(dropped)
+
+
 def main():
     parser = argparse.ArgumentParser(description="own logic of a unit that holds other units")
     parser.add_argument("--unit", required=True)
@@ -122,66 +189,11 @@ def main():
     args = parser.parse_args()
 
     try:
-        units = layout_units(args.units)
-        if args.unit not in units:
-            raise Failure(f"{args.unit} is not a layout unit")
-        top, filelist = units[args.unit]
-        unit_modules = {module for module, _ in units.values()} - {top}
-        held = held_units(top, filelist, unit_modules)
-        shutil.rmtree(args.out, ignore_errors=True)
-        if not held:
+        result = cut_body(args.unit, args.units, args.out, args.blackbox)
+        if result is None:
             return 0
-        args.out.mkdir(parents=True)
-
-        # The units below are read as black boxes and cut out at their pins,
-        # which become ports named after the instance and the pin.
-        boxes = " ".join(f"--blackboxed-module {module}" for module in sorted(held | set(args.blackbox)))
-        cells = " ".join(f"{top}/t:{module}" for module in sorted(held))
-        raw = args.out / "cut.v"
-        cut = args.out / "cut.il"
-        (args.out / "cut.ys").write_text(
-            f"read_slang -f {filelist} --top {top} {boxes}\n"
-            f"hierarchy -top {top}\n"
-            "proc\n"
-            f"expose -evert -sep __ {cells}\n"
-            "opt_clean\n"
-            f"write_rtlil {cut}\n"
-            f"write_verilog -noattr {raw}\n")
-        yosys(args.out / "cut.ys", args.out / "cut.log")
-
-        # A port copied whole to another port is a wire between two units
-        # and holds no cell, so both ends leave the body where nothing else
-        # uses them.
-        text = raw.read_text()
-        ports = {match.group(5): match.group(1) for match in PORT.finditer(text)}
-        copies = [(target.strip(), source.strip()) for target, source in WHOLE_ASSIGN.findall(text)
-                  if ports.get(target.strip()) == "output" and ports.get(source.strip()) == "input"]
-        dropped = {target for target, _ in copies}
-        uses = Counter(TOKEN.findall(text))
-        copy_count = {}
-        for _, source in copies:
-            copy_count[source] = copy_count.get(source, 0) + 1
-        for source, count in copy_count.items():
-            # header, input and wire declarations, and the copies themselves
-            if uses[source] == 3 + count:
-                dropped.add(source)
-
-        renamed = {name: port_name(name) for name in ports}
-        if len(set(renamed.values())) != len(renamed):
-            raise Failure("two ports of the cut take the same plain name")
-
-        body = args.out / f"{top}.v"
-        lines = [f"read_rtlil {cut}", f"cd {top}"]
-        for name, plain in sorted(renamed.items()):
-            if name.startswith("\\"):
-                lines.append(f"rename {name[1:]} {plain}")
-        lines.append("cd")
-        for name in sorted(dropped):
-            lines.append(f"delete -port {top}/w:{renamed[name]}")
-        # the bit-wise mux has no Verilog form of its own
-        lines += ["opt_clean", "bwmuxmap", f"write_verilog -noattr {body}"]
-        (args.out / "ports.ys").write_text("\n".join(lines) + "\n")
-        yosys(args.out / "ports.ys", args.out / "ports.log")
+        body, held, dropped = result
+        top, filelist = layout_units(args.units)[args.unit]
 
         # Every port bit must have its budget, but for the clocks, which the
         # budgets do not time, and the pins of the subsystem, which the unit
@@ -213,7 +225,7 @@ def main():
                   if set(MODULE.findall(Path(source).read_text())) & set(args.blackbox)]
         (args.out / "body.f").write_text("\n".join([str(body)] + models) + "\n")
         bits = len(port_bits(body.read_text()))
-        print(f"pnr_body: {args.unit}: {len(held)} units cut out, {len(dropped)} ports of wires "
+        print(f"pnr_body: {args.unit}: {held} units cut out, {dropped} ports of wires "
               f"between them dropped, {bits} port bits left")
     except Failure as failure:
         print(f"pnr_body: {failure}")

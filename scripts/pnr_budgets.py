@@ -10,7 +10,7 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-from pnr_body import port_name, top_pin
+from pnr_body import Failure as CutFailure, SUBSYSTEM, cut_body, port_bits, port_name, top_pin
 
 STATIC_INPUTS = ("rst_n", "instance_id")
 
@@ -55,46 +55,6 @@ def layout_units(units_file):
         if fields:
             units[fields[0]] = fields[1]
     return units
-
-
-def port_widths(netlist):
-    """Bits of every port of each module kept in the netlist of synthesis."""
-    widths = defaultdict(dict)
-    module = None
-    for line in netlist.read_text().splitlines():
-        match = re.match(r"^\s*module\s+(\\\S+|\w+)", line)
-        if match:
-            module = re.sub(r"(\$v?\d+|__[0-9a-f]+)$", "", match.group(1).lstrip("\\"))
-            continue
-        match = re.match(r"^\s*(input|output)\s*(?:\[(\d+):(\d+)\])?\s*(\w+)\s*;", line)
-        if module and match:
-            direction, high, low, name = match.groups()
-            if high is None:
-                bits = [name]
-            else:
-                bits = [f"{name}[{bit}]" for bit in range(min(int(high), int(low)),
-                                                        max(int(high), int(low)) + 1)]
-            widths[module].update({bit: direction for bit in bits})
-    return widths
-
-
-def add_unconnected(rows, widths):
-    """Rows for the port bits that the netlist leaves unconnected at an
-    instance, which no path crosses and the timer does not list."""
-    listed = defaultdict(set)
-    modules = {}
-    for row in rows:
-        listed[row["instance"]].add(row["pin"])
-        modules[row["instance"]] = row["module"]
-    added = []
-    for instance, module in modules.items():
-        for bit, direction in widths.get(module, {}).items():
-            if bit in listed[instance] or bit.split("[", 1)[0] in ("clk", "mclk", "tdm_bclk_i"):
-                continue
-            added.append({"instance": instance, "module": module, "direction": direction, "pin": bit,
-                          "arrival_max": "-", "required_max": "-", "arrival_min": "-",
-                          "required_min": "-"})
-    return rows + added, len(added)
 
 
 def bit_order(name):
@@ -186,7 +146,7 @@ def held_rows(rows, module, modules, top):
     return held
 
 
-def write_body_budget(path, unit, module, rows, pins, period, generator, top, own):
+def write_body_budget(path, unit, module, rows, pins, period, generator, top, own, bits):
     """Budgets of the own logic of a module that holds units, whose ports
     are the pins of those units, seen from outside them, and the module's
     own pins."""
@@ -219,6 +179,20 @@ def write_body_budget(path, unit, module, rows, pins, period, generator, top, ow
             entry["max"].extend(pin["max"])
             entry["min"].extend(pin["min"])
 
+    # Port bits of the cut that the netlist of synthesis leaves without a
+    # connection, such as address bits that are always zero, are crossed by
+    # no path.
+    named = {name for _, name in table}
+    unconnected = 0
+    for direction, bit in bits:
+        base = bit.split("[", 1)[0]
+        if bit in named or re.fullmatch(r"(\w+__)?(clk|mclk|tdm_bclk_i)", base):
+            continue
+        if module == top and "__" not in base:
+            continue
+        table[(direction, bit)]
+        unconnected += 1
+
     groups = defaultdict(list)
     untimed = 0
     for (direction, name), entry in table.items():
@@ -240,7 +214,8 @@ def write_body_budget(path, unit, module, rows, pins, period, generator, top, ow
         "# from the other side of that pin. Ports of the wires that join two units",
         "# alone are not in the layout, so each group applies to the ports that",
         "# it finds.",
-        f"# Pins that no timed path crosses in the design: {untimed}.",
+        f"# Pins that no timed path crosses in the design: {untimed}, of which",
+        f"# {unconnected} are not connected in its netlist.",
         "",
     ]
     if not own:
@@ -275,8 +250,9 @@ def main():
     parser.add_argument("--sdc", type=Path, required=True, help="constraints of the subsystem")
     parser.add_argument("--units", type=Path, required=True, help="list of layout units")
     parser.add_argument("--out", type=Path, required=True, help="folder of the budget files")
-    parser.add_argument("--netlist", type=Path, required=True, help="netlist of synthesis")
-    parser.add_argument("--top", default="rdn_dsp_top", help="top module of the design")
+    parser.add_argument("--cuts", type=Path, required=True, help="folder of the cut bodies")
+    parser.add_argument("--blackbox", action="append", default=[], help="macro kept as a cell")
+    parser.add_argument("--top", default=SUBSYSTEM, help="top module of the design")
     parser.add_argument("only", nargs="*", help="units to write, all by default")
     args = parser.parse_args()
 
@@ -284,10 +260,6 @@ def main():
         period = core_period(args.sdc)
         rows = read_table(args.borders, ("instance", "module", "direction", "pin", "arrival_max",
                                          "required_max", "arrival_min", "required_min"))
-        if not args.netlist.is_file():
-            raise Failure(f"{args.netlist} is missing")
-        rows, unconnected = add_unconnected(rows, port_widths(args.netlist))
-        print(f"pnr_budgets: {unconnected} port bits that the netlist leaves unconnected")
         pins = budgets(rows, period, args.borders)
         units = layout_units(args.units)
         modules = {module for module, _ in pins}
@@ -299,11 +271,12 @@ def main():
             if unit not in units:
                 raise Failure(f"{unit} is not a layout unit")
             module = units[unit]
-            held = held_rows(rows, module, unit_modules, args.top) if module in modules or \
-                module == args.top else []
-            if held:
+            cut = cut_body(unit, args.units, args.cuts / unit, args.blackbox)
+            if cut:
+                held = held_rows(rows, module, unit_modules, args.top)
+                bits = port_bits(cut[0].read_text())
                 count = write_body_budget(args.out / f"{unit}.sdc", unit, module, held, pins, period,
-                                          "scripts/pnr_budgets.py", args.top, module != args.top)
+                                          "scripts/pnr_budgets.py", args.top, module != args.top, bits)
                 print(f"pnr_budgets: {unit}: {count} pins of its own and of the units inside it")
                 continue
             if module not in modules:
@@ -322,7 +295,7 @@ def main():
                   f"{-slack:.1f} ps more than the period")
         if conflicts or failed:
             return 1
-    except Failure as failure:
+    except (Failure, CutFailure) as failure:
         print(f"pnr_budgets: {failure}")
         return 1
     return 0

@@ -2,9 +2,9 @@
 # top.mk : layout settings of the subsystem's own logic
 # =============================================================================
 
-# The pins of every unit cut out of the top are ports here, some 22,000
+# The pins of every unit cut out of the top are ports here, some 12,600
 # bits, and the die is sized for them to take about half the pin tracks
-# on its edges. The logic alone would fit a die a quarter of this size.
+# on its edges.
 export CORE_UTILIZATION =
-export DIE_AREA         = 0 0 299.97 299.97
-export CORE_AREA        = 1.026 1.08 298.944 298.89
+export DIE_AREA         = 0 0 179.82 179.82
+export CORE_AREA        = 1.026 1.08 178.794 178.74

@@ -87,6 +87,8 @@ def port_name(name):
 
 
 def port_bits(text):
+    """Port bits of a module, leaving out the inputs of its functions."""
+    text = re.sub(r"^\s*function\b.*?^\s*endfunction\b", "", text, flags=re.M | re.S)
     bits = []
     for match in PORT.finditer(text):
         direction, _, high, low, name = match.groups()

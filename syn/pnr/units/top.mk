@@ -2,7 +2,7 @@
 # top.mk : layout settings of the subsystem's own logic
 # =============================================================================
 
-# The pins of every unit cut out of the top are ports here, some 12,600
+# The pins of every unit cut out of the top are ports here, some 12,200
 # bits, and the die is sized for them to take about half the pin tracks
 # on its edges.
 export CORE_UTILIZATION =

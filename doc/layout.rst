@@ -12,7 +12,7 @@ Flow
 ====
 
 The subsystem is laid out unit by unit, because the whole design of about
-439,000 cells is far past the 40,000 cells up to which a block is taken
+441,000 cells is far past the 40,000 cells up to which a block is taken
 whole. Each unit is timed at its ports by the budget that the whole design
 leaves it, which ``make synth`` followed by ``make budgets`` writes into
 ``syn/pnr/budgets`` (section `Port budgets`_). ``make pnr UNIT=name`` takes
@@ -29,19 +29,25 @@ into ``$(BUILD)/pnr/name``.
 #. An equivalence check of the routed netlist against the unit's RTL, with
    the RAM macros as black boxes compared at their pins.
 
-The unit ``top`` holds the subsystem's own logic, which is the logic of
-``rdn_dsp_top``, ``rdn_core``, ``rdn_fetch``, ``rdn_l2``, ``rdn_dma``,
-``rdn_dmem`` and ``rdn_asrc`` outside every other unit. Before the first
-step, ``scripts/pnr_body.py`` reads the RTL of the top with Yosys, with the
-module of every other unit as a black box, and cuts each instance of those
-modules out. The pins of an instance become ports of ``top``, named after
-the instance and the pin with every other character replaced by ``_``
-(``u_core.u_issue`` pin ``wb_pc`` becomes ``u_core_u_issue__wb_pc``). A
+Three units hold the own logic of modules that contain other units:
+``l2`` holds ``rdn_l2`` with its lookup and read stages (``rdn_l2_lookup``
+and ``rdn_l2_read``), ``core`` holds ``rdn_core`` with ``rdn_fetch``, and
+``top`` holds ``rdn_dsp_top`` with ``rdn_dma``, ``rdn_dmem`` and
+``rdn_asrc``. Before the first step, ``scripts/pnr_body.py`` reads the RTL
+of such a body with Yosys, with the module of every unit below it as a
+black box, and cuts each instance of those modules out, so ``top`` cuts
+out ``rdn_core`` and ``rdn_l2`` whole. The pins of an instance become
+ports of the body, named after the instance path below the body and the
+pin with every other character replaced by ``_`` (in ``core``,
+``u_fetch.u_align`` pin ``wb_pc`` becomes ``u_fetch_u_align__wb_pc``). A
 port that is only copied to another port is a wire between two units with
-no cell on it, and both are left out. The three steps then read the cut
-sources in place of the unit's file list. The cut itself is Yosys's
-reading of the RTL and is not checked against it, so the equivalence check
-of ``top`` compares the routed netlist with the cut sources.
+no cell on it, and both are left out. Every other port bit must have a
+budget, or the run stops. Only the clock pins and, in ``top``, the pins of
+the subsystem, which ``syn/pnr/unit.sdc`` times, are let through. The
+three steps then read the cut sources in place of the unit's file list.
+The cut itself is Yosys's reading of the RTL and is not checked against
+it, so the equivalence check of a body compares the routed netlist with
+the cut sources. Every cell of the design lies in exactly one unit.
 
 ``scripts/pnr_report.py`` then reads the reports of each unit into one
 table (section `Results`_), with the commit that each unit ran from. It
@@ -96,8 +102,13 @@ Unit           Setting                                       Reason
 ``l2_data``    macro halo 10 µm, core utilization 20 %       the write data runs from the ports to the data
                                                              pins of 16 macros with no register, and its
                                                              hold repair needs rows beside those pins
-``top``        die of 299.97 by 299.97 µm                    about 22,700 port bits, which take about half
-                                                             the pin tracks of that die
+``top``        die of 215.46 by 215.46 µm, the 32 register   about 12,200 port bits, which take under half
+               files in four rows of eight, mirrored, pin    the pin tracks of that die, and as for
+               edges at 17.5 µm plus multiples of            ``asrc_buf``, the register files placed by the
+               24.192 µm, rows 38.88 µm apart                macro placer left corner spacing faults on M4
+                                                             beside their power rails
+``core``       die of 119.88 by 119.88 µm                    about 8,400 port bits, as for ``top``
+``l2``         die of 59.94 by 59.94 µm                      about 2,700 port bits, as for ``top``
 ``l1i``        the five register files in one row,           as for ``asrc_buf``, the tie-cell wires of the
                mirrored, pin edges at 17.5 µm plus           tag file's unused pins touched their
                multiples of 24.192 µm, the SRAMs where the   neighbours where the macro placer left the
@@ -117,69 +128,70 @@ Units
 
 The layout units are listed below with the size of their netlists in
 cells, with macros counted apart. "In synth" counts the cells of the
-unit's module in the netlist of ``make synth`` at commit 475516b (the
-largest instance where there are several, and for ``top`` the cells of
-``rdn_dsp_top`` outside every kept module). "Unit synth" counts the cells
-of the unit's own synthesized netlist before layout, as ``make pnr`` gives
-them, for the units run on the released design. A unit of the design with
+unit's module in the netlist of ``make synth`` on the files of commit
+b22a0eb (the largest instance where there are several, and for a body the
+cells of its module outside every kept module). "Unit synth" counts the
+cells of the unit's own synthesized netlist before layout, as ``make pnr``
+gave them in the run of section `Results`_. A unit of the design with
 several instances is laid out once. Every cell of the design is inside
-one of these units.
+exactly one of these units.
 
 ==========================  ================  ==========  ==========  ============================  =========
 Part of the design          Layout unit       In synth    Unit synth  Macros                        Instances
 ==========================  ================  ==========  ==========  ============================  =========
-divider                     ``div``           2,960       2,865       none                          1
-MAC/ALU slot                ``mac``           6,693       6,407       none                          2
-load-store unit             ``lsu``           13,491      11,126      none                          1
-issue                       ``issue``         19,069      19,165      none                          1
-register files              ``regfile``       27,288      25,664      none                          1
-decode                      ``decode``        1,162       978         none                          1
-L1 instruction cache        ``l1i``           13,805      13,412      2 of 256x256, 5 of 128x64     1
-fetch aligner               ``align``         15,393      15,540      none                          1
-branch target buffer        ``btb``           10,330      10,198      none                          1
-AXI master                  ``axi``           2,549       2,534       none                          1
-control unit                ``ctrl``          6,565       5,902       none                          1
-TDM port                    ``tdm``           29,287      28,807      none                          4
-data memory bank            ``dmem_bank``     1,407       1,353       4 of 2048x39                  8
-data memory bank arbiter    ``dmem_arb``      64          59          none                          8
-DMA mover                   ``mover``         25,322      23,977      none                          1
-DMA channel scheduler       ``dma_sched``     970         923         none                          1
-DMA descriptor engine       ``dma_desc``      813         796         none                          1
-DMA registers               ``dma_csr``       362         309         none                          1
-DMA error queue             ``dma_errq``      434         426         none                          1
-DMA memory port             ``dma_port``      428         409         none                          1
-L2 tags                     ``l2_tags``       1,070       990         8 of 256x32                   1
-L2 data banks               ``l2_data``       5,365       4,889       16 of 2048x39                 1
-L2 decision                 ``l2_decide``     914         770         none                          1
-L2 MSHRs                    ``l2_mshr``       806         775         none                          1
-L2 command queue            ``l2_cmdq``       604         603         none                          1
-L2 control                  ``l2_ctrl``       1,308       1,305       none                          1
-L2 set state                ``l2_sets``       8,215       7,469       4 of 128x64                   1
-L2 sources and arbiter      ``l2_front``      399         405         none                          1
-L2 error events             ``l2_events``     608         617         none                          1
-converter processor         ``asrc_proc``     27,357      26,966      none                          1
-converter MAC lane          ``asrc_lane``     14,838      14,953      none                          2
-converter FIFOs             ``asrc_fifo``     19,327      18,997      none                          1
-converter registers         ``asrc_regs``     9,926       9,427       none                          1
-converter events            ``asrc_event``    12,113      11,362      none                          1
-converter sample buffer     ``asrc_buf``      314         309         8 of 128x64                   1
+divider                     ``div``           3,041       2,865       none                          1
+MAC/ALU slot                ``mac``           6,769       6,381       none                          2
+load-store unit             ``lsu``           13,908      11,300      none                          1
+issue                       ``issue``         19,007      19,173      none                          1
+register files              ``regfile``       27,173      25,552      none                          1
+decode                      ``decode``        1,126       978         none                          1
+L1 instruction cache        ``l1i``           13,841      13,412      2 of 256x256, 5 of 128x64     1
+fetch aligner               ``align``         15,828      15,462      none                          1
+branch target buffer        ``btb``           10,430      10,198      none                          1
+AXI master                  ``axi``           2,577       2,534       none                          1
+control unit                ``ctrl``          6,530       5,902       none                          1
+TDM port                    ``tdm``           29,273      28,837      none                          4
+data memory bank            ``dmem_bank``     1,520       1,353       4 of 2048x39                  8
+data memory bank arbiter    ``dmem_arb``      62          59          none                          8
+DMA mover                   ``mover``         25,256      23,977      none                          1
+DMA channel scheduler       ``dma_sched``     902         923         none                          1
+DMA descriptor engine       ``dma_desc``      820         796         none                          1
+DMA registers               ``dma_csr``       363         309         none                          1
+DMA error queue             ``dma_errq``      441         426         none                          1
+DMA memory port             ``dma_port``      438         409         none                          1
+L2 tags                     ``l2_tags``       1,095       990         8 of 256x32                   1
+L2 data banks               ``l2_data``       5,347       4,900       16 of 2048x39                 1
+L2 decision                 ``l2_decide``     868         770         none                          1
+L2 MSHRs                    ``l2_mshr``       823         775         none                          1
+L2 command queue            ``l2_cmdq``       603         603         none                          1
+L2 control                  ``l2_ctrl``       1,331       1,305       none                          1
+L2 set state                ``l2_sets``       7,724       7,469       4 of 128x64                   1
+L2 sources and arbiter      ``l2_front``      400         405         none                          1
+L2 error events             ``l2_events``     610         617         none                          1
+converter processor         ``asrc_proc``     27,279      26,966      none                          1
+converter MAC lane          ``asrc_lane``     14,942      14,920      none                          2
+converter FIFOs             ``asrc_fifo``     19,688      18,997      none                          1
+converter registers         ``asrc_regs``     9,733       9,701       none                          1
+converter events            ``asrc_event``    11,852      11,362      none                          1
+converter sample buffer     ``asrc_buf``      313         309         8 of 128x64                   1
 converter scheduler         ``asrc_sched``    10          10          none                          1
-own logic of the subsystem  ``top``           37,673      40,492      32 of 128x64                  1
+own logic of the L2         ``l2``            3,599       3,717       none                          1
+own logic of the core       ``core``          1,790       2,937       none                          1
+own logic of the subsystem  ``top``           33,011      -           32 of 128x64                  1
 ==========================  ================  ==========  ==========  ============================  =========
 
-Every unit but ``top`` is a module of the RTL, at its full size. Decode
-holds no register. The converter's two MAC lanes, the two MAC/ALU slots, the eight
-data memory banks with their arbiters and the four TDM ports are copies of
-the unit laid out.
+Every unit but the three bodies is a module of the RTL, at its full size.
+Decode holds no register. The converter's two MAC lanes, the two MAC/ALU
+slots, the eight data memory banks with their arbiters and the four TDM
+ports are copies of the unit laid out.
 
-``top`` holds the logic of ``rdn_dsp_top``, ``rdn_core``, ``rdn_fetch``,
-``rdn_l2``, ``rdn_dma``, ``rdn_dmem`` and ``rdn_asrc`` outside the modules
-of the other units, with the 32 register files of the converter's
-half-band buffers. Its synthesized netlist holds 40,492 cells, just
-past the 40,000 up to which a block is taken
-whole, and it is taken whole. The L2 split, which moves the stages of
-the L2 into ``rdn_l2_lookup`` and ``rdn_l2_read``, takes part of that
-logic out of it (section `Not run`_).
+``top`` holds the logic of ``rdn_dsp_top``, ``rdn_dma``, ``rdn_dmem`` and
+``rdn_asrc`` outside the modules of the other units, with the 32 register
+files of the converter's half-band buffers. ``core`` holds that of
+``rdn_core`` and ``rdn_fetch``, and ``l2`` that of ``rdn_l2``,
+``rdn_l2_lookup`` and ``rdn_l2_read``. Taken together as one unit, as in
+the first attempt, this logic held 40,492 cells, just past the 40,000 up
+to which a block is taken whole.
 
 Constraints
 ===========
@@ -195,7 +207,7 @@ clock ports that it has. Every unit has the core clock ``clk`` at 2778 ps
 ``sclk_master`` and ``sclk_slave`` at the output of the clock mux. The
 unit ``top`` has ``clk`` and ``mclk``, which clocks only the reset
 synchronizer of the master clock there, and the two are asynchronous
-groups. No clock is relaxed.
+groups. ``l2`` and ``core`` have ``clk`` alone. No clock is relaxed.
 
 Port delays
 -----------
@@ -257,22 +269,34 @@ required time of a pin are those of the joined path through it, so the
 two sides of a border add up to the period less its slack in the whole
 design. ``make budgets`` fails where a border takes more than the period.
 
-The unit ``top`` takes the same border times from the other side. A pin
-that leaves a unit is an input of ``top`` with the arrival at that pin as
-its delay, and a pin that enters a unit is an output of ``top`` whose
-delay is the period less the time at which the unit needs it. The
-resets and ``instance_id`` take the figures of the subsystem's
-constraints (833 ps, and 0 ps for hold). Each group of ports is applied
-to the ports that the cut keeps.
+The border script follows each border net through every level of the
+hierarchy, so the units inside ``rdn_l2`` and ``rdn_core`` are timed as
+those at the top are. A body takes the same border times from the other
+side. A pin that leaves a unit inside it is an input of the body with the
+arrival at that pin as its delay, and a pin that enters such a unit is an
+output of the body whose delay is the period less the time at which the
+unit needs it. The own pins of ``l2`` and ``core`` are timed as those of
+any other unit. In ``top`` the resets and ``instance_id`` take the figures
+of the subsystem's constraints (833 ps, and 0 ps for hold). Synthesis
+drops port bits that never change or are never read (the low bits of a
+word address, for example), so the netlist has no border time for them.
+``make budgets`` cuts each body as ``make pnr`` does, and each such port
+bit of the cut is budgeted as a pin that no timed path crosses. Each group
+of ports is applied to the ports that the cut keeps.
 
-The budgets of commit 33238eb were read from the netlist of ``make synth``
-at commit 475516b. They cover 32,171 pins of unit instances, and no border
-takes more than the period. The tightest border is the MAC operand input
-of ``u_core.g_mac[1].u_mac_alu`` from issue (``ex1_mul_op[69]``), with
-397.9 ps of slack in the timer, where the path report of synthesis meets
-the worst path into the same unit by 52.9 ps. The timer thus reads the
-joined paths some 345 ps shorter than synthesis does, and the budgets leave
-the two sides of a border that much more between them.
+The budgets of commit 615754b were read from the netlist of ``make synth``
+on the files of commit b22a0eb. They cover 34,546 pins of unit instances,
+17,104 of them inside ``rdn_l2`` and ``rdn_core``, and no border takes
+more than the period. The tightest border is the bypass data of the
+register files into issue (``u_core/u_regfile`` pin ``byp_gpr_data[23]``),
+with 402.8 ps of slack in the timer, where the path report of synthesis
+meets the worst path of the core by 131.2 ps. The timer thus reads the
+joined paths some 270 ps shorter than synthesis does, and the budgets
+leave the two sides of a border that much more between them.
+
+Every budget file changed with this synthesis. Compared with the budgets
+of the first attempt, the largest rise of a max delay is 540 ps (in
+``asrc_proc``) and the largest fall of a min delay 261 ps (in ``mac``).
 
 Exceptions
 ----------
@@ -317,14 +341,14 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
 ==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
 ``div``         WC      656.7      0           72.4      0          0     0         pass     1.5      656.7     4c3118f
                 BC      1,411      0           41.2      0                                            1,752
-``mac``         WC      485.5      0           49.1      0          0     0         pass     2.8      639.4     992adf2
-                BC      1,044      0           29.1      0                                            1,738
-``lsu``         WC      429.0      0           52.8      0          0     0         pass     2.4      809.7     4c3118f
-                BC      676.3      0           33.6      0                                            1,832
-``issue``       WC      278.2      0           40.8      0          0     0         pass     9.4      704.5     33238eb
-                BC      398.6      0           26.7      0                                            1,765
-``regfile``     WC      360.0      0           62.0      0          0     0         pass     4.4      2,429     4c3118f
-                BC      448.1      0           43.9      0                                            2,614
+``mac``         WC      460.0      0           52.3      0          0     0         pass     2.5      660.4     56ad21b
+                BC      1,413      0           28.0      0                                            1,748
+``lsu``         WC      452.9      0           50.6      0          0     0         pass     3.0      898.2     56ad21b
+                BC      807.2      0           31.1      0                                            1,881
+``issue``       WC      292.8      0           40.7      0          0     0         pass     3.7      673.3     c6ba905
+                BC      412.7      0           23.5      0                                            1,756
+``regfile``     WC      353.2      0           65.0      0          0     0         pass     5.0      2,424     56ad21b
+                BC      456.0      0           43.8      0                                            2,609
 ``decode``      WC      711.0      0           40.6      0          0     0         pass     1.7      -         992adf2
                 BC      1,373      0           20.7      0                                            -
 ``l1i``         WC      544.8      0           58.2      0          0     0         pass     4.4      959.1     992adf2
@@ -337,8 +361,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      643.5      0           15.7      0                                            2,351
 ``ctrl``        WC      626.2      0           30.8      0          0     0         pass     1.6      754.5     4c3118f
                 BC      738.1      0           25.8      0                                            1,804
-``tdm``         WC      1,164      0           56.6      0          0     0         pass     14.3     1,164     33238eb
-                BC      1,434      0           26.0      0                                            1,999
+``tdm``         WC      1,135      0           46.7      0          0     0         pass     5.0      1,135     c6ba905
+                BC      1,400      0           21.1      0                                            1,991
 ``dmem_bank``   WC      566.3      0           78.1      0          0     0         pass     1.6      1,028     4c3118f
                 BC      981.9      0           41.5      0                                            1,785
 ``mover``       WC      683.5      0           59.9      0          0     0         pass     8.3      883.4     d0bc547
@@ -357,8 +381,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      703.7      0           37.6      0                                            2,551
 ``l2_tags``     WC      1,258      0           95.1      0          0     0         pass     1.5      2,382     4c3118f
                 BC      1,297      0           45.9      0                                            2,532
-``l2_data``     WC      234.6      0           12.6      0          0     0         pass     3.7      2,182     992adf2
-                BC      1,173      0           49.2      0                                            2,457
+``l2_data``     WC      357.6      0           60.3      0          0     0         pass     4.1      2,187     56ad21b
+                BC      1,080      0           46.1      0                                            2,487
 ``l2_decide``   WC      524.4      0           87.8      0          0     0         pass     2.7      -         992adf2
                 BC      1,052      0           47.6      0                                            -
 ``l2_mshr``     WC      639.0      0           60.1      0          0     0         pass     1.4      2,177     4c3118f
@@ -375,36 +399,37 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,545      0           27.9      0                                            2,505
 ``asrc_proc``   WC      708.9      0           75.2      0          0     0         pass     10.6     708.9     33238eb
                 BC      1,115      0           34.1      0                                            1,777
-``asrc_lane``   WC      752.0      0           54.8      0          0     0         exit 2   20.8     824.5     33238eb
-                BC      1,117      0           32.5      0                                            1,829
+``asrc_lane``   WC      856.2      0           61.8      0          0     0         exit 2   30.4     968.8     615754b
+                BC      1,115      0           31.8      0                                            1,904
 ``asrc_buf``    WC      1,081      0           52.5      0          0     0         pass     1.4      2,447     4c3118f
                 BC      1,246      0           38.7      0                                            2,620
 ``asrc_fifo``   WC      1,066      0           50.2      0          0     0         pass     7.4      1,066     d0bc547
                 BC      1,197      0           33.7      0                                            1,955
-``asrc_regs``   WC      752.9      0           55.0      0          0     0         pass     4.1      1,322     d2bab29
-                BC      877.8      0           38.4      0                                            2,089
+``asrc_regs``   WC      719.6      0           59.0      0          0     0         pass     1.9      1,341     615754b
+                BC      834.2      0           39.2      0                                            2,097
 ``asrc_event``  WC      1,260      0           45.5      0          0     0         pass     5.2      1,260     d2bab29
                 BC      1,586      0           33.3      0                                            2,039
 ``asrc_sched``  WC      1,857      0           101.5     0          0     0         pass     1.2      2,549     4c3118f
                 BC      1,924      0           47.1      0                                            2,665
+``l2``          WC      582.2      0           60.1      0          0     0         pass     1.9      1,587     c6ba905
+                BC      692.5      0           38.3      0                                            2,207
+``core``        WC      402.0      0           40.2      0          0     0         pass     2.2      1,487     c6ba905
+                BC      402.0      0           20.6      0                                            2,161
 ==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
 
-Every unit above meets setup and hold at both corners, routes with no
-violation and no unrouted net, and its routed netlist is equivalent to
-its RTL, except ``asrc_lane``. Its equivalence check ended undecided
-(exit 2) after 16 minutes, on the cones of its multiplier (up to 10,638
-gates over 790 inputs and registers), and it therefore fails. The check
-ran once, in the same mode as every other unit, and no second attempt
-(for example a check from reset) was run.
+The units ``asrc_regs``, ``asrc_lane``, ``tdm``, ``l2``, ``core``,
+``issue``, ``mac``, ``lsu``, ``regfile`` and ``l2_data`` were laid out
+again in the second attempt, on the budgets of commit 615754b (section
+`Port budgets`_) and the RTL of the merged design. The three bodies
+``l2``, ``core`` and ``top`` replace the single ``top`` of the first
+attempt.
 
-The commits of the table share the RTL, the constraints of every unit
-but ``top`` and the port budgets of commit 33238eb. The later ones add
-the layout of ``top`` (the cut, its budget file, the clock of
-``mclk`` in ``syn/pnr/unit.sdc``) and the macro placement of ``l1i``
-and ``l2_sets``.
-``tdm`` ran before the clocks of ``syn/pnr/unit.sdc`` were moved out of
-its TDM section. The new file is meant to create the same clocks and
-delays for the TDM port, but ``tdm`` was not run again with it.
+The remaining units kept their rows from the first attempt, which ran on
+the budgets read from the synthesis at commit 475516b. Every budget file
+has changed since (section `Port budgets`_), and these units were not laid
+out again with the new files before the end of the time given to this
+work. Their rows therefore show the layout of unchanged RTL against the
+older budgets, and are not a result for the committed budgets.
 
 ``l1i`` missed on its first attempt at commit 33238eb. Placed by the macro
 placer, the pin edges of its register files fell at offsets from the
@@ -417,20 +442,29 @@ extraction the same way on its first attempt at commit 992adf2 (87
 faults), and its second attempt places its four register files in the
 same way on a die of fixed size.
 
-``top`` was not finished. Its synthesized netlist holds 40,492 cells and
-32 register files, with 22,738 port bits on a die of 299.97 by 299.97 µm
-(17 % utilization). After the clock tree it missed setup by 44.5 ps, and
-after global routing by 97.7 ps, on the paths from the L2 stage C line
-register (``u_l2.c_line_reg``) to the ``line`` input of ``l2_decide``,
-which holds no register. The budget leaves that path 31 % of the period,
-and the wire from the register to a pin on the edge of the die takes more.
-Detailed routing had 4,401, 3,562 and 3,036 violations after its third to
-fifth iterations when the run was stopped at the end of the time given to
-this work, so no routed figure, DRC count or equivalence result exists
-for it. Its synthesis also found 77 port bits without a budget (such as
-``u_dma_u_desc__de_fetch_addr[2]``), which are pins of units that the
-netlist of the whole design leaves without a connection, so the border
-times have no row for them.
+Known misses
+------------
+
+The units below miss a figure after their second attempt.
+
+* ``asrc_lane`` meets every layout figure (setup 856.2 ps and hold
+  61.8 ps at WC, no DRC violation), but its equivalence check, now from
+  two cycles of reset, again ended undecided (exit 2). Its search for a
+  relation between the registers used up its share at 1,691 s of the
+  1,800 s limit, on the same multiplier cones as before. The checker
+  proposed to let the registers that the reset leaves unset take any
+  value after the reset, which would weaken the claim further, and that
+  run was not made.
+* ``top`` did not finish. On a die of 179.82 µm with its register files
+  placed by the macro placer (commit 56ad21b), it met setup after the
+  clock tree (299.0 ps) and after global routing (102.6 ps), but detailed
+  routing stopped with 2,546 violations after 7 rounds, most of them
+  corner spacing faults on M4 beside the power rails of the register
+  files, and extraction stopped on 217 wiring faults, so no timing of the
+  routed layout and no equivalence result exist. A run with the 32
+  register files in four fixed rows on a die of 215.46 µm (commit
+  11568f8) was started and had not ended when this document was written.
+
 
 Equivalence
 ===========
@@ -439,11 +473,15 @@ The routed netlist (``6_final.v``) of each unit is compared with its RTL
 by the equivalence checker. The RAM macros are black boxes, compared at
 their pins. The check runs in mode ``replace`` with free registers: each
 power-up state of the netlist must act as some power-up state of the RTL,
-and registers may be merged, copied or moved by synthesis and by the repair
-steps of the layout. Every clock port of the unit is listed. The TDM port
-has three clocks, so its check runs with the rule on clock and reset pulses
-off, which leaves glitches and crossings unchecked. Only a pass counts, and
-an undecided check fails the unit.
+and registers may be merged, copied or moved by synthesis and by the
+repair steps of the layout. Every clock port of the unit is listed. The
+check of ``asrc_lane`` starts after two cycles of reset (``rst_n`` low),
+because from an arbitrary power-up state its multiplier cones were left
+undecided. Its claim is therefore weaker, and covers only the states that
+the reset reaches. The TDM port has three clocks, so its check runs with
+the rule on clock and reset pulses off, which leaves glitches and
+crossings unchecked. Only a pass counts, and an undecided check fails the
+unit.
 
 Not run
 =======
@@ -451,18 +489,9 @@ Not run
 The parts of the design below are not laid out, and nothing is claimed
 for them.
 
-* ``top``, which was stopped during detailed routing (section `Results`_).
 * The wires between units, the clock tree of the whole design and the
   floorplan that places the units beside each other.
 * The copies of units with several instances (section `Units`_).
-* The modules ``rdn_l2_lookup`` and ``rdn_l2_read`` of the L2 split. The
-  netlist of ``make synth`` from which the budgets were read predates the
-  split, so these modules have no budget files and ``make pnr`` stops for
-  them. ``rdn_l2_lookup`` holds three other units (``l2_decide``,
-  ``l2_front`` and ``l2_mshr``), and the border script of ``make budgets``
-  reads only the units at the top of the design's hierarchy, so it must
-  read nested units before the budgets of the split design can be taken.
-  Until then ``make pnr UNIT=top`` stops as well, because the cut finds
-  pins of the two new modules without a budget.
+* ``top``, whose layout did not close (section `Known misses`_).
 
 No gate-level simulation of a routed netlist is part of ``make pnr``.

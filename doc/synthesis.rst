@@ -172,43 +172,43 @@ not given here.
 Released design
 ---------------
 
-The totals of the design with the L1 tags and the L2 line state in RAM,
-the split DMA, mover, issue and data memory files and the converter's
-half-band stage, measured by ``make synth`` at commit 475516b with the
-layout units kept whole, are listed below. The run at commit 3e35aa7,
-whose RTL, constraints and scripts are the same, gave the same figures.
-The committed port budgets of the layout units, the gate-level runs and
-the layout of every unit were made from the netlist of the run at 475516b.
-The sections after this one describe the run at commit 660f043, before
-those changes.
+The totals of the design with the L1 tags in RAM, the L2 split into its
+lookup and read stages, the split DMA, mover, issue and data memory files
+and the converter's half-band stage are listed below. They were measured
+by ``make synth`` on the files of commit b22a0eb, which keeps the L2 and
+the core as modules beside the other layout units. The committed port
+budgets of the layout units and the layout runs of the second attempt
+were made from that netlist. The sections after this one describe the run
+at commit 660f043, before those changes.
 
 =================================  ==============================================
 Figure                             Value
 =================================  ==============================================
-cells                              438,794
-registers                          80,056
-area, all cells and macros         243,733 µm²
-worst slack, ``clk``               +52.9 ps
+cells                              441,303
+registers                          80,053
+area, all cells and macros         243,819 µm²
+worst slack, ``clk``               +131.2 ps
 total negative slack, ``clk``      0 ps
-layout estimate, ``clk``           met with 232 ps to spare
-processor time                     249 s
-peak memory                        1,688 MB
+layout estimate, ``clk``           met with 191 ps to spare
+processor time                     268 s
+peak memory                        1,683 MB
 =================================  ==============================================
 
 The netlist holds 107 macros: 48 of ``fakeram7_2048x39``, 2 of
 ``fakeram7_256x256``, 8 of ``fakeram7_256x32`` and 49 of
-``fakeregfile_128x64``. The run took 103 s of wall time.
+``fakeregfile_128x64``. The run took 185 s of wall time.
 
 The worst path runs from the MAC operand register of issue
 (``u_issue/u_bundle.ex1_mul_op``) into the partial products of
-``g_mac[1].u_mac_alu``, at a depth of 45 cells. The worst slack of each
-unit in the same run is +52.9 ps for the core and the MAC slots, +112.7 ps
-for issue, +125.1 ps for the converter (its loop divider), +129.6 ps for
-the L2, +155.8 ps for the divider, +159.6 ps for fetch, +224.8 ps for the
-LSU, +247.6 ps for control, +253.4 ps for the DMA, +332.2 ps for the data
-memory, +339.1 ps for the TDM ports, +391.4 ps for the AXI master and
-+684.1 ps for the register files. The core's margin is below the 50 to
-250 ps by which runs have moved single paths.
+``g_mac[0].u_mac_alu``, at a depth of 43 cells. The worst slack of each
+unit in the same run is +131.2 ps for the core and the MAC slots, +169.4 ps
+for issue, +250.6 ps for the converter, +250.9 ps for fetch, +251.4 ps
+for the L2, +269.1 ps for the divider, +413.4 ps for the DMA, +463.1 ps
+for control, +502.9 ps for the data memory, +549.3 ps for the LSU,
++585.9 ps for the TDM ports, +602.6 ps for the AXI master and +906.8 ps
+for the register files. The core's margin is inside the 50 to 250 ps by
+which runs have moved single paths. The run before the L2 split (commit
+475516b) met the clock by 52.9 ps on the same path, with 438,794 cells.
 
 Totals
 ------

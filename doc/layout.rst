@@ -139,12 +139,12 @@ exactly one of these units.
 ==========================  ================  ==========  ==========  ============================  =========
 Part of the design          Layout unit       In synth    Unit synth  Macros                        Instances
 ==========================  ================  ==========  ==========  ============================  =========
-divider                     ``div``           3,041       2,865       none                          1
+divider                     ``div``           3,041       2,885       none                          1
 MAC/ALU slot                ``mac``           6,769       6,381       none                          2
 load-store unit             ``lsu``           13,908      11,300      none                          1
 issue                       ``issue``         19,007      19,173      none                          1
 register files              ``regfile``       27,173      25,552      none                          1
-decode                      ``decode``        1,126       978         none                          1
+decode                      ``decode``        1,126       -           none                          1
 L1 instruction cache        ``l1i``           13,841      13,412      2 of 256x256, 5 of 128x64     1
 fetch aligner               ``align``         15,828      15,462      none                          1
 branch target buffer        ``btb``           10,430      10,198      none                          1
@@ -154,7 +154,7 @@ TDM port                    ``tdm``           29,273      28,837      none      
 data memory bank            ``dmem_bank``     1,520       1,353       4 of 2048x39                  8
 data memory bank arbiter    ``dmem_arb``      62          59          none                          8
 DMA mover                   ``mover``         25,256      23,977      none                          1
-DMA channel scheduler       ``dma_sched``     902         923         none                          1
+DMA channel scheduler       ``dma_sched``     902         914         none                          1
 DMA descriptor engine       ``dma_desc``      820         796         none                          1
 DMA registers               ``dma_csr``       363         309         none                          1
 DMA error queue             ``dma_errq``      441         426         none                          1
@@ -168,7 +168,7 @@ L2 control                  ``l2_ctrl``       1,331       1,305       none      
 L2 set state                ``l2_sets``       7,724       7,469       4 of 128x64                   1
 L2 sources and arbiter      ``l2_front``      400         405         none                          1
 L2 error events             ``l2_events``     610         617         none                          1
-converter processor         ``asrc_proc``     27,279      26,966      none                          1
+converter processor         ``asrc_proc``     27,279      27,099      none                          1
 converter MAC lane          ``asrc_lane``     14,942      14,920      none                          2
 converter FIFOs             ``asrc_fifo``     19,688      18,997      none                          1
 converter registers         ``asrc_regs``     9,733       9,701       none                          1
@@ -177,7 +177,7 @@ converter sample buffer     ``asrc_buf``      313         309         8 of 128x6
 converter scheduler         ``asrc_sched``    10          10          none                          1
 own logic of the L2         ``l2``            3,599       3,717       none                          1
 own logic of the core       ``core``          1,790       2,937       none                          1
-own logic of the subsystem  ``top``           33,011      -           32 of 128x64                  1
+own logic of the subsystem  ``top``           33,011      34,108      32 of 128x64                  1
 ==========================  ================  ==========  ==========  ============================  =========
 
 Every unit but the three bodies is a module of the RTL, at its full size.
@@ -353,8 +353,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,373      0           20.7      0                                            -
 ``l1i``         WC      544.8      0           58.2      0          0     0         pass     4.4      959.1     992adf2
                 BC      1,156      0           23.8      0                                            1,829
-``align``       WC      390.1      0           51.8      0          0     0         pass     3.1      470.2     4c3118f
-                BC      640.5      0           39.2      0                                            1,651
+``align``       WC      517.0      0           50.0      0          0     0         pass     1.6      580.0     11568f8
+                BC      698.6      0           38.2      0                                            1,716
 ``btb``         WC      568.8      0           66.4      0          0     0         pass     1.9      1,200     4c3118f
                 BC      1,072      0           43.0      0                                            2,006
 ``axi``         WC      631.3      0           26.6      0          0     0         pass     1.5      1,899     4c3118f
@@ -367,8 +367,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      981.9      0           41.5      0                                            1,785
 ``mover``       WC      683.5      0           59.9      0          0     0         pass     8.3      883.4     d0bc547
                 BC      1,024      0           36.3      0                                            1,866
-``dma_sched``   WC      670.6      0           71.3      0          0     0         pass     3.0      1,226     d2bab29
-                BC      774.0      0           34.0      0                                            2,041
+``dma_sched``   WC      878.3      0           71.3      0          0     0         pass     1.2      1,583     258610c
+                BC      993.9      0           41.3      0                                            2,204
 ``dma_desc``    WC      951.6      0           58.7      0          0     0         pass     2.9      1,824     b3b0f83
                 BC      1,028      0           23.0      0                                            2,317
 ``dma_csr``     WC      888.2      0           68.8      0          0     0         pass     2.7      2,169     992adf2
@@ -397,8 +397,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,103      0           40.9      0                                            2,575
 ``l2_events``   WC      1,510      0           33.0      0          0     0         pass     1.4      2,193     992adf2
                 BC      1,545      0           27.9      0                                            2,505
-``asrc_proc``   WC      708.9      0           75.2      0          0     0         pass     10.6     708.9     33238eb
-                BC      1,115      0           34.1      0                                            1,777
+``asrc_proc``   WC      869.1      0           62.8      0          0     0         pass     2.1      869.1     245ae9a
+                BC      1,156      0           33.3      0                                            1,850
 ``asrc_lane``   WC      856.2      0           61.8      0          0     0         exit 2   30.4     968.8     615754b
                 BC      1,115      0           31.8      0                                            1,904
 ``asrc_buf``    WC      1,081      0           52.5      0          0     0         pass     1.4      2,447     4c3118f
@@ -415,32 +415,39 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      692.5      0           38.3      0                                            2,207
 ``core``        WC      402.0      0           40.2      0          0     0         pass     2.2      1,487     c6ba905
                 BC      402.0      0           20.6      0                                            2,161
+``top``         WC      390.3      0           34.9      0          0     0         pass     4.7      796.1     11568f8
+                BC      717.4      0           20.4      0                                            1,818
 ==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
 
-The units ``asrc_regs``, ``asrc_lane``, ``tdm``, ``l2``, ``core``,
-``issue``, ``mac``, ``lsu``, ``regfile`` and ``l2_data`` were laid out
-again in the second attempt, on the budgets of commit 615754b (section
-`Port budgets`_) and the RTL of the merged design. The three bodies
-``l2``, ``core`` and ``top`` replace the single ``top`` of the first
-attempt.
+The units ``mac``, ``lsu``, ``issue``, ``regfile``, ``align``, ``tdm``,
+``dma_sched``, ``l2_data``, ``asrc_proc``, ``asrc_lane``, ``asrc_regs``,
+``l2``, ``core`` and ``top`` were laid out again in the second attempt, on
+the budgets of commit 615754b (section `Port budgets`_) and the RTL of the
+merged design. The three bodies ``l2``, ``core`` and ``top`` replace the
+single ``top`` of the first attempt.
 
-The remaining units kept their rows from the first attempt, which ran on
-the budgets read from the synthesis at commit 475516b. Every budget file
-has changed since (section `Port budgets`_), and these units were not laid
-out again with the new files before the end of the time given to this
-work. Their rows therefore show the layout of unchanged RTL against the
-older budgets, and are not a result for the committed budgets.
+The remaining units (``div``, ``decode``, ``l1i``, ``btb``, ``axi``,
+``ctrl``, ``dmem_bank``, ``mover``, ``dma_desc``, ``dma_csr``,
+``dma_errq``, ``dma_port``, ``dmem_arb``, ``l2_tags``, ``l2_decide``,
+``l2_mshr``, ``l2_cmdq``, ``l2_ctrl``, ``l2_sets``, ``l2_front``,
+``l2_events``, ``asrc_buf``, ``asrc_fifo``, ``asrc_event`` and
+``asrc_sched``) kept their rows from the first attempt, which ran on the
+budgets read from the synthesis at commit 475516b. Every budget file has
+changed since (section `Port budgets`_), and these units were not laid out
+again with the new files before the end of the time given to this work.
+Their rows therefore show the layout of unchanged RTL against the older
+budgets, and are not a result for the committed budgets.
 
 ``l1i`` missed on its first attempt at commit 33238eb. Placed by the macro
 placer, the pin edges of its register files fell at offsets from the
 tracks where the wires of the tie cells on the unused pins of the tag file
 touched their neighbours, and extraction stopped on 83 such faults, so no
-timing was reported. On the second attempt the five register files are
-placed in one row at fixed offsets (section `Settings`_), as in
-``asrc_buf``, and the unit meets every figure. ``l2_sets`` stopped in
-extraction the same way on its first attempt at commit 992adf2 (87
-faults), and its second attempt places its four register files in the
-same way on a die of fixed size.
+timing was reported. Its next run, still in the first attempt, places the
+five register files in one row at fixed offsets (section `Settings`_), as
+in ``asrc_buf``, and the unit meets every figure. ``l2_sets`` stopped in
+extraction the same way on its first run at commit 992adf2 (87 faults),
+and its next run places its four register files in the same way on a die
+of fixed size.
 
 Known misses
 ------------
@@ -455,15 +462,14 @@ The units below miss a figure after their second attempt.
   proposed to let the registers that the reset leaves unset take any
   value after the reset, which would weaken the claim further, and that
   run was not made.
-* ``top`` did not finish. On a die of 179.82 µm with its register files
-  placed by the macro placer (commit 56ad21b), it met setup after the
-  clock tree (299.0 ps) and after global routing (102.6 ps), but detailed
-  routing stopped with 2,546 violations after 7 rounds, most of them
-  corner spacing faults on M4 beside the power rails of the register
-  files, and extraction stopped on 217 wiring faults, so no timing of the
-  routed layout and no equivalence result exist. A run with the 32
-  register files in four fixed rows on a die of 215.46 µm (commit
-  11568f8) was started and had not ended when this document was written.
+
+``top`` missed once in the second attempt before it met. On a die of
+179.82 µm with its register files placed by the macro placer (commit
+56ad21b), it met setup after global routing (102.6 ps), but detailed
+routing stopped with 2,546 violations after 7 rounds, most of them corner
+spacing faults on M4 beside the power rails of the register files, and
+extraction stopped on 217 wiring faults. With the register files in four
+fixed rows on a die of 215.46 µm (commit 11568f8) it meets every figure.
 
 
 Equivalence
@@ -492,6 +498,6 @@ for them.
 * The wires between units, the clock tree of the whole design and the
   floorplan that places the units beside each other.
 * The copies of units with several instances (section `Units`_).
-* ``top``, whose layout did not close (section `Known misses`_).
+
 
 No gate-level simulation of a routed netlist is part of ``make pnr``.

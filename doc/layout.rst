@@ -144,37 +144,37 @@ MAC/ALU slot                ``mac``           6,769       6,381       none      
 load-store unit             ``lsu``           13,908      11,300      none                          1
 issue                       ``issue``         19,007      19,173      none                          1
 register files              ``regfile``       27,173      25,552      none                          1
-decode                      ``decode``        1,126       -           none                          1
-L1 instruction cache        ``l1i``           13,841      13,412      2 of 256x256, 5 of 128x64     1
+decode                      ``decode``        1,126       984         none                          1
+L1 instruction cache        ``l1i``           13,841      13,290      2 of 256x256, 5 of 128x64     1
 fetch aligner               ``align``         15,828      15,462      none                          1
-branch target buffer        ``btb``           10,430      10,198      none                          1
-AXI master                  ``axi``           2,577       2,534       none                          1
-control unit                ``ctrl``          6,530       5,902       none                          1
+branch target buffer        ``btb``           10,430      10,218      none                          1
+AXI master                  ``axi``           2,577       2,537       none                          1
+control unit                ``ctrl``          6,530       5,920       none                          1
 TDM port                    ``tdm``           29,273      28,837      none                          4
-data memory bank            ``dmem_bank``     1,520       1,353       4 of 2048x39                  8
+data memory bank            ``dmem_bank``     1,520       1,325       4 of 2048x39                  8
 data memory bank arbiter    ``dmem_arb``      62          59          none                          8
 DMA mover                   ``mover``         25,256      23,977      none                          1
 DMA channel scheduler       ``dma_sched``     902         914         none                          1
-DMA descriptor engine       ``dma_desc``      820         796         none                          1
-DMA registers               ``dma_csr``       363         309         none                          1
+DMA descriptor engine       ``dma_desc``      820         791         none                          1
+DMA registers               ``dma_csr``       363         320         none                          1
 DMA error queue             ``dma_errq``      441         426         none                          1
-DMA memory port             ``dma_port``      438         409         none                          1
-L2 tags                     ``l2_tags``       1,095       990         8 of 256x32                   1
+DMA memory port             ``dma_port``      438         429         none                          1
+L2 tags                     ``l2_tags``       1,095       989         8 of 256x32                   1
 L2 data banks               ``l2_data``       5,347       4,900       16 of 2048x39                 1
-L2 decision                 ``l2_decide``     868         770         none                          1
-L2 MSHRs                    ``l2_mshr``       823         775         none                          1
-L2 command queue            ``l2_cmdq``       603         603         none                          1
-L2 control                  ``l2_ctrl``       1,331       1,305       none                          1
-L2 set state                ``l2_sets``       7,724       7,469       4 of 128x64                   1
+L2 decision                 ``l2_decide``     868         795         none                          1
+L2 MSHRs                    ``l2_mshr``       823         783         none                          1
+L2 command queue            ``l2_cmdq``       603         602         none                          1
+L2 control                  ``l2_ctrl``       1,331       1,301       none                          1
+L2 set state                ``l2_sets``       7,724       7,698       4 of 128x64                   1
 L2 sources and arbiter      ``l2_front``      400         405         none                          1
-L2 error events             ``l2_events``     610         617         none                          1
+L2 error events             ``l2_events``     610         615         none                          1
 converter processor         ``asrc_proc``     27,279      27,099      none                          1
 converter MAC lane          ``asrc_lane``     14,942      14,920      none                          2
 converter FIFOs             ``asrc_fifo``     19,688      18,997      none                          1
 converter registers         ``asrc_regs``     9,733       9,701       none                          1
-converter events            ``asrc_event``    11,852      11,362      none                          1
-converter sample buffer     ``asrc_buf``      313         309         8 of 128x64                   1
-converter scheduler         ``asrc_sched``    10          10          none                          1
+converter events            ``asrc_event``    11,852      11,337      none                          1
+converter sample buffer     ``asrc_buf``      313         308         8 of 128x64                   1
+converter scheduler         ``asrc_sched``    10          9           none                          1
 own logic of the L2         ``l2``            3,599       3,717       none                          1
 own logic of the core       ``core``          1,790       2,937       none                          1
 own logic of the subsystem  ``top``           33,011      34,108      32 of 128x64                  1
@@ -339,8 +339,8 @@ loaded many times over, and the commit is the one that the unit ran from.
 ==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
 Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrouted  Equiv    Minutes  Reg WS    Commit
 ==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
-``div``         WC      656.7      0           72.4      0          0     0         pass     1.5      656.7     4c3118f
-                BC      1,411      0           41.2      0                                            1,752
+``div``         WC      665.4      0           76.6      0          0     0         pass     1.4      665.4     258610c
+                BC      1,433      0           39.4      0                                            1,771
 ``mac``         WC      460.0      0           52.3      0          0     0         pass     2.5      660.4     56ad21b
                 BC      1,413      0           28.0      0                                            1,748
 ``lsu``         WC      452.9      0           50.6      0          0     0         pass     3.0      898.2     56ad21b
@@ -349,68 +349,68 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      412.7      0           23.5      0                                            1,756
 ``regfile``     WC      353.2      0           65.0      0          0     0         pass     5.0      2,424     56ad21b
                 BC      456.0      0           43.8      0                                            2,609
-``decode``      WC      711.0      0           40.6      0          0     0         pass     1.7      -         992adf2
-                BC      1,373      0           20.7      0                                            -
-``l1i``         WC      544.8      0           58.2      0          0     0         pass     4.4      959.1     992adf2
-                BC      1,156      0           23.8      0                                            1,829
+``decode``      WC      704.4      0           40.2      0          0     0         pass     0.9      -         258610c
+                BC      1,420      0           20.6      0                                            -
+``l1i``         WC      548.1      0           61.3      0          0     0         pass     1.2      912.5     ec44db5
+                BC      1,159      0           30.4      0                                            1,789
 ``align``       WC      517.0      0           50.0      0          0     0         pass     1.6      580.0     11568f8
                 BC      698.6      0           38.2      0                                            1,716
-``btb``         WC      568.8      0           66.4      0          0     0         pass     1.9      1,200     4c3118f
-                BC      1,072      0           43.0      0                                            2,006
-``axi``         WC      631.3      0           26.6      0          0     0         pass     1.5      1,899     4c3118f
-                BC      643.5      0           15.7      0                                            2,351
-``ctrl``        WC      626.2      0           30.8      0          0     0         pass     1.6      754.5     4c3118f
-                BC      738.1      0           25.8      0                                            1,804
+``btb``         WC      659.8      0           59.8      0          0     0         pass     1.2      1,193     ec44db5
+                BC      1,228      0           43.1      0                                            2,029
+``axi``         WC      904.6      0           25.9      0          0     0         pass     0.8      2,049     ec44db5
+                BC      979.5      0           16.3      0                                            2,427
+``ctrl``        WC      786.8      0           28.1      0          0     0         pass     0.9      1,042     ec44db5
+                BC      942.2      0           23.5      0                                            1,940
 ``tdm``         WC      1,135      0           46.7      0          0     0         pass     5.0      1,135     c6ba905
                 BC      1,400      0           21.1      0                                            1,991
-``dmem_bank``   WC      566.3      0           78.1      0          0     0         pass     1.6      1,028     4c3118f
-                BC      981.9      0           41.5      0                                            1,785
+``dmem_bank``   WC      609.4      0           90.0      0          0     0         pass     0.9      932.1     ec44db5
+                BC      1,192      0           30.3      0                                            1,759
 ``mover``       WC      683.5      0           59.9      0          0     0         pass     8.3      883.4     d0bc547
                 BC      1,024      0           36.3      0                                            1,866
 ``dma_sched``   WC      878.3      0           71.3      0          0     0         pass     1.2      1,583     258610c
                 BC      993.9      0           41.3      0                                            2,204
-``dma_desc``    WC      951.6      0           58.7      0          0     0         pass     2.9      1,824     b3b0f83
-                BC      1,028      0           23.0      0                                            2,317
-``dma_csr``     WC      888.2      0           68.8      0          0     0         pass     2.7      2,169     992adf2
-                BC      925.2      0           27.6      0                                            2,494
-``dma_errq``    WC      1,528      0           38.3      0          0     0         pass     1.8      2,160     992adf2
-                BC      1,556      0           42.1      0                                            2,479
-``dma_port``    WC      655.9      0           32.4      0          0     0         pass     2.1      1,900     992adf2
-                BC      722.5      0           21.7      0                                            2,350
-``dmem_arb``    WC      609.1      0           81.1      0          0     0         pass     2.3      2,299     992adf2
-                BC      703.7      0           37.6      0                                            2,551
-``l2_tags``     WC      1,258      0           95.1      0          0     0         pass     1.5      2,382     4c3118f
-                BC      1,297      0           45.9      0                                            2,532
+``dma_desc``    WC      936.9      0           57.6      0          0     0         pass     0.7      1,841     ec44db5
+                BC      1,031      0           21.3      0                                            2,327
+``dma_csr``     WC      907.0      0           70.5      0          0     0         pass     0.7      2,179     ec44db5
+                BC      979.7      0           28.1      0                                            2,499
+``dma_errq``    WC      1,499      0           31.0      0          0     0         pass     0.6      2,220     ec44db5
+                BC      1,525      0           42.4      0                                            2,506
+``dma_port``    WC      898.4      0           33.2      0          0     0         pass     0.7      1,950     ec44db5
+                BC      958.7      0           22.4      0                                            2,368
+``dmem_arb``    WC      766.1      0           89.2      0          0     0         pass     0.7      2,295     ec44db5
+                BC      867.4      0           39.5      0                                            2,548
+``l2_tags``     WC      1,298      0           65.0      0          0     0         pass     0.7      2,347     ec44db5
+                BC      1,336      0           46.5      0                                            2,504
 ``l2_data``     WC      357.6      0           60.3      0          0     0         pass     4.1      2,187     56ad21b
                 BC      1,080      0           46.1      0                                            2,487
-``l2_decide``   WC      524.4      0           87.8      0          0     0         pass     2.7      -         992adf2
-                BC      1,052      0           47.6      0                                            -
-``l2_mshr``     WC      639.0      0           60.1      0          0     0         pass     1.4      2,177     4c3118f
-                BC      757.6      0           40.4      0                                            2,494
-``l2_cmdq``     WC      1,227      0           49.8      0          0     0         pass     1.5      2,232     4c3118f
-                BC      1,357      0           27.4      0                                            2,514
-``l2_ctrl``     WC      476.6      0           52.9      0          0     0         pass     1.3      1,454     4c3118f
-                BC      1,018      0           35.2      0                                            2,149
-``l2_sets``     WC      777.5      0           75.4      0          0     0         pass     1.7      1,295     4c3118f
-                BC      931.9      0           24.3      0                                            1,962
-``l2_front``    WC      958.3      0           34.8      0          0     0         pass     2.6      2,356     992adf2
-                BC      1,103      0           40.9      0                                            2,575
-``l2_events``   WC      1,510      0           33.0      0          0     0         pass     1.4      2,193     992adf2
-                BC      1,545      0           27.9      0                                            2,505
+``l2_decide``   WC      574.5      0           87.1      0          0     0         pass     0.7      -         ec44db5
+                BC      1,172      0           46.4      0                                            -
+``l2_mshr``     WC      621.5      0           54.8      0          0     0         pass     0.6      2,249     ec44db5
+                BC      738.2      0           41.7      0                                            2,523
+``l2_cmdq``     WC      1,190      0           52.0      0          0     0         pass     0.7      2,212     ec44db5
+                BC      1,318      0           23.4      0                                            2,502
+``l2_ctrl``     WC      494.5      0           45.1      0          0     0         pass     0.6      1,383     ec44db5
+                BC      964.7      0           41.2      0                                            2,117
+``l2_sets``     WC      779.0      0           70.0      0          0     0         pass     1.0      1,173     ec44db5
+                BC      993.5      0           22.8      0                                            1,927
+``l2_front``    WC      945.3      0           32.5      0          0     0         pass     0.6      2,318     ec44db5
+                BC      1,085      0           41.1      0                                            2,564
+``l2_events``   WC      1,446      0           30.9      0          0     0         pass     0.6      2,174     ec44db5
+                BC      1,476      0           24.1      0                                            2,494
 ``asrc_proc``   WC      869.1      0           62.8      0          0     0         pass     2.1      869.1     245ae9a
                 BC      1,156      0           33.3      0                                            1,850
 ``asrc_lane``   WC      856.2      0           61.8      0          0     0         exit 2   30.4     968.8     615754b
                 BC      1,115      0           31.8      0                                            1,904
-``asrc_buf``    WC      1,081      0           52.5      0          0     0         pass     1.4      2,447     4c3118f
-                BC      1,246      0           38.7      0                                            2,620
+``asrc_buf``    WC      1,136      0           40.9      0          0     0         pass     0.8      2,428     ec44db5
+                BC      1,296      0           35.7      0                                            2,612
 ``asrc_fifo``   WC      1,066      0           50.2      0          0     0         pass     7.4      1,066     d0bc547
                 BC      1,197      0           33.7      0                                            1,955
 ``asrc_regs``   WC      719.6      0           59.0      0          0     0         pass     1.9      1,341     615754b
                 BC      834.2      0           39.2      0                                            2,097
-``asrc_event``  WC      1,260      0           45.5      0          0     0         pass     5.2      1,260     d2bab29
-                BC      1,586      0           33.3      0                                            2,039
-``asrc_sched``  WC      1,857      0           101.5     0          0     0         pass     1.2      2,549     4c3118f
-                BC      1,924      0           47.1      0                                            2,665
+``asrc_event``  WC      1,255      0           46.0      0          0     0         pass     1.0      1,255     ec44db5
+                BC      1,610      0           32.4      0                                            2,040
+``asrc_sched``  WC      1,861      0           112.3     0          0     0         pass     0.7      2,547     ec44db5
+                BC      1,930      0           51.8      0                                            2,665
 ``l2``          WC      582.2      0           60.1      0          0     0         pass     1.9      1,587     c6ba905
                 BC      692.5      0           38.3      0                                            2,207
 ``core``        WC      402.0      0           40.2      0          0     0         pass     2.2      1,487     c6ba905
@@ -419,24 +419,24 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      717.4      0           20.4      0                                            1,818
 ==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
 
-The units ``mac``, ``lsu``, ``issue``, ``regfile``, ``align``, ``tdm``,
-``dma_sched``, ``l2_data``, ``asrc_proc``, ``asrc_lane``, ``asrc_regs``,
-``l2``, ``core`` and ``top`` were laid out again in the second attempt, on
-the budgets of commit 615754b (section `Port budgets`_) and the RTL of the
-merged design. The three bodies ``l2``, ``core`` and ``top`` replace the
-single ``top`` of the first attempt.
+The units ``div``, ``mac``, ``lsu``, ``issue``, ``regfile``, ``decode``,
+``l1i``, ``align``, ``btb``, ``axi``, ``ctrl``, ``tdm``, ``dmem_bank``,
+``dma_sched``, ``dma_desc``, ``dma_csr``, ``dma_errq``, ``dma_port``,
+``dmem_arb``, ``l2_tags``, ``l2_data``, ``l2_decide``, ``l2_mshr``,
+``l2_cmdq``, ``l2_ctrl``, ``l2_sets``, ``l2_front``, ``l2_events``,
+``asrc_proc``, ``asrc_lane``, ``asrc_buf``, ``asrc_regs``, ``asrc_event``,
+``asrc_sched``, ``l2``, ``core`` and ``top`` were laid out again in the
+second attempt, on the budgets of commit 615754b (section `Port budgets`_)
+and the RTL of the merged design. The three bodies ``l2``, ``core`` and
+``top`` replace the single ``top`` of the first attempt.
 
-The remaining units (``div``, ``decode``, ``l1i``, ``btb``, ``axi``,
-``ctrl``, ``dmem_bank``, ``mover``, ``dma_desc``, ``dma_csr``,
-``dma_errq``, ``dma_port``, ``dmem_arb``, ``l2_tags``, ``l2_decide``,
-``l2_mshr``, ``l2_cmdq``, ``l2_ctrl``, ``l2_sets``, ``l2_front``,
-``l2_events``, ``asrc_buf``, ``asrc_fifo``, ``asrc_event`` and
-``asrc_sched``) kept their rows from the first attempt, which ran on the
-budgets read from the synthesis at commit 475516b. Every budget file has
-changed since (section `Port budgets`_), and these units were not laid out
-again with the new files before the end of the time given to this work.
-Their rows therefore show the layout of unchanged RTL against the older
-budgets, and are not a result for the committed budgets.
+The remaining units (``mover`` and ``asrc_fifo``) kept their rows from the
+first attempt, which ran on the budgets read from the synthesis at commit
+475516b. Every budget file has changed since (section `Port budgets`_),
+and these units were not laid out again with the new files before the end
+of the time given to this work. Their rows therefore show the layout of
+unchanged RTL against the older budgets, and are not a result for the
+committed budgets.
 
 ``l1i`` missed on its first attempt at commit 33238eb. Placed by the macro
 placer, the pin edges of its register files fell at offsets from the

@@ -365,8 +365,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,400      0           21.1      0                                            1,991
 ``dmem_bank``   WC      609.4      0           90.0      0          0     0         pass     0.9      932.1     ec44db5
                 BC      1,192      0           30.3      0                                            1,759
-``mover``       WC      683.5      0           59.9      0          0     0         pass     8.3      883.4     d0bc547
-                BC      1,024      0           36.3      0                                            1,866
+``mover``       WC      617.4      0           48.7      0          0     0         pass     1.9      782.0     5998740
+                BC      1,006      0           30.2      0                                            1,813
 ``dma_sched``   WC      878.3      0           71.3      0          0     0         pass     1.2      1,583     258610c
                 BC      993.9      0           41.3      0                                            2,204
 ``dma_desc``    WC      936.9      0           57.6      0          0     0         pass     0.7      1,841     ec44db5
@@ -403,8 +403,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,115      0           31.8      0                                            1,904
 ``asrc_buf``    WC      1,136      0           40.9      0          0     0         pass     0.8      2,428     ec44db5
                 BC      1,296      0           35.7      0                                            2,612
-``asrc_fifo``   WC      1,066      0           50.2      0          0     0         pass     7.4      1,066     d0bc547
-                BC      1,197      0           33.7      0                                            1,955
+``asrc_fifo``   WC      1,072      0           43.0      0          0     0         pass     1.5      1,073     5998740
+                BC      1,195      0           33.7      0                                            1,962
 ``asrc_regs``   WC      719.6      0           59.0      0          0     0         pass     1.9      1,341     615754b
                 BC      834.2      0           39.2      0                                            2,097
 ``asrc_event``  WC      1,255      0           46.0      0          0     0         pass     1.0      1,255     ec44db5
@@ -430,13 +430,9 @@ second attempt, on the budgets of commit 615754b (section `Port budgets`_)
 and the RTL of the merged design. The three bodies ``l2``, ``core`` and
 ``top`` replace the single ``top`` of the first attempt.
 
-The remaining units (``mover`` and ``asrc_fifo``) kept their rows from the
-first attempt, which ran on the budgets read from the synthesis at commit
-475516b. Every budget file has changed since (section `Port budgets`_),
-and these units were not laid out again with the new files before the end
-of the time given to this work. Their rows therefore show the layout of
-unchanged RTL against the older budgets, and are not a result for the
-committed budgets.
+``mover`` and ``asrc_fifo`` were laid out again on the same budgets after
+the other units, at commit 5998740, which differs from the others in the
+layout documents only.
 
 ``l1i`` missed on its first attempt at commit 33238eb. Placed by the macro
 placer, the pin edges of its register files fell at offsets from the

@@ -22,6 +22,8 @@ TABLE = "dv/mutants/mutants.tsv"
 PROOF = "dv/mutants/m{}.sby"
 PROOF_SECONDS = 3600
 KNOWN = "dv/mutants/known_survivors.txt"
+# at most this many rows may pass on a written reason alone
+WAIVED_MAX = 2
 COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
 # Operators, tried in this order; the first that applies to a line is used.
@@ -322,24 +324,36 @@ def run(args):
             word = line.split("#")[0].strip()
             if word:
                 known.add(word)
-    killed = failed = listed = 0
+    failed = 0
+    counts = {"killed": 0, "proved": 0, "waived": 0, "known": 0, "failed": 0}
     for test, status in baseline:
         ok = status == "pass"
         failed += not ok
         print(f"{'pass' if ok else 'FAIL (' + status + ')':<15} unmutated    {test}")
     for row, status, where in results:
-        ok = status in ("killed", "proved") or (status == "survived" and bool(row["waiver"]))
         note = f"  ({where})" if where else ""
-        if not ok and ("m" + row["id"]) in known:
-            listed += 1
+        if status in ("killed", "proved"):
+            verdict = status
+        elif status == "survived" and row["waiver"]:
+            verdict = "waived"
+        elif ("m" + row["id"]) in known:
+            verdict = "known"
             note += "  (known issue)"
         else:
-            killed += ok
-            failed += not ok
+            verdict = "failed"
+        counts[verdict] += 1
         print(f"{status:<15} m{row['id']:<3} {row['file']}:{row['line']:<6} {row['test']}{note}")
-    if listed:
-        print(f"{listed} fault(s) listed in {KNOWN} were not caught; they are known issues")
-    print(f"{killed} passed, {failed} failed")
+    if counts["waived"] > WAIVED_MAX:
+        print(f"{counts['waived']} rows pass on a written waiver, more than {WAIVED_MAX}")
+        failed += 1
+    if counts["known"]:
+        print(f"{counts['known']} fault(s) listed in {KNOWN} were not caught; they are known issues")
+    print(f"{len(results)} rows: {counts['killed']} killed, {counts['proved']} proved, "
+          f"{counts['waived']} waived, {counts['known']} known survivors, "
+          f"{counts['failed']} failed")
+    failed += counts["failed"]
+    passed = counts["killed"] + counts["proved"] + counts["waived"]
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 

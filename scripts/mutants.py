@@ -309,7 +309,8 @@ def prove(row, work):
 
 
 def run(args):
-    rows = [r for r in read_table() if not args.units or r["unit"] in args.units]
+    rows = [r for r in read_table() if (not args.units or r["unit"] in args.units)
+            and (not args.ids or r["id"] in args.ids)]
     if not rows:
         print("no mutant rows for the named units")
         print("0 passed, 1 failed")
@@ -362,6 +363,7 @@ def main():
     parser.add_argument("command", choices=["draw", "run"])
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--ids", nargs="*", default=[], help="rows to run, by number")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build", default="build/mutants")
     args = parser.parse_args()

@@ -184,6 +184,9 @@ SIM_SECONDS = 1200
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.MULTILINE)
 # a failed check, assertion or watchdog of the running testbench
 RUN_ERROR = re.compile(r"^(ERROR|FATAL): |^TEST FAILED", re.MULTILINE)
+# the same in a Verilator run, whose assertions and $stop carry a prefix
+VL_RUN_ERROR = re.compile(r"^(\[\d+\] )?%(Error|Fatal): .*(Assertion failed|\$stop|\$fatal)|"
+                          r"^(\[\d+\] )?(ERROR|FATAL): |^TEST FAILED", re.MULTILINE)
 
 
 def make_run(args, work):
@@ -227,7 +230,13 @@ def run_verilator(test, work):
     code, _ = make_run(["sim-run", "TB=" + test, "BUILD=build"], work)
     if code is None:
         return "time-out"
-    return "pass" if code == 0 else "killed"
+    if code == 0:
+        return "pass"
+    # a run that ends without a failed check (a stimulus that was not
+    # written, a crash) is no kill
+    log = os.path.join(work, "build", "vl", os.path.basename(test), "run.log")
+    text = open(log, errors="replace").read() if os.path.exists(log) else ""
+    return "killed" if VL_RUN_ERROR.search(text) else "does not run"
 
 
 def copy_tree(work):

@@ -657,13 +657,15 @@ has a proof file ``dv/mutants/m<id>.sby``, is decided by that proof.
 the unchanged file under ``gold/``. Each proof is a miter of the two
 versions from a reset in the first cycle, with every other input free and
 shared, proved by k-induction. The invariants are assertions of the miter,
-so the proof checks them as well. The two faults below reset a register to
-ones instead of zero, and each was reported as surviving the four-state run
-of ``asrc/tb_asrc``.
+so the proof checks them as well. The three faults below reset a register
+to ones instead of zero, and each was reported as surviving the four-state
+run of ``asrc/tb_asrc``.
 
 =====  ==============================  ===========  ============  =====  =====  ==========
 Fault  Register                        Proof        Engine        Depth  Time   Result
 =====  ==============================  ===========  ============  =====  =====  ==========
+m34    ``job_last_emit`` of            ``m34.sby``  smtbmc yices  2      6 s    pass
+       ``rdn_asrc_seq``
 m47    ``out_period_reg`` of           ``m47.sby``  smtbmc yices  2      103 s  pass
        ``rdn_asrc_loop``
 m46    ``value_reg`` of                none         none          none   none   not proven
@@ -674,6 +676,48 @@ The m47 proof was run by hand as ``scripts/mutants.py`` runs it, in a copy
 of the design with the fault applied and the unchanged loop under
 ``gold/``. ``make mutants`` was not run for it. The time is the wall-clock
 time that sby reports.
+
+Last emission of a job (m34)
+----------------------------
+
+m34 was first drawn on the reset of the register in the converter's
+processor that held the emission start of the transposed form from the
+count step to the form choice. That fault survived every converter test.
+The register was removed when the processor was split, because the
+sequencer now computes the emission start (``acq_emit``) and stores it in
+the channel record in one step. The row was therefore put back with the
+same fault, a reset value of ones instead of zeros, on the register that
+carries the channel's last emission to the lane (``job_last_emit``). The
+record field itself (``last_emit_reg``) is reset in one line together with
+the whole channel record.
+
+The sequencer loads ``job_last_emit`` only in its job step, in the cycle
+that sets ``job_valid``, and holds it until the next job. A lane reads it
+only in its idle state while its ``start`` is asserted, and the scheduler
+asserts a lane's ``start`` only while ``job_valid`` is set. Between reset
+and the first job the register is zero in one version and all ones in the
+other, but no lane reads it.
+
+The miter holds both sequencers. Each drives its own scheduler
+(``rdn_asrc_sched``) and takes ``job_ready`` from it, as in the converter,
+and the idle flags of the two lanes are free inputs shared by both
+schedulers. The miter asserts that every output and register of the two
+sequencers and the two schedulers match, except ``job_last_emit``. That
+one must match while ``job_valid`` is set and in every cycle in which
+either lane is started. The lanes are not in the miter. Their capture
+needs ``start`` and the idle state together, so a match at every start
+covers it. The proof is unbounded (k-induction with Yices at depth 2).
+It was run by ``scripts/mutants.py`` with ``--ids 34``, which reported the
+fault proved. The fault also survived that runner's four-state and
+Verilator runs of ``asrc/tb_asrc`` when no proof file was present.
+
+The same proof was run on a copy whose job step no longer loads
+``job_last_emit``, so that the faulty version offers all ones with every
+job. Its base case passes and its induction step fails on the assertion
+tied to ``job_valid``. A bounded run of that copy from reset to depth 14
+fails at step 8, where the first job is offered. With the ``job_valid``
+assertion left out, the same bounded run fails at step 8 on the assertion
+tied to a lane start.
 
 Loop output period (m47)
 ------------------------

@@ -8,7 +8,7 @@
 
 module m36_miter #(
     parameter integer CHANNELS = 16,
-    parameter integer RECORD_W = 323,
+    parameter integer RECORD_W = 330,
     parameter integer COUNT_W  = 16,
     parameter integer TIME_W   = 32
 ) (
@@ -63,6 +63,14 @@ module m36_miter #(
   wire [ 9:0] wr_addr_gate;
   wire [46:0] wr_data_gold;
   wire [46:0] wr_data_gate;
+  wire hwr_en_gold;
+  wire hwr_en_gate;
+  wire hwr_all_gold;
+  wire hwr_all_gate;
+  wire [11:0] hwr_addr_gold;
+  wire [11:0] hwr_addr_gate;
+  wire [46:0] hwr_data_gold;
+  wire [46:0] hwr_data_gate;
   wire job_valid_gold;
   wire job_valid_gate;
   wire [ 1:0] job_kind_gold;
@@ -219,6 +227,10 @@ module m36_miter #(
       assert (wr_en_gold == wr_en_gate);
       assert (wr_addr_gold == wr_addr_gate);
       assert (wr_data_gold == wr_data_gate);
+      assert (hwr_en_gold == hwr_en_gate);
+      assert (hwr_all_gold == hwr_all_gate);
+      assert (hwr_addr_gold == hwr_addr_gate);
+      assert (hwr_data_gold == hwr_data_gate);
       assert (job_valid_gold == job_valid_gate);
       assert (job_kind_gold == job_kind_gate);
       assert (job_channel_gold == job_channel_gate);
@@ -335,6 +347,10 @@ module m36_miter #(
       .wr_en(wr_en_gold),
       .wr_addr(wr_addr_gold),
       .wr_data(wr_data_gold),
+      .hwr_en(hwr_en_gold),
+      .hwr_all(hwr_all_gold),
+      .hwr_addr(hwr_addr_gold),
+      .hwr_data(hwr_data_gold),
       .job_valid(job_valid_gold),
       .job_kind(job_kind_gold),
       .job_channel(job_channel_gold),
@@ -450,6 +466,10 @@ module m36_miter #(
       .wr_en(wr_en_gate),
       .wr_addr(wr_addr_gate),
       .wr_data(wr_data_gate),
+      .hwr_en(hwr_en_gate),
+      .hwr_all(hwr_all_gate),
+      .hwr_addr(hwr_addr_gate),
+      .hwr_data(hwr_data_gate),
       .job_valid(job_valid_gate),
       .job_kind(job_kind_gate),
       .job_channel(job_channel_gate),

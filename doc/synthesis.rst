@@ -18,9 +18,10 @@ the layout estimate (``estimate.txt``), the slack of every endpoint
 (``endpoints.txt``) and the worst path of each unit (``units.txt``, with one
 ``unit_*.txt`` report per unit) into ``$(BUILD)/synth``. The synthesis
 tool, its script and its version are described in ``tools/README.rst``. A
-whole run takes 220 to 540 s of processor time and about 2.1 GB of memory.
-Its wall time was 4 to 9 minutes on eight cores, and 50 minutes on a
-heavily loaded machine. No layout is run by this target.
+whole run takes 145 to 540 s of processor time and up to about 2.1 GB of
+memory. Its wall time has been 101 s with four threads, 4 to 9 minutes on
+eight cores, and 50 minutes on a heavily loaded machine. No layout is run
+by this target.
 
 Synthesis builds for 85 % of each clock period. The path report, from
 which the slacks below come, times large nets without the buffers that the
@@ -159,15 +160,15 @@ serial outputs  ``tdm_fsync_o[p]``, ``tdm_sdout[p]``, ``tdm_sdout_oe[p]``  risin
 Results
 =======
 
-Every figure in this section was measured by ``make synth`` on the design
-as committed. The path report gives the slacks of the netlist under ideal
-clocks, with wires estimated from fan-out and with no buffers added on
-large nets. Synthesis also gives an estimate that includes the buffers,
-wires and clock tree of a layout. Every slack counts against the full
-period of the constraints. Runs after small RTL changes elsewhere in the
-design have moved single paths by 50 to 250 ps, so a margin below that is
-not firm. The timing after routing is measured by the layout flow and is
-not given here.
+Every figure in this section was measured by ``make synth``, or by the
+gate-level target named with it, on the design as committed. The path
+report gives the slacks of the netlist under ideal clocks, with wires
+estimated from fan-out and with no buffers added on large nets. Synthesis
+also gives an estimate that includes the buffers, wires and clock tree of a
+layout. Every slack counts against the full period of the constraints. Runs
+after small RTL changes elsewhere in the design have moved single paths by
+50 to 250 ps, so a margin below that is not firm. The timing after routing
+is measured by the layout flow and is not given here.
 
 Released design
 ---------------
@@ -175,11 +176,14 @@ Released design
 The totals of the design with the L1 tags in RAM, the L2 split into its
 lookup and read stages, the split DMA, mover, issue and data memory files
 and the converter's half-band stage are listed below. They were measured
-by ``make synth`` on the files of commit b22a0eb, which keeps the L2 and
-the core as modules beside the other layout units. The committed port
-budgets of the layout units and the layout runs of the second attempt
-were made from that netlist. The sections after this one describe the run
-at commit 660f043, before those changes.
+by ``make synth`` at commit 7a00c05 with four synthesis threads, at the
+slow corner. The RTL, the constraints and the synthesis script of that
+commit are those of commit b22a0eb, which keeps the L2 and the core as
+modules beside the other layout units, and the run at b22a0eb gave the
+same cells, area and slacks. The committed port budgets of the layout
+units and the layout runs of the second attempt were made from the
+b22a0eb netlist. The sections after this one describe the run at commit
+660f043, before those changes.
 
 =================================  ==============================================
 Figure                             Value
@@ -190,13 +194,15 @@ area, all cells and macros         243,819 µm²
 worst slack, ``clk``               +131.2 ps
 total negative slack, ``clk``      0 ps
 layout estimate, ``clk``           met with 191 ps to spare
-processor time                     268 s
-peak memory                        1,683 MB
+processor time                     145 s
+peak memory                        1,593 MB
+wall time                          101 s
 =================================  ==============================================
 
 The netlist holds 107 macros: 48 of ``fakeram7_2048x39``, 2 of
 ``fakeram7_256x256``, 8 of ``fakeram7_256x32`` and 49 of
-``fakeregfile_128x64``. The run took 185 s of wall time.
+``fakeregfile_128x64``. The run at b22a0eb took 268 s of processor time,
+1,683 MB and 185 s of wall time.
 
 The worst path runs from the MAC operand register of issue
 (``u_issue/u_bundle.ex1_mul_op``) into the partial products of
@@ -209,6 +215,35 @@ for control, +502.9 ps for the data memory, +549.3 ps for the LSU,
 for the register files. The core's margin is inside the 50 to 250 ps by
 which runs have moved single paths. The run before the L2 split (commit
 475516b) met the clock by 52.9 ps on the same path, with 438,794 cells.
+
+Gate-level runs
+---------------
+
+The netlist of the run above was simulated from unknown register values in
+the four-state simulator, with the kit's cell models, the RAM macros'
+models of ``rtl/common/macros`` and no timing. The testbenches are
+described in the Redondo-DSP Top-Level Verification, section Gate-level
+checks. The results of ``make gate-fir`` and ``make gate-reset`` at commit
+7a00c05, with seed 1 and two simulator threads, are listed below. The
+times are wall-clock times of compile and run together, as the targets
+print them.
+
+====================  ======  ========  ==============================================
+Target                Result  Time      Figures
+====================  ======  ========  ==============================================
+``make gate-fir``     pass    44 s      6,913 bundles in the ISS, data memory
+                                        initialized at cycle 4,102, program ended
+                                        within 8,032 cycles of the start, all 148
+                                        words (64 of them nonzero) equal to the
+                                        ISS, 13,328 cycles in all
+``make gate-reset``   pass    2 s       22 of 22 outputs known in every cycle after
+                                        the release, every TDM output enable low at
+                                        the end
+====================  ======  ========  ==============================================
+
+These figures equal those of the runs on the netlist of commit 475516b,
+before the L2 split. Both tests run on the synthesized netlist without
+timing, not on a routed one.
 
 Totals
 ------
@@ -380,11 +415,11 @@ domains that miss. Neither counts in its figure for the clock, which is
 met.
 
 The reset synchronizers ``u_slave_rst`` and ``u_fall_rst`` reach the
-``rst1_n`` pins of the clock muxes 30 to 31 ps late. The clock muxes are
-built apart, so the estimate gives their pins a time of their own. These
-are same-domain reset nets timed before placement, which buffers them. The
-path report times the same nets at the data pins of the mux registers,
-where they meet by 20.1 ns.
+``rst1_n`` pins of the clock muxes 30 to 33 ps late (``make synth`` at
+commit 7a00c05). The clock muxes are built apart, so the estimate gives
+their pins a time of their own. These are same-domain reset nets timed
+before placement, which buffers them. The path report times the same nets
+at the data pins of the mux registers, where they meet by 20.1 ns.
 
 Inside ``rdn_clk_mux`` the estimate times the branch enable
 (``enable0_reg``, on the falling edge of ``clk0``) into the clock gate at

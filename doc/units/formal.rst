@@ -648,8 +648,8 @@ both slots, failed 8 of its 213 partitions with ``sat``, all of them on
 the read input of a bank, so ``sat`` does find a difference on the pins of
 a black box.
 
-Converter faults proved equivalent
-==================================
+Faults proved equivalent
+========================
 
 A one-line fault of ``make mutants`` that its test does not catch, and that
 has a proof file ``dv/mutants/m<id>.sby``, is decided by that proof.
@@ -657,13 +657,15 @@ has a proof file ``dv/mutants/m<id>.sby``, is decided by that proof.
 the unchanged file under ``gold/``. Each proof is a miter of the two
 versions from a reset in the first cycle, with every other input free and
 shared, proved by k-induction. The invariants are assertions of the miter,
-so the proof checks them as well. The two faults below reset a register to
-ones instead of zero, and each was reported as surviving the four-state run
-of ``asrc/tb_asrc``.
+so the proof checks them as well. Each fault below resets a register to
+ones instead of zero and was reported as surviving the four-state run of
+its test, ``dma/tb_dma`` for m14 and ``asrc/tb_asrc`` for the others.
 
 =====  ==============================  ===========  ============  =====  =====  ==========
 Fault  Register                        Proof        Engine        Depth  Time   Result
 =====  ==============================  ===========  ============  =====  =====  ==========
+m14    ``aw_done_reg`` of              ``m14.sby``  smtbmc yices  1      36 s   pass
+       ``rdn_dma_mover``
 m47    ``out_period_reg`` of           ``m47.sby``  smtbmc yices  2      103 s  pass
        ``rdn_asrc_loop``
 m46    ``value_reg`` of                none         none          none   none   not proven
@@ -672,8 +674,44 @@ m46    ``value_reg`` of                none         none          none   none   
 
 The m47 proof was run by hand as ``scripts/mutants.py`` runs it, in a copy
 of the design with the fault applied and the unchanged loop under
-``gold/``. ``make mutants`` was not run for it. The time is the wall-clock
-time that sby reports.
+``gold/``. The m14 proof was run by ``scripts/mutants.py run --ids 14``,
+which reported the row as proved. ``make mutants`` was not run for either.
+The times are the wall-clock times that sby reports.
+
+Drain address flag (m14)
+------------------------
+
+``aw_done_reg`` is read only while ``drain_go_reg`` is set, by the two
+write address requests of a drain to AXI, the write beat valid and the end
+of a killed drain. ``drain_go_reg`` resets low and is set only by a drain
+start, which loads ``aw_done_reg`` with zero in the same cycle. A write
+address taken in that cycle would set it to one in both versions, so the
+two versions hold the same value from the first drain start on.
+
+The proof script reads the arrays of both movers as registers, exposes
+every register but ``aw_done_reg`` as a port and joins the two versions
+with the Yosys command ``miter -equiv``. Each mover is cut from its frame
+buffer, and one buffer, written by the unchanged mover, serves both. This
+is exact while the buffer inputs of the two versions match, which the miter
+checks with the outputs. One buffer instead of two keeps the 16 check bit
+decoders of the drain out of the comparison. An earlier form of the miter
+with a buffer in each mover had not ended its induction step after ten
+minutes when it was stopped.
+
+The job addresses and the read tags have no reset. Both versions start
+with the same values in them, and the shared buffer starts with free
+contents. The miter asserts, from the cycle after reset, that every output,
+buffer input and register but ``aw_done_reg`` matches, and that
+``aw_done_reg`` matches while ``drain_go_reg`` is set. In the reset cycle
+the same equalities are assumed instead, which is how the equal start
+values are given.
+
+The same proof was run on a copy in which the drain start of both versions
+no longer loads ``aw_done_reg``. Its induction step fails on the assertion
+for ``aw_done_reg``. A bounded run of that copy from reset to depth 20
+fails the same assertion at step 4, and with that assertion left out it
+fails at step 4 on the outputs, where a drain to AXI has just started and
+the faulty mover raises ``dma_w_valid`` before any write address.
 
 Loop output period (m47)
 ------------------------

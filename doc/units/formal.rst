@@ -661,19 +661,21 @@ so the proof checks them as well. The two faults below reset a register to
 ones instead of zero, and each was reported as surviving the four-state run
 of ``asrc/tb_asrc``.
 
-=====  ==============================  ===========  ============  =====  =====  ==========
-Fault  Register                        Proof        Engine        Depth  Time   Result
-=====  ==============================  ===========  ============  =====  =====  ==========
-m47    ``out_period_reg`` of           ``m47.sby``  smtbmc yices  2      103 s  pass
+=====  ==============================  ===========  ================  =====  =====  ==========
+Fault  Register                        Proof        Engine            Depth  Time   Result
+=====  ==============================  ===========  ================  =====  =====  ==========
+m47    ``out_period_reg`` of           ``m47.sby``  smtbmc yices      2      103 s  pass
        ``rdn_asrc_loop``
-m46    ``value_reg`` of                none         none          none   none   not proven
+m46    ``value_reg`` of                ``m46.sby``  smtbmc bitwuzla   1      92 s   pass
        ``rdn_asrc_lane``
-=====  ==============================  ===========  ============  =====  =====  ==========
+=====  ==============================  ===========  ================  =====  =====  ==========
 
 The m47 proof was run by hand as ``scripts/mutants.py`` runs it, in a copy
 of the design with the fault applied and the unchanged loop under
-``gold/``. ``make mutants`` was not run for it. The time is the wall-clock
-time that sby reports.
+``gold/``. The m46 proof was run by ``python3 scripts/mutants.py run --ids
+46``, which reported the unmutated ``asrc/tb_asrc`` as passing and m46 as
+proved. ``make mutants`` was not run for either. Both are unbounded
+k-induction proofs, and each time is the wall-clock time that sby reports.
 
 Loop output period (m47)
 ------------------------
@@ -712,26 +714,83 @@ output period.
 Lane value registers (m46)
 --------------------------
 
-m46 is not proven and stays in ``dv/mutants/known_survivors.txt``. By
-reading of the lane, entries 0 to 5 of ``value_reg`` are written before the
-MAC takes them and entries 6 to 15 are never read. Entry 0 is written when
-a job starts. A spread job writes entries 1 to 5 with its chain of powers
-before its branch products read them, a direct job writes entries 0 to 4
-with its branch results before its Horner chain preloads them, and an emit
-job writes entries 0 and 1 in its scale step and waits for the MAC to drain
-before it stores them. The MAC takes its operands only when ``op_valid`` is
-set.
+The value entries are read at four points of the sequencer: entry 0 by the
+first power of a spread job, entries 0 to 5 by the spread branch products,
+entries 0 to 4 as the preload of a direct job's Horner chain, and entries 0
+and 1 when an emission stores its two scaled sums. A spread job writes
+entries 1 to 5 with its chain of powers before its branch products read
+them. A direct job writes entries 0 to 4 with its branch results, each of
+which leaves the MAC while the next branch is still issuing, and its chain
+starts only on the last branch result. An emission writes entries 0 and 1
+in its scale step and waits for the MAC to drain before it stores them.
+Entries 6 to 15 are never read.
 
-A miter of two lanes was tried by hand and is not part of the design. It
-asks every register of both lanes to match, the operands of a MAC stage
-while the stage is valid, and each value entry where a step reads it. Its
-invariants tie the job kind, the loop counts and the stream flag to each
-step, count the operations in flight, and place the last branch result of
-a direct job and the two sums of an emission in the five MAC stages,
-because a direct job enters its chain and an emission its scale wait while
-those results are still in flight. The lane's coefficient tables had to be
-mapped to logic, because a table kept as a memory has free contents in the
-induction step. Counterexamples of the induction step at depth 1 with
-Boolector were removed one by one with further invariants. The last run
-had not ended after nine minutes when it was stopped, so m46 is neither
-proven nor shown to differ.
+The proof pairs the two lanes by register name. Every output and every
+register of the lanes outside the value entries and the MAC must match in
+every cycle after the reset. The MAC result register of both lanes is cut
+to one free input. This is sound because the miter also asserts that both
+lanes issue the same operations: the issue strobe matches in every cycle,
+and the operands, preload, load flag and tag wherever an operation is
+issued. Two MACs fed in this way hold the same result, and a free result
+covers every value that the MAC can produce. The valid bits of the MAC
+stages must match, and their tags wherever the stage is valid, because the
+tag registers have no reset.
+
+A shadow register in the miter holds one written bit per value entry. A
+reset clears it, and a bit is set when the MAC returns a V, U or D result
+to its entry, or when a job starts (entry 0). A written entry must be equal
+in both lanes. An entry not yet written must hold zero in the unchanged
+lane and ones in the faulty one. The miter asserts at each of the four read
+points that the entry read is written, and holds the invariants below,
+which make these assertions inductive.
+
+The invariants are listed below by sequencer step.
+
+=========================  =======================================================
+Step                       Invariant
+=========================  =======================================================
+every step                 the stream flag is set in ``L_STREAM`` and
+                           ``L_SUM_WAIT`` only, and ``inflight_reg`` equals the
+                           number of valid MAC stages
+every step but ``L_IDLE``  entry 0 is written
+``L_POWER``                spread job, both loop counts zero
+``L_CHAIN``, spread        the chain waits for power c (1 to 5) of tag U,
+                           ``step_reg`` is c + 1, ``chain_left_reg`` is 5 - c,
+                           entries 1 to c - 1 are written, both loop counts zero
+``L_BRANCH``, spread       entries 0 to 5 are written, outer count at most 11,
+                           inner count at most 5
+``L_BRANCH``, direct       outer count at most 5, inner count at most 11, the
+                           results of the branches before the previous one are
+                           written, and the previous one is written or sits in
+                           MAC stage ``inner_reg`` (0 to 4)
+``L_CHAIN``, direct        entries 0 to 4 are written, ``step_reg`` is one below
+                           ``chain_left_reg`` while it is not zero
+``L_LOAD``                 inner count zero
+``L_WRITE``                inner count at most 11
+``L_SCALE``                inner count at most 1, and sum 0 is written or in the
+                           MAC once it is issued
+``L_SCALE_WAIT``           inner count zero, and each sum written or in the MAC
+``L_STORE``                inner count at most 1, entries 0 and 1 written
+=========================  =======================================================
+
+A tap index past the twelve taps reads an undefined word, which the proof
+takes as a free value in each lane. The bounds on the loop counts keep
+every tap read inside the taps, because without them the induction step
+fails on such a read in ``L_WRITE`` and in the spread branches.
+
+The lane's coefficient tables are kept as logic (``proc -norom``), and the
+other arrays are mapped to registers, because a memory has free contents in
+the induction step. With Bitwuzla the induction step took 30 s. With Yices
+it took 4.5 minutes on an earlier form of the miter, and had not ended after
+14 minutes on the final one when it was stopped.
+
+The proof was also run on two copies in which both lanes read an entry that
+no job writes, with the fault applied as well. In the first, a direct job
+starts its Horner chain at entry 6 instead of 4. Its induction step fails
+on the invariant that ties ``step_reg`` to ``chain_left_reg``. A bounded
+run of this copy from reset to depth 100 was stopped at step 11 after 3
+minutes, because the lanes reach the chain only after about 80 cycles. In
+the second, the first power of a spread job takes entry 6 instead of 0. A
+bounded run of the same miter from reset to depth 8 fails at step 2, where
+the job has started and the two lanes issue different operands (zero and
+all ones) to the MAC.

@@ -242,10 +242,13 @@ slave branch of the mux on its rising edge, so a branch that powered up
 enabled is cleared after every ``rst_n``, even with the slave clock stopped.
 The reset is a four-phase handshake.
 
-1. The core sets the request (``CTRL.RESET`` = 1) and holds its side of
-   both FIFOs and all data-path state in reset at once.
+1. The core sets the request (``CTRL.RESET`` = 1) and holds all
+   data-path state in reset at once, so its side of both FIFOs stops
+   moving (the RX endpoint is not valid and the TX endpoint not ready).
 2. The serial side enters reset and returns the acknowledge, which sets
-   ``CTRL.SERIAL_RESET``.
+   ``CTRL.SERIAL_RESET``. The core flushes its side of both FIFOs from the
+   acknowledge on, not at the request, because the serial side still runs
+   until then and would see the FIFO counters jump.
 3. The core clears the request. The serial side leaves reset and drops the
    acknowledge.
 4. The core sees the acknowledge low and releases its side, which clears

@@ -574,7 +574,8 @@ changed since their splits. The mover is proved on its own, and the DMA
 top keeps it as a black box. The L2 sources, MSHRs and stage C decision
 moved into ``rdn_l2_lookup`` unchanged, and their black boxes are matched
 to the earlier instances by rule. Every proof ran with ``--jobs 2`` while
-other jobs shared the machine.
+other jobs shared the machine, except that of the mover, which ran with
+``--jobs 3``.
 
 ===================  ======================================  ========  ========  ==========  ======
 Top                  Black boxes                             Compared  Strategy  Partitions  Result
@@ -584,7 +585,7 @@ Top                  Black boxes                             Compared  Strategy 
                      ``rdn_dmem_errq``, ``rdn_dmem_init``,
                      ``rdn_secded_enc``
 ``rdn_dma``          ``rdn_dma_mover``                       95cd8f6   sby       411         pass
-``rdn_dma_mover``    none                                    95cd8f6   sby       332         open
+``rdn_dma_mover``    none                                    95cd8f6   sby       332         pass
 ``rdn_issue``        ``rdn_issue_steer``,                    6e61e6b   sby       75          pass
                      ``rdn_issue_stages``,
                      ``rdn_issue_lock``, ``rdn_commit``,
@@ -596,20 +597,22 @@ Top                  Black boxes                             Compared  Strategy 
                      ``rdn_l2_ctrl``, ``rdn_l2_events``
 ===================  ======================================  ========  ========  ==========  ======
 
-The mover proof did not finish in the time available. Of its 332
-partitions, 254 were proved and none failed. The other 78 were not run,
-among them 32 of the 64 partitions of the frame buffer (``buf_reg``) and
-those of the tag, source and AXI read response registers, so the mover is
-not yet shown equal to the revision before the split and its row stays
-open.
+All 332 partitions of the mover were proved by k-induction in one run on
+commit 87ad579, in 25 minutes, and none took more than 78 seconds. An
+earlier run on the same RTL of the mover, which has not changed since
+commit edfbb99, proved 254 partitions and did not reach the other 78.
+Because that run kept no list of the partitions it proved, every partition
+was run again.
 
 A unit is checked with, for example::
 
     python3 dv/equiv/equiv_rtl.py --top rdn_dma --flist rtl/dma/dma.f \
         --rev 95cd8f6 --rules dv/equiv/rdn_dma.rules --blackbox rdn_dma_mover
 
-The L2 is checked in the same way with ``--rules dv/equiv/rdn_l2.rules``
-and the black boxes of its row in the table.
+The mover is checked in the same way with ``--top rdn_dma_mover`` and
+``--rules dv/equiv/rdn_dma_mover.rules``, and no black box. The L2 is
+checked with ``--rules dv/equiv/rdn_l2.rules`` and the black boxes of its
+row in the table.
 
 Planted faults
 --------------

@@ -2269,42 +2269,36 @@ compiling at ``-O3`` saves little against the build of ``make sim``.
 One-line faults
 ---------------
 
-Six one-line faults of the converter are in the table of ``make
-mutants``. m32 and m33 are caught by ``tb_asrc``. m35, m36 and m37 are
-decided equivalent by the proofs ``m35.sby``, ``m36.sby`` and ``m37.sby``,
-which ``make mutants`` runs. m36 changes the reset value of the flag that
-sends a cleared channel on to its history step. An earlier run counted
-it killed, on the design before the processor was split and its clearing
-changed. On the design as released it survives both simulators, because
-every path into the clearing writes the flag first. Its proof is a miter of the
-sequencer against its fault that asks every output and internal register
-to match and the flag to match in the clearing state, proved by
-k-induction at depth 4 in about 8 s. The same proof fails on a copy whose
-clearing path sets the flag. The line of m34 left the design when the event processor
-was split, and m38 (the fire condition of a rate generator in
-``rdn_asrc_events``) was drawn in its place. It runs against
-``tb_asrc_gen``, which starts all four generators, stops them between two
-events and compares every sample, because ``tb_asrc`` enables no
-generator. Applied to a copy of the design, m38 fails ``tb_asrc_gen`` in
-Verilator with 57 differences, the first a ``CH_STATUS`` read. The proofs
-of m35 and m37 and the run of ``make mutants`` were not repeated for this
-section.
+Ten one-line faults of the converter are in the table of ``make
+mutants``. m32, m33 and m45 are caught by ``tb_asrc``, and m38 (the fire
+condition of a rate generator in ``rdn_asrc_events``) by ``tb_asrc_gen``,
+which starts all four generators, stops them between two events and
+compares every sample, because ``tb_asrc`` enables no generator. The
+other six survive both simulators and are decided equivalent by their
+proofs, which ``make mutants`` runs: m35 and m37 by the equivalence
+passes of the proof tool on wrapped lanes (the head of each proof file
+says how), and m34, m36, m46 and m47 by k-induction of a miter from reset
+(Redondo-DSP Formal Proofs, section Faults proved equivalent, for m34,
+m46 and m47).
 
-With the half-band stage, the miter of m36 also matches the sequencer's
-fill count and half-band job flag, without which its induction fails, and
-m35, m36 and m37 are proved in ``make mutants`` on the design as released.
-Three rows were drawn for the new converter logic: m45 is killed by
-``tb_asrc``, and m46 (lane value registers reset to ones) survives both
-simulators and is listed in ``dv/mutants/known_survivors.txt``, not proved
-equivalent. m47 (the loop's output period reset to ones) is proved
-equivalent by ``m47.sby``, which the Redondo-DSP Formal Proofs describe.
-The proof was run by hand in a copy, not in ``make mutants``.
+m36 changes the reset value of the flag that sends a cleared channel on to
+its history step. Every path into the clearing writes the flag first. Its
+miter asks every output and internal register of the sequencer to match,
+and the flag to match in the clearing state. It follows the sequencer's
+record of 330 bits and compares the half-band write ports, which an
+earlier form of it left unconnected.
+
+m34 was first drawn on the reset of the processor's register that held
+the emission start of the transposed form. That register left the design
+when the processor was split, and the row left the table with it, while
+it was a known survivor, and m38 was drawn in its place. The row is back,
+with the same fault on the reset of ``job_last_emit``, the register that
+now carries the channel's last emission to the lane (Redondo-DSP Formal
+Proofs, section Last emission of a job (m34)).
 
 Open items
 ----------
 
-* ``make mutants`` has not been run on the present design for this
-  section (section `One-line faults`_).
 * The latency of 1,000 cycles is not measured. The tests keep to the event
   spacing that it assumes.
 * ``tb_asrc_evt`` overfills the queue with a burst of two cycles only, on

@@ -198,7 +198,11 @@
   // ===========================================================================
   // Hsiao (72,64) code, from the common cells' code table
   // ===========================================================================
+  // These functions are kept out of line in Verilator. It copies a function
+  // into every caller and unrolls the 64 columns of a check word, and those
+  // copies made most of the build time of the testbench.
   function automatic logic [7:0] hsiao_column(input int index);
+    /*verilator no_inline_task*/
     int count;
     if (index >= 64) return 8'(1 << (index - 64));
     if (index >= 56) return 8'((16'h1F1F << (index - 56)) >> 8);
@@ -213,6 +217,7 @@
   endfunction
 
   function automatic logic [7:0] hsiao_check(input logic [63:0] data);
+    /*verilator no_inline_task*/
     logic [7:0] check;
     check = 8'h00;
     for (int i = 0; i < 64; i++) if (data[i]) check ^= hsiao_column(i);
@@ -222,6 +227,7 @@
   // seven check bits of an L1 syllable, from the weight-3 columns of seven
   // bits in ascending order
   function automatic logic [6:0] syllable_check(input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [6:0] check;
     int         count;
     check = 7'h00;
@@ -238,6 +244,7 @@
   // L2 line state word: 16 bits under seven check bits, data bits on the
   // weight-3 columns in ascending order
   function automatic logic [7:0] state_column(input int bit_index);
+    /*verilator no_inline_task*/
     int count;
     if (bit_index >= 16) return 8'(1 << (bit_index - 16));
     count = 0;
@@ -252,6 +259,7 @@
 
   // a stored entry of width data_bits + 8, data in the low bits
   function automatic logic [7:0] entry_column(input int bit_index, input int data_bits);
+    /*verilator no_inline_task*/
     return bit_index < data_bits ? hsiao_column(bit_index) : hsiao_column(64 + bit_index - data_bits);
   endfunction
 
@@ -609,13 +617,14 @@
   endtask
 
   task automatic inject_kind(input int kind, input logic [31:0] addr, input int option, output bit ok);
+    bit locked_pair;
+    locked_pair = kind == KIND_LOCKED_PAIR;
     case (kind)
       KIND_L1_DATA, KIND_L1_PARITY, KIND_L1_DOUBLE, KIND_L1_SYLLABLE2: inject_l1_packet(kind, addr, option, ok);
       KIND_L1_TAG, KIND_L1_TAG2:                    inject_l1_tag(kind, addr, ok);
-      KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2, KIND_L2_STATE, KIND_L2_STATE2:
-        inject_l2(kind, addr, 0, ok);
+      KIND_L2_DATA, KIND_L2_DATA2, KIND_L2_TAG, KIND_L2_TAG2, KIND_L2_STATE, KIND_L2_STATE2, KIND_LOCKED_PAIR:
+        inject_l2(locked_pair ? KIND_L2_DATA2 : kind, addr, locked_pair, ok);
       KIND_DMEM, KIND_DMEM2:                        inject_dmem(kind, addr, ok);
-      KIND_LOCKED_PAIR:                             inject_l2(KIND_L2_DATA2, addr, 1, ok);
       default:                                      ok = 0;
     endcase
     if (ok) $display("inject: cycle %0d kind %0d at %08h", cycle, kind, addr);
@@ -699,28 +708,21 @@
   // two passes, so every target is read again before the program ends. The
   // option names the next function called (plus one); its targets and those
   // of the one after it are left alone, because fetch and the load pipe may
-  // already be reading them.
-  task automatic random_mark(input int pass, input int option);
-    int          kind;
-    int          group;
-    int          next;
-    bit          ok;
-    logic [31:0] eligible[$];
+  // already be reading them. Returns 0 when the mark makes no injection.
+  function automatic bit random_mark(input int pass, input int option, output int kind,
+                                     ref logic [31:0] eligible[$]);
+    int group;
+    int next;
+    kind = KIND_RANDOM;
     if (!inj_table_read) read_table();
-    if (inj_passes == 0 || pass < 1 || pass > inj_passes - 3 || !injection_settled()) return;
-    if (inj_random(100) >= inj_percent) return;
+    if (inj_passes == 0 || pass < 1 || pass > inj_passes - 3 || !injection_settled()) return 0;
+    if (inj_random(100) >= inj_percent) return 0;
     kind  = random_kind(KIND_L1_DATA, KIND_DMEM2);
     group = group_of(kind);
     next  = option - 1;
     eligible_targets(group, next, 2, eligible);
-    ok = 0;
-    inj_mc_either = 1;
-    for (int tries = 0; tries < 4 && !ok && eligible.size() != 0; tries++) begin
-      inject_kind(kind, eligible[inj_random(eligible.size())], 0, ok);
-    end
-    inj_mc_either = 0;
-    if (!ok) inj_skipped++;
-  endtask
+    return 1;
+  endfunction
 
   // A machine check that the design takes at a bundle touching such a line
   // is given to the model before it steps, and the injection then owes it.
@@ -795,14 +797,27 @@
     inj_marks++;
   endfunction
 
+  // Random and directed marks share one call of the injection, because
+  // the Verilator model holds a copy of it for every call.
   task automatic handle_mark(input inj_mark_t mark);
-    int kind;
-    bit ok;
-    kind = mark.kind_word[7:0];
-    if (kind == KIND_RANDOM) begin
+    int          kind;
+    int          option;
+    int          tries;
+    bit          random;
+    bit          ok;
+    logic [31:0] target;
+    logic [31:0] eligible[$];
+    kind   = mark.kind_word[7:0];
+    option = mark.kind_word[15:8];
+    random = kind == KIND_RANDOM;
+    ok     = 0;
+    if (random) begin
       cyc_pass     = mark.kind_word[23:16];
       cyc_function = int'(mark.kind_word[15:8]) - 1;
-      random_mark(mark.kind_word[23:16], mark.kind_word[15:8]);
+      if (!random_mark(mark.kind_word[23:16], mark.kind_word[15:8], kind, eligible)) return;
+      tries         = 4;
+      option        = 0;
+      inj_mc_either = 1;
     end else if (kind == KIND_LOCK_CHECK) begin
       logic [26:0] tag;
       tag = inj_l1_tag_read(lock_way, lock_set);
@@ -814,19 +829,34 @@
       end else begin
         $display("inject: locked line %08h valid and locked in L1 way %0d", lock_addr, lock_way);
       end
+      return;
     end else if (kind < KINDS) begin
+      eligible.push_back(mark.addr);
+      tries          = 1;
       inj_optional   = kind == KIND_DMEM2 && mark.kind_word[15:8] == 8'd1;
       inj_wrong_path = kind == KIND_L2_DATA2 && mark.kind_word[15:8] == 8'd2;
-      inject_kind(kind, mark.addr, mark.kind_word[15:8], ok);
+    end else begin
+      $error("inject: unknown mark kind %0d", kind);
+      test_failed = 1;
+      return;
+    end
+
+    for (int attempt = 0; attempt < tries && !ok && eligible.size() != 0; attempt++) begin
+      if (random) target = eligible[inj_random(eligible.size())];
+      else target = eligible[0];
+      inject_kind(kind, target, option, ok);
+    end
+
+    if (random) begin
+      inj_mc_either = 0;
+      if (!ok) inj_skipped++;
+    end else begin
       inj_optional   = 0;
       inj_wrong_path = 0;
       if (!ok) begin
         $error("inject: kind %0d target %08h is not resident where expected", kind, mark.addr);
         test_failed = 1;
       end
-    end else begin
-      $error("inject: unknown mark kind %0d", kind);
-      test_failed = 1;
     end
   endtask
 
@@ -1164,6 +1194,9 @@
   task automatic random_cycle_step();
     bit ok;
     bit alone;
+    int first;
+    int last;
+    int bank;
     if (!inj_table_read || inj_passes == 0 || cyc_pass < 1 || cyc_pass > inj_passes - 3) return;
     if (cyc_repair || unsettled() >= 2) return;
     if (cyc_trigger < 0) begin
@@ -1195,16 +1228,28 @@
       end
       default: ;
     endcase
-    inj_trigger = cyc_trigger;
+    // one call of each injection, for the same reason as in handle_mark
     case (cyc_trigger)
       TRIGGER_REPAIR: begin
-        inject_program_target(KIND_L1_PARITY, KIND_L1_PARITY, -1, ok);
-        cyc_repair = ok;
+        first = KIND_L1_PARITY;
+        last  = KIND_L1_PARITY;
+        bank  = -1;
       end
-      TRIGGER_DRAIN:  inject_program_target(KIND_DMEM, KIND_DMEM2, cyc_store_bank % 8, ok);
-      TRIGGER_SCRUB:  inject_scrub_target(ok);
-      default:        inject_program_target(KIND_L1_DATA, KIND_DMEM2, -1, ok);
+      TRIGGER_DRAIN: begin
+        first = KIND_DMEM;
+        last  = KIND_DMEM2;
+        bank  = cyc_store_bank % 8;
+      end
+      default: begin
+        first = KIND_L1_DATA;
+        last  = KIND_DMEM2;
+        bank  = -1;
+      end
     endcase
+    inj_trigger = cyc_trigger;
+    if (cyc_trigger == TRIGGER_SCRUB) inject_scrub_target(ok);
+    else inject_program_target(first, last, bank, ok);
+    if (cyc_trigger == TRIGGER_REPAIR) cyc_repair = ok;
     inj_trigger = -1;
     if (!ok) cyc_skipped[cyc_trigger]++;
     cyc_trigger   = -1;

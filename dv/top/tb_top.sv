@@ -284,16 +284,50 @@ module tb_top;
   // ===========================================================================
   // APB driver
   // ===========================================================================
+  // One process drives every access for all callers, because Verilator
+  // copies a task into each place that calls it. The caller itself waits for
+  // the closing clock edge, so that it resumes on that edge as a process
+  // that drives its own access would.
+  int unsigned apb_started;
+  int unsigned apb_finished;
+  bit          apb_busy;
+  bit          apb_op_write;
+  logic [19:0] apb_op_addr;
+  logic [31:0] apb_op_wdata;
+  logic [31:0] apb_op_rdata;
+  bit          apb_op_err;
+
   task automatic apb_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
-    int   wait_cycles;
-    logic ready;
+    int unsigned ticket;
+    while (apb_busy) @(posedge clk);
+    apb_busy     = 1'b1;
+    apb_op_write = write;
+    apb_op_addr  = addr;
+    apb_op_wdata = wdata;
+    ticket       = apb_started + 1;
+    apb_started  = ticket;
+    // a wait on the ticket itself would give every copy a trigger of its own
+    do @(apb_finished); while (apb_finished != ticket);
+    rdata = apb_op_rdata;
+    err   = apb_op_err;
+    @(posedge clk);
+  endtask
+
+  task automatic apb_drive();
+    int          wait_cycles;
+    bit          last;
+    bit          write;
+    logic [19:0] addr;
+    logic        ready;
+    write = apb_op_write;
+    addr  = apb_op_addr;
     @(posedge clk);
     s_apb_psel    <= 1'b1;
     s_apb_penable <= 1'b0;
     s_apb_pwrite  <= write;
     s_apb_paddr   <= addr;
-    s_apb_pwdata  <= write ? wdata : 32'h0;
+    s_apb_pwdata  <= write ? apb_op_wdata : 32'h0;
     s_apb_pstrb   <= write ? 4'hF : 4'h0;
     s_apb_pprot   <= 3'b000;
     @(posedge clk);
@@ -302,11 +336,17 @@ module tb_top;
 
     // Sample the slave in mid-cycle: a process woken by the clock edge can
     // run after the design's own updates for that edge in some simulators.
+    // The caller is released at the last sample and takes the next edge.
     do begin
       @(negedge clk);
-      ready = s_apb_pready;
-      rdata = s_apb_prdata;
-      err   = s_apb_pslverr;
+      ready        = s_apb_pready;
+      apb_op_rdata = s_apb_prdata;
+      apb_op_err   = s_apb_pslverr;
+      last         = ready === 1'b1 || wait_cycles + 1 > 64;
+      if (last) begin
+        apb_busy     = 1'b0;
+        apb_finished = apb_started;
+      end
       @(posedge clk);
       wait_cycles++;
       if (wait_cycles > 64) begin
@@ -317,6 +357,13 @@ module tb_top;
     s_apb_psel    <= 1'b0;
     s_apb_penable <= 1'b0;
   endtask
+
+  initial begin
+    forever begin
+      wait (apb_started != apb_finished);
+      apb_drive();
+    end
+  end
 
   task automatic apb_write(input logic [19:0] addr, input logic [31:0] data);
     logic [31:0] unused;

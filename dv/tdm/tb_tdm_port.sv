@@ -132,18 +132,29 @@ module tb_tdm_port;
   // ===========================================================================
   // Register bus
   // ===========================================================================
+  // One process drives every access for all callers, because Verilator
+  // copies a task into each place that calls it. The caller still waits on
+  // every clock edge of its access itself. It then wakes on each edge in the
+  // same order among the other processes as before, which keeps the
+  // $urandom draws, and so the stimulus of each seed, unchanged.
+  int unsigned reg_started;
+  int unsigned reg_finished;
+  bit          reg_op_write;
+  logic [11:0] reg_op_offset;
+  logic [31:0] reg_op_wdata;
+
   task automatic reg_access(input bit write, input logic [11:0] offset, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
+    int unsigned ticket;
     @(posedge clk);
-    rb_req   <= 1'b1;
-    rb_write <= write;
-    rb_addr  <= WIN | {8'd0, offset};
-    rb_wdata <= wdata;
-    rb_wstrb <= 4'hF;
-    do @(posedge clk); while (!rb_ack);
+    reg_op_write  = write;
+    reg_op_offset = offset;
+    reg_op_wdata  = wdata;
+    ticket        = reg_started + 1;
+    reg_started   = ticket;
+    do @(posedge clk); while (reg_finished != ticket);
     rdata = rb_rdata;
     err   = rb_err;
-    rb_req <= 1'b0;
   endtask
 
   task automatic reg_write(input logic [11:0] offset, input logic [31:0] wdata,
@@ -1490,6 +1501,27 @@ module tb_tdm_port;
     if (stamp_events < 100) begin errors++; $error("only %0d frame events stamped", stamp_events); end
     if (errors == 0) $display("TEST PASSED");
     $finish;
+  end
+
+  // ===========================================================================
+  // Register bus driver
+  // ===========================================================================
+  // This process is placed last so that the processes above keep their
+  // order. rb_ack is a register of clk, so the value read at a falling edge
+  // is the one that a process woken by the next rising edge reads.
+  initial begin
+    forever begin
+      wait (reg_started != reg_finished);
+      rb_req   <= 1'b1;
+      rb_write <= reg_op_write;
+      rb_addr  <= WIN | {8'd0, reg_op_offset};
+      rb_wdata <= reg_op_wdata;
+      rb_wstrb <= 4'hF;
+      do @(negedge clk); while (!rb_ack);
+      reg_finished = reg_started;
+      @(posedge clk);
+      rb_req <= 1'b0;
+    end
   end
 
 endmodule

@@ -754,6 +754,19 @@ the command also suits a machine of two cores:
   one test. A caller waits for any change of the count of finished
   accesses and then compares it with its own ticket, because a wait on its
   ticket alone would give each copy a trigger that every evaluation tests.
+* ``tb_top`` and ``tdm/tb_tdm_port`` also drive their register accesses
+  from one process. A caller still waits itself for the clock edge that
+  ends its access (in ``tb_tdm_port`` for every edge of it), so it resumes
+  in the same order among the other processes as before. Every ``tb_top``
+  program and the TDM test gave the same log as before, apart from source
+  line numbers, in both simulators, from reset and from a random start,
+  and hit the same cover points in Verilator. ``tb_top`` makes each
+  injection from one call per process and keeps its Hsiao check functions
+  out of line (``no_inline_task``), because their unrolled loops had put
+  some 3,800 copies of the column function into one process. With coverage
+  and two compile jobs, on a machine of eight cores shared with other
+  work, the ``tb_top`` build took 123 s and 111 s against 272 s and 292 s
+  before, and the ``tb_tdm_port`` build 38 s against 44 s.
 * Slow code, which holds the coverage table and runs once, is compiled
   without optimization, and the evaluation code at ``-O1``.
 * ``make test`` runs the self-tests, the builds and the runs in one pool
@@ -806,9 +819,9 @@ run on a machine of its own, with the measured changes put in, the
 command needs about 16,800 core-seconds, or about 35 minutes on eight
 cores. The command therefore still misses the half hour that it aims at.
 The Verilator runs of the converter take 4 to 15 times as long as its
-four-state runs, in the design's own evaluation, and the ``tb_top`` build
-holds the injection tasks copied into every caller, as ``tb_lsu`` did
-before its fix.
+four-state runs, in the design's own evaluation. That run was made
+before the ``tb_top`` build was shortened as described above, and the
+command has not been timed as a whole since.
 
 On the design as released, ``make mutants`` passed all 44 rows of the
 table in the test command of CI (``.ci/run`` above). Each of the tests

@@ -823,13 +823,111 @@ four-state runs, in the design's own evaluation. That run was made
 before the ``tb_top`` build was shortened as described above, and the
 command has not been timed as a whole since.
 
-On the design as released, ``make mutants`` passed all 44 rows of the
-table in the test command of CI (``.ci/run`` above). Each of the tests
-named in the table passed on its unmutated copy. Of the 44 faults, 36 are
-killed by the four-state run of their test, m11 and m14 survive it under
-their waivers, m20, m35, m36, m37 and m47 are decided by their proofs, and
-m46 survives both simulators and is listed in
-``dv/mutants/known_survivors.txt``, which the run reports without failing.
+The last run of ``make mutants`` on the whole table is given in section
+`One-line fault table`_.
+
+One-line fault table
+====================
+
+The table ``dv/mutants/mutants.tsv`` holds the one-line faults that
+``scripts/mutants.py`` drew with ``shuf``, half of them in control logic,
+each with the line's old text, its new text and the test that runs it. A
+row leaves the table only when it does not build or its line is gone, and
+later draws only add rows. The runner applies each row to a copy, on the
+line that the table names, or else on the nearest line with the same text.
+Each fault ends with one of the verdicts below, and ``make mutants`` fails
+on any other, on a test that fails on its unmutated copy, and on more
+than two waived rows.
+
+==============  ==============================================================
+Verdict         Meaning
+==============  ==============================================================
+killed          its test fails in the four-state simulator, or in Verilator
+                with a failed check in the run log
+proved          it survives its test and the proof ``dv/mutants/m<id>.sby``
+                shows it equivalent
+waived          it survives its test and the table gives a written reason
+known           it survives and is listed in ``dv/mutants/known_survivors.txt``
+==============  ==============================================================
+
+A Verilator run that ends without a failed check in its log, for example
+because its stimulus was not written, counts as not run, never as killed.
+An earlier runner counted any failed Verilator run as a kill, and one run
+of this release reported every converter fault killed in Verilator while
+the converter's stimulus script could not import SciPy. No earlier record
+of the table was taken from such a run, because the test command installs
+SciPy before it starts.
+
+Rows that came back or changed
+------------------------------
+
+Rows that left the table, moved to another statement or changed their
+text since they were drawn are listed below. The others are applied today
+to the statement that they were drawn on, at a line number that follows
+it through the splits of the issue logic, the L2 and the converter lane.
+
+=====  =====================================================================
+Row    History
+=====  =====================================================================
+m15    Drawn on the reset of ``loop_small_reg`` in the fetch aligner, from a
+       file that was not yet committed (its commit 30 minutes later holds the
+       text one line earlier). It was a known survivor when the aligner was
+       changed, left the table as line gone, and m31 was drawn in its place.
+       It is back on the same reset (``rdn_fetch_align.v``, line 370) and is
+       killed by ``fetch/tb_fetch``, whose check of a loop's back edge fails
+       because no small loop body is pinned.
+m21    Drawn on the interrupt of the AXI error branch of ``rdn_dma``. When
+       the file moved by 45 lines, the runner took the nearest line with
+       the same text, the interrupt of the data error branch, and a later
+       commit wrote that line into the table. It is back on the line that
+       was drawn and is killed by ``dma/tb_dma``.
+m30    The fault stays the same comparison, but its old and new text took
+       in ``rst_n`` when the line was changed to drop the trace write of a
+       soft reset cycle.
+m34    Drawn on the reset of the converter processor's emission start
+       register, a known survivor. The register left the design when the
+       processor was split, the row left the table, and m38 was drawn in
+       its place. It is back with the same fault on the reset of
+       ``job_last_emit`` in ``rdn_asrc_seq``, the register that now carries
+       a channel's last emission to the lane, and is proved equivalent.
+m36    From the merge of the converter model until the merge of the
+       converter's seven-bit storage code, the runner applied the row to
+       the same text in the clearing branch instead of the reset. Today the
+       line is the reset, as drawn.
+m38    Its test changed from ``asrc/tb_asrc``, which enables no rate
+       generator, to ``asrc/tb_asrc_gen``, which was written to catch it.
+m35,   Their line numbers were brought to where the lines now are in the
+m37,   converter lane, which the runner had already found as the nearest
+m46    line with the same text.
+=====  =====================================================================
+
+m7 and m28 were also drawn from an uncommitted L2 file, one line below the
+text in the commit of the draw, and each text occurs once in its file
+today. m11, m14 and m47 were waived on a written reason before their
+proofs, and m20's reason named a proof run outside the repository before
+``m20.sby`` was added, so no row is waived today.
+
+Results
+-------
+
+On the design as released, ``make mutants`` (run alone on a clean clone,
+eight cores, ``JOBS`` at four) passed all 46 rows in 4.6 minutes. Every
+test named in the table passed on its unmutated copy. The verdicts are
+listed below.
+
+=========  ====  =============================================================
+Verdict    Rows  Faults
+=========  ====  =============================================================
+killed     37    every row not named below
+proved     9     m11, m14, m20, m34, m35, m36, m37, m46, m47
+waived     0
+known      0
+=========  ====  =============================================================
+
+The proofs of m11, m14, m34, m46 and m47 are described in the Redondo-DSP
+Formal Proofs, section Faults proved equivalent. m20 is proved by PDR on a
+miter of the control block, and m35 and m37 by the equivalence passes of
+the proof tool on wrapped lanes, each as the head of its proof file says.
 
 Error injection
 ===============

@@ -804,24 +804,36 @@ the command also suits a machine of two cores:
 The runner prints the time of every build and run and of the whole
 command.
 
-On a clean clone of the release (``.ci/run``, eight cores, ``JOBS`` left
-at eight), ``make test`` passed its 315 tasks in 56.3 minutes, while a
-layout run of ``make pnr`` used two to three cores of the machine for the
-whole of it. Its tasks took 5,355 s of builds, each counted on two cores,
-and 15,052 s of runs, against 8,444 s and 9,371 s before the shared builds.
-The runs took about twice their earlier time for the same work, because
-the machine was shared: ``asrc/tb_asrc_form`` ran for 833 s against 405 s
-before, and ``system/tb_system_hang`` for 713 s. The largest tasks were the
-builds of ``top/tb_top`` (852 s) and ``system/tb_system`` (710 s) and the
-Verilator runs of ``asrc/tb_asrc_form``, ``system/tb_system_hang`` and the
-longer converter tests (400 to 520 s each). From the times of the earlier
-run on a machine of its own, with the measured changes put in, the
-command needs about 16,800 core-seconds, or about 35 minutes on eight
-cores. The command therefore still misses the half hour that it aims at.
-The Verilator runs of the converter take 4 to 15 times as long as its
-four-state runs, in the design's own evaluation. That run was made
-before the ``tb_top`` build was shortened as described above, and the
-command has not been timed as a whole since.
+Two runs of ``.ci/run`` on clean clones of the release, on a machine of
+eight cores with nothing else running and ``JOBS`` left at eight, are
+listed below. The second differs from the first only in
+``dv/test_times.txt``, which then held the times that the first run
+measured for every build and run, so the runner started the longest
+chains first. Each part is the wall-clock time of its make target.
+
+===============================  ==========  ==========
+Part                             First run   Second run
+===============================  ==========  ==========
+Installs, ``make lint elab``     1.3 min     1.3 min
+``make test``                    21.7 min    16.9 min
+``make coverage``                0.1 min     0.1 min
+``make formal``                  3.0 min     3.1 min
+``make mutants``                 5.1 min     2.8 min
+Whole command                    31.2 min    24.2 min
+===============================  ==========  ==========
+
+In the second run the 315 tasks of ``make test`` took 1,770 s of builds,
+each counted on two cores, and 4,402 s of runs. The largest tasks were the
+Verilator runs of ``asrc/tb_asrc_form`` (332 s in the first run),
+``asrc/tb_asrc_switch``, ``asrc/tb_asrc_rules`` and
+``system/tb_system_hang`` (227 to 236 s each), the build of
+``system/tb_system`` (206 s) and the run of ``asrc_top/tb_asrc_top``
+(198 s). The command therefore meets the half hour on eight cores. On a
+machine of two cores the same work, about 7,900 core-seconds in
+``make test`` alone, would take more than an hour, which was not
+measured. An earlier run on a clean
+clone, on a machine shared with a layout run and before the ``tb_top``
+build was shortened, took 56.3 minutes in ``make test`` alone.
 
 The last run of ``make mutants`` on the whole table is given in section
 `One-line fault table`_.
@@ -911,7 +923,9 @@ Results
 -------
 
 On the design as released, ``make mutants`` (run alone on a clean clone,
-eight cores, ``JOBS`` at four) passed all 46 rows in 4.6 minutes. Every
+eight cores, ``JOBS`` at four) passed all 46 rows in 4.6 minutes, and
+both runs of ``.ci/run`` in section `Time of the checks`_ gave the same
+verdicts. Every
 test named in the table passed on its unmutated copy. The verdicts are
 listed below.
 

@@ -979,7 +979,7 @@ Offset  Name          Access  Reset  Fields
 0x00    CH_CTRL       RW      0x0    0 ENABLE, 1 RESET (reads 1 while in reset or
                                      clearing), 6:4 IN_SRC, 10:8 OUT_SRC (0 to 3
                                      port frame events, 4 to 7 rate generators)
-0x04    CH_STATUS     W1C     0x0    0 LOCKED (RO), 1 FORM (RO, 1 transposed),
+0x04    CH_STATUS     W1C     0x4    0 LOCKED (RO), 1 FORM (RO, 1 transposed),
                                      2 MUTED (RO, gain zero), 6:4 STATE (RO),
                                      8 LOCK, 9 UNLOCK, 10 PAR_ERR, 11 IN_UNF,
                                      12 OUT_OVF, 13 EVT_OVF, 14 RANGE, 15 LOSS

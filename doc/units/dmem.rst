@@ -220,10 +220,10 @@ Offset  Name             Access  Contents
 0x00C   SCRUB_PASSES     RO      completed passes, saturating
 0x010   ECC_STATUS       W1C     bit 0 CORR, 1 UNCORR, 2 POISON, 3 FIX_DROP,
                                  4 EVENT_LOST
-0x014   CORR_COUNT       RC      correctable events, saturating; a write
+0x014   CORR_COUNT       WC      correctable events, saturating; a write
                                  clears it
-0x018   UNCORR_COUNT     RC      uncorrectable events, as above
-0x01C   FIXED_COUNT      RC      words written back by read-correct-write
+0x018   UNCORR_COUNT     WC      uncorrectable events, as above
+0x01C   FIXED_COUNT      WC      words written back by read-correct-write
 0x020   LAST_ADDR        RO      byte address of the latest event
 0x024   LAST_INFO        RO      bits 7:0 syndrome, 8 uncorrectable,
                                  9 poison, 11:10 source (0 load, 1 DMA

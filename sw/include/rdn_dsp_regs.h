@@ -286,7 +286,7 @@
 #define RDN_DMEM_SOURCE_SCRUB               2u
 
 /* syndrome of a poisoned word */
-#define RDN_DMEM_POISON_SYND                0x03u
+#define RDN_DMEM_POISON_SYND                0x7Fu
 
 /* =============================================================================
  * TDM port window (one per port)

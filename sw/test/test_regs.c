@@ -42,6 +42,7 @@ _Static_assert(RDN_ERR_LOG_COUNT_MASK == (0xFFu << RDN_ERR_LOG_COUNT_POS), "log 
 _Static_assert(RDN_CTRL_IRQ_PRIO_MASK(RDN_IRQ_CORE_DOORBELL) == 0x000C0000u, "doorbell priority field");
 _Static_assert(RDN_CTRL_IRQ_PRIO_REG(RDN_IRQ_WDT) == RDN_CTRL_IRQ_PRIO_HI, "watchdog priority register");
 _Static_assert(RDN_DMEM_INFO_SOURCE_MASK == (0x3u << RDN_DMEM_INFO_SOURCE_POS), "LAST_INFO.SOURCE");
+_Static_assert(RDN_DMEM_POISON_SYND == 0x7Fu, "poison syndrome");
 _Static_assert(RDN_ASRC_ST_STATE_MASK == (0x7u << RDN_ASRC_ST_STATE_POS), "CH_STATUS.STATE");
 _Static_assert(RDN_ASRC_CH_OUT_SRC_MASK == (0x7u << RDN_ASRC_CH_OUT_SRC_POS), "CH_CTRL.OUT_SRC");
 _Static_assert(RDN_ASRC_KI_TRK_MASK == (0x1Fu << RDN_ASRC_KI_TRK_POS), "GAIN_CFG.KI_TRK");

@@ -852,7 +852,7 @@ Audio DMA window
 ----------------
 
 The audio DMA window (window 8) holds one block of registers per channel.
-The registers of channel ``c`` are at ``0x100 + 0x20c`` and are listed
+The registers of channel ``c`` are at ``0x100 + 0x20 x c`` and are listed
 below.
 
 ======  =========  ======  =====  ===============================================
@@ -971,7 +971,7 @@ Offset         Name          Access  Reset        Fields
 =============  ============  ======  ===========  ==============================================
 
 A write of any value to a WC register clears it. The registers of channel
-``c`` are at ``0x100 + 0x20c`` and are listed below.
+``c`` are at ``0x100 + 0x20 x c`` and are listed below.
 
 ======  ============  ======  =====  ==================================================
 Offset  Name          Access  Reset  Fields

@@ -131,11 +131,13 @@ The effect of each reset, applied alone, is listed below.
        window`_). Other ports and DMA channels are not touched.
    * - DMA channel reset
      - ``ENABLE`` is cleared and the channel is aborted. Every bus transfer
-       the channel has started is finished: an AXI write burst whose address
-       was issued sends its remaining beats with zero strobes, a read burst
-       is received and discarded, and a frame already started on a sink is
-       completed with zeros. At most one data-memory write of the channel
-       lands after the reset request. A descriptor write-back that has not
+       the channel has started is finished. An AXI write burst whose address
+       was issued sends its remaining beats with zero strobes, except up to
+       two beats already passed to the AXI master and one already offered to
+       it, which keep their strobes. A read burst is received and discarded,
+       and a frame already started on a sink is completed with zeros. At
+       most one data-memory write of the channel lands after the reset
+       request. A descriptor write-back that has not
        started is cancelled, and one in progress stops after its status
        word, so ``OWN`` stays set. ``CH_CTRL.RESET`` reads 1 until nothing of
        the channel is in flight, and the channel state, counters and status

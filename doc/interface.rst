@@ -43,10 +43,10 @@ The logic enters reset two clock edges after the pin falls and leaves it two
 edges after the pin rises. Every flop takes its reset synchronously, so each
 clock must run while its reset is held, and each reset must be held for at
 least four cycles of its clock. ``mclk`` must run and ``mclk_rst_n`` must be
-released no later than 1,023 ``clk`` cycles after ``rst_n`` is released,
-because the TDM ports ignore the acknowledge of their serial side for that
-long after ``rst_n`` while the ``mclk`` divider clocks its reset
-synchronizers.
+released no later than 800 ``clk`` cycles after ``rst_n`` is released,
+because the TDM ports ignore the acknowledge of their serial side for 1,023
+``clk`` cycles after ``rst_n`` and the acknowledge comes up to 17 ``mclk``
+cycles (about 125 ``clk`` cycles) after ``mclk_rst_n`` is released.
 
 While the logic behind an interface is in reset, that interface accepts no
 transfer. During ``rst_n`` the APB slave holds PREADY low, and the AXI

@@ -257,7 +257,9 @@ The reset is a four-phase handshake.
 Both FIFO sides stay flushed until step 4. After ``rst_n`` the acknowledge
 is ignored for 1,023 core cycles, while the divider clock runs the serial
 reset synchronizers out of their random state. ``mclk`` must run and
-``mclk_rst_n`` must be released by then. In slave mode the port can leave
+``mclk_rst_n`` must be released no later than 800 core cycles after
+``rst_n``, because the acknowledge comes up to 17 ``mclk`` cycles (about 125
+core cycles) after that release. In slave mode the port can leave
 reset only with ``tdm_bclk_i`` running, because the mux must switch to it.
 
 While ``CTRL.IN_RESET`` is set the data-path registers (``STATUS``, the

@@ -212,7 +212,9 @@ disturbed frame X whose closing FSYNC is late or early, frames X, X + 1 and
 X + 2 are dropped and X + 3 is the first frame delivered. With a missing
 FSYNC the new position is one frame later. The same rule holds after a port
 reset in either mode, so the first two frames after reset are never
-delivered. A TX frame starts only while the port is passing. A TX frame in
+delivered. In master mode the frames are counted from the port's first
+frame, with either ``FS_DELAY``, so its third frame is the first delivered.
+A TX frame starts only while the port is passing. A TX frame in
 progress when sync is lost is released and lost, and SDOUT stays undriven
 until the port passes again.
 

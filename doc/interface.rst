@@ -391,8 +391,9 @@ below.
        a fault bit set in that cycle stays set, so no event is lost.
    * - Interrupt event and the clear of its pending bit
      - The source stays pending.
-   * - Watchdog kick and timeout in one cycle
-     - The kick wins.
+   * - Watchdog kick and timeout in one cycle (kick with reply cycle
+       WDT_LOAD + 1)
+     - The kick wins (Control Unit, section Watchdog).
    * - TDM event and the clear of its ``STATUS`` bit
      - The bit stays set.
    * - Two RX slots mapped to one position of a port frame

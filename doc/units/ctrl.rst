@@ -220,6 +220,7 @@ the write that enables or kicks the watchdog.
 Event                                                  Cycle
 =====================================================  ==================
 timeout                                                WDT_LOAD
+reply of the last kick that holds off the timeout      WDT_LOAD + 1
 ``core_soft_reset`` rises after a second timeout        WDT_LOAD + 1
 ``core_irq`` rises for source 21, if routed            WDT_LOAD + 3
 =====================================================  ==================

@@ -394,6 +394,9 @@ below.
    * - Watchdog kick and timeout in one cycle (kick with reply cycle
        WDT_LOAD + 1)
      - The kick wins (Control Unit, section Watchdog).
+   * - Clear of ``WDT_STATUS.FIRST`` and watchdog timeout in one cycle
+       (clear with reply cycle WDT_LOAD + 1)
+     - The timeout sees FIRST set and is the second timeout.
    * - TDM event and the clear of its ``STATUS`` bit
      - The bit stays set.
    * - Two RX slots mapped to one position of a port frame

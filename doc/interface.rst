@@ -499,9 +499,11 @@ converter                       a channel register other than ``CH_CTRL`` of a
 ==============================  ==================================================
 
 An access to the CTRL or ERR window is answered in the third cycle of the
-APB access phase, or of the core's request. An access to any other window is
-answered in the cycle after the unit acknowledges, which it does within 32
-cycles.
+APB access phase, or of the core's request, counted from the cycle in which
+the register bus takes the access. An access that meets another in service
+is taken in that access's reply cycle at the earliest. An access to any
+other window is answered in the cycle after the unit acknowledges, which it
+does within 32 cycles.
 
 Control window
 --------------

@@ -107,6 +107,10 @@ from ``rdn_ctrl``                 or the third cycle of ``mmio_req``
 Unit window                       the cycle after the unit's ``rb_ack``
 ================================  ===================================
 
+The third cycle is counted from the cycle in which the register bus takes
+the access. APB and MMIO are served one at a time, so an access that meets
+another in service is taken in that access's reply cycle at the earliest.
+
 A write to a CTRL or ERR register takes effect at the clock edge that starts
 its reply cycle. A write with no strobe set changes nothing. Reads ignore
 the strobes.

@@ -1038,6 +1038,6 @@ ping-pong buffer. On completion the channel writes word 3 and then word 1
 with OWN cleared, in that order, so software that sees OWN clear also sees
 the status. SUBST counts the frames substituted or dropped since the
 previous completion on the channel, and SLIP is set when it is not zero. A
-descriptor with IRQ set raises the channel interrupt on completion. After an
-AXI error the current descriptor is written back with AXI_ERR and without
-DONE.
+descriptor with IRQ set raises the channel interrupt on completion. A
+descriptor with LEN 0 completes at once with no frame moved. After an AXI
+error the current descriptor is written back with AXI_ERR and without DONE.

@@ -152,7 +152,8 @@ word 1 with ``OWN`` cleared, in that order, so software that sees ``OWN``
 clear also sees the status. ``SUBST`` counts the frames substituted or
 dropped since the previous completion on the channel, and ``SLIP`` is set
 when it is not zero. A descriptor with ``IRQ`` set raises the channel
-interrupt on completion.
+interrupt on completion. A descriptor with ``LEN`` 0 completes at once with
+no frame moved.
 
 Channel operation
 -----------------

@@ -185,7 +185,8 @@ of zeros with ``CH_CTRL.WIDTH`` + 1 samples is sent (underrun). Each such
 frame is counted in ``SUBST``, sets the ``SLIP`` status bit, raises the
 channel interrupt and polls the ring once. The first frame after a poll that
 finds the descriptor owned goes to that descriptor, so the channel resumes at
-a frame boundary.
+a frame boundary. A copy channel that finds no owned descriptor stops with
+``STARVED`` and reads the ring again only when ``ENABLE`` is set again.
 
 A frame that its source cuts before its ``last`` sample is taken, or that
 its source withdraws before the first sample is taken, ends the fill at

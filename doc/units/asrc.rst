@@ -126,6 +126,26 @@ that reach about 111 dB, because its images and ripple add to those of the
 Farrow kernel in the THD+N of a 20 kHz tone. Used as a decimator by two,
 it takes the same taps with half the gain.
 
+The 40 values of ``G`` are listed below as the integers that
+``rdn_asrc_hb_coef`` holds, of value ``G`` / 2^26. ``G[0]`` gives the outer
+taps of the computed phase (``j`` = 0 and 79) and ``G[39]`` the two taps
+next to the centre (``j`` = 39 and 40).
+
+===  ==========  ===  ==========  ===  ==========  ===  ==========
+j    G[j]        j    G[j]        j    G[j]        j    G[j]
+===  ==========  ===  ==========  ===  ==========  ===  ==========
+0    -192        10   -23225      20   -280394     30   -1650969
+1    383         11   31561       21   341333      31   1963748
+2    -754        12   -42201      22   -412853     32   -2351585
+3    1349        13   55611       23   496502      33   2846718
+4    -2262       14   -72317      24   -594109     34   -3504994
+5    3608        15   92915       25   707889      35   4432179
+6    -5534       16   -118067     26   -840587     36   -5855382
+7    8221        17   148516      27   995706      37   8365862
+8    -11885      18   -185086     28   -1177863    38   -14133056
+9    16785       19   228701      29   1393333     39   42686756
+===  ==========  ===  ==========  ===  ==========  ===  ==========
+
 Tables
 ~~~~~~
 

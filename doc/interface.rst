@@ -43,10 +43,10 @@ The logic enters reset two clock edges after the pin falls and leaves it two
 edges after the pin rises. Every flop takes its reset synchronously, so each
 clock must run while its reset is held, and each reset must be held for at
 least four cycles of its clock. ``mclk`` must run and ``mclk_rst_n`` must be
-released no later than 1,023 ``clk`` cycles after ``rst_n`` is released,
-because the TDM ports ignore the acknowledge of their serial side for that
-long after ``rst_n`` while the ``mclk`` divider clocks its reset
-synchronizers.
+released no later than 800 ``clk`` cycles after ``rst_n`` is released,
+because the TDM ports ignore the acknowledge of their serial side for 1,023
+``clk`` cycles after ``rst_n`` and the acknowledge comes up to 17 ``mclk``
+cycles (about 125 ``clk`` cycles) after ``mclk_rst_n`` is released.
 
 While the logic behind an interface is in reset, that interface accepts no
 transfer. During ``rst_n`` the APB slave holds PREADY low, and the AXI
@@ -131,11 +131,13 @@ The effect of each reset, applied alone, is listed below.
        window`_). Other ports and DMA channels are not touched.
    * - DMA channel reset
      - ``ENABLE`` is cleared and the channel is aborted. Every bus transfer
-       the channel has started is finished: an AXI write burst whose address
-       was issued sends its remaining beats with zero strobes, a read burst
-       is received and discarded, and a frame already started on a sink is
-       completed with zeros. At most one data-memory write of the channel
-       lands after the reset request. A descriptor write-back that has not
+       the channel has started is finished. An AXI write burst whose address
+       was issued sends its remaining beats with zero strobes, except up to
+       two beats already passed to the AXI master and one already offered to
+       it, which keep their strobes. A read burst is received and discarded,
+       and a frame already started on a sink is completed with zeros. At
+       most one data-memory write of the channel lands after the reset
+       request. A descriptor write-back that has not
        started is cancelled, and one in progress stops after its status
        word, so ``OWN`` stays set. ``CH_CTRL.RESET`` reads 1 until nothing of
        the channel is in flight, and the channel state, counters and status
@@ -389,8 +391,12 @@ below.
        a fault bit set in that cycle stays set, so no event is lost.
    * - Interrupt event and the clear of its pending bit
      - The source stays pending.
-   * - Watchdog kick and timeout in one cycle
-     - The kick wins.
+   * - Watchdog kick and timeout in one cycle (kick with reply cycle
+       WDT_LOAD + 1)
+     - The kick wins (Control Unit, section Watchdog).
+   * - Clear of ``WDT_STATUS.FIRST`` and watchdog timeout in one cycle
+       (clear with reply cycle WDT_LOAD + 1)
+     - The timeout sees FIRST set and is the second timeout.
    * - TDM event and the clear of its ``STATUS`` bit
      - The bit stays set.
    * - Two RX slots mapped to one position of a port frame
@@ -493,9 +499,11 @@ converter                       a channel register other than ``CH_CTRL`` of a
 ==============================  ==================================================
 
 An access to the CTRL or ERR window is answered in the third cycle of the
-APB access phase, or of the core's request. An access to any other window is
-answered in the cycle after the unit acknowledges, which it does within 32
-cycles.
+APB access phase, or of the core's request, counted from the cycle in which
+the register bus takes the access. An access that meets another in service
+is taken in that access's reply cycle at the earliest. An access to any
+other window is answered in the cycle after the unit acknowledges, which it
+does within 32 cycles.
 
 Control window
 --------------
@@ -852,7 +860,7 @@ Audio DMA window
 ----------------
 
 The audio DMA window (window 8) holds one block of registers per channel.
-The registers of channel ``c`` are at ``0x100 + 0x20c`` and are listed
+The registers of channel ``c`` are at ``0x100 + 0x20 x c`` and are listed
 below.
 
 ======  =========  ======  =====  ===============================================
@@ -971,7 +979,7 @@ Offset         Name          Access  Reset        Fields
 =============  ============  ======  ===========  ==============================================
 
 A write of any value to a WC register clears it. The registers of channel
-``c`` are at ``0x100 + 0x20c`` and are listed below.
+``c`` are at ``0x100 + 0x20 x c`` and are listed below.
 
 ======  ============  ======  =====  ==================================================
 Offset  Name          Access  Reset  Fields
@@ -979,7 +987,7 @@ Offset  Name          Access  Reset  Fields
 0x00    CH_CTRL       RW      0x0    0 ENABLE, 1 RESET (reads 1 while in reset or
                                      clearing), 6:4 IN_SRC, 10:8 OUT_SRC (0 to 3
                                      port frame events, 4 to 7 rate generators)
-0x04    CH_STATUS     W1C     0x0    0 LOCKED (RO), 1 FORM (RO, 1 transposed),
+0x04    CH_STATUS     W1C     0x4    0 LOCKED (RO), 1 FORM (RO, 1 transposed),
                                      2 MUTED (RO, gain zero), 6:4 STATE (RO),
                                      8 LOCK, 9 UNLOCK, 10 PAR_ERR, 11 IN_UNF,
                                      12 OUT_OVF, 13 EVT_OVF, 14 RANGE, 15 LOSS
@@ -1030,6 +1038,6 @@ ping-pong buffer. On completion the channel writes word 3 and then word 1
 with OWN cleared, in that order, so software that sees OWN clear also sees
 the status. SUBST counts the frames substituted or dropped since the
 previous completion on the channel, and SLIP is set when it is not zero. A
-descriptor with IRQ set raises the channel interrupt on completion. After an
-AXI error the current descriptor is written back with AXI_ERR and without
-DONE.
+descriptor with IRQ set raises the channel interrupt on completion. A
+descriptor with LEN 0 completes at once with no frame moved. After an AXI
+error the current descriptor is written back with AXI_ERR and without DONE.

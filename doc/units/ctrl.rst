@@ -107,6 +107,10 @@ from ``rdn_ctrl``                 or the third cycle of ``mmio_req``
 Unit window                       the cycle after the unit's ``rb_ack``
 ================================  ===================================
 
+The third cycle is counted from the cycle in which the register bus takes
+the access. APB and MMIO are served one at a time, so an access that meets
+another in service is taken in that access's reply cycle at the earliest.
+
 A write to a CTRL or ERR register takes effect at the clock edge that starts
 its reply cycle. A write with no strobe set changes nothing. Reads ignore
 the strobes.
@@ -220,6 +224,7 @@ the write that enables or kicks the watchdog.
 Event                                                  Cycle
 =====================================================  ==================
 timeout                                                WDT_LOAD
+reply of the last kick that holds off the timeout      WDT_LOAD + 1
 ``core_soft_reset`` rises after a second timeout        WDT_LOAD + 1
 ``core_irq`` rises for source 21, if routed            WDT_LOAD + 3
 =====================================================  ==================

@@ -212,7 +212,9 @@ disturbed frame X whose closing FSYNC is late or early, frames X, X + 1 and
 X + 2 are dropped and X + 3 is the first frame delivered. With a missing
 FSYNC the new position is one frame later. The same rule holds after a port
 reset in either mode, so the first two frames after reset are never
-delivered. A TX frame starts only while the port is passing. A TX frame in
+delivered. In master mode the frames are counted from the port's first
+frame, with either ``FS_DELAY``, so its third frame is the first delivered.
+A TX frame starts only while the port is passing. A TX frame in
 progress when sync is lost is released and lost, and SDOUT stays undriven
 until the port passes again.
 
@@ -257,7 +259,9 @@ The reset is a four-phase handshake.
 Both FIFO sides stay flushed until step 4. After ``rst_n`` the acknowledge
 is ignored for 1,023 core cycles, while the divider clock runs the serial
 reset synchronizers out of their random state. ``mclk`` must run and
-``mclk_rst_n`` must be released by then. In slave mode the port can leave
+``mclk_rst_n`` must be released no later than 800 core cycles after
+``rst_n``, because the acknowledge comes up to 17 ``mclk`` cycles (about 125
+core cycles) after that release. In slave mode the port can leave
 reset only with ``tdm_bclk_i`` running, because the mux must switch to it.
 
 While ``CTRL.IN_RESET`` is set the data-path registers (``STATUS``, the

@@ -62,3 +62,17 @@ asrc-measure-build:
 asrc-measure: asrc-measure-build
 	$(PYTHON) dv/asrc/asrc_measure.py --build $(abspath $(BUILD)) --binary $(abspath $(ASRC_MEASURE_BIN)) \
 	  --jobs $(ASRC_MEASURE_JOBS)
+
+# ------------------------------------------------------------------------------
+# 1 kHz THD+N over crystal offsets, on the model, RTL matched at the worst
+# ------------------------------------------------------------------------------
+ASRC_SWEEP_DIR  = $(BUILD)/asrc_sweep
+ASRC_SWEEP_JOBS ?= 3
+
+.PHONY: asrc-sweep
+
+asrc-sweep: asrc-measure-build
+	@mkdir -p $(ASRC_SWEEP_DIR)
+	$(PYTHON) dv/asrc/asrc_sweep.py --jobs $(ASRC_SWEEP_JOBS) --binary $(abspath $(ASRC_MEASURE_BIN)) \
+	  --build $(abspath $(ASRC_SWEEP_DIR)) --output $(ASRC_SWEEP_DIR)/points.txt \
+	  | tee $(ASRC_SWEEP_DIR)/summary.txt; exit $${PIPESTATUS[0]}

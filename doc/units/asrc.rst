@@ -1161,7 +1161,10 @@ The THD+N figures below were measured by ``make asrc-measure`` with
 ``GAIN_CFG`` at its reset value, at -1 dBFS over 20 Hz to 20 kHz, on 8,192
 output samples from output 2,048. The rows of 44.1 to 48 kHz and 48 to
 44.1 kHz are RTL figures, computed from the samples that the RTL
-delivered, each of them equal to the model's. The row at 48 kHz with a
+delivered, each of them equal to the model's. They hold for one pair of
+event clocks only, the 44.1 kHz clock nominal and the 48 kHz clock 3 ppm
+slow (period 7,500.0225 cycles), and their 1 kHz figures miss the target
+at other crystal offsets (see below). The row at 48 kHz with a
 100 ppm offset comes from the bit-exact model, after the RTL matched it
 over at least 2,000 output samples of every tone after the lock
 (Redondo-DSP Top-Level Verification, section Measurements).
@@ -1182,6 +1185,38 @@ the model after the same check (``make asrc-measure``). The 19 kHz and
 20 kHz tones from 44.1 kHz and every tone from 5 kHz up at 48 kHz with a
 100 ppm offset miss the target of -110 dB.
 
+The 1 kHz figures between 44.1 and 48 kHz over crystal offsets were
+measured by ``make asrc-sweep`` on the bit-exact model, with one channel
+per direction and ``GAIN_CFG`` and ``LOCK_CFG`` at their reset values, on
+the record above. Each clock was stepped from -100 to +100 ppm in steps
+of 1 ppm with the other clock nominal, and in steps of 0.01 ppm within
+0.002 cycle of every period that lies on a multiple of 1/2, 1/3 or 1/4
+cycle or on a whole number of cycles, 1,413 pairs of clocks in each
+direction. Fractions of 1/5 cycle and finer were stepped at 1 ppm only,
+and no pair with both clocks off nominal was swept. The worst figures and
+the offsets at which they occur are listed below, with the number of
+pairs at or above -115 dB.
+
+==============  =========  ====================  ====================  ==========  ======
+Conversion      Worst      44.1 kHz clock        48 kHz clock          Misses      Target
+==============  =========  ====================  ====================  ==========  ======
+44.1 to 48 kHz  -102.6 dB  +32.49 ppm,           nominal,              223 of      missed
+                           8,163.0001 cycles     7,500 cycles          1,413
+48 to 44.1 kHz  -101.8 dB  -89.98 ppm,           nominal,              189 of      missed
+                           8,163.9999 cycles     7,500 cycles          1,413
+==============  =========  ====================  ====================  ==========  ======
+
+Every miss lies near a period on a simple fraction of a cycle. Within
+about 0.0017 cycle of a whole number of cycles (44.1 kHz at +32.3 to
++32.7 ppm and at -90.2 to -89.8 ppm, 48 kHz within 0.22 ppm of nominal)
+the figures fall to -101.8 dB, within about 0.0005 cycle of a half
+cycle to -108.1 dB, and near a third or a quarter of a cycle to
+-111.3 dB. The same ``make asrc-sweep`` ran the RTL at each worst pair,
+both directions on one testbench run of 2,400 output events, and the RTL
+matched the model sample by sample over 2,302 (44.1 to 48 kHz) and 2,122
+(48 to 44.1 kHz) output samples after the lock at the first pair, and
+2,302 and 2,121 at the second.
+
 The error that remains is mostly timing error of the output positions.
 The phase detector sees each event at a whole core cycle, so every
 measured position carries the rounding of two timestamps, about 0.4 cycle
@@ -1195,6 +1230,18 @@ drifts through one cycle every 3,333 output samples. The result is a
 sawtooth at 14.4 Hz of about 1/8 cycle peak. Attenuating it eightfold
 takes a tracking bandwidth near 1 Hz, whose time constant of about 8,000
 output samples is longer than the lead of the record.
+
+When an event period lies within about 0.002 cycle of a whole number of
+cycles, the rounding of its timestamps drifts through one cycle so slowly
+that the tracking loop follows it, and the output positions carry a
+sawtooth of about one cycle (2.8 ns) peak to peak. Near a fraction 1/q of
+a cycle the sawtooth is about 1/q cycle. A tracking loop narrow enough to
+reject it (``KP_TRK`` of 10 to 12 with ``KI_TRK`` of 20 to 24) is still
+settling from its gear shift on the record from output 2,048, where it
+gives -82.0 to -96.6 dB from 44.1 to 48 kHz at the pair of clocks of the
+table above. A loop that narrows in steps after the lock gives -98.0 dB
+there. The rounding of an event instant to a whole core cycle therefore
+limits the 1 kHz figure at those offsets.
 
 With ``--exact`` the direct form interpolates at the exact positions of the
 event clocks instead of the loop's, which leaves the error of the two

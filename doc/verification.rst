@@ -213,6 +213,21 @@ Program                 What it shows
 ``divide``              every divide form, zero divisor, most-negative dividend,
                         square roots, results used at once, younger work during a
                         divide, a divide committed just before a trap
+``divide_loopreg``      an MTSR to each loop register, with a new value and with
+                        the value just read, followed 0 to 3 bundles later by
+                        each divide and square root function with its result
+                        read at once, or by a word load and a bundle that
+                        divides and reads the load; run from cold caches and
+                        again warm
+``divide_flush``        each divide and square root function 0 to 3 bundles
+                        behind a RETI whose EPC is the next bundle (also behind
+                        a word load) and behind a trap, 0 to 11 bundles behind a
+                        core doorbell, right after a WAIT for the doorbell and
+                        after a misaligned load; a handler that divides, reads
+                        each result at once, keeps a divide in flight across
+                        its RETI and has one on the path that the RETI flushes;
+                        every exception and interrupt counted; run from cold
+                        caches and again warm
 ``ldst``                every size, offset and post-increment in both directions,
                         circular buffers stepping up and down on one and two
                         slots, bit-reversed order, store-to-load forwarding and

@@ -604,7 +604,10 @@ module rdn_dma #(
           desc_slip_reg[c] <= 1'b0;
           sticky_reg[c][3] <= 1'b1;
           if (cur_w1_reg[c][`RDN_DMA_DESC_IRQ]) irq[c] <= 1'b1;
-          if (next_valid_reg[c] && !stopped_reg[c]) begin
+          // Drop a prefetched copy of the completing descriptor itself (a
+          // ring of one) and read the descriptor again after its write-back,
+          // because the copy still shows OWN set.
+          if (next_valid_reg[c] && !stopped_reg[c] && (fetch_addr_reg[c] != cur_addr_reg[c])) begin
             cur_addr_reg[c] <= fetch_addr_reg[c];
             cur_ptr_reg[c] <= next_w0_reg[c];
             cur_ptr2_reg[c] <= next_w2_reg[c];
@@ -614,7 +617,8 @@ module rdn_dma #(
             fetch_addr_reg[c] <= next_w1_reg[c][`RDN_DMA_DESC_WRAP] ? ring_reg[c] : fetch_addr_reg[c] + 14'd1;
             need_fetch_reg[c] <= 1'b1;
           end else begin
-            cur_valid_reg[c] <= 1'b0;
+            cur_valid_reg[c]  <= 1'b0;
+            next_valid_reg[c] <= 1'b0;
             if (!stopped_reg[c]) need_fetch_reg[c] <= 1'b1;
           end
         end

@@ -41,6 +41,8 @@ module rdn_dma_sva (
     input logic [ 15:0] busy_reg,
     input logic [ 15:0] resetting_reg,
     input logic [ 15:0] cur_valid_reg,
+    input logic [ 15:0] next_valid_reg,
+    input logic [ 17:4] cur_addr_reg  [16],
     input logic         data_err_event,
     input logic         data_pend_reg,
     input logic         data_fix_event,
@@ -88,6 +90,19 @@ module rdn_dma_sva (
   // scheduler
   a_job_hold : assert property (job_valid_reg && !job_ready |=> job_valid_reg);
   a_reset_quiet : assert property ($fell(resetting_reg[0]) |-> !busy_reg[0] && !cur_valid_reg[0]);
+
+  // a prefetched descriptor takes over only from another descriptor
+  logic [15:0][17:4] cur_addr;
+
+  always_comb for (int i = 0; i < 16; i++) cur_addr[i] = cur_addr_reg[i];
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < 16; ch = ch + 1) begin : g_ch
+      a_takeover_not_self : assert property ($fell(next_valid_reg[ch]) && $past(cur_valid_reg[ch]) &&
+          cur_valid_reg[ch] |-> cur_addr[ch] != $past(cur_addr[ch]));
+    end
+  endgenerate
 
   // error events: neither queue is ever found full, and every event is
   // logged in its own cycle or waits for the next free one
@@ -137,6 +152,8 @@ bind rdn_dma rdn_dma_sva u_sva (
     .busy_reg      (busy_reg),
     .resetting_reg (resetting_reg),
     .cur_valid_reg (cur_valid_reg),
+    .next_valid_reg(next_valid_reg),
+    .cur_addr_reg  (cur_addr_reg),
     .data_err_event(data_err_event),
     .data_pend_reg (u_errq.data_pend_reg),
     .data_fix_event(data_fix_event),

@@ -825,6 +825,223 @@ module tb_dma;
   endtask
 
   // ===========================================================================
+  // Rings of one descriptor
+  // ===========================================================================
+  // Once OWN reads clear, the channel touches neither the buffer nor the
+  // descriptor until software sets OWN again.
+  localparam int RING_ONE_PERIOD = 200;
+  longint aw_last = -1;
+
+  always @(posedge clk) if (rst_n && dma_aw_valid && dma_aw_ready) aw_last = cycles;
+
+  task automatic wait_own_clear(int ch, int desc, output longint at);
+    automatic int waited = 0;
+    while ((dmem_word32(desc + 4) & 32'h8000_0000) && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    at = cycles;
+    if (waited >= 100000) begin errors++; $error("channel %0d: descriptor at 0x%05h never completed", ch, desc); end
+  endtask
+
+  function automatic int dmem_writes_since(int byte_addr, int bytes, longint since);
+    int count = 0;
+    foreach (dmem_writes[w])
+      if (w >= byte_addr / 8 && w < (byte_addr + bytes + 7) / 8 && longint'(dmem_writes[w]) > since) count++;
+    return count;
+  endfunction
+
+  task automatic channel_reset(int ch);
+    logic [31:0] value;
+    ch_write(ch, `RDN_DMA_CH_CTRL, 32'h2);
+    do ch_read(ch, `RDN_DMA_CH_CTRL, value); while (value[`RDN_DMA_CTRL_RESET]);
+  endtask
+
+  task automatic check_quiet(int ch, int desc, longint since, int frames);
+    logic [31:0] value;
+    if (dmem_writes_since(desc, 16, since) != 0)
+      begin errors++; $error("channel %0d: descriptor written again after OWN read clear", ch); end
+    ch_read(ch, `RDN_DMA_CH_FRAMES, value);
+    if (value != frames) begin errors++; $error("channel %0d: CH_FRAMES %0d, expected %0d", ch, value, frames); end
+  endtask
+
+  // RX: every frame after the completion is an overrun, and the frames
+  // after OWN is set again follow the dropped ones in order.
+  task automatic ring_one_rx(int ch, int ep, int desc, int buf_addr, int frames, int width);
+    logic [31:0] status, value;
+    longint cleared, resumed;
+    int first_id, next_id, irq_mark, words;
+    words = frames * width;
+    src_width[ep] = width;
+    src_period[ep] = RING_ONE_PERIOD;
+    put_desc(desc, buf_addr, frames, width, 1'b1, 1'b1);
+    ch_write(ch, `RDN_DMA_CH_RING, desc);
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_RX, ep, 1'b0, width));
+    src_on[ep] = 1'b1;
+
+    wait_own_clear(ch, desc, cleared);
+    irq_mark = irq_events[ch];
+    status = dmem_word32(desc + 12);
+    if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_SLIP])
+      begin errors++; $error("RX ring of one, LEN %0d: status 0x%08h", frames, status); end
+    value = dmem_word32(buf_addr);
+    first_id = int'(value[28:16]);
+    for (int i = 0; i < words; i++) begin
+      if (dmem_word32(buf_addr + i * 4) !== sample_word(ep, first_id + i / width, i % width))
+        begin errors++; $error("RX ring of one, LEN %0d: word %0d 0x%08h", frames, i, dmem_word32(buf_addr + i * 4)); end
+      dmem_put32(buf_addr + i * 4, 32'h50F7_0000 + i);
+    end
+
+    repeat (8 * RING_ONE_PERIOD) @(posedge clk);
+    if (dmem_writes_since(buf_addr, words * 4, cleared) != 0)
+      begin errors++; $error("RX ring of one, LEN %0d: %0d buffer words written after OWN read clear", frames,
+                             dmem_writes_since(buf_addr, words * 4, cleared)); end
+    for (int i = 0; i < words; i++)
+      if (dmem_word32(buf_addr + i * 4) !== 32'h50F7_0000 + i)
+        begin errors++; $error("RX ring of one, LEN %0d: software word %0d overwritten", frames, i); end
+    check_quiet(ch, desc, cleared, frames);
+    ch_read(ch, `RDN_DMA_CH_SUBST, value);
+    if (value < 6) begin errors++; $error("RX ring of one, LEN %0d: %0d overruns in eight frames", frames, value); end
+    ch_read(ch, `RDN_DMA_CH_STATUS, value);
+    if (!value[`RDN_DMA_ST_SLIP]) begin errors++; $error("RX ring of one, LEN %0d: CH_STATUS 0x%08h", frames, value); end
+
+    // OWN set again: the channel resumes behind the dropped frames
+    put_desc(desc, buf_addr, frames, width, 1'b1, 1'b1);
+    wait_own_clear(ch, desc, resumed);
+    src_on[ep] = 1'b0;
+    status = dmem_word32(desc + 12);
+    next_id = first_id + frames + int'(status[`RDN_DMA_DSTAT_SUBST]);
+    if (!status[`RDN_DMA_DSTAT_DONE] || !status[`RDN_DMA_DSTAT_SLIP] || status[`RDN_DMA_DSTAT_SUBST] < 6)
+      begin errors++; $error("RX ring of one, LEN %0d: status 0x%08h after the overruns", frames, status); end
+    for (int i = 0; i < words; i++)
+      if (dmem_word32(buf_addr + i * 4) !== sample_word(ep, next_id + i / width, i % width))
+        begin errors++; $error("RX ring of one, LEN %0d: resumed word %0d 0x%08h, expected 0x%08h", frames, i,
+                               dmem_word32(buf_addr + i * 4), sample_word(ep, next_id + i / width, i % width)); end
+    if (irq_events[ch] - irq_mark != int'(status[`RDN_DMA_DSTAT_SUBST]) + 1)
+      begin errors++; $error("RX ring of one, LEN %0d: %0d interrupts for %0d overruns and one completion", frames,
+                             irq_events[ch] - irq_mark, status[`RDN_DMA_DSTAT_SUBST]); end
+    check_quiet(ch, desc, resumed, 2 * frames);
+    repeat (4 * RING_ONE_PERIOD) @(posedge clk);
+    channel_reset(ch);
+    $display("%0t RX ring of one, LEN %0d: %0d overruns, then resumed", $time, frames, status[`RDN_DMA_DSTAT_SUBST]);
+  endtask
+
+  // TX: every frame after the completion is silence, and the refilled
+  // buffer goes out once when OWN is set again.
+  task automatic ring_one_tx(int ch, int ep, int desc, int buf_addr, int frames, int width);
+    logic [31:0] status, value;
+    longint cleared, resumed;
+    int start, mark, silent, sent, irq_mark;
+    snk_width[ep] = width;
+    snk_period[ep] = RING_ONE_PERIOD;
+    tx_fill(ep, buf_addr, frames, width, 1'b0, tx_refill_id[ep]);
+    tx_refill_id[ep] += frames;
+    put_desc(desc, buf_addr, frames, width, 1'b1, 1'b1);
+    start = snk_frames[ep].size();
+    ch_write(ch, `RDN_DMA_CH_RING, desc);
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_TX, ep, 1'b0, width));
+    snk_on[ep] = 1'b1;
+
+    wait_own_clear(ch, desc, cleared);
+    irq_mark = irq_events[ch];
+    mark = snk_frames[ep].size();
+    if (mark - start != frames) begin errors++; $error("TX ring of one, LEN %0d: %0d frames before OWN read clear", frames, mark - start); end
+    tx_fill(ep, buf_addr, frames, width, 1'b0, tx_refill_id[ep]);
+    tx_refill_id[ep] += frames;
+
+    repeat (8 * RING_ONE_PERIOD) @(posedge clk);
+    silent = 0;
+    sent = 0;
+    for (int i = mark; i < snk_frames[ep].size(); i++)
+      if (snk_frames[ep][i][0] == 0) silent++;
+      else sent++;
+    if (sent != 0 || silent < 6)
+      begin errors++; $error("TX ring of one, LEN %0d: %0d buffer and %0d silent frames after OWN read clear", frames, sent, silent); end
+    check_quiet(ch, desc, cleared, frames);
+    ch_read(ch, `RDN_DMA_CH_SUBST, value);
+    if (value < 6) begin errors++; $error("TX ring of one, LEN %0d: %0d underruns in eight frames", frames, value); end
+    ch_read(ch, `RDN_DMA_CH_STATUS, value);
+    if (!value[`RDN_DMA_ST_SLIP]) begin errors++; $error("TX ring of one, LEN %0d: CH_STATUS 0x%08h", frames, value); end
+
+    // OWN set again: the refilled frames follow the silence once
+    put_desc(desc, buf_addr, frames, width, 1'b1, 1'b1);
+    wait_own_clear(ch, desc, resumed);
+    snk_on[ep] = 1'b0;
+    status = dmem_word32(desc + 12);
+    silent = 0;
+    sent = 0;
+    for (int i = mark; i < snk_frames[ep].size(); i++)
+      if (snk_frames[ep][i][0] != 0) sent++;
+      else if (sent == 0) silent++;
+    if (sent != frames) begin errors++; $error("TX ring of one, LEN %0d: %0d frames sent for one descriptor", frames, sent); end
+    if (!status[`RDN_DMA_DSTAT_DONE] || !status[`RDN_DMA_DSTAT_SLIP] || int'(status[`RDN_DMA_DSTAT_SUBST]) != silent)
+      begin errors++; $error("TX ring of one, LEN %0d: %0d silent frames, status 0x%08h", frames, silent, status); end
+    if (irq_events[ch] - irq_mark != silent + 1)
+      begin errors++; $error("TX ring of one, LEN %0d: %0d interrupts for %0d underruns and one completion", frames,
+                             irq_events[ch] - irq_mark, silent); end
+    check_quiet(ch, desc, resumed, 2 * frames);
+    channel_reset(ch);
+    $display("%0t TX ring of one, LEN %0d: %0d underruns, then resumed", $time, frames, silent);
+  endtask
+
+  // COPY: the descriptor is copied once, a source refilled as soon as OWN
+  // reads clear stays put, and a new ENABLE copies the refill.
+  task automatic ring_one_copy(int ch, int desc, int src, int dst, int frames, int width, bit src_axi);
+    logic [31:0] status, value;
+    longint cleared;
+    int irq_mark, words;
+    words = frames * width;
+    for (int i = 0; i < words; i++)
+      if (src_axi) begin
+        axi_put32(src + i * 4, 32'hC1A0_0000 + i);
+        dmem_put32(dst + i * 4, 32'd0);
+      end else begin
+        dmem_put32(src + i * 4, 32'hC1A0_0000 + i);
+        axi_put32(dst + i * 4, 32'd0);
+      end
+    put_desc(desc, src, frames, width, 1'b1, 1'b1, dst);
+    irq_mark = irq_events[ch];
+    ch_write(ch, `RDN_DMA_CH_RING, desc);
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, width, src_axi));
+
+    wait_own_clear(ch, desc, cleared);
+    for (int i = 0; i < words; i++)
+      if (src_axi) axi_put32(src + i * 4, 32'hC1B0_0000 + i);
+      else dmem_put32(src + i * 4, 32'hC1B0_0000 + i);
+
+    repeat (3000) @(posedge clk);
+    for (int i = 0; i < words; i++) begin
+      automatic logic [31:0] got = src_axi ? dmem_word32(dst + i * 4) : axi_word32(dst + i * 4);
+      if (got !== 32'hC1A0_0000 + i) begin errors++; $error("copy ring of one, LEN %0d: word %0d 0x%08h", frames, i, got); end
+    end
+    if (src_axi ? (dmem_writes_since(dst, words * 4, cleared) != 0) : (aw_last > cleared))
+      begin errors++; $error("copy ring of one, LEN %0d: destination written after OWN read clear", frames); end
+    check_quiet(ch, desc, cleared, frames);
+    ch_read(ch, `RDN_DMA_CH_STATUS, value);
+    if (value[`RDN_DMA_ST_ACTIVE] || !value[`RDN_DMA_ST_STARVED])
+      begin errors++; $error("copy ring of one, LEN %0d: CH_STATUS 0x%08h", frames, value); end
+    if (irq_events[ch] - irq_mark != 1)
+      begin errors++; $error("copy ring of one, LEN %0d: %0d completion interrupts", frames, irq_events[ch] - irq_mark); end
+
+    // OWN and a new ENABLE: the refilled source is copied once
+    put_desc(desc, src, frames, width, 1'b1, 1'b1, dst);
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, width, src_axi) & ~32'h1);
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, width, src_axi));
+    wait_own_clear(ch, desc, cleared);
+    repeat (3000) @(posedge clk);
+    status = dmem_word32(desc + 12);
+    if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_SLIP])
+      begin errors++; $error("copy ring of one, LEN %0d: status 0x%08h", frames, status); end
+    for (int i = 0; i < words; i++) begin
+      automatic logic [31:0] got = src_axi ? dmem_word32(dst + i * 4) : axi_word32(dst + i * 4);
+      if (got !== 32'hC1B0_0000 + i) begin errors++; $error("copy ring of one, LEN %0d: refilled word %0d 0x%08h", frames, i, got); end
+    end
+    check_quiet(ch, desc, cleared, 2 * frames);
+    channel_reset(ch);
+    $display("%0t copy ring of one, LEN %0d: copied once for each OWN", $time, frames);
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
@@ -1681,6 +1898,18 @@ module tb_dma;
                dropped_rep);
       ch_write(5, `RDN_DMA_CH_CTRL, 32'h2);
       ch_write(12, `RDN_DMA_CH_CTRL, 32'h2);
+    end
+
+    // ------------------------------------------------------------------------
+    // rings of one descriptor: RX, TX and copy
+    // ------------------------------------------------------------------------
+    begin
+      automatic int lengths[3] = '{1, 2, 5};
+      foreach (lengths[k]) ring_one_rx(4, 4, 32'h5000, 32'h5100, lengths[k], 2);
+      foreach (lengths[k]) ring_one_tx(6, 5, 32'h5010, 32'h5200, lengths[k], 2);
+      foreach (lengths[k])
+        ring_one_copy(10, 32'h5020, lengths[k] == 2 ? 32'hC000 : 32'h5400, lengths[k] == 2 ? 32'h5600 : 32'hC000,
+                      lengths[k], 4, lengths[k] == 2);
     end
 
     if (found_data != err_events[`RDN_DMA_SYND_DATA] || found_axi != err_events[`RDN_DMA_SYND_AXI])

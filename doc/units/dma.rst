@@ -177,7 +177,12 @@ its sink is ready, and a copy channel whenever it owns a descriptor. Setting
 becomes current, the descriptor after it is fetched, and while that one is
 not yet owned it is read again after every frame of the channel. When the
 current descriptor completes, the prefetched one takes over in the same
-cycle, so no frame waits for a descriptor read.
+cycle, so no frame waits for a descriptor read. A prefetched descriptor
+whose address is that of the completing descriptor never takes over. This
+is the case in a ring of one descriptor, where the descriptor after the
+current one is the current one itself. The channel reads it again after its
+write-back has cleared ``OWN`` and uses it again only once software has set
+``OWN`` again.
 
 When an RX or TX channel has no owned descriptor, each frame of its endpoint
 is handled whole: an RX frame is taken and dropped (overrun) and a TX frame
@@ -416,17 +421,26 @@ first. It closes a sink while the DMA offers the second sample of a TX
 frame and holds it closed for 7,000 cycles. The offer must be withdrawn in
 the next cycle, a copy channel must complete within 5,000 cycles, exactly
 one frame must be missing at the sink, and the descriptor must count it in
-``SUBST`` with ``SLIP`` and an interrupt and no error event. Over the whole
-run every data error found by the mover and every AXI error of a channel
+``SUBST`` with ``SLIP`` and an interrupt and no error event.
+It runs RX, TX and copy rings of one descriptor with ``LEN`` 1, 2 and 5.
+Once ``OWN`` reads clear, no frame may reach the buffer, the sink or the
+copy destination, and the descriptor must not be written again. Every RX
+and TX frame until software sets ``OWN`` again must be an overrun or an
+underrun, counted in ``SUBST`` with ``SLIP`` and an interrupt, and the
+channel must then resume in frame order. A copy channel must copy its
+descriptor once, and a source refilled as soon as ``OWN`` reads clear must
+reach the destination only after ``OWN`` and ``ENABLE`` are set again.
+Over the whole run every data error found by the mover and every AXI error of a channel
 not in reset must be logged. The test
 passes in Verilator and in the four-state simulator, from reset and from a
 random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
 channels for valid held and payload stable (on a sink unless it is
 closed), an offer to a closed sink withdrawn in the next cycle, beat-aligned
-bursts inside 4 KiB, and the job handshake. They check that a data error or a corrected
-frame never finds its queue full and that every AXI error, and every data
-error that meets none, is logged in the next cycle. In the mover they check that the registered
+bursts inside 4 KiB, and the job handshake. They check that a prefetched
+descriptor takes over only from a descriptor at another address, that a
+data error or a corrected frame never finds its queue full and that every
+AXI error, and every data error that meets none, is logged in the next cycle. In the mover they check that the registered
 source ``ready`` matches the entry being filled in every cycle, that at most
 one sink is offered a sample, that the spare stage is never full while the
 main stage is empty, and that the drain of a frame ends with its ``last``

@@ -8,6 +8,7 @@
 `include "rdn_dma_regs.vh"
 `include "rdn_dmem_regs.vh"
 `include "rdn_asrc_regs.vh"
+`include "rdn_l2_regs.vh"
 
 module tb_system;
 
@@ -56,6 +57,11 @@ module tb_system;
     `include "tb_system_parity.svh"
   end
 
+  if (1) begin : g_regs
+    bit on = test_is("tb_system_regs");
+    `include "tb_system_regs.svh"
+  end
+
   if (1) begin : g_reset
     bit on = test_is("tb_system_reset");
     `include "tb_system_reset.svh"
@@ -78,7 +84,7 @@ module tb_system;
 
   initial begin
     #1;
-    if (!(g_cut.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_reset.on || g_rst.on || g_secded.on || g_soft.on)) begin
+    if (!(g_cut.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_regs.on || g_reset.on || g_rst.on || g_secded.on || g_soft.on)) begin
       fail($sformatf("no test named '%s', expected +test=tb_system_<name>", test_name));
       $finish;
     end

@@ -28,6 +28,9 @@ SYSTEM_TESTS  += hang cut errmeet secded
 # active channel
 SYSTEM_TESTS  += group
 
+# reset values and reserved bits of every register in the map
+SYSTEM_TESTS  += regs
+
 # one build of tb_system for all, each test chosen by plusarg
 TESTS         += $(addprefix system/tb_system_,$(SYSTEM_TESTS))
 BENCHES       += $(foreach name,$(SYSTEM_TESTS),system/tb_system_$(name)=system/tb_system)

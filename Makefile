@@ -167,13 +167,17 @@ SYNTH_UNITS   = u_core[./]* u_core?u_fetch?* u_core?u_issue?* u_core?u_regfile?*
                 u_core?g_mac* u_core?u_divsqrt?* u_core?u_lsu?* \
                 u_l2?* u_axi?* u_dmem.* g_tdm* u_dma.* u_ctrl?* u_asrc.*
 
+# the core clock and the serial clocks at the mux outputs, whose paths
+# between them the constraints bound
+SYNTH_CROSSINGS = clk sclk_master* sclk_slave*
+
 # modules of the layout units, kept whole so that their borders are timed
 LAYOUT_MODULES := $(shell sed -e 's/\#.*//' syn/pnr/units.txt | awk 'NF {print $$2}' | sort -u)
 
 synth:
 	@test -n "$(SLOW_LIBS)" || { echo "synth: no slow-corner library found under $(ASAP7_LIB)"; exit 1; }
 	@test -n "$(MACRO_LIBS)" || { echo "synth: no macro library found under $(ASAP7_LIB)"; exit 1; }
-	$(call SYNTH_RUN,rdn_dsp_top,rtl/top/top.f,syn/rdn_dsp_top.sdc,$(BUILD)/synth,$(BLACKBOXES),$(SYNTH_UNITS),$(LAYOUT_MODULES))
+	$(call SYNTH_RUN,rdn_dsp_top,rtl/top/top.f,syn/rdn_dsp_top.sdc,$(BUILD)/synth,$(BLACKBOXES),$(SYNTH_UNITS),$(LAYOUT_MODULES),$(SYNTH_CROSSINGS))
 
 # ------------------------------------------------------------------------------
 # port budgets of the layout units from the synthesized design (outside CI)

@@ -2,7 +2,7 @@
 # synth.tcl : gatesyn run of one top with per-unit timing
 # =============================================================================
 
-lassign $argv top filelist sdc out threads libs macro_libs dont_use blackboxes units layout_units
+lassign $argv top filelist sdc out threads libs macro_libs dont_use blackboxes units layout_units crossings
 
 # -----------------------------------------------------------------------------
 # File lists
@@ -78,6 +78,32 @@ report_estimate -path_count 4   > $out/estimate.txt
 report_worst_slack -as_given    > $out/worst_slack.txt
 report_tns -as_given            > $out/tns.txt
 report_checks -as_given -path_count 10 > $out/paths.txt
+
+# -----------------------------------------------------------------------------
+# Crossings
+# -----------------------------------------------------------------------------
+# The first clock of the list against every other, each way. The
+# constraints bound these paths by delay limits, so a direction without a
+# timed path means that a limit was lost.
+set near [get_clocks [lindex $crossings 0]]
+set far  [get_clocks [lrange $crossings 1 end]]
+if {![llength $near] || ![llength $far]} {
+  error "the crossing clocks $crossings are not all defined"
+}
+set channel [open $out/crossings.txt w]
+close $channel
+foreach {title from to} [list "from [lindex $crossings 0]" $near $far "to [lindex $crossings 0]" $far $near] {
+  report_checks -as_given -path_count 20 -format end -from $from -to $to > $out/crossing_part.txt
+  report_checks -as_given -from $from -to $to >> $out/crossing_part.txt
+  set channel [open $out/crossing_part.txt r]
+  set text [read $channel]
+  close $channel
+  set channel [open $out/crossings.txt a]
+  puts $channel "== $title"
+  puts -nonewline $channel $text
+  close $channel
+}
+file delete $out/crossing_part.txt
 
 # -----------------------------------------------------------------------------
 # Worst path per unit

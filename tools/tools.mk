@@ -23,8 +23,9 @@ TOOL_VERSIONS  = $(SIM4) --version; $(SYNTH) --version; $(ROUTER) -version; $(EQ
 
 # synthesis: $(1) top, $(2) file list, $(3) constraints, $(4) output folder,
 # $(5) black boxes, $(6) instance patterns of the units timed apart, $(7)
-# modules kept whole for layout
-SYNTH_RUN      = tools/synth.sh $(1) $(2) $(3) $(4) "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(DONT_USE)" "$(5)" "$(6)" "$(7)"
+# modules kept whole for layout, $(8) one clock and the clocks whose
+# crossings with it are reported
+SYNTH_RUN      = tools/synth.sh $(1) $(2) $(3) $(4) "$(SLOW_LIBS)" "$(MACRO_LIBS)" "$(DONT_USE)" "$(5)" "$(6)" "$(7)" "$(8)"
 
 # netlist run from X with the kit's cell models, without timing
 # $(1) file lists, $(2) top, $(3) seed, $(4) plusargs

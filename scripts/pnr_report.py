@@ -9,9 +9,12 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 ENDPOINT = re.compile(r"^(\S+(?: \(\S+\))?)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$")
-SKIPPED = re.compile(r"^(|(max_delay/setup|min_delay/hold) group \S+|\s*Required\s+Actual|"
+SKIPPED = re.compile(r"^(|(max_delay/setup|min_delay/hold) group \S+( delay)?|\s*Required\s+Actual|"
                      r"Endpoint\s+Delay\s+Delay\s+Slack|-+|No paths found\.)$")
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
+# units whose constraints bound paths between the core clock and the serial
+# clocks, reported each way at every corner
+CROSSING_UNITS = ("tdm",)
 
 
 class Miss(Exception):
@@ -67,6 +70,16 @@ def unit_figures(build, unit):
         # nothing; units without registers have no such path
         internal = slacks(found, f"{corner} max internal", report)
         row["internal"] = min(internal) if internal else None
+
+        row["crossing"] = None
+        if unit in CROSSING_UNITS:
+            crossing = []
+            for direction in ("from clk", "to clk"):
+                paths = slacks(found, f"{corner} crossings {direction}", report)
+                if not paths:
+                    raise Miss(f"{report}: no crossing path {direction} at {corner}")
+                crossing += paths
+            row["crossing"] = min(crossing)
         rows.append(row)
 
     routing = {}
@@ -128,6 +141,8 @@ def misses(row):
     for name in ("setup_ws", "hold_ws"):
         if row[name] < 0:
             found.append(f"{name.split('_')[0]} slack {row[name]:.1f} ps")
+    if row["crossing"] is not None and row["crossing"] < 0:
+        found.append(f"crossing slack {row['crossing']:.1f} ps")
     if row["drc"]:
         found.append(f"{row['drc']} DRC violations")
     if row["unrouted"]:
@@ -146,7 +161,7 @@ def main():
     args = parser.parse_args()
 
     print(f"{'unit':10} {'corner':6} {'setup WS':>9} {'setup TNS':>10} {'hold WS':>8} {'hold TNS':>9} "
-          f"{'DRC':>4} {'unrouted':>8} {'eq':>3} {'minutes':>7} {'reg WS':>7}  commit")
+          f"{'DRC':>4} {'unrouted':>8} {'eq':>3} {'minutes':>7} {'reg WS':>7} {'xing WS':>7}  commit")
     failed = []
     for unit in args.units:
         try:
@@ -157,9 +172,10 @@ def main():
             continue
         for row in rows:
             internal = "-" if row["internal"] is None else f"{row['internal']:.1f}"
+            crossing = "-" if row["crossing"] is None else f"{row['crossing']:.1f}"
             print(f"{unit:10} {row['corner']:6} {row['setup_ws']:9.1f} {row['setup_tns']:10.1f} "
                   f"{row['hold_ws']:8.1f} {row['hold_tns']:9.1f} {row['drc']:4d} {row['unrouted']:8d} "
-                  f"{row['eq']:3d} {row['minutes']:7.1f} {internal:>7}  {row['commit']}")
+                  f"{row['eq']:3d} {row['minutes']:7.1f} {internal:>7} {crossing:>7}  {row['commit']}")
             if misses(row):
                 print(f"{'':10} {row['corner']:6} miss: {', '.join(misses(row))}")
                 failed.append(unit)

@@ -46,6 +46,23 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Crossings
+# -----------------------------------------------------------------------------
+# Worst path each way between the core clock and the serial clocks of a TDM
+# port, where only the frame FIFO storage is timed.
+set serial_clocks [get_clocks -quiet {sclk_master sclk_slave}]
+set core_clock [get_clocks -quiet clk]
+if {[llength $serial_clocks] && [llength $core_clock]} {
+  foreach corner $::env(CORNERS) {
+    foreach {title from to} [list "from clk" $core_clock $serial_clocks "to clk" $serial_clocks $core_clock] {
+      section $report "$corner crossings $title"
+      report_checks -corner $corner -path_delay max -from $from -to $to -format end \
+        -group_path_count 1 -endpoint_path_count 1 -digits 2 -no_line_splits >> $report
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
 # A signal net with two or more pins and no wire is unrouted.

@@ -70,11 +70,41 @@ if {$tdm_port} {
     set_disable_inferred_clock_gating $mux_cells
   }
 
-  # Every crossing between these groups passes a synchronizer or a Gray
-  # counter, and the mux passes one of its two clocks at a time.
-  set_clock_groups -asynchronous -group clk \
-    -group {mclk bclk_div bclk_pin sclk_master} -group {bclk sclk_slave}
+  # clk is asynchronous to the clocks that reach no frame FIFO, and the
+  # master family to the slave bit clock. The serial clocks at the mux
+  # output stay timed against clk, so every path between them is named
+  # below. The mux passes one of its two clocks at a time.
+  set_clock_groups -asynchronous -group clk -group {mclk bclk_div bclk_pin bclk}
+  set_clock_groups -asynchronous -group {mclk bclk_div bclk_pin sclk_master} \
+    -group {bclk sclk_slave}
   set_clock_groups -physically_exclusive -group sclk_master -group sclk_slave
+
+  # Frame FIFO storage into the reading clock, bounded to one core period
+  # without the clock trees, for the reasons given in the subsystem's
+  # constraints. Hold is cut.
+  set serial_clocks [get_clocks {sclk_master sclk_slave}]
+  set rx_store [get_cells -quiet u_rx_fifo.store_reg*]
+  set tx_store [get_cells -quiet u_tx_fifo.store_reg*]
+  if {![llength $rx_store] || ![llength $tx_store]} { error "no frame FIFO storage is found" }
+  set_max_delay $core_period -ignore_clock_latency -from $rx_store -to [get_clocks clk]
+  set_false_path -hold -from $rx_store -to [get_clocks clk]
+  set_max_delay $core_period -ignore_clock_latency -from $tx_store -to $serial_clocks
+  set_false_path -hold -from $tx_store -to $serial_clocks
+
+  # configuration that the serial side reads, written only while the port
+  # is held in reset
+  foreach register {
+    u_core.cfg_reg*
+    u_core.rx_en_reg*
+    u_core.tx_en_reg*
+    u_core.rx_map_reg*
+    u_core.tx_map_reg*
+    u_core.cfg_tx_valid_pos*
+  } {
+    set config_cells [get_cells -quiet $register]
+    if {![llength $config_cells]} { error "no configuration register matches $register" }
+    set_false_path -from $config_cells -to $serial_clocks
+  }
 
   # Paths into the first flop of each synchronizer are cut, for the reasons
   # given in the subsystem's constraints. Synthesis names the flops of the

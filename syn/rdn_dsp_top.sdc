@@ -44,20 +44,87 @@ for {set p 0} {$p < $ports} {incr p} {
 # =============================================================================
 # Clock groups
 # =============================================================================
-# Every crossing between these groups passes a synchronizer or a Gray counter.
+# clk is asynchronous to the clocks that reach no frame FIFO. The serial
+# clocks at the mux output stay timed against clk, so that every path
+# between them is named below.
+set serial_free [list mclk]
+for {set p 0} {$p < $ports} {incr p} {
+  lappend serial_free bclk_div$p bclk_pin$p bclk$p
+}
+set_clock_groups -asynchronous -group clk -group $serial_free
+
+# The master family and the slave bit clock of each port are independent.
 set mclk_family {mclk}
 for {set p 0} {$p < $ports} {incr p} {
   lappend mclk_family bclk_div$p bclk_pin$p sclk_master$p
 }
-set async_groups [list -group clk -group $mclk_family]
+set serial_groups [list -group $mclk_family]
 for {set p 0} {$p < $ports} {incr p} {
-  lappend async_groups -group [list bclk$p sclk_slave$p]
+  lappend serial_groups -group [list bclk$p sclk_slave$p]
 }
-set_clock_groups -asynchronous {*}$async_groups
+set_clock_groups -asynchronous {*}$serial_groups
 
 # The mux passes one of its two clocks at a time.
 for {set p 0} {$p < $ports} {incr p} {
   set_clock_groups -physically_exclusive -group sclk_master$p -group sclk_slave$p
+}
+
+# =============================================================================
+# Frame FIFO storage
+# =============================================================================
+# The last sample of a frame and its commit leave the serial side on the
+# same bit clock edge, and the reader judges the whole head frame from the
+# storage as soon as the Gray pointer has passed its synchronizer, about
+# two core periods later. The storage is therefore bounded to one core
+# period into the reading clock, with the clock trees left out because the
+# two clocks share no edge. Hold is cut, because the data are stable for a
+# whole frame before and after the pointer moves.
+for {set p 0} {$p < $ports} {incr p} {
+  set port_path "g_tdm\[$p\].u_tdm/"
+  set serial_clocks [get_clocks [list sclk_master$p sclk_slave$p]]
+  set rx_store [get_cells "${port_path}u_rx_fifo.store_reg*"]
+  set tx_store [get_cells "${port_path}u_tx_fifo.store_reg*"]
+
+  set_max_delay $core_period -ignore_clock_latency -from $rx_store -to [get_clocks clk]
+  set_false_path -hold -from $rx_store -to [get_clocks clk]
+  set_max_delay $core_period -ignore_clock_latency -from $tx_store -to $serial_clocks
+  set_false_path -hold -from $tx_store -to $serial_clocks
+}
+
+# Any other path between clk and a serial clock is bounded by one core
+# period as well. The exceptions of this file name every such path, and a
+# false path counts before these limits, so they only hold a path that
+# nothing names. They also let synthesis treat clk and the serial clocks as
+# apart, with an aim for each, instead of building the core for a miss of
+# the serial side. They keep the clock latency, because synthesis applied
+# such clock limits to the serial input pins too when they ignored it.
+for {set p 0} {$p < $ports} {incr p} {
+  set serial_clocks [get_clocks [list sclk_master$p sclk_slave$p]]
+  set_max_delay $core_period -from [get_clocks clk] -to $serial_clocks
+  set_max_delay $core_period -from $serial_clocks -to [get_clocks clk]
+}
+
+# =============================================================================
+# Static configuration
+# =============================================================================
+# The configuration registers that the serial side reads can be written only
+# while the port is held in reset and the serial side has acknowledged it.
+# The serial side leaves reset through two reset synchronizers after the
+# request falls, so the values are settled for several bit clocks by then.
+set config_registers {
+  u_core.cfg_reg*
+  u_core.rx_en_reg*
+  u_core.tx_en_reg*
+  u_core.rx_map_reg*
+  u_core.tx_map_reg*
+  u_core.cfg_tx_valid_pos*
+}
+for {set p 0} {$p < $ports} {incr p} {
+  set port_path "g_tdm\[$p\].u_tdm/"
+  set serial_clocks [get_clocks [list sclk_master$p sclk_slave$p]]
+  foreach register $config_registers {
+    set_false_path -from [get_cells "$port_path$register"] -to $serial_clocks
+  }
 }
 
 # =============================================================================

@@ -91,6 +91,11 @@ if {$tdm_port} {
   set_max_delay $core_period -ignore_clock_latency -from $tx_store -to $serial_clocks
   set_false_path -hold -from $tx_store -to $serial_clocks
 
+  # any other path between clk and the serial clocks, bounded and kept
+  # apart for synthesis as in the subsystem's constraints
+  set_max_delay $core_period -from [get_clocks clk] -to $serial_clocks
+  set_max_delay $core_period -from $serial_clocks -to [get_clocks clk]
+
   # configuration that the serial side reads, written only while the port
   # is held in reset
   foreach register {

@@ -54,8 +54,8 @@ table (section `Results`_), with the commit that each unit ran from. It
 fails on negative setup or hold slack at either corner, on a DRC violation
 left by the router, on an unrouted or open net, on an equivalence check
 that does not pass (an undecided check included), on a run from
-uncommitted changes, and on a missing report, a missing section or a line
-that it cannot read.
+uncommitted changes, on a negative crossing slack of the TDM port, and on
+a missing report, a missing section or a line that it cannot read.
 ``make pnr-report`` prints the table of every unit. The tools, their
 commands and the hooks of the flow are described in ``tools/README.rst``.
 ``make pnr`` runs outside CI.
@@ -302,20 +302,41 @@ Exceptions
 ----------
 
 The exceptions are listed below, each with its reason. They all belong to
-the TDM port. The constraints hold no false path, multicycle path or delay
-limit.
+the TDM port and are those of the subsystem's constraints (Redondo-DSP
+Synthesis, section Exceptions), written for the unit's own clock names.
+The constraints hold no multicycle path.
 
 ========================  ================================  ================================================
 Exception                 Applies to                        Reason
 ========================  ================================  ================================================
-asynchronous groups       ``clk``, the ``mclk`` family,     every crossing passes a synchronizer or a Gray
-                          ``bclk`` with ``sclk_slave``      frame counter
+asynchronous groups       ``clk`` against ``mclk``,         these clocks reach no frame FIFO, and every
+                          ``bclk_div``, ``bclk_pin`` and    crossing from or to them passes a synchronizer
+                          ``bclk``
+asynchronous groups       the ``mclk`` family, ``bclk``     independent sources
+                          with ``sclk_slave``
 physically exclusive      ``sclk_master``, ``sclk_slave``   the mux passes one clock at a time
+maximum delay 2778 ps     ``store_reg`` of ``u_rx_fifo``    the core side judges the head frame about two
+without clock latency,    into ``clk``, and of              core periods after its last sample and commit
+hold cut                  ``u_tx_fifo`` into the serial     leave on the same bit clock edge
+                          clocks
+maximum delay 2778 ps     any other path between ``clk``    bounds what no other line names (nothing now),
+                          and the serial clocks             and keeps the clocks apart for synthesis
+false path                ``u_core`` configuration          written only while the port is held in reset
+                          registers into the serial clocks
+false path                into the first flop of each       two-flop synchronizers, Gray frame pointers and
+                          synchronizer and mux handshake    the mux enable handshakes
 no inferred gating check  gates of ``u_edge_mux`` and       the checks pair the rising and the falling bit
                           ``u_clk_mux``                     clock, which the edge mux never passes together,
                                                             and each mux switches only while its inputs are
                                                             low
 ========================  ================================  ================================================
+
+The unit's constraints stop the run when no frame FIFO storage, no
+configuration register or no synchronizer flop matches its name. For the
+TDM port, ``syn/pnr/final_corners.tcl`` writes the worst path each way
+between ``clk`` and the serial clocks at each corner, and
+``scripts/pnr_report.py`` fails when either is missing or has negative
+slack.
 
 Synthesis keeps both muxes as modules and infers no gating check, so the
 last exception applies to the layout alone.

@@ -15,9 +15,11 @@ Run
 from ``rtl/top/top.f`` and times the netlist against
 ``syn/rdn_dsp_top.sdc``. It writes the netlist, the cell and area reports,
 the layout estimate (``estimate.txt``), the slack of every endpoint
-(``endpoints.txt``) and the worst path of each unit (``units.txt``, with one
-``unit_*.txt`` report per unit) into ``$(BUILD)/synth``. The synthesis
-tool, its script and its version are described in ``tools/README.rst``. A
+(``endpoints.txt``), the worst path of each unit (``units.txt``, with one
+``unit_*.txt`` report per unit) and the worst paths each way between
+``clk`` and the serial clocks (``crossings.txt``) into ``$(BUILD)/synth``.
+The synthesis tool, its script and its version are described in
+``tools/README.rst``. A
 whole run takes 145 to 540 s of processor time and up to about 2.1 GB of
 memory. Its wall time has been 101 s with four threads, 4 to 9 minutes on
 eight cores, and 50 minutes on a heavily loaded machine. No layout is run
@@ -50,8 +52,9 @@ that way.
 
 The target fails when a library is missing, when synthesis stops, when a
 constraint does not apply or names no object, when a register is reached by
-no clock, or when a timing report is missing. Negative slack is reported
-and does not fail the target. Synthesis times setup only, so the minimum
+no clock, when a timing report is missing, or when ``crossings.txt`` has no
+timed path in either direction, since every such path is held by a delay
+limit. Negative slack is reported and does not fail the target. Synthesis times setup only, so the minimum
 delays below serve layout.
 
 Constraints
@@ -78,32 +81,62 @@ Clock               Source                           Period (ps)  Note
 Exceptions
 ----------
 
-The constraints hold two kinds of exception, clock groups and false paths
-into the first flop of a synchronizer. They hold no multicycle path and no
-delay limit. The clock groups are listed below.
+The constraints hold clock groups, delay limits on the storage of the frame
+FIFOs, and false paths from the static configuration and into the first
+flop of each synchronizer. They hold no multicycle path. The clock groups
+are listed below.
 
 ====================  ====================================================  ====================================
 Kind                  Groups                                                Reason
 ====================  ====================================================  ====================================
-asynchronous          ``clk``, the ``mclk`` family (``mclk`` and every      every crossing passes a synchronizer
-                      ``bclk_div``, ``bclk_pin`` and ``sclk_master``), and  or a Gray frame counter
+asynchronous          ``clk`` against ``mclk`` and every ``bclk_div``\ p,   these clocks reach no frame FIFO, and
+                      ``bclk_pin``\ p and ``bclk``\ p                       every crossing from or to them passes
+                                                                            a synchronizer
+asynchronous          the ``mclk`` family (``mclk`` and every               independent sources
+                      ``bclk_div``, ``bclk_pin`` and ``sclk_master``), and
                       ``bclk``\ p with ``sclk_slave``\ p for each port
 physically exclusive  ``sclk_master``\ p and ``sclk_slave``\ p              the mux passes one clock at a time
 ====================  ====================================================  ====================================
 
-The same groups leave the paths from ``clk`` to the serial outputs untimed.
-These carry static configuration and the run flag that gates
+``clk`` and the serial clocks at the mux output (``sclk_master``\ p and
+``sclk_slave``\ p) share no group, so every path between them is timed
+unless the constraints name it. The named paths of each TDM port are
+listed below.
+
+=======================================  =========================  ==================================  ==================================================
+From (below ``g_tdm[p].u_tdm``)          To                         Exception                           Reason
+=======================================  =========================  ==================================  ==================================================
+``u_rx_fifo.store_reg``                  ``clk``                    maximum delay of 2778 ps without    the last sample of a frame and its commit leave
+                                                                    clock latency, hold cut             on the same bit clock edge, and the core side
+                                                                                                        judges the whole head frame from the storage
+                                                                                                        about two core periods later, once the Gray
+                                                                                                        pointer has passed its synchronizer
+``u_tx_fifo.store_reg``                  the serial clocks          maximum delay of 2778 ps without    the same crossing in the other direction
+                                                                    clock latency, hold cut
+``u_core`` configuration (``cfg_reg``,   the serial clocks          false path                          written only while the port is held in reset and
+``rx_en_reg``, ``tx_en_reg``,                                                                           the serial side has acknowledged it, which then
+``rx_map_reg``, ``tx_map_reg``,                                                                         leaves reset through two reset synchronizers
+``cfg_tx_valid_pos``)
+=======================================  =========================  ==================================  ==================================================
+
+The limits leave the clock trees out (``-ignore_clock_latency``), because
+the two clocks share no edge, and both timers take that option. Hold is
+cut on these paths, because the data stand still for a whole frame around
+the pointer move.
+
+The asynchronous groups leave the paths from ``clk`` to the serial outputs
+untimed. These carry static configuration and the run flag that gates
 ``tdm_sdout_oe[p]``. The flag rises only while the serial enable is low,
 and its fall only releases the pin, so neither needs a time.
 
-The clock groups keep every crossing out of the path report, but the
-layout estimate does not see the serial clocks behind the kept clock mux.
-It timed the serial registers into the synchronizers of the core clock as
-paths of ``clk`` and missed them by up to 87 ps, and because those paths
-were out of reach, synthesis built every other path for what it could
-reach. The crossings are therefore also cut by endpoint, with
-``set_false_path -to`` the first flop of each synchronizer, in every TDM
-port. The endpoints are listed below.
+The layout estimate of synthesis does not see the serial clocks behind the
+kept clock mux and times the serial registers as registers of ``clk``. A
+crossing that is out of reach, such as one that no exception names and
+that is timed between the nearest edges of ``clk`` and a serial clock,
+makes synthesis build every path of the core clock only for what it can
+reach, so core paths then miss. The synchronizer inputs are therefore cut
+by endpoint, with ``set_false_path -to`` the first flop of each
+synchronizer, in every TDM port. The endpoints are listed below.
 
 =======================================  ==============================  =========================================
 First flop (below ``g_tdm[p].u_tdm``)    Crossing                        Reason the cut holds in silicon
@@ -132,9 +165,8 @@ A false path by endpoint also cuts the same-domain terms of these flops,
 which are the synchronous reset and, in the clock muxes, the seen flag of
 the other branch. Each is one gate deep, and a late value there only
 delays the handshake by one cycle of the receiving clock. The layout
-constraints (``syn/pnr/unit.sdc``) cut the same flops in the TDM unit.
-No delay limit (``set_max_delay -datapath_only``) is used, because the
-timer of synthesis takes no ``-datapath_only`` option.
+constraints (``syn/pnr/unit.sdc``) hold the same clock groups, limits and
+cuts in the TDM unit.
 
 Port delays
 -----------

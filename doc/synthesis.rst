@@ -121,8 +121,9 @@ From (below ``g_tdm[p].u_tdm``)          To                         Exception   
 
 The limits leave the clock trees out (``-ignore_clock_latency``), because
 the two clocks share no edge, and both timers take that option. Hold is
-cut on these paths, because the data stand still for a whole frame around
-the pointer move.
+cut on these paths, because the reader uses a frame only after its pointer
+has passed the synchronizer, and the writer leaves it alone until the
+reader releases it.
 
 The asynchronous groups leave the paths from ``clk`` to the serial outputs
 untimed. These carry static configuration and the run flag that gates

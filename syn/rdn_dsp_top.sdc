@@ -77,8 +77,9 @@ for {set p 0} {$p < $ports} {incr p} {
 # storage as soon as the Gray pointer has passed its synchronizer, about
 # two core periods later. The storage is therefore bounded to one core
 # period into the reading clock, with the clock trees left out because the
-# two clocks share no edge. Hold is cut, because the data are stable for a
-# whole frame before and after the pointer moves.
+# two clocks share no edge. Hold is cut, because the reader uses a frame
+# only after its pointer has passed the synchronizer, and the writer leaves
+# it alone until the reader releases it.
 for {set p 0} {$p < $ports} {incr p} {
   set port_path "g_tdm\[$p\].u_tdm/"
   set serial_clocks [get_clocks [list sclk_master$p sclk_slave$p]]
@@ -132,10 +133,10 @@ for {set p 0} {$p < $ports} {incr p} {
 # =============================================================================
 # Every path into the first flop of a synchronizer is cut. That flop samples
 # a signal of another clock and the second flop resolves it, so no time is
-# owed there in silicon. The clock groups above already keep these paths out
-# of the path report, but the layout estimate does not see the serial clocks
-# behind the kept clock mux and times the paths against clk, so each cut is
-# named by its endpoint.
+# owed there in silicon. The clock groups above cover only some of these
+# paths, and the layout estimate does not see the serial clocks behind the
+# kept clock mux and times the paths against clk, so each cut is named by
+# its endpoint.
 #
 # The same-domain terms of these flops (the synchronous reset, and the other
 # branch's seen flag in a clock mux) are one gate deep and are cut with

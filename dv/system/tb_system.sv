@@ -26,6 +26,11 @@ module tb_system;
     return test_name == name;
   endfunction
 
+  if (1) begin : g_bclk
+    bit on = test_is("tb_system_bclk");
+    `include "tb_system_bclk.svh"
+  end
+
   if (1) begin : g_cut
     bit on = test_is("tb_system_cut");
     `include "tb_system_cut.svh"
@@ -56,6 +61,11 @@ module tb_system;
     `include "tb_system_parity.svh"
   end
 
+  if (1) begin : g_ring
+    bit on = test_is("tb_system_ring");
+    `include "tb_system_ring.svh"
+  end
+
   if (1) begin : g_reset
     bit on = test_is("tb_system_reset");
     `include "tb_system_reset.svh"
@@ -64,6 +74,11 @@ module tb_system;
   if (1) begin : g_rst
     bit on = test_is("tb_system_rst");
     `include "tb_system_rst.svh"
+  end
+
+  if (1) begin : g_rstalone
+    bit on = test_is("tb_system_rstalone");
+    `include "tb_system_rstalone.svh"
   end
 
   if (1) begin : g_secded
@@ -78,7 +93,7 @@ module tb_system;
 
   initial begin
     #1;
-    if (!(g_cut.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_reset.on || g_rst.on || g_secded.on || g_soft.on)) begin
+    if (!(g_bclk.on || g_cut.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_reset.on || g_ring.on || g_rst.on || g_rstalone.on || g_secded.on || g_soft.on)) begin
       fail($sformatf("no test named '%s', expected +test=tb_system_<name>", test_name));
       $finish;
     end

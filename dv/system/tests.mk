@@ -28,10 +28,25 @@ SYSTEM_TESTS  += hang cut errmeet secded
 # active channel
 SYSTEM_TESTS  += group
 
+# rings of one descriptor on RX, TX and copy channels; rst_n alone on a
+# master port in both directions
+SYSTEM_TESTS  += ring rstalone
+
+# slave ports whose bit clock starts after reset, from several power-up
+# states; Verilator runs these from a random start too
+BCLK_SEEDS    ?= 1 2 3 4
+SYSTEM_TESTS  += $(addprefix bclk_,$(BCLK_SEEDS))
+
+ifneq ($(filter $(addprefix system/tb_system_bclk_,$(BCLK_SEEDS)),$(TB)),)
+override SEED     := $(patsubst system/tb_system_bclk_%,%,$(TB))
+override PLUSARGS += +test=tb_system_bclk
+sim-run: override RANDINIT := 1
+endif
+
 # one build of tb_system for all, each test chosen by plusarg
 TESTS         += $(addprefix system/tb_system_,$(SYSTEM_TESTS))
 BENCHES       += $(foreach name,$(SYSTEM_TESTS),system/tb_system_$(name)=system/tb_system)
 
-ifneq ($(filter $(addprefix system/tb_system_,$(SYSTEM_TESTS)),$(TB)),)
+ifneq ($(filter $(addprefix system/tb_system_,$(filter-out bclk_%,$(SYSTEM_TESTS))),$(TB)),)
 override PLUSARGS += +test=$(notdir $(TB))
 endif

@@ -29,10 +29,9 @@
   // ===========================================================================
   // Edge mux of every port: never both branches open
   // ===========================================================================
-  // The clock-mux checker is not bound into this testbench, because every
-  // test with a master port would then depend on the power-up state of that
-  // port's edge mux. This test watches the same invariant on all four, and
-  // a branch enable that is unknown counts as open.
+  // The clock-mux checker is not bound into this testbench, so the same
+  // invariant is watched here on all four ports. A branch enable that is
+  // unknown counts as open.
   int unsigned both_open;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_edge

@@ -75,8 +75,10 @@
             end
             if (!dma_owns[k] && addr >= buf_addr(k) && addr < buf_addr(k) + BUF_BYTES) begin
               if (misuses[k] == 0) begin
-                fail($sformatf("%s channel %s buffer word %08h after OWN was written clear", kind_name(k),
-                               dma_req_write === 1'b1 ? "wrote" : "read", addr));
+                string access;
+                access = dma_req_write === 1'b1 ? "wrote" : "read";
+                fail($sformatf("%s channel %s buffer word %08h after OWN was written clear", kind_name(k), access,
+                               addr));
               end
               misuses[k]++;
             end

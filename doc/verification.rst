@@ -2044,6 +2044,64 @@ with a frame on the endpoint and a closed group sink have no cover point of
 their own. The test lists of section `Cover points`_ were taken before
 these checks were added, so they do not name them.
 
+Rings of one descriptor, late bit clocks and rst_n alone
+--------------------------------------------------------
+
+Three more tests of ``tb_system`` are listed below. Each runs in Verilator
+and in the four-state simulator, from reset and from a random start.
+
+=========================  =====================================================
+Test                       Checks
+=========================  =====================================================
+``tb_system_ring``         RX channel 0, TX channel 1 and copy channel 4, each
+                           on a ring of one descriptor with ``WRAP``, first with
+                           ``LEN`` 2, 1 and 2 and then resumed with 1, 2 and 1:
+                           word 3 written before word 1, exactly one
+                           write-back per arming, no DMA read or write of the
+                           buffer from the write of word 1 until ``OWN`` is set
+                           again, and the words that software writes into the
+                           buffer once ``OWN`` reads clear left in place and
+                           never sent; over eight idle frames the RX and TX
+                           channels count at least six frames in ``CH_SUBST``
+                           with ``SLIP``, ``STARVED`` and the channel interrupt,
+                           the copy channel stays ``STARVED`` with its
+                           destination unchanged, and ``CH_FRAMES`` equals the
+                           frames owned; the resumed RX and TX descriptors
+                           report in ``SUBST`` exactly the frames dropped or
+                           sent silent since the first completion, RX frames
+                           are stored in codec order and every TX frame is
+                           sent once, in order
+``tb_system_bclk_<seed>``  every port a slave of one codec whose bit clock is
+                           stopped through ``rst_n`` and ``mclk_rst_n``, starts
+                           200 cycles after their release at 24.576 MHz, and
+                           the ports configured and released 3,000 cycles
+                           later: once both synchronized resets of a port's
+                           edge mux are high, no edge of either branch clock
+                           with both of its branches open (an unknown enable
+                           counts as open), and at least six frames
+                           in codec order on every RX endpoint, ``LOCKED`` and
+                           ``RX_FRAMES``; seeds 1 to 4, with a random start in
+                           Verilator too
+``tb_system_rstalone``     port 2 as master with two 16-bit slots and SDOUT
+                           looped back to SDIN, a TX channel on a ring of two
+                           descriptors of 16 frames and an RX channel taking
+                           the frames, ``mclk_rst_n`` held high and ``rst_n``
+                           asserted eight times at a random moment 3 to 12
+                           frames into the traffic, for 8 to 60 cycles, both
+                           edges at a random point of the clock period: the
+                           occupancy of both frame FIFOs of the port never
+                           above four frames from either side once that side
+                           has seen a reset; after the last reset the 32 TX
+                           frames come back in order after silent frames only,
+                           at least 16 of them, with no ``SUBST``, no
+                           ``DATA_ERR`` and no ``RX_OVF``, ``RX_PAR``,
+                           ``TX_PAR`` or ``TX_FRAME`` event
+=========================  =====================================================
+
+The clock-mux and TDM checkers are not bound into ``tb_system``. These
+tests watch the edge mux and frame FIFO invariants themselves, on the same
+terms as the bound checkers.
+
 Sample-rate converter
 =====================
 

@@ -59,6 +59,14 @@ $(TOP_PROG_DIR)/injc_%.hex: $(TOP_PROG_DIR)/injc_%.s dv/asm/rdn_asm.py
 $(TOP_PROG_DIR)/rand%.hex: $(TOP_PROG_DIR)/rand%.s dv/asm/rdn_asm.py
 	$(PYTHON) dv/asm/rdn_asm.py -I $(TOP_CASE_DIR) $< -o $@ -d $(TOP_PROG_DIR)/rand$*.data.hex -l $(TOP_PROG_DIR)/rand$*.lst
 
+# the flush programs are generated and committed; make top-flush-progs writes
+# them again after a change of dv/asm/rdn_flushgen.py
+FLUSH_PROGS   := flush_reti flush_loopreg flush_exception flush_irq flush_tail divide_handler
+
+.PHONY: top-flush-progs
+top-flush-progs:
+	@for p in $(FLUSH_PROGS); do $(PYTHON) dv/asm/rdn_flushgen.py $$p -o $(TOP_CASE_DIR)/$$p.s || exit 1; done
+
 .PRECIOUS: $(TOP_PROG_DIR)/rand_%.s $(TOP_PROG_DIR)/rand_div_%.s $(TOP_PROG_DIR)/rand_ext_%.s $(TOP_PROG_DIR)/inj_%.s \
            $(TOP_PROG_DIR)/injc_%.s
 

@@ -196,8 +196,9 @@ module rdn_issue (
   wire is_valid;
   wire ex_kill_is = ex_redirect_valid || wb_flush;
 
-  // a bundle killed by an EX1 redirect in the same cycle never issues
-  wire is_issue = is_valid && is_adv && !ex_redirect_valid;
+  // A bundle killed by an EX1 redirect or a WB flush in the same cycle never
+  // issues, so it leaves the divide scoreboard and the divider busy untouched.
+  wire is_issue = is_valid && is_adv && !ex_kill_is;
 
   assign fd_ready = !is_valid || is_adv;
   wire                fd_take = fd_valid && fd_ready && !ex_kill_is;

@@ -120,6 +120,9 @@ module rdn_core_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (div_pend_reg != 32'd0) |-> div_active_reg);
   a_div_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(div_pend_reg));
+  // the divider is marked busy only by a divide that went on to EX1
+  a_div_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(div_active_reg) |-> ex1_valid);
 
   // decode and the LSU agree on address-register writes
   a_aux_match0 :

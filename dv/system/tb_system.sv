@@ -99,10 +99,7 @@ module tb_system;
 
   initial begin
     #1;
-    if (!(g_cut.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_regs.on || g_reset.on || g_rst.on || g_secded.on || g_soft.on)) begin
-  end
-
-    if (!(g_bclk.on || g_cut.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_reset.on || g_ring.on || g_rst.on || g_rstalone.on || g_secded.on || g_soft.on)) begin
+    if (!(g_bclk.on || g_cut.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_regs.on || g_reset.on || g_ring.on || g_rst.on || g_rstalone.on || g_secded.on || g_soft.on)) begin
       fail($sformatf("no test named '%s', expected +test=tb_system_<name>", test_name));
       $finish;
     end

@@ -44,9 +44,13 @@ the internal clock net. ``tdm_bclk_oe`` and ``tdm_fsync_oe`` equal
 
 In slave mode a second ``rdn_clk_mux`` selects ``tdm_bclk_i`` (input 0) or
 its inverse (input 1) by ``BCLK_FALL``, so no core register drives the clock
-net. Its branches are reset from ``mclk_rst_n`` through synchronizers on each
-polarity. It needs about seven edges of ``tdm_bclk_i`` to change polarity
-after a write of ``BCLK_FALL``. The port mux reaches the slave clock only
+net. The port reset force (section Port reset) drives its ``force_clk0`` as
+well. A port reset therefore clears its input 1 branch without a bit clock
+and selects input 0, which opens once ``tdm_bclk_i`` runs, so a codec may
+start ``tdm_bclk_i`` after the chip reset. While ``tdm_bclk_i`` runs,
+``mclk_rst_n`` also resets both of its branches through a synchronizer on
+each polarity. The mux takes the edge that ``BCLK_FALL`` selects when the
+port leaves reset, which needs about seven edges of ``tdm_bclk_i``. The port mux reaches the slave clock only
 through this mux, and it needs at least two edges of the new polarity before
 it opens its slave branch, so the serial side never leaves reset on the old
 edge. The serial side reads the configuration registers without

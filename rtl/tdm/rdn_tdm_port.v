@@ -189,6 +189,7 @@ module rdn_tdm_port #(
   wire fall_rst_n;
   wire slave_rst_n;
   wire sclk;
+  reg  mux_force_reg;
 
   rdn_tdm_bclk_div u_div (
       .mclk      (mclk),
@@ -208,7 +209,8 @@ module rdn_tdm_port #(
   // slave edge select
   // The edge is picked by a clock mux of its own, because gating the pin with
   // the configuration bit would put a core register on the clock net. The
-  // select is written only while the port is held in reset. The port mux
+  // select is written only while the port is held in reset, and the port
+  // reset force holds the rising edge until the port leaves it. The port mux
   // below needs at least two edges of the new polarity before it opens its
   // slave branch, so the serial side never leaves reset on the old edge.
   assign bclk_pin_inv = !tdm_bclk_i;
@@ -231,7 +233,7 @@ module rdn_tdm_port #(
       .rst0_n    (rise_rst_n),
       .rst1_n    (fall_rst_n),
       .sel       (cfg_bclk_fall),
-      .force_clk0(1'b0),
+      .force_clk0(mux_force_reg),
       .clk_out   (bclk_slave)
   );
 
@@ -241,13 +243,13 @@ module rdn_tdm_port #(
       .rst_out_n(slave_rst_n)
   );
 
-  // A port reset forces the divider clock, so the reset completes even when
-  // the slave bit clock has stopped. The force clears the slave branch on
-  // its rising edge only, so it is held low through rst_n and rises after it.
-  // A slave branch that powers up enabled is then cleared even when the
+  // A port reset clears the input 1 branches of both muxes without a bit
+  // clock and selects input 0. The reset therefore completes with the slave
+  // bit clock stopped, and the edge mux leaves its power-up state even when
+  // tdm_bclk_i starts only after the chip reset. The force clears a branch
+  // on its rising edge only, so it is held low through rst_n and rises after
+  // it. A branch that powers up enabled is then cleared even when the
   // request powered up set and the slave clock is stopped high.
-  reg mux_force_reg;
-
   always @(posedge clk) begin
     if (!rst_n) mux_force_reg <= 1'b0;
     else mux_force_reg <= port_reset_req;

@@ -7,10 +7,12 @@
 Every case puts a divide or square root close behind a bundle that flushes
 the pipeline at WB, and reads its result at once. divide_loopreg flushes
 with an MTSR to a loop register, divide_flush with a RETI, an exception
-and an interrupt whose handler divides before its own RETI. Each program
-runs its cases twice, first from cold caches and then warm. The expected
-values are those of the instruction-set simulator, which the testbench
-compares at every commit.
+and an interrupt whose handler divides before its own RETI. The interrupt
+comes from the core doorbell, or from a watchdog timeout that wakes a WAIT,
+which then commits, so the interrupt is taken at the bundle behind it. Each
+program runs its cases twice, first from cold caches and then warm. The
+expected values are those of the instruction-set simulator, which the
+testbench compares at every commit.
 
 With --only, the program holds that one case and its set-up, for a run of
 a single case.
@@ -30,6 +32,10 @@ DIVISOR = 37
 DIVIDEND_STEP = 1237
 RING_DISTANCES = 12
 RETURN_TAILS = 4
+WAIT_DISTANCE = 4
+# The timeout must come after the WAIT has reached WB, also behind a cold
+# fetch, and the handler must stop the watchdog before a second timeout.
+WAKE_CYCLES = 500
 
 
 def banner(name, title):
@@ -189,7 +195,7 @@ def flush_cases():
     for distance in range(RING_DISTANCES):
         cases.append(("ring", distance, FUNCTIONS[distance % len(FUNCTIONS)]))
     for function in FUNCTIONS:
-        cases.append(("wait", 0, function))
+        cases.append(("wait", WAIT_DISTANCE, function))
     return cases
 
 
@@ -233,10 +239,13 @@ def flush_case(number, case):
         lines += ["    " + divide(FUNCTIONS[(distance + 1) % len(FUNCTIONS)])]
         lines += finish(number)
     else:
-        lines = ["// case %d: doorbell and WAIT, %s, handler tail %d" % (number, name, number % RETURN_TAILS)]
-        lines += [tail_select(number), "    stw r26, [p6+CTRL_CORE_BELL]", "    wait"]
+        lines = ["// case %d: timeout wakes WAIT, %s at distance %d, handler tail %d" % (number, name, distance,
+                                                                                 number % RETURN_TAILS)]
+        lines += [tail_select(number), "    stw r26, [p6+CTRL_WDT_CTRL]", "    wait", "wake_%d:" % number]
+        lines += filler(distance)
         lines += ["    " + divide(function)]
         lines += finish(number)
+        lines += ["    li r13, wake_%d" % number, "    bne r12, r13, fail"]
     return lines
 
 
@@ -246,6 +255,8 @@ def handler():
         "// Exceptions resume after their one-syllable bundle, interrupts at EPC.",
         "// Either way the handler divides, reads each result at once and leaves a",
         "// last divide in flight across its RETI, at the tail chosen by r7.",
+        "// An interrupt stops the watchdog and clears FIRST before the divides,",
+        "// because a second timeout would reset a core held by a divide.",
         "handler:",
         "    mfsr r11, cause",
         "    mfsr r12, epc",
@@ -262,6 +273,8 @@ def handler():
         "    j handler_divide",
         "handler_interrupt:",
         "    stw r27, [p6+CTRL_IRQ_PEND] || addi r15, r15, 1",
+        "    stw r0, [p6+CTRL_WDT_CTRL]",
+        "    stw r26, [p6+CTRL_WDT_STATUS]",
         "handler_divide:",
     ]
     for function in FUNCTIONS:
@@ -286,15 +299,21 @@ def flush_program(only):
     lines += [
         '.include "rdn_test.inc"',
         "",
+        ".equ CTRL_WDT_LOAD,   0x040",
+        ".equ CTRL_WDT_CTRL,   0x044",
+        ".equ CTRL_WDT_STATUS, 0x050",
+        "",
         ".org 0",
         "    li r1, handler",
         "    mtsr evec, r1",
         "    li r1, MMIO_CTRL",
         "    movar p6, r1",
-        "    lui r27, 0x%X" % ((1 << 25) >> 16),
+        "    lui r27, 0x%X" % (((1 << 25) | (1 << 21)) >> 16),
         "    addi r26, r0, 1",
         "    stw r27, [p6+CTRL_IRQ_EN]",
         "    stw r27, [p6+CTRL_IRQ_CORE]",
+        "    addi r1, r0, %d" % WAKE_CYCLES,
+        "    stw r1, [p6+CTRL_WDT_LOAD]",
     ]
     lines += setup_memory()
     lines += [

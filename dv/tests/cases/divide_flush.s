@@ -5,15 +5,21 @@
 // The distance of a case counts the bundles between the flush and the divide.
 .include "rdn_test.inc"
 
+.equ CTRL_WDT_LOAD,   0x040
+.equ CTRL_WDT_CTRL,   0x044
+.equ CTRL_WDT_STATUS, 0x050
+
 .org 0
     li r1, handler
     mtsr evec, r1
     li r1, MMIO_CTRL
     movar p6, r1
-    lui r27, 0x200
+    lui r27, 0x220
     addi r26, r0, 1
     stw r27, [p6+CTRL_IRQ_EN]
     stw r27, [p6+CTRL_IRQ_CORE]
+    addi r1, r0, 500
+    stw r1, [p6+CTRL_WDT_LOAD]
     li r1, 0x1000
     li r3, 0x2000
     movar p2, r1 || movar p3, r3
@@ -676,45 +682,80 @@ return_24:
     add r18, r0, r25 || addi r10, r0, 61
     stw r18, [p3] += 8 || stw r10, [p3+4] || addi r2, r2, 1237
 
-// case 62: doorbell and WAIT, DIV, handler tail 2
+// case 62: timeout wakes WAIT, DIV at distance 4, handler tail 2
     li r7, tail_2
-    stw r26, [p6+CTRL_CORE_BELL]
+    stw r26, [p6+CTRL_WDT_CTRL]
     wait
+wake_62:
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
     div r25, r2, r21
     add r18, r0, r25 || addi r10, r0, 62
     stw r18, [p3] += 8 || stw r10, [p3+4] || addi r2, r2, 1237
+    li r13, wake_62
+    bne r12, r13, fail
 
-// case 63: doorbell and WAIT, DIVU, handler tail 3
+// case 63: timeout wakes WAIT, DIVU at distance 4, handler tail 3
     li r7, tail_3
-    stw r26, [p6+CTRL_CORE_BELL]
+    stw r26, [p6+CTRL_WDT_CTRL]
     wait
+wake_63:
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
     divu r25, r2, r21
     add r18, r0, r25 || addi r10, r0, 63
     stw r18, [p3] += 8 || stw r10, [p3+4] || addi r2, r2, 1237
+    li r13, wake_63
+    bne r12, r13, fail
 
-// case 64: doorbell and WAIT, REM, handler tail 0
+// case 64: timeout wakes WAIT, REM at distance 4, handler tail 0
     li r7, tail_0
-    stw r26, [p6+CTRL_CORE_BELL]
+    stw r26, [p6+CTRL_WDT_CTRL]
     wait
+wake_64:
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
     rem r25, r2, r21
     add r18, r0, r25 || addi r10, r0, 64
     stw r18, [p3] += 8 || stw r10, [p3+4] || addi r2, r2, 1237
+    li r13, wake_64
+    bne r12, r13, fail
 
-// case 65: doorbell and WAIT, REMU, handler tail 1
+// case 65: timeout wakes WAIT, REMU at distance 4, handler tail 1
     li r7, tail_1
-    stw r26, [p6+CTRL_CORE_BELL]
+    stw r26, [p6+CTRL_WDT_CTRL]
     wait
+wake_65:
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
     remu r25, r2, r21
     add r18, r0, r25 || addi r10, r0, 65
     stw r18, [p3] += 8 || stw r10, [p3+4] || addi r2, r2, 1237
+    li r13, wake_65
+    bne r12, r13, fail
 
-// case 66: doorbell and WAIT, SQRT, handler tail 2
+// case 66: timeout wakes WAIT, SQRT at distance 4, handler tail 2
     li r7, tail_2
-    stw r26, [p6+CTRL_CORE_BELL]
+    stw r26, [p6+CTRL_WDT_CTRL]
     wait
+wake_66:
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
+    addi r9, r9, 1
     sqrt r25, r2
     add r18, r0, r25 || addi r10, r0, 66
     stw r18, [p3] += 8 || stw r10, [p3+4] || addi r2, r2, 1237
+    li r13, wake_66
+    bne r12, r13, fail
 
 // every exception and interrupt taken once
     di
@@ -731,6 +772,8 @@ fail:
 // Exceptions resume after their one-syllable bundle, interrupts at EPC.
 // Either way the handler divides, reads each result at once and leaves a
 // last divide in flight across its RETI, at the tail chosen by r7.
+// An interrupt stops the watchdog and clears FIRST before the divides,
+// because a second timeout would reset a core held by a divide.
 handler:
     mfsr r11, cause
     mfsr r12, epc
@@ -747,6 +790,8 @@ handler_exception:
     j handler_divide
 handler_interrupt:
     stw r27, [p6+CTRL_IRQ_PEND] || addi r15, r15, 1
+    stw r0, [p6+CTRL_WDT_CTRL]
+    stw r26, [p6+CTRL_WDT_STATUS]
 handler_divide:
     div r23, r2, r21
     add r17, r17, r23

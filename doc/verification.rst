@@ -222,12 +222,30 @@ Program                 What it shows
 ``divide_flush``        each divide and square root function 0 to 3 bundles
                         behind a RETI whose EPC is the next bundle (also behind
                         a word load) and behind a trap, 0 to 11 bundles behind a
-                        core doorbell, right after a WAIT for the doorbell and
-                        after a misaligned load; a handler that divides, reads
-                        each result at once, keeps a divide in flight across
-                        its RETI and has one on the path that the RETI flushes;
-                        every exception and interrupt counted; run from cold
-                        caches and again warm
+                        core doorbell, 4 bundles behind a WAIT that a watchdog
+                        timeout wakes (the interrupt must be taken at the
+                        bundle after the WAIT) and after a misaligned load; a
+                        handler that divides, reads each result at once, keeps
+                        a divide in flight across its RETI and has one on the
+                        path that the RETI flushes; every exception and
+                        interrupt counted; run from cold caches and again warm
+``divide_handler``      each divide and square root function 0 to 3 bundles
+                        behind the RETI of a trap handler and of an interrupt
+                        handler, on the path that the RETI flushes, and 0 to 7
+                        bundles behind a core doorbell; the handlers divide and
+                        read each result at once
+``flush_reti``          a bundle of each of 36 classes 0 to 3 bundles behind a
+                        RETI whose EPC is the next bundle, with the bundles in
+                        between reading its destinations; run from cold caches
+                        and again warm, like every ``flush_*`` program
+``flush_loopreg``       the same classes and distances behind an MTSR to each
+                        loop register in turn
+``flush_exception``     the same classes and distances behind a trap, a
+                        misaligned load, an illegal instruction and a
+                        register-space error in turn
+``flush_irq``           the same classes 0 to 7 bundles behind a core doorbell
+``flush_tail``          the same classes and distances on the path that the
+                        RETI of a trap handler flushes
 ``ldst``                every size, offset and post-increment in both directions,
                         circular buffers stepping up and down on one and two
                         slots, bit-reversed order, store-to-load forwarding and

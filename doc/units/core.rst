@@ -276,6 +276,11 @@ ctrl        every branch condition, calls, jumps, a BTB miss, nested and
 div         every divide function, zero divisor, most negative dividend,
             square root, waiting readers and writers, a divide killed by
             its own bundle's fault, one finishing across a trap, latency
+div_flush   every divide function 0 to 4 bundles behind an MTSR to a loop
+            register or a RETI and behind a load after the MTSR, DIV and
+            SQRT 0 to 4 bundles behind a TRAP and 6 behind a timer write
+            whose interrupt comes 1 to 14 cycles later, handlers that
+            divide, each result read at once, run twice from cold caches
 faults      misaligned, access fault, data machine check, MMIO error,
             fetch poison and bus error, dropped stores, loop state after
             faults

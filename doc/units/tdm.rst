@@ -346,7 +346,7 @@ Offset  Name        Access  Fields
 0x01C   RX_MAP1     RW\*    slots 8 to 15
 0x020   TX_MAP0     RW\*    slots 0 to 7
 0x024   TX_MAP1     RW\*    slots 8 to 15
-0x028   IRQ_EN      RW      enables, same bits as STATUS 15:8
+0x028   IRQ_EN      RW      15:8 enables, same bits as STATUS 15:8
 0x040   STATUS      RW1C    0 LOCKED (RO), 8 SYNC_ERR, 9 SYNC_LOST,
                             10 CLK_LOST, 11 RX_OVF, 12 TX_UNF, 13 RX_PAR,
                             14 TX_PAR, 15 TX_FRAME
@@ -429,8 +429,10 @@ judged in each direction and checks the corrected frame with one
 ``RX_CORR`` or ``TX_CORR`` entry and one step of ``PAR_CNT``, stops BCLK in mid-frame and checks that sync
 loss comes before clock loss, and then resets the port with BCLK
 stopped, configures it as master and reads ``STATUS`` in the first cycle
-after the reset ends. The test passes in Verilator and in the four-state
-simulator, from reset and from a random initial state. The top-level
+after the reset ends. It reads the data-path registers of a running port,
+writes all ones to every other register while the port is held in reset,
+and checks that every reserved bit reads 0. The test passes in Verilator
+and in the four-state simulator, from reset and from a random initial state. The top-level
 testbench ``dv/gate/tb_gate_reset`` starts the design with every register
 unknown and checks that the three pin enables of every port are known in
 every core cycle after the release of ``rst_n``.

@@ -1144,6 +1144,57 @@ module tb_tdm_port;
     quiet_tx_off = 1'b0;
   endtask
 
+  // Reserved bits of every register read 0. The data-path registers are read
+  // while the port runs, and the others are written with all ones while it
+  // is held in reset.
+  typedef struct {
+    logic [11:0] offset;
+    logic [31:0] mask;
+  } field_t;
+
+  task automatic check_reserved_bits();
+    field_t running[7] = '{
+        '{`RDN_TDM_STATUS, 32'h0000_FF01},
+        '{`RDN_TDM_SYNC_CNT, 32'h0000_FFFF},
+        '{`RDN_TDM_OVF_CNT, 32'h0000_FFFF},
+        '{`RDN_TDM_UNF_CNT, 32'h0000_FFFF},
+        '{`RDN_TDM_PAR_CNT, 32'h0000_FFFF},
+        '{`RDN_TDM_PERIOD, 32'h00FF_FFFF},
+        '{`RDN_TDM_RX_FRAMES, 32'hFFFF_FFFF}
+    };
+    field_t held[11] = '{
+        '{`RDN_TDM_CTRL, 32'h0000_0007},
+        '{`RDN_TDM_CFG, 32'h000F_FFFF},
+        '{`RDN_TDM_DIV, 32'h0000_00FF},
+        '{`RDN_TDM_TIMEOUT, 32'h00FF_FFFF},
+        '{`RDN_TDM_RX_EN, 32'h0000_FFFF},
+        '{`RDN_TDM_TX_EN, 32'h0000_FFFF},
+        '{`RDN_TDM_RX_MAP0, 32'hFFFF_FFFF},
+        '{`RDN_TDM_RX_MAP1, 32'hFFFF_FFFF},
+        '{`RDN_TDM_TX_MAP0, 32'hFFFF_FFFF},
+        '{`RDN_TDM_TX_MAP1, 32'hFFFF_FFFF},
+        '{`RDN_TDM_IRQ_EN, 32'h0000_FF00}
+    };
+    logic [31:0] value;
+
+    for (int i = 0; i < 7; i++) begin
+      reg_read(running[i].offset, value);
+      if ((value & ~running[i].mask) !== 32'd0)
+        begin errors++; $error("register 0x%03h read 0x%08h, reserved bits set", running[i].offset, value); end
+    end
+
+    slave_on = 1'b0;
+    port_reset_enter();
+    for (int i = 0; i < 11; i++) begin
+      reg_write(held[i].offset, 32'hFFFF_FFFF);
+      reg_read(held[i].offset, value);
+      if (value !== held[i].mask)
+        begin errors++; $error("register 0x%03h read 0x%08h after a write of all ones, expected 0x%08h",
+                               held[i].offset, value, held[i].mask); end
+    end
+    reg_write(`RDN_TDM_TIMEOUT, 32'h0001_0000);
+  endtask
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -1499,6 +1550,10 @@ module tb_tdm_port;
     run_clean(8);
 
     if (stamp_events < 100) begin errors++; $error("only %0d frame events stamped", stamp_events); end
+
+    $display("%0t phase: reserved register bits", $time);
+    check_reserved_bits();
+
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

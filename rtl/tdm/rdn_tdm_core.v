@@ -173,7 +173,7 @@ module rdn_tdm_core #(
   reg [15:0] tx_en_reg;
   reg [63:0] rx_map_reg;
   reg [63:0] tx_map_reg;
-  reg [15:0] irq_en_reg;
+  reg [7:0] irq_en_reg;
 
   wire is_ctrl = (offset == `RDN_TDM_CTRL);
   wire is_cfg = (offset == `RDN_TDM_CFG);
@@ -221,7 +221,7 @@ module rdn_tdm_core #(
   wire [31:0] timeout_merged = merge({8'd0, timeout_reg}, rb_wdata, wmask);
   wire [31:0] rx_en_merged = merge({16'd0, rx_en_reg}, rb_wdata, wmask);
   wire [31:0] tx_en_merged = merge({16'd0, tx_en_reg}, rb_wdata, wmask);
-  wire [31:0] irq_en_merged = merge({16'd0, irq_en_reg}, rb_wdata, wmask);
+  wire [31:0] irq_en_merged = merge({16'd0, irq_en_reg, 8'd0}, rb_wdata, wmask);
   wire [31:0] ctrl_merged = merge({31'd0, ctrl_reset_reg}, rb_wdata, wmask);
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -235,7 +235,7 @@ module rdn_tdm_core #(
       tx_en_reg      <= 16'd0;
       rx_map_reg     <= 64'd0;
       tx_map_reg     <= 64'd0;
-      irq_en_reg     <= 16'd0;
+      irq_en_reg     <= 8'd0;
     end else if (write_ok) begin
       if (is_ctrl) ctrl_reset_reg <= ctrl_merged[`RDN_TDM_CTRL_RESET];
       if (is_cfg) cfg_reg <= cfg_merged[`RDN_TDM_CFG_W-1:0];
@@ -247,7 +247,7 @@ module rdn_tdm_core #(
       if (is_rx_map1) rx_map_reg[63:32] <= merge(rx_map_reg[63:32], rb_wdata, wmask);
       if (is_tx_map0) tx_map_reg[31:0] <= merge(tx_map_reg[31:0], rb_wdata, wmask);
       if (is_tx_map1) tx_map_reg[63:32] <= merge(tx_map_reg[63:32], rb_wdata, wmask);
-      if (is_irq_en) irq_en_reg <= irq_en_merged[15:0];
+      if (is_irq_en) irq_en_reg <= irq_en_merged[`RDN_TDM_EVENTS];
     end
   end
 
@@ -612,7 +612,7 @@ module rdn_tdm_core #(
         rx_frames_reg <= rx_frames_reg + 32'd1;
       end
 
-      irq        <= |(events & irq_en_reg[`RDN_TDM_EVENTS]);
+      irq        <= |(events & irq_en_reg);
 
       err_valid  <= |events || rx_corr_event || ev_tx_corr;
       err_uncorr <= rx_par_event || ev_tx_par;
@@ -658,7 +658,7 @@ module rdn_tdm_core #(
     if (is_rx_map1) read_value = rx_map_reg[63:32];
     if (is_tx_map0) read_value = tx_map_reg[31:0];
     if (is_tx_map1) read_value = tx_map_reg[63:32];
-    if (is_irq_en) read_value = {16'd0, irq_en_reg};
+    if (is_irq_en) read_value = {16'd0, irq_en_reg, 8'd0};
     if (is_status) read_value = {16'd0, sticky_reg, 7'd0, serial_locked};
     if (is_sync_cnt) read_value = {16'd0, sync_cnt_reg};
     if (is_ovf_cnt) read_value = {16'd0, ovf_cnt_reg};

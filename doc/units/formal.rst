@@ -659,19 +659,14 @@ has a proof file ``dv/mutants/m<id>.sby``, is decided by that proof.
 ``scripts/mutants.py`` runs the proof in the copy that holds the fault, with
 the unchanged file under ``gold/``. Each proof is a miter of the two
 versions with their inputs free and shared, proved by k-induction. The
-DMA and converter proofs start with a reset cycle, and the TDM proof starts
-from one arbitrary state of both versions. The invariants are assertions of
-the miter, so the proof checks them as well. m14, m34, m46 and m47 reset a
-register to ones instead of zero, and m11 resets a flag of the TDM core to
-zero instead of one. Each survived the four-state run of its test
-(``dma/tb_dma`` for m14, ``tdm/tb_tdm_port`` for m11 and ``asrc/tb_asrc``
-for the others).
+proofs start with a reset cycle. The invariants are assertions of the
+miter, so the proof checks them as well. m14, m34, m46 and m47 reset a
+register to ones instead of zero. Each survived the four-state run of its
+test (``dma/tb_dma`` for m14 and ``asrc/tb_asrc`` for the others).
 
 =====  ==============================  ===========  ================  =====  =====  ==========
 Fault  Register                        Proof        Engine            Depth  Time   Result
 =====  ==============================  ===========  ================  =====  =====  ==========
-m11    ``flush_reg`` of                ``m11.sby``  smtbmc bitwuzla   2      224 s  pass
-       ``rdn_tdm_core``
 m14    ``aw_done_reg`` of              ``m14.sby``  smtbmc yices      1      36 s   pass
        ``rdn_dma_mover``
 m34    ``job_last_emit`` of            ``m34.sby``  smtbmc yices      2      6 s    pass
@@ -684,10 +679,10 @@ m47    ``out_period_reg`` of           ``m47.sby``  smtbmc yices      2      103
 
 The m47 proof was run by hand as ``scripts/mutants.py`` runs it, in a copy
 of the design with the fault applied and the unchanged loop under
-``gold/``. The m11, m14, m34 and m46 proofs were run by
+``gold/``. The m14, m34 and m46 proofs were run by
 ``scripts/mutants.py run --ids`` with their numbers, on a machine shared
 with other jobs, which reported each fault proved after its test had
-passed on the unmutated copy. All five are unbounded k-induction proofs,
+passed on the unmutated copy. All four are unbounded k-induction proofs,
 and each time is the wall-clock time that sby reports.
 
 Drain address flag (m14)
@@ -800,53 +795,6 @@ first check step. A bounded run of that copy from reset to depth 30, with
 the miter's two invariants on the sequencer and the form choice left out,
 fails at step 10, where the form choice hands the divider a different
 output period.
-
-TDM core flush flag (m11)
--------------------------
-
-``flush_reg`` of ``rdn_tdm_core`` drives ``fifo_rst_n``, the reset of the
-core side of both FIFOs, and nothing else. With the fault the flag is low
-after a reset, so the core side of both FIFOs leaves reset one core cycle
-early. At the next edge the flag is set in both versions, because the
-startup count has just restarted. In that one cycle the data-path reset
-holds ``rx_release``, ``tx_wr_en`` and ``tx_commit`` low, so no frame
-counter moves and no sample is written. Only the first stages of the two
-core-side counter synchronizers take the serial-side counters, and the
-flush clears them at the following edge, before the second stages have
-read them.
-
-The miter (``m11_miter.sv``) holds each version of the core with an RX and
-a TX FIFO, wired as in ``rdn_tdm_port``. A library map and a configuration
-in ``m11.sby`` give one copy the unchanged core. The core clock and the
-serial clock are free inputs and the proof runs with ``multiclock on``, so
-every order of edges of the two clocks is covered. The serial reset, the
-FIFO signals of the serial engine and every other input are free and
-shared. The rest of the port is the same in both versions and reads only
-the outputs that the miter compares, so the result holds for the port. The synchronizers are those of
-the RTL, not the skew model of the FIFO proof.
-
-Both versions start in one arbitrary state, FIFO storage included, and
-``rst_n`` is free, so a reset may come in any core cycle, the first
-included. The miter asserts the following in every proof step:
-
-* every output of the two copies matches
-* every register and storage word matches, except ``flush_reg`` and the
-  first core-side synchronizer stages
-* after a core edge that sampled ``rst_n`` low, ``flush_reg`` is 1 in the
-  unchanged and 0 in the faulty copy, the startup count is 0, the run flag
-  and the three write and release strobes are low, and the core-side
-  counters and synchronizer stages of both FIFOs are 0 in both copies
-* otherwise the two flags match, and after the edge that closes the first
-  cycle after a reset both flags are set
-* the first core-side synchronizer stages match except after that edge
-
-The FIFO storage is mapped to registers before the proof. In two runs by
-hand on the shared machine this took the proof from 519 s with the storage
-kept as arrays to 167 s. The proof passes by
-k-induction at depth 2, which is unbounded. The same proof fails on a copy
-whose faulty core never sets the flag, in its base case at step 1 on the
-flag invariant. That copy also fails ``tdm/tb_tdm_port`` in the four-state
-simulator, on the read-side occupancy assertion of the RX FIFO.
 
 Lane value registers (m46)
 --------------------------

@@ -256,13 +256,20 @@ The reset is a four-phase handshake.
 4. The core sees the acknowledge low and releases its side, which clears
    ``CTRL.IN_RESET``.
 
-Both FIFO sides stay flushed until step 4. After ``rst_n`` the acknowledge
-is ignored for 1,023 core cycles, while the divider clock runs the serial
-reset synchronizers out of their random state. ``mclk`` must run and
-``mclk_rst_n`` must be released no later than 800 core cycles after
+Both FIFO sides stay flushed until step 4. ``rst_n`` sets the request and
+holds the core side as in step 1, but does not flush it, because the serial
+side runs on until the request reaches it. The acknowledge crosses on a
+synchronizer that ``rst_n`` leaves running, so the core flushes its side of
+both FIFOs once the serial side is in reset, also while ``rst_n`` is still
+held, and a flush under way is kept through ``rst_n``. A reset of ``rst_n``
+alone or of ``mclk_rst_n`` alone therefore never clears one side of a FIFO
+while the other runs. After ``rst_n`` the run flag and ``CTRL.SERIAL_RESET``
+ignore the acknowledge for 1,023 core cycles, while the divider clock runs
+the serial reset synchronizers out of their random state. ``mclk`` must run
+and ``mclk_rst_n`` must be released no later than 800 core cycles after
 ``rst_n``, because the acknowledge comes up to 17 ``mclk`` cycles (about 125
-core cycles) after that release. In slave mode the port can leave
-reset only with ``tdm_bclk_i`` running, because the mux must switch to it.
+core cycles) after that release. In slave mode the port can leave reset only
+with ``tdm_bclk_i`` running, because the mux must switch to it.
 
 While ``CTRL.IN_RESET`` is set the data-path registers (``STATUS``, the
 counters, ``PERIOD`` and ``RX_FRAMES``) answer with ``rb_err``, the RX
@@ -431,18 +438,23 @@ loss comes before clock loss, and then resets the port with BCLK
 stopped, configures it as master and reads ``STATUS`` in the first cycle
 after the reset ends. It reads the data-path registers of a running port,
 writes all ones to every other register while the port is held in reset,
-and checks that every reserved bit reads 0. The test passes in Verilator
-and in the four-state simulator, from reset and from a random initial state. The top-level
-testbench ``dv/gate/tb_gate_reset`` starts the design with every register
-unknown and checks that the three pin enables of every port are known in
-every core cycle after the release of ``rst_n``.
+and checks that every reserved bit reads 0. Finally it asserts ``rst_n``
+alone twelve times, each time for 8 to 60 core cycles at a random point of
+traffic on a master port with two 16-bit slots, with the TX FIFO kept full
+and RX frames arriving, and checks the frames of the run that follows each
+reset. The test passes in Verilator and in the four-state simulator, from
+reset and from a random initial state. The top-level testbench
+``dv/gate/tb_gate_reset`` starts the design with every register unknown and
+checks that the three pin enables of every port are known in every core
+cycle after the release of ``rst_n``.
 
 Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
 or commit when full or release when empty, that each counter steps by one
 Gray bit, that occupancy never exceeds the storage, the order of the reset
 handshake, the register bus and RX endpoint handshakes, that slot 0 starts at
-an accepted FSYNC, that every RX write lands on the mapped position, and
-that ``tdm_sdout_oe`` is low whenever the core side is held. The
+an accepted FSYNC, that every RX write lands on the position that the map
+gave at the end of its slot, and that ``tdm_sdout_oe`` is low whenever the
+core side is held. The
 checkers of each serial and FIFO clock domain start at the first reset seen
 in that domain, because a random start state holds until the reset reaches
 its clock. A check that compares with the previous edge also needs that edge

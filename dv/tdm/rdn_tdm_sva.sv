@@ -274,9 +274,14 @@ module rdn_tdm_serial_sva (
   logic checked_prev = 1'b0;
   wire  checked = reset_seen && (srst_n === 1'b1);
 
+  // The map is taken at the edge that ends the slot, because rst_n clears it
+  // while the serial side still runs until its own reset arrives.
+  logic [63:0] map_prev;
+
   always @(posedge sclk) begin
     if (srst_n === 1'b0) reset_seen <= 1'b1;
     checked_prev <= checked;
+    map_prev     <= cfg_rx_map;
   end
 
   // slot 0 starts at the accepted FSYNC, and the map applies unchanged
@@ -286,7 +291,7 @@ module rdn_tdm_serial_sva (
 
   a_slot_map :
   assert property (@(posedge sclk) disable iff (!checked || !checked_prev)
-      rx_wr_en |-> rx_wr_slot == cfg_rx_map[$past(slot_reg)*4+:4]);
+      rx_wr_en |-> rx_wr_slot == map_prev[$past(slot_reg)*4+:4]);
 
   a_tx_release_held :
   assert property (@(posedge sclk) disable iff (!checked) tx_release |-> !tx_empty);

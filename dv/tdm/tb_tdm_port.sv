@@ -856,14 +856,17 @@ module tb_tdm_port;
   // Frame timestamps
   // ===========================================================================
   // The stamp counter runs free, and consecutive stamps must differ by the
-  // number of core cycles between their events, port resets included.
+  // number of core cycles between their events, port resets included. It
+  // restarts at rst_n.
   int stamp_events = 0;
+  int stamp_first = 0;
   logic [31:0] stamp_prev;
   longint stamp_prev_cycle;
 
   always @(posedge clk) begin
+    if (!rst_n) stamp_first = stamp_events;
     if (rst_n && frame_event) begin
-      if (stamp_events > 0 && frame_time - stamp_prev !== 32'(cycles - stamp_prev_cycle))
+      if (stamp_events > stamp_first && frame_time - stamp_prev !== 32'(cycles - stamp_prev_cycle))
         begin errors++; $error("frame stamp 0x%08h, %0d core cycles after stamp 0x%08h", frame_time,
                                cycles - stamp_prev_cycle, stamp_prev); end
       stamp_prev = frame_time;
@@ -1142,6 +1145,45 @@ module tb_tdm_port;
     tx_keep_offer = 1'b0;
     tx_drop_on_close = 1'b0;
     quiet_tx_off = 1'b0;
+  endtask
+
+  // rst_n alone, for 8 to 60 core cycles at a random point of master traffic
+  // with the TX FIFO kept full and RX frames arriving. mclk_rst_n stays high.
+  // The FIFO checkers watch the reset, and the next run checks the frames.
+  task automatic run_core_reset(int tries);
+    logic [31:0] value;
+    int hold;
+    int held;
+    int target;
+    int tx_before;
+    for (int i = 0; i <= tries; i++) begin
+      random_frame(1'b1, 1'b0, 2, 16);
+      tx_before = tx_frames;
+      run_clean(8);
+      if (tx_frames - tx_before < 4)
+        begin errors++; $error("only %0d TX frames checked in a run of 8", tx_frames - tx_before); end
+      if (i == tries) break;
+      target = codec_fid + 2;
+      wait (codec_fid >= target);
+      repeat (rnd(0, 1500)) @(posedge clk);
+      hold = rnd(8, 60);
+      held = (dut.u_tx_fifo.wr_bin_reg - dut.u_tx_fifo.rd_bin_reg) & 7;
+      $display("%0t rst_n alone for %0d core cycles, TX FIFO holding %0d frames", $time, hold, held);
+      if (held < 3) begin errors++; $error("TX FIFO holds only %0d frames before rst_n", held); end
+      // The codec stops at once, because the pins change at the first edge.
+      // The streams see the reset after that edge, which may still complete
+      // a transfer.
+      @(negedge clk);
+      rst_n = 1'b0;
+      tx_check_on = 1'b0;
+      slave_on = 1'b0;
+      @(negedge clk);
+      port_epoch++;
+      repeat (hold - 1) @(negedge clk);
+      rst_n = 1'b1;
+      reg_read(`RDN_TDM_CTRL, value);
+      if (value[`RDN_TDM_CTRL_RESET] !== 1'b1) begin errors++; $error("port not in reset after rst_n"); end
+    end
   endtask
 
   // Reserved bits of every register read 0. The data-path registers are read
@@ -1553,6 +1595,9 @@ module tb_tdm_port;
 
     $display("%0t phase: reserved register bits", $time);
     check_reserved_bits();
+
+    $display("%0t phase: rst_n alone during master traffic", $time);
+    run_core_reset(12);
 
     if (errors == 0) $display("TEST PASSED");
     $finish;

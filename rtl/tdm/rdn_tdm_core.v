@@ -114,16 +114,15 @@ module rdn_tdm_core #(
   reg         ctrl_reset_reg;
   /* verilator lint_on SYNCASYNCNET */
   reg         running_reg;
-  wire        serial_reset_seen;
+  wire        serial_out_seen_n;
+  wire        serial_reset_seen = !serial_out_seen_n;
 
-  rdn_sync #(
-      .WIDTH (1),
-      .STAGES(2)
-  ) u_ack_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (serial_in_reset),
-      .q    (serial_reset_seen)
+  // rst_n leaves the acknowledge synchronizer running, so that the flush
+  // below can follow the serial side while rst_n is held.
+  rdn_reset_sync u_ack_sync (
+      .clk      (clk),
+      .rst_in_n (!serial_in_reset),
+      .rst_out_n(serial_out_seen_n)
   );
 
   reg        flush_reg;
@@ -133,8 +132,8 @@ module rdn_tdm_core #(
   wire       running_next = !ctrl_reset_reg && !serial_reset_seen && started;
 
   // After rst_n the serial side holds random state until the divider clock
-  // has run through its reset synchronizers, so its acknowledge is ignored
-  // for a fixed number of core cycles.
+  // has run through its reset synchronizers, so the run flag and
+  // SERIAL_RESET ignore its acknowledge for a fixed number of core cycles.
   always @(posedge clk) begin
     if (!rst_n) begin
       startup_reg <= 10'd0;
@@ -144,14 +143,16 @@ module rdn_tdm_core #(
   end
 
   // The core side of both FIFOs is flushed from the acknowledge until the port
-  // runs again, so neither side ever sees the other's counter jump.
+  // runs again, so neither side ever sees the other's counter jump. rst_n
+  // keeps the flush as it is and adds the acknowledge, because the serial
+  // side runs on until the request reaches it through the handshake.
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg <= 1'b0;
-      flush_reg   <= 1'b1;
+      flush_reg   <= flush_reg || serial_reset_seen;
     end else begin
       running_reg <= running_next;
-      flush_reg   <= serial_reset_seen || !started || (flush_reg && !running_next);
+      flush_reg   <= serial_reset_seen || (flush_reg && !running_next);
     end
   end
 
@@ -161,7 +162,7 @@ module rdn_tdm_core #(
 
   assign port_reset_req = ctrl_reset_reg;
   assign port_running   = running_reg;
-  assign fifo_rst_n     = rst_n && !flush_reg;
+  assign fifo_rst_n     = !flush_reg;
 
   // ===========================================================================
   // Configuration registers

@@ -114,16 +114,15 @@ module rdn_tdm_core #(
   reg         ctrl_reset_reg;
   /* verilator lint_on SYNCASYNCNET */
   reg         running_reg;
-  wire        serial_reset_seen;
+  wire        serial_out_seen_n;
+  wire        serial_reset_seen = !serial_out_seen_n;
 
-  rdn_sync #(
-      .WIDTH (1),
-      .STAGES(2)
-  ) u_ack_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (serial_in_reset),
-      .q    (serial_reset_seen)
+  // rst_n leaves the acknowledge synchronizer running, so that the flush
+  // below can follow the serial side while rst_n is held.
+  rdn_reset_sync u_ack_sync (
+      .clk      (clk),
+      .rst_in_n (!serial_in_reset),
+      .rst_out_n(serial_out_seen_n)
   );
 
   reg        flush_reg;
@@ -133,8 +132,8 @@ module rdn_tdm_core #(
   wire       running_next = !ctrl_reset_reg && !serial_reset_seen && started;
 
   // After rst_n the serial side holds random state until the divider clock
-  // has run through its reset synchronizers, so its acknowledge is ignored
-  // for a fixed number of core cycles.
+  // has run through its reset synchronizers, so the run flag and
+  // SERIAL_RESET ignore its acknowledge for a fixed number of core cycles.
   always @(posedge clk) begin
     if (!rst_n) begin
       startup_reg <= 10'd0;
@@ -144,14 +143,16 @@ module rdn_tdm_core #(
   end
 
   // The core side of both FIFOs is flushed from the acknowledge until the port
-  // runs again, so neither side ever sees the other's counter jump.
+  // runs again, so neither side ever sees the other's counter jump. rst_n
+  // keeps the flush as it is and adds the acknowledge, because the serial
+  // side runs on until the request reaches it through the handshake.
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg <= 1'b0;
-      flush_reg   <= 1'b1;
+      flush_reg   <= flush_reg || serial_reset_seen;
     end else begin
       running_reg <= running_next;
-      flush_reg   <= serial_reset_seen || !started || (flush_reg && !running_next);
+      flush_reg   <= serial_reset_seen || (flush_reg && !running_next);
     end
   end
 
@@ -161,7 +162,7 @@ module rdn_tdm_core #(
 
   assign port_reset_req = ctrl_reset_reg;
   assign port_running   = running_reg;
-  assign fifo_rst_n     = rst_n && !flush_reg;
+  assign fifo_rst_n     = !flush_reg;
 
   // ===========================================================================
   // Configuration registers
@@ -173,7 +174,7 @@ module rdn_tdm_core #(
   reg [15:0] tx_en_reg;
   reg [63:0] rx_map_reg;
   reg [63:0] tx_map_reg;
-  reg [15:0] irq_en_reg;
+  reg [7:0] irq_en_reg;
 
   wire is_ctrl = (offset == `RDN_TDM_CTRL);
   wire is_cfg = (offset == `RDN_TDM_CFG);
@@ -221,7 +222,7 @@ module rdn_tdm_core #(
   wire [31:0] timeout_merged = merge({8'd0, timeout_reg}, rb_wdata, wmask);
   wire [31:0] rx_en_merged = merge({16'd0, rx_en_reg}, rb_wdata, wmask);
   wire [31:0] tx_en_merged = merge({16'd0, tx_en_reg}, rb_wdata, wmask);
-  wire [31:0] irq_en_merged = merge({16'd0, irq_en_reg}, rb_wdata, wmask);
+  wire [31:0] irq_en_merged = merge({16'd0, irq_en_reg, 8'd0}, rb_wdata, wmask);
   wire [31:0] ctrl_merged = merge({31'd0, ctrl_reset_reg}, rb_wdata, wmask);
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -235,7 +236,7 @@ module rdn_tdm_core #(
       tx_en_reg      <= 16'd0;
       rx_map_reg     <= 64'd0;
       tx_map_reg     <= 64'd0;
-      irq_en_reg     <= 16'd0;
+      irq_en_reg     <= 8'd0;
     end else if (write_ok) begin
       if (is_ctrl) ctrl_reset_reg <= ctrl_merged[`RDN_TDM_CTRL_RESET];
       if (is_cfg) cfg_reg <= cfg_merged[`RDN_TDM_CFG_W-1:0];
@@ -247,7 +248,7 @@ module rdn_tdm_core #(
       if (is_rx_map1) rx_map_reg[63:32] <= merge(rx_map_reg[63:32], rb_wdata, wmask);
       if (is_tx_map0) tx_map_reg[31:0] <= merge(tx_map_reg[31:0], rb_wdata, wmask);
       if (is_tx_map1) tx_map_reg[63:32] <= merge(tx_map_reg[63:32], rb_wdata, wmask);
-      if (is_irq_en) irq_en_reg <= irq_en_merged[15:0];
+      if (is_irq_en) irq_en_reg <= irq_en_merged[`RDN_TDM_EVENTS];
     end
   end
 
@@ -612,7 +613,7 @@ module rdn_tdm_core #(
         rx_frames_reg <= rx_frames_reg + 32'd1;
       end
 
-      irq        <= |(events & irq_en_reg[`RDN_TDM_EVENTS]);
+      irq        <= |(events & irq_en_reg);
 
       err_valid  <= |events || rx_corr_event || ev_tx_corr;
       err_uncorr <= rx_par_event || ev_tx_par;
@@ -658,7 +659,7 @@ module rdn_tdm_core #(
     if (is_rx_map1) read_value = rx_map_reg[63:32];
     if (is_tx_map0) read_value = tx_map_reg[31:0];
     if (is_tx_map1) read_value = tx_map_reg[63:32];
-    if (is_irq_en) read_value = {16'd0, irq_en_reg};
+    if (is_irq_en) read_value = {16'd0, irq_en_reg, 8'd0};
     if (is_status) read_value = {16'd0, sticky_reg, 7'd0, serial_locked};
     if (is_sync_cnt) read_value = {16'd0, sync_cnt_reg};
     if (is_ovf_cnt) read_value = {16'd0, ovf_cnt_reg};

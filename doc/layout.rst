@@ -366,8 +366,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      1,413      0           28.0      0                                            1,748
 ``lsu``         WC      452.9      0           50.6      0          0     0         pass     3.0      898.2     56ad21b
                 BC      807.2      0           31.1      0                                            1,881
-``issue``       WC      292.8      0           40.7      0          0     0         pass     3.7      673.3     c6ba905
-                BC      412.7      0           23.5      0                                            1,756
+``issue``       WC      285.5      0           41.4      0          0     0         pass     1.7      581.3     00fdddb
+                BC      410.6      0           26.4      0                                            1,706
 ``regfile``     WC      353.2      0           65.0      0          0     0         pass     5.0      2,424     56ad21b
                 BC      456.0      0           43.8      0                                            2,609
 ``decode``      WC      704.4      0           40.2      0          0     0         pass     0.9      -         258610c
@@ -382,8 +382,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      979.5      0           16.3      0                                            2,427
 ``ctrl``        WC      786.8      0           28.1      0          0     0         pass     0.9      1,042     ec44db5
                 BC      942.2      0           23.5      0                                            1,940
-``tdm``         WC      1,135      0           46.7      0          0     0         pass     5.0      1,135     c6ba905
-                BC      1,400      0           21.1      0                                            1,991
+``tdm``         WC      736.0      0           50.4      0          0     0         pass     2.4      736.0     4db7993
+                BC      1,390      0           21.5      0                                            1,812
 ``dmem_bank``   WC      609.4      0           90.0      0          0     0         pass     0.9      932.1     ec44db5
                 BC      1,192      0           30.3      0                                            1,759
 ``mover``       WC      617.4      0           48.7      0          0     0         pass     1.9      782.0     5998740
@@ -436,8 +436,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      692.5      0           38.3      0                                            2,207
 ``core``        WC      402.0      0           40.2      0          0     0         pass     2.2      1,487     c6ba905
                 BC      402.0      0           20.6      0                                            2,161
-``top``         WC      390.3      0           34.9      0          0     0         pass     4.7      796.1     11568f8
-                BC      717.4      0           20.4      0                                            1,818
+``top``         WC      203.1      0           40.0      0          0     0         pass     3.6      764.6     00fdddb
+                BC      764.0      0           20.5      0                                            1,823
 ==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
 
 The units ``div``, ``mac``, ``lsu``, ``issue``, ``regfile``, ``decode``,
@@ -454,6 +454,14 @@ and the RTL of the merged design. The three bodies ``l2``, ``core`` and
 ``mover`` and ``asrc_fifo`` were laid out again on the same budgets after
 the other units, at commit 5998740, which differs from the others in the
 layout documents only.
+
+``issue`` and ``top`` were laid out again on the same budgets at commit
+00fdddb, and ``tdm`` at commit 4db7993, with the mends of the issue
+stage, the DMA and the TDM port and the bounded frame FIFO crossing. The
+worst crossing between ``clk`` and the serial clocks of ``tdm`` has a
+slack of 736.0 ps at WC and 1,812 ps at BC, as ``syn/pnr/final_corners.tcl``
+reports it. The other units' RTL and constraints are unchanged since
+their runs.
 
 ``l1i`` missed on its first attempt at commit 33238eb. Placed by the macro
 placer, the pin edges of its register files fell at offsets from the

@@ -207,47 +207,49 @@ Released design
 ---------------
 
 The totals of the design with the L1 tags in RAM, the L2 split into its
-lookup and read stages, the split DMA, mover, issue and data memory files
-and the converter's half-band stage are listed below. They were measured
-by ``make synth`` at commit 7a00c05 with four synthesis threads, at the
-slow corner. The RTL, the constraints and the synthesis script of that
-commit are those of commit b22a0eb, which keeps the L2 and the core as
-modules beside the other layout units, and the run at b22a0eb gave the
-same cells, area and slacks. The committed port budgets of the layout
-units and the layout runs of the second attempt were made from the
-b22a0eb netlist. The sections after this one describe the run at commit
-660f043, before those changes.
+lookup and read stages, the split DMA, mover, issue and data memory files,
+the converter's half-band stage and the bounded frame FIFO crossing are
+listed below. They were measured by ``make synth`` at commit 4db7993 with
+eight synthesis threads, at the slow corner. The committed port budgets of
+the layout units were made from the netlist of commit b22a0eb, whose unit
+ports are those of this design. The sections after this one describe the
+run at commit 660f043, before those changes.
 
 =================================  ==============================================
 Figure                             Value
 =================================  ==============================================
-cells                              441,303
-registers                          80,053
-area, all cells and macros         243,819 µm²
-worst slack, ``clk``               +131.2 ps
+cells                              441,128
+registers                          80,020
+area, all cells and macros         243,894 µm²
+worst slack, ``clk``               +35.7 ps
 total negative slack, ``clk``      0 ps
-layout estimate, ``clk``           met with 191 ps to spare
-processor time                     145 s
-peak memory                        1,593 MB
-wall time                          101 s
+layout estimate, ``clk``           met with 142 ps to spare
+worst crossing from ``clk``        +545.2 ps
+worst crossing into ``clk``        +932.1 ps
+processor time                     143 s
+peak memory                        1,913 MB
+wall time                          97 s
 =================================  ==============================================
 
 The netlist holds 107 macros: 48 of ``fakeram7_2048x39``, 2 of
 ``fakeram7_256x256``, 8 of ``fakeram7_256x32`` and 49 of
-``fakeregfile_128x64``. The run at b22a0eb took 268 s of processor time,
-1,683 MB and 185 s of wall time.
+``fakeregfile_128x64``.
 
 The worst path runs from the MAC operand register of issue
 (``u_issue/u_bundle.ex1_mul_op``) into the partial products of
-``g_mac[0].u_mac_alu``, at a depth of 43 cells. The worst slack of each
-unit in the same run is +131.2 ps for the core and the MAC slots, +169.4 ps
-for issue, +250.6 ps for the converter, +250.9 ps for fetch, +251.4 ps
-for the L2, +269.1 ps for the divider, +413.4 ps for the DMA, +463.1 ps
-for control, +502.9 ps for the data memory, +549.3 ps for the LSU,
-+585.9 ps for the TDM ports, +602.6 ps for the AXI master and +906.8 ps
-for the register files. The core's margin is inside the 50 to 250 ps by
-which runs have moved single paths. The run before the L2 split (commit
-475516b) met the clock by 52.9 ps on the same path, with 438,794 cells.
+``g_mac[1].u_mac_alu``, at a depth of 49 cells. The worst slack of each
+unit in the same run is +35.7 ps for the core and the MAC slots, +104.8 ps
+for issue, +140.9 ps for the divider, +144.2 ps for the converter,
++155.4 ps for the LSU, +196.7 ps for fetch, +206.0 ps for the L2,
++269.7 ps for the DMA, +316.4 ps for the data memory, +343.8 ps for the
+TDM ports, +393.8 ps for control, +555.1 ps for the AXI master and
++709.7 ps for the register files. The core's margin is inside the 50 to
+250 ps by which runs have moved single paths: the same path met the clock
+by +131.2 ps at commit 7a00c05, before the mends of the issue stage, the
+DMA and the TDM ports and the crossing constraints, none of which touches
+the logic of that path. The worst crossings are the TX frame FIFO storage
+of port 2 into ``u_serial.tx_word_reg`` and the RX parity judgement of
+port 0 (``u_core.m_rx_par``), both bounded to one core period.
 
 Gate-level runs
 ---------------
@@ -257,14 +259,14 @@ the four-state simulator, with the kit's cell models, the RAM macros'
 models of ``rtl/common/macros`` and no timing. The testbenches are
 described in the Redondo-DSP Top-Level Verification, section Gate-level
 checks. The results of ``make gate-fir`` and ``make gate-reset`` at commit
-7a00c05, with seed 1 and two simulator threads, are listed below. The
+4db7993, with seed 1 and two simulator threads, are listed below. The
 times are wall-clock times of compile and run together, as the targets
 print them.
 
 ====================  ======  ========  ==============================================
 Target                Result  Time      Figures
 ====================  ======  ========  ==============================================
-``make gate-fir``     pass    44 s      6,913 bundles in the ISS, data memory
+``make gate-fir``     pass    18 s      6,913 bundles in the ISS, data memory
                                         initialized at cycle 4,102, program ended
                                         within 8,032 cycles of the start, all 148
                                         words (64 of them nonzero) equal to the
@@ -274,8 +276,8 @@ Target                Result  Time      Figures
                                         the end
 ====================  ======  ========  ==============================================
 
-These figures equal those of the runs on the netlist of commit 475516b,
-before the L2 split. Both tests run on the synthesized netlist without
+These figures equal those of the runs on the netlists of commits 7a00c05
+and 475516b. Both tests run on the synthesized netlist without
 timing, not on a routed one.
 
 Totals
@@ -449,7 +451,7 @@ met.
 
 The reset synchronizers ``u_slave_rst`` and ``u_fall_rst`` reach the
 ``rst1_n`` pins of the clock muxes 30 to 33 ps late (``make synth`` at
-commit 7a00c05). The clock muxes are built apart, so the estimate gives
+commit 4db7993). The clock muxes are built apart, so the estimate gives
 their pins a time of their own. These are same-domain reset nets timed
 before placement, which buffers them. The path report times the same nets
 at the data pins of the mux registers, where they meet by 20.1 ns.
@@ -458,5 +460,6 @@ Inside ``rdn_clk_mux`` the estimate times the branch enable
 (``enable0_reg``, on the falling edge of ``clk0``) into the clock gate at
 ``clk_out`` and misses by 49 ps, against a period of 2778 ps that it
 takes for the module. The enable changes only while its clock is low, so
-the gate has half a bit clock (20.3 ns) in silicon. The TDM RTL was not
-changed in this round, and the estimate is reported as the tool gives it.
+the gate has half a bit clock (20.3 ns) in silicon. The run at commit
+4db7993 gives the same -48.8 ps, and the estimate is reported as the tool
+gives it.

@@ -238,8 +238,9 @@ Program                 What it shows
                         RETI whose EPC is the next bundle, with the bundles in
                         between reading its destinations; run from cold caches
                         and again warm, like every ``flush_*`` program
-``flush_loopreg``       the same classes and distances behind an MTSR to each
-                        loop register in turn
+``flush_loopreg``       the same classes and distances behind an MTSR that
+                        writes each loop register back with its own value,
+                        in turn
 ``flush_exception``     the same classes and distances behind a trap, a
                         misaligned load, an illegal instruction and a
                         register-space error in turn
@@ -769,12 +770,14 @@ the command also suits a machine of two cores:
   ``make test`` left and builds nothing.
 * Tests that would build the same design share one testbench and its
   build, and each stays a test of its own, with its own runs in both
-  simulators, its log, its verdict and its coverage data. The ten system
+  simulators, its log, its verdict and its coverage data. The 17 system
   tests are scopes of ``tb_system``, which runs the one named by
   ``+test=`` (for example ``+test=tb_system_hang``) and fails on any other
-  name. The body of a test that is not chosen never starts, and its
-  monitors are gated off. The converter tests that differ only in their
-  script run on the build of ``tb_asrc``, each with its own script. The
+  name. The four tests ``tb_system_bclk_1`` to ``tb_system_bclk_4`` run
+  the one scope ``tb_system_bclk``, each at the seed in its name. The body
+  of a test that is not chosen never starts, and its monitors are gated
+  off. The converter tests that differ only in their script run on the
+  build of ``tb_asrc``, each with its own script. The
   ``BENCHES`` words of the ``tests.mk`` files map a test to the testbench
   that it runs on, and ``make sim``, ``make sim4``, the runner and
   ``make coverage`` follow them.
@@ -1676,15 +1679,35 @@ lockstep comparison of every MAC and AEXT result covers it instead.
 System tests under faults and resets
 ====================================
 
-Four testbenches in ``dv/system`` run audio through the top level with no
-program on the core, except for the soft reset test. A fifth,
-``tb_system_parity``, injects parity errors into the frame FIFOs of every
-port (section `Frame FIFO parity on every port`_). The host side of the
-testbench acts as software over APB. The audio path is checked frame by
-frame against a model written from the TDM Serial Ports and Audio DMA
-specifications, while bits of the storage arrays are flipped, frames are
-disturbed on the serial side and each reset is applied alone in the middle
-of traffic.
+The system tests run the top level with no program on the core, except
+for the soft reset test. All 17 are tests of one testbench,
+``dv/system/tb_system``, whose environment is described in this section.
+The host side of the testbench acts as software over APB. The audio path is
+checked frame by frame against a model written from the TDM Serial Ports
+and Audio DMA specifications, while bits of the storage arrays are flipped,
+frames are disturbed on the serial side and each reset is applied alone in
+the middle of traffic.
+
+Each test and the subsection that describes it are listed below.
+
+============================================  ========================================================
+Test                                          Subsection
+============================================  ========================================================
+``tb_system_faults``                          Injection, Corner cases
+``tb_system_reset``                           Resets
+``tb_system_rst``                             Resets
+``tb_system_soft``                            Resets
+``tb_system_parity``                          Frame FIFO parity on every port
+``tb_system_group``                           Endpoint closing, late flips and aimed resets
+``tb_system_secded``                          Endpoint closing, late flips and aimed resets
+``tb_system_hang``                            Endpoint closing, late flips and aimed resets
+``tb_system_cut``                             Endpoint closing, late flips and aimed resets
+``tb_system_errmeet``                         DMA errors that meet and the register map
+``tb_system_regs``                            DMA errors that meet and the register map
+``tb_system_ring``                            Rings of one descriptor, late bit clocks and rst_n alone
+``tb_system_bclk_1`` to ``tb_system_bclk_4``  Rings of one descriptor, late bit clocks and rst_n alone
+``tb_system_rstalone``                        Rings of one descriptor, late bit clocks and rst_n alone
+============================================  ========================================================
 
 Audio path
 ----------
@@ -1817,7 +1840,7 @@ Each reset is applied alone with audio flowing, and an access is made in
 the first cycle after it ends. The cases are listed below.
 
 ==================  ===================  ============================================
-Reset               Testbench            Check
+Reset               Test                 Check
 ==================  ===================  ============================================
 RX channel reset    ``tb_system_reset``  requested during a frame's DMEM writes: at
                                          most one write after the request, none
@@ -1920,7 +1943,8 @@ three frame faults dropped exactly the three frames the rule gives, and
 the frame across the long BCLK gap was kept. The simulation takes about
 20 s of processor time in the four-state simulator and 32 s in Verilator.
 
-The state of the four tests at seed 1 is listed below.
+The state of the first five tests of the list above, at seed 1, is listed
+below.
 
 ======================  ==============================================================
 Test                    State
@@ -1938,9 +1962,8 @@ Test                    State
                         random start
 ======================  ==============================================================
 
-The other four pass in ``make test`` on the design as committed. Two bits
-flipped in one word of a frame FIFO or of a mover entry cancel in its
-parity and pass unnoticed, because those arrays carry one parity bit a
+Two bits flipped in one word of a frame FIFO or of a mover entry cancel in
+its parity and pass unnoticed, because those arrays carry one parity bit a
 sample. The TX mover case does not check the logged address, because the
 destination of a TX frame is an endpoint.
 
@@ -1962,11 +1985,11 @@ must hold ``RX_PAR`` or ``TX_PAR``. Three quiet frames must follow.
 Endpoint closing, late flips and aimed resets
 ---------------------------------------------
 
-Four more testbenches in ``dv/system`` share the audio environment. Their
-checks and cover points are listed below.
+Four more tests of ``tb_system`` use the audio environment. Their checks
+are listed below, and their cover points follow the table.
 
 ========================  ==========================================================
-Testbench                 Checks
+Test                      Checks
 ========================  ==========================================================
 ``tb_system_group``       DMA TX channel 5 on the sink of converter group 1
                           (endpoint 5) with no active converter channel for
@@ -2033,40 +2056,82 @@ first sample on offer must land before the first take, which leaves no
 time to see the offer, so it is timed from the offer of the frame before
 and lands before the frame, on its offer or after its first sample.
 
-In ``make sim TB=system/tb_system_hang`` (Verilator) 18 of the 20 aimed
-resets and all 12 with TX kept found a TX sample on offer, against 5 of 30
-before the aim, and the run took 1,581,365 cycles instead of some 2.1
-million. With two checked TX frames before each trial after the first,
-``make sim-run`` of the shared model (Verilator) took 1,318,888 cycles,
-with 20 of the 20 aimed resets and all 12 with TX kept on an offered
-sample, and ``make sim4`` took 1,318,918 cycles from reset (18 of 20
-aimed) and passed from a random start. In ``make sim TB=system/tb_system_cut``, with each reset timed
-from the offer of the frame before, 5 of the 18 resets aimed inside a frame
-cut it after one to three samples, short of the half that the test
-requires, and every design check of that run passed. With the resets aimed
-inside a frame timed from the offer of that frame, all 18 of them cut the
-frame, after two samples (resets aimed at one or two) or three (aimed at
-three), in ``make sim`` (Verilator) and ``make sim4`` on seeds 1, 2 and 3,
-and every design check of these runs passed. Each
-run took some 488,000 cycles, against 876,000 with ten frames stored after
-each reset. The test is no longer a known failure. ``tb_system_group`` and ``tb_system_secded`` fail in Verilator on
-the design as committed and are listed in ``dv/known_failures.txt``: the
-closed group sink took its first sample 29 cycles after the TX channel was
-enabled, and none of the eight late single flips was logged, although every
-frame arrived correct. None of these tests was run in the four-state
-simulator.
+In ``make sim-run`` of ``tb_system_hang`` on the shared model (Verilator)
+all 20 aimed resets and all 12 with TX kept found a TX sample on offer, in
+1,318,888 cycles. ``make sim4`` of the same test took 1,318,918 cycles from
+reset, with 18 of the 20 aimed resets on an offered sample, and passed from
+a random start. In ``make sim`` (Verilator) and ``make sim4`` of
+``tb_system_cut`` at seeds 1, 2 and 3, all 18 resets aimed inside a frame
+cut it, after two samples (aimed at one or two) or three (aimed at three),
+and every design check passed. Each of these runs of ``tb_system_cut``
+took some 488,000 cycles.
 
 The late single flips in the frame FIFOs hit ``c_fifo_par_single`` and the
 aimed resets ``c_reset_tdm_port``. A correctable DMA event, a port reset
 with a frame on the endpoint and a closed group sink have no cover point of
-their own. The test lists of section `Cover points`_ were taken before
-these checks were added, so they do not name them.
+their own. The lists of ``c_fifo_par_single`` and ``c_reset_tdm_port`` in
+section `Cover points`_ do not name these tests.
+
+DMA errors that meet and the register map
+-----------------------------------------
+
+Two tests of ``tb_system`` need no audio. They are listed below.
+
+=======================  ======================================================
+Test                     Checks
+=======================  ======================================================
+``tb_system_errmeet``    copy channel 4 meets an AXI error answer (SLVERR and
+                         DECERR in turn) on the read of its frame from system
+                         memory in 48 trials and on the write in 48, and copy
+                         channel 5, enabled 0 to 47 cycles after it, reads a
+                         data memory word with a double-bit error; the AXI
+                         model answers with a fixed latency, so that each
+                         delay gives one alignment; in every trial the
+                         descriptor of channel 4 ends with ``AXI_ERR`` and
+                         without ``DONE``, that of channel 5 with ``DONE``
+                         and ``DATA_ERR``, the DMA log holds two uncorrectable
+                         events with ``OVERFLOW``, the first of them the AXI
+                         error (address the channel number) or the data
+                         error (address the destination), ``DMEM_DMA``
+                         holds an uncorrectable event, no other log is valid,
+                         ``fault_uncorrectable`` is high, ``CH_STATUS`` of
+                         each channel holds its error, the frame of channel
+                         5 reaches system memory as zeros, and a frame read
+                         with an AXI error is stored as zeros
+``tb_system_regs``       a table of the 377 registers of the Redondo-DSP
+                         Interface Specification, section Registers (control,
+                         error unit and its sixteen logs, cache control, data
+                         memory control, the four TDM ports, the sixteen DMA
+                         channels, the converter and its sixteen channels):
+                         each reset value read right after the release of
+                         ``rst_n``, then, after the initialization walk,
+                         ones written into every reserved bit together with
+                         a value of the defined bits that has no side
+                         effect, and the value read back; a write to the cache ``STATUS`` must be
+                         refused with PSLVERR; the data-path registers of
+                         each TDM port are read 1,000 cycles after the port
+                         leaves reset as a master with a frame of 7,500
+                         cycles, before its second frame event
+=======================  ======================================================
+
+Bits whose status the map leaves open are written in ``tb_system_regs`` as
+in their reset value and not as ones: bits 31:26 of ``IRQ_ENABLE``,
+``IRQ_CORE_MASK`` and ``IRQ_HOST_MASK``, bits 31:20 of ``IRQ_PRIO_HI``,
+``WDT_LOAD``, whose width the map does not give, and bits 5:0 of the cache
+``START`` and ``END``. ``CYCLES`` of the converter and ``LOCKED`` of each
+TDM ``STATUS`` change on their own and are not compared, nor is ``PERIOD``
+after the write. The test is listed in ``dv/known_failures.txt``. In
+``make sim`` and ``make sim4`` of ``system/tb_system_regs`` (seed 1) it made
+377 reset and 377 write checks in 13,110 cycles and failed on ``PERIOD`` of
+every TDM port, which read 0x1E or 0x1D where the map gives 0 until the
+second frame event.
 
 Rings of one descriptor, late bit clocks and rst_n alone
 --------------------------------------------------------
 
-Three more tests of ``tb_system`` are listed below. Each runs in Verilator
-and in the four-state simulator, from reset and from a random start.
+Six more tests of ``tb_system`` are listed below, ``tb_system_bclk_<seed>``
+as four tests at seeds 1 to 4. Each runs in Verilator and in the
+four-state simulator, from reset and from a random start.
 
 =========================  =====================================================
 Test                       Checks
@@ -2101,24 +2166,30 @@ Test                       Checks
                            ``RX_FRAMES``; seeds 1 to 4, with a random start in
                            Verilator too
 ``tb_system_rstalone``     port 2 as master with two 16-bit slots and SDOUT
-                           looped back to SDIN, a TX channel on a ring of two
-                           descriptors of 16 frames and an RX channel taking
-                           the frames, ``mclk_rst_n`` held high and ``rst_n``
-                           asserted eight times at a random moment 3 to 12
-                           frames into the traffic, for 8 to 60 cycles, both
-                           edges at a random point of the clock period: the
+                           looped back to SDIN, TX channel 6 and RX channel 5
+                           each on a ring of two descriptors of 16 frames,
+                           ``mclk_rst_n`` held high and ``rst_n`` asserted
+                           eight times at a random moment 3 to 12 frames into
+                           the traffic, for 8 to 60 cycles, both edges at a
+                           random point of the clock period, with the port
+                           and the rings set up again after each: the
                            occupancy of both frame FIFOs of the port never
                            above four frames from either side once that side
-                           has seen a reset; after the last reset the 32 TX
-                           frames come back in order after silent frames only,
-                           at least 16 of them, with no ``SUBST``, no
-                           ``DATA_ERR`` and no ``RX_OVF``, ``RX_PAR``,
-                           ``TX_PAR`` or ``TX_FRAME`` event
+                           has seen a reset; after the last reset the RX ring
+                           holds at least 16 TX frames, in order from the
+                           first and behind silent frames only, with no
+                           ``SUBST``, no ``DATA_ERR`` and no ``RX_OVF``,
+                           ``RX_PAR``, ``TX_PAR`` or ``TX_FRAME`` event
 =========================  =====================================================
 
 The clock-mux and TDM checkers are not bound into ``tb_system``. These
 tests watch the edge mux and frame FIFO invariants themselves, on the same
 terms as the bound checkers.
+
+``tb_system_rstalone`` is listed in ``dv/known_failures.txt``. In
+``make sim`` and ``make sim4`` of ``system/tb_system_rstalone`` (seed 1) on
+this design it passed, with all 32 frames looped back after the last reset
+and no silent frame before them.
 
 Sample-rate converter
 =====================

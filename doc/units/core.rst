@@ -277,10 +277,11 @@ div         every divide function, zero divisor, most negative dividend,
             square root, waiting readers and writers, a divide killed by
             its own bundle's fault, one finishing across a trap, latency
 div_flush   every divide function 0 to 4 bundles behind an MTSR to a loop
-            register or a RETI and behind a load after the MTSR, DIV and
-            SQRT 0 to 4 bundles behind a TRAP and 6 behind a timer write
-            whose interrupt comes 1 to 14 cycles later, handlers that
-            divide, each result read at once, run twice from cold caches
+            register (new value or written back) or a RETI and behind a
+            load after the MTSR, DIV and SQRT 0 to 4 bundles behind a TRAP
+            and 6 behind a timer write whose interrupt comes 1 to 14 cycles
+            later, a handler that divides, each result read at once; run
+            cold and then warm with the backpressure of the models off
 faults      misaligned, access fault, data machine check, MMIO error,
             fetch poison and bus error, dropped stores, loop state after
             faults
@@ -308,8 +309,9 @@ is restarted in the first cycle after reset. The bound checker
 ``rdn_core_sva`` asserts one outcome per bundle, no write and no issue by a
 killed bundle, issue only with ready sources, register-space access only
 with an empty store buffer, BARRIER and WAIT commit conditions, interrupts
-only when enabled, consistent divide pending state and agreement of decode
-and LSU on address-register writes.
+only when enabled, consistent divide pending state, a divider marked busy
+only by a divide whose bundle is valid in EX1, and agreement of decode and
+LSU on address-register writes.
 
 The test passes in both simulators on seeds 1 to 20, and in the four-state
 simulator also from a random initial state.

@@ -424,12 +424,14 @@ one frame must be missing at the sink, and the descriptor must count it in
 ``SUBST`` with ``SLIP`` and an interrupt and no error event.
 It runs RX, TX and copy rings of one descriptor with ``LEN`` 1, 2 and 5.
 Once ``OWN`` reads clear, no frame may reach the buffer, the sink or the
-copy destination, and the descriptor must not be written again. Every RX
+copy destination, the descriptor must not be written again, and
+``CH_FRAMES`` must equal ``LEN``. Every RX
 and TX frame until software sets ``OWN`` again must be an overrun or an
 underrun, counted in ``SUBST`` with ``SLIP`` and an interrupt, and the
 channel must then resume in frame order. A copy channel must copy its
-descriptor once, and a source refilled as soon as ``OWN`` reads clear must
-reach the destination only after ``OWN`` and ``ENABLE`` are set again.
+descriptor once, with one interrupt, and then show ``STARVED``, and a
+source refilled as soon as ``OWN`` reads clear must reach the destination
+only after ``OWN`` and ``ENABLE`` are set again.
 Over the whole run every data error found by the mover and every AXI error of a channel
 not in reset must be logged. The test
 passes in Verilator and in the four-state simulator, from reset and from a

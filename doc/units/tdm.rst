@@ -442,15 +442,36 @@ loss comes before clock loss, and then resets the port with BCLK
 stopped, configures it as master and reads ``STATUS`` in the first cycle
 after the reset ends. It reads the data-path registers of a running port,
 writes all ones to every other register while the port is held in reset,
-and checks that every reserved bit reads 0. Finally it asserts ``rst_n``
-alone twelve times, each time for 8 to 60 core cycles at a random point of
-traffic on a master port with two 16-bit slots, with the TX FIFO kept full
-and RX frames arriving, and checks the frames of the run that follows each
-reset. The test passes in Verilator and in the four-state simulator, from
-reset and from a random initial state. The top-level testbench
-``dv/gate/tb_gate_reset`` starts the design with every register unknown and
-checks that the three pin enables of every port are known in every core
-cycle after the release of ``rst_n``.
+and checks that every reserved bit reads 0 and every defined bit reads back
+as written. Finally it asserts ``rst_n`` alone twelve times, each time for 8
+to 60 core cycles at a random point of traffic on a master port with two
+16-bit slots, with the TX FIFO kept full and RX frames arriving, and checks
+the frames of the run that follows each reset. At seed 1 the test passes in
+Verilator and in the four-state simulator from reset, and in the four-state
+simulator from a random initial state (``make sim4 RANDINIT=1``). From a
+random initial state in Verilator (``make sim RANDINIT=1``, seed 1) the
+slot-map checker ``a_slot_written`` fails at time zero, and that run is not
+part of ``make test``. The top-level testbench ``dv/gate/tb_gate_reset``
+starts the design with every register unknown and checks that the three pin
+enables of every port are known in every core cycle after the release of
+``rst_n``.
+
+``dv/tdm/tb_tdm_bclk_late`` runs four slave ports whose codecs start the bit
+clock only after the chip reset. Every ``tdm_bclk_i`` is held idle (low on
+ports 0 and 2, high on ports 1 and 3) through ``rst_n`` and ``mclk_rst_n``,
+which is released 0 to 299 core cycles after ``rst_n``. The bit clocks start
+200 core cycles later at 24.576 MHz, each at a random phase, while the ports
+stay in port reset. After another 3,000 core cycles each port is configured
+as a slave with a random ``BCLK_FALL`` and two 32-bit RX slots and leaves
+reset. Eight RX frames of each port are checked against the codec data,
+with their parity, last flag and frame order, and ``STATUS`` must then show
+``LOCKED`` and no event. The clock-mux checker of the common cells is bound,
+so the branch checks of the port mux and of the edge mux run on every port.
+Assertions are switched on only after time zero, because the mux clock nets
+are computed from the random start state. The checkers of
+``dv/tdm/rdn_tdm_sva.sv`` are not bound, because from a random start they
+can fire before the serial side has been reset. At seed 1 the test passes
+in ``make sim4`` and in ``make sim RANDINIT=1``.
 
 Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
 or commit when full or release when empty, that each counter steps by one

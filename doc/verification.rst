@@ -2186,9 +2186,8 @@ The clock-mux and TDM checkers are not bound into ``tb_system``. These
 tests watch the edge mux and frame FIFO invariants themselves, on the same
 terms as the bound checkers.
 
-``tb_system_rstalone`` is listed in ``dv/known_failures.txt``. In
-``make sim`` and ``make sim4`` of ``system/tb_system_rstalone`` (seed 1) on
-this design it passed, with all 32 frames looped back after the last reset
+In ``make sim`` and ``make sim4`` of ``system/tb_system_rstalone`` (seed 1)
+on this design it passed, with all 32 frames looped back after the last reset
 and no silent frame before them.
 
 Sample-rate converter

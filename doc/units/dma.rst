@@ -435,7 +435,10 @@ only after ``OWN`` and ``ENABLE`` are set again.
 Over the whole run every data error found by the mover and every AXI error of a channel
 not in reset must be logged. The test
 passes in Verilator and in the four-state simulator, from reset and from a
-random initial state. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
+random initial state at the seed of ``make test``. From a random initial
+state it fails the closed-sink frame count at seed 3 in both simulators
+and at seed 5 in the four-state simulator, and the endpoint refusal check
+at seed 7 in Verilator. Bound checkers (``dv/dma/rdn_dma_sva.sv``) check the
 register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
 channels for valid held and payload stable (on a sink unless it is
 closed), an offer to a closed sink withdrawn in the next cycle, beat-aligned

@@ -914,6 +914,11 @@ it through the splits of the issue logic, the L2 and the converter lane.
 =====  =====================================================================
 Row    History
 =====  =====================================================================
+m11    Drawn on the reset of ``flush_reg`` in ``rdn_tdm_core``, which set the
+       flag to one. That line now keeps the flag through ``rst_n`` and adds
+       the acknowledge, and the row changes it with the runner's own
+       operator (``||`` to ``&&``). It is proved equivalent again, under the
+       reset handshake of software.
 m15    Drawn on the reset of ``loop_small_reg`` in the fetch aligner, from a
        file that was not yet committed (its commit 30 minutes later holds the
        text one line earlier). It was a known survivor when the aligner was

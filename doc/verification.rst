@@ -721,10 +721,10 @@ Coverage results
 The figures below come from ``make coverage`` in a run of the full test
 command on a clean clone of the design as released, with ``JOBS`` left at
 the eight cores of the machine. Every test passed in all three runs but
-``system/tb_system_cut`` in Verilator, a known failure of its own aim
-check listed in ``dv/known_failures.txt``, whose Verilator run writes no
-coverage data. The figures therefore cover every Verilator run of ``make test`` but
-that one. The fourteen exclusions of ``dv/coverage_exclusions.txt``, each
+``system/tb_system_regs``, a known failure listed in
+``dv/known_failures.txt``, whose Verilator run writes no coverage data.
+The figures therefore cover every Verilator run of ``make test`` but that
+one. The fourteen exclusions of ``dv/coverage_exclusions.txt``, each
 with its reason, cover functions that run at elaboration only.
 
 The line and branch coverage is listed below per unit, as measured by
@@ -733,23 +733,23 @@ The line and branch coverage is listed below per unit, as measured by
 ===========  =====================  =====================
 Unit         Lines                  Branches
 ===========  =====================  =====================
-``asrc``     98.4 % (1120 of 1138)  97.8 % (1339 of 1369)
+``asrc``     98.7 % (1362 of 1380)  98.1 % (1628 of 1660)
 ``axi``      100.0 % (33 of 33)     100.0 % (42 of 42)
 ``common``   100.0 % (133 of 133)   100.0 % (144 of 144)
-``core``     99.7 % (729 of 731)    99.3 % (850 of 856)
+``core``     99.7 % (728 of 730)    99.5 % (851 of 855)
 ``ctrl``     100.0 % (253 of 253)   100.0 % (301 of 301)
 ``div``      100.0 % (114 of 114)   100.0 % (154 of 154)
-``dma``      98.7 % (682 of 691)    98.2 % (836 of 851)
-``dmem``     100.0 % (334 of 334)   99.3 % (412 of 415)
+``dma``      99.1 % (699 of 705)    99.0 % (862 of 871)
+``dmem``     100.0 % (332 of 332)   99.3 % (409 of 412)
 ``exec``     100.0 % (436 of 436)   100.0 % (521 of 521)
-``fetch``    100.0 % (462 of 462)   99.8 % (601 of 602)
+``fetch``    100.0 % (466 of 466)   99.7 % (618 of 620)
 ``include``  100.0 % (20 of 20)     100.0 % (24 of 24)
-``l2``       97.9 % (700 of 715)    97.2 % (854 of 879)
+``l2``       98.1 % (778 of 793)    97.6 % (955 of 978)
 ``tdm``      99.1 % (433 of 437)    98.5 % (536 of 544)
-all          99.1 % (5449 of 5497)  98.7 % (6614 of 6702)
+all          99.2 % (5787 of 5832)  98.9 % (7045 of 7126)
 ===========  =====================  =====================
 
-The plan holds 147 cover points, and ``make coverage`` found every one hit
+The plan holds 167 cover points, and ``make coverage`` found every one hit
 by at least one test. The tests that hit each point are listed in the
 tables of section `Cover points`_, where a list marked (B) came from an
 earlier partial run of the points added last, and each of those points was

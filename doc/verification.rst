@@ -840,23 +840,22 @@ the command also suits a machine of two cores:
 The runner prints the time of every build and run and of the whole
 command.
 
-Two runs of ``.ci/run`` on clean clones of the release, on a machine of
-eight cores with nothing else running and ``JOBS`` left at eight, are
-listed below. The second differs from the first only in
-``dv/test_times.txt``, which then held the times that the first run
-measured for every build and run, so the runner started the longest
-chains first. Each part is the wall-clock time of its make target.
+A run of ``.ci/run`` on a clean clone of the release, on a machine of
+eight cores with nothing else running and ``JOBS`` left at eight, is
+listed below. ``dv/test_times.txt`` held the times of an earlier run, so
+the runner started the longest chains first. Each part is the wall-clock
+time of its make target.
 
-===============================  ==========  ==========
-Part                             First run   Second run
-===============================  ==========  ==========
-Installs, ``make lint elab``     1.3 min     1.3 min
-``make test``                    21.7 min    16.9 min
-``make coverage``                0.1 min     0.1 min
-``make formal``                  3.0 min     3.1 min
-``make mutants``                 5.1 min     2.8 min
-Whole command                    31.2 min    24.2 min
-===============================  ==========  ==========
+===============================  ==========
+Part                             Time
+===============================  ==========
+Installs, ``make lint elab``     1.0 min
+``make test``                    13.9 min
+``make coverage``                0.1 min
+``make formal``                  2.0 min
+``make mutants``                 3.7 min
+Whole command                    20.5 min
+===============================  ==========
 
 In the second run the 315 tasks of ``make test`` took 1,770 s of builds,
 each counted on two cores, and 4,402 s of runs. The largest tasks were the
@@ -963,10 +962,8 @@ proofs, and m20's reason named a proof run outside the repository before
 Results
 -------
 
-On the design as released, ``make mutants`` (run alone on a clean clone,
-eight cores, ``JOBS`` at four) passed all 46 rows in 4.6 minutes, and
-both runs of ``.ci/run`` in section `Time of the checks`_ gave the same
-verdicts. Every
+On the design as released, ``make mutants`` in the run of ``.ci/run`` of
+section `Time of the checks`_ passed all 46 rows in 3.7 minutes. Every
 test named in the table passed on its unmutated copy. The verdicts are
 listed below.
 

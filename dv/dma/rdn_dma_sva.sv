@@ -43,6 +43,12 @@ module rdn_dma_sva (
     input logic [ 15:0] cur_valid_reg,
     input logic [ 15:0] next_valid_reg,
     input logic [ 17:4] cur_addr_reg  [16],
+    input logic [ 15:0] need_wb_reg,
+    input logic [ 17:4] wb_addr_reg   [16],
+    input logic [  2:0] de_state,
+    input logic         de_req_valid,
+    input logic         de_req_ready,
+    input logic [ 14:0] de_req_addr,
     input logic         data_err_event,
     input logic         data_pend_reg,
     input logic         data_fix_event,
@@ -104,6 +110,55 @@ module rdn_dma_sva (
     end
   endgenerate
 
+  // the two reads of a fetch address one descriptor
+  localparam logic [2:0] DE_READ0 = 3'd1;
+  localparam logic [2:0] DE_READ1 = 3'd2;
+  logic [17:4] read_addr;
+
+  always_ff @(posedge clk)
+    if (de_state == DE_READ0 && de_req_valid && de_req_ready) read_addr <= de_req_addr[14:1];
+
+  a_fetch_one_desc : assert property (de_state == DE_READ1 && de_req_valid && de_req_ready |->
+      de_req_addr == {read_addr, 1'b1});
+
+  // Every write-back goes to the address that its descriptor was fetched
+  // from. The address of each held descriptor is followed from the fetches
+  // that land and from the takeovers, one cycle behind the channel state.
+  logic [15:0][17:4] cur_from;
+  logic [15:0][17:4] next_from;
+  logic [17:4] landed_addr;
+  logic [15:0] cur_valid_q;
+  logic [15:0] next_valid_q;
+  logic [15:0] need_wb_q;
+  logic [15:0][17:4] wb_addr;
+
+  always_comb for (int i = 0; i < 16; i++) wb_addr[i] = wb_addr_reg[i];
+
+  always_ff @(posedge clk) begin
+    landed_addr  <= read_addr;
+    cur_valid_q  <= cur_valid_reg;
+    next_valid_q <= next_valid_reg;
+    need_wb_q    <= need_wb_reg;
+    for (int i = 0; i < 16; i++) begin
+      if (cur_valid_reg[i] && !cur_valid_q[i]) cur_from[i] <= landed_addr;
+      else if (cur_valid_reg[i] && next_valid_q[i] && !next_valid_reg[i] && need_wb_reg[i] &&
+               !need_wb_q[i])
+        cur_from[i] <= next_from[i];
+      if (next_valid_reg[i] && !next_valid_q[i]) next_from[i] <= landed_addr;
+    end
+    if (!rst_n) begin
+      cur_valid_q  <= '0;
+      next_valid_q <= '0;
+      need_wb_q    <= '0;
+    end
+  end
+
+  generate
+    for (ch = 0; ch < 16; ch = ch + 1) begin : g_wb
+      a_wb_own_addr : assert property ($rose(need_wb_reg[ch]) |-> wb_addr[ch] == cur_from[ch]);
+    end
+  endgenerate
+
   // error events: neither queue is ever found full, and every event is
   // logged in its own cycle or waits for the next free one
   a_data_queue_free : assert property (!(data_err_event && data_pend_reg));
@@ -154,6 +209,12 @@ bind rdn_dma rdn_dma_sva u_sva (
     .cur_valid_reg (cur_valid_reg),
     .next_valid_reg(next_valid_reg),
     .cur_addr_reg  (cur_addr_reg),
+    .need_wb_reg   (need_wb_reg),
+    .wb_addr_reg   (wb_addr_reg),
+    .de_state      (u_desc.de_state_reg),
+    .de_req_valid  (de_req_valid),
+    .de_req_ready  (de_req_ready),
+    .de_req_addr   (de_req_addr),
     .data_err_event(data_err_event),
     .data_pend_reg (u_errq.data_pend_reg),
     .data_fix_event(data_fix_event),

@@ -206,6 +206,38 @@ module tb_dma;
   endtask
 
   // ===========================================================================
+  // DMEM stalls armed on a channel event
+  // ===========================================================================
+  // An armed stall closes the port from the cycle after its event: a fetch
+  // of the third descriptor of the restart ring starts, a write-back
+  // starts, or a job is issued on the second descriptor with at most
+  // stall_left frames left. A fetch stall waits until the port register
+  // holds no write, so that the write-back of the first descriptor is not
+  // held back behind it into the rebuilt ring.
+  localparam int RESTART_RING = 32'h5040;
+  localparam int STALL_FETCH = 1;
+  localparam int STALL_WB = 2;
+  localparam int STALL_JOB = 3;
+  int stall_chan = -1;
+  int stall_event = 0;
+  int stall_left = 0;
+  bit stall_seen = 1'b0;
+
+  function automatic bit stall_due();
+    if (stall_chan < 0) return 1'b0;
+    case (stall_event)
+      STALL_FETCH:
+      return dut.u_desc.de_start && dut.u_desc.de_pick == 4'(stall_chan) && !dut.need_wb_reg[stall_chan] &&
+             dut.fetch_addr_reg[stall_chan] == 14'((RESTART_RING + 32) >> 4);
+      STALL_WB: return dut.u_desc.de_start && dut.u_desc.de_pick == 4'(stall_chan) && dut.need_wb_reg[stall_chan];
+      default:
+      return dut.job_valid_reg && dut.job_chan_reg == 4'(stall_chan) &&
+             dut.cur_addr_reg[stall_chan] == 14'((RESTART_RING + 16) >> 4) &&
+             int'(dut.cur_left_reg[stall_chan]) <= stall_left;
+    endcase
+  endfunction
+
+  // ===========================================================================
   // DMEM port model: in-order responses, random stalls, poisoned words
   // ===========================================================================
   logic [63:0] dmem[DMEM_WORDS];
@@ -224,6 +256,13 @@ module tb_dma;
 
   always @(posedge clk) begin
     automatic bit ready = (rnd(1, 100) <= dmem_ready_pct);
+    if (stall_due()) stall_seen = 1'b1;
+    if (stall_seen && !(stall_event == STALL_FETCH && dut.u_port.out_valid_reg && dut.u_port.out_write_reg)) begin
+      dmem_ready_pct = 0;
+      stall_chan = -1;
+      stall_seen = 1'b0;
+      ready = 1'b0;
+    end
     dma_req_ready <= ready && (dmem_hold == 0);
     if (dmem_hold > 0) dmem_hold--;
   end
@@ -1039,6 +1078,362 @@ module tb_dma;
     check_quiet(ch, desc, cleared, 2 * frames);
     channel_reset(ch);
     $display("%0t copy ring of one, LEN %0d: copied once for each OWN", $time, frames);
+  endtask
+
+  // ===========================================================================
+  // ENABLE cleared and set again while the channel holds a descriptor
+  // ===========================================================================
+  // Software rebuilds a ring of three at RESTART_RING while ENABLE is clear
+  // and sets ENABLE again, with the channel caught in one of the states
+  // below. Buffers are in DMEM (copy destinations too, with the copy
+  // sources in system memory), and every DMEM write to them is counted.
+  localparam int RESTART_HELD = 0;  // descriptor and its prefetched successor held
+  localparam int RESTART_READ = 1;  // prefetch read under way at the rise
+  localparam int RESTART_WB = 2;  // write-back pending or under way at the rise
+  localparam int RESTART_JOB = 3;  // job of the held descriptor in flight at the rise
+  localparam int RESTART_BUF = 32'h5800;
+  localparam int RESTART_SRC = 32'hE000;
+  localparam int RESTART_PERIOD = 150;
+  int restart_kinds[3] = '{`RDN_DMA_KIND_RX, `RDN_DMA_KIND_TX, `RDN_DMA_KIND_M2M};
+  int restart_tx_base[3];
+
+  // every write-back of word 1 carries the word that software last wrote there
+  logic [31:0] desc_w1[int];
+  int win_lo = -1;
+  int win_hi = -1;
+  int win_count[int];
+  int win_words = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dma_req_valid && dma_req_ready && dma_req_write) begin
+      for (int half = 0; half < 2; half++) begin
+        automatic int ba = int'(dma_req_addr) * 8 + half * 4;
+        automatic logic [31:0] data = dma_req_wdata[half*32+:32];
+        if (dma_req_mask[half*4+:4] != 4'h0) begin
+          if (ba % 16 == 4 && desc_w1.exists(ba - 4) && data !== (desc_w1[ba-4] & 32'h7FFF_FFFF))
+            begin errors++; $error("descriptor 0x%05h written back with word 1 0x%08h, its own is 0x%08h", ba - 4, data, desc_w1[ba-4]); end
+          if (ba >= win_lo && ba < win_hi) begin
+            if (win_count.exists(ba)) win_count[ba]++;
+            else win_count[ba] = 1;
+            win_words++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int restart_buf(int d);
+    return RESTART_BUF + 32'h100 * d;
+  endfunction
+
+  function automatic logic [31:0] restart_marker(int d, int i);
+    return 32'h3A4B_0000 + d * 256 + i;
+  endfunction
+
+  function automatic logic [31:0] copy_word(int epoch, int d, int i);
+    return {8'hC5, 4'(epoch), 4'(d), 16'(i)};
+  endfunction
+
+  // buffers and descriptors of the ring, all but descriptor skip
+  task automatic restart_build(int kind, int ep, int width, int lens[3], int epoch, int skip);
+    for (int d = 0; d < 3; d++) begin
+      automatic logic [31:0] w1 = '0;
+      if (d != skip) begin
+        for (int i = 0; i < 64; i++) dmem_put32(restart_buf(d) + i * 4, restart_marker(d, i));
+        if (kind == `RDN_DMA_KIND_TX) begin
+          restart_tx_base[d] = tx_refill_id[ep];
+          tx_fill(ep, restart_buf(d), lens[d], width, 1'b0, tx_refill_id[ep]);
+          tx_refill_id[ep] += lens[d];
+        end
+        if (kind == `RDN_DMA_KIND_M2M) begin
+          for (int i = 0; i < 64; i++) axi_put32(RESTART_SRC + 32'h100 * d + i * 4, copy_word(epoch, d, i));
+          put_desc(RESTART_RING + 16 * d, RESTART_SRC + 32'h100 * d, lens[d], width, d == 2, 1'b1,
+                   restart_buf(d), d == 1);
+        end else begin
+          put_desc(RESTART_RING + 16 * d, restart_buf(d), lens[d], width, d == 2, 1'b1, 0, d == 1);
+        end
+        w1[`RDN_DMA_DESC_LEN]   = 16'(lens[d]);
+        w1[`RDN_DMA_DESC_WIDTH] = 4'(width - 1);
+        w1[`RDN_DMA_DESC_WRAP]  = (d == 2);
+        w1[`RDN_DMA_DESC_IRQ]   = (d == 1);
+        w1[`RDN_DMA_DESC_OWN]   = 1'b1;
+        desc_w1[RESTART_RING+16*d] = w1;
+      end
+    end
+  endtask
+
+  task automatic restart_stall_wait(string name, string what);
+    automatic int waited = 0;
+    while (stall_chan >= 0 && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (stall_chan >= 0) begin
+      errors++;
+      $error("%s: %s never seen", name, what);
+      stall_chan = -1;
+      dmem_ready_pct = 0;
+    end
+  endtask
+
+  // frames of buffer d that the channel wrote since the watch began, which
+  // must be a prefix of whole frames of the descriptor, each word written once
+  function automatic int restart_written(int d, int width, int len, string name);
+    int words = 0;
+    bit bad = 1'b0;
+    for (int i = 0; i < 64; i++) begin
+      automatic int a = restart_buf(d) + i * 4;
+      automatic int n = win_count.exists(a) ? win_count[a] : 0;
+      if (!bad && (n > 1 || (n == 1 && i != words) || (n == 1 && i >= len * width))) begin
+        errors++;
+        bad = 1'b1;
+        $error("%s: buffer %0d word %0d written %0d times after the rise, behind %0d words", name, d, i, n, words);
+      end
+      if (n == 1 && !bad) words++;
+    end
+    if (words % width != 0) begin errors++; $error("%s: buffer %0d holds %0d words of frames of %0d", name, d, words, width); end
+    return words / width;
+  endfunction
+
+  task automatic restart_case(int kind, int mode, int n);
+    int ch, ep, width, k, rx_id, sink_mark, frames_mark, subst_mark, moved, engine_state;
+    int lens[3];
+    int filled[3];
+    string name, kind_name, mode_name;
+    bit caught;
+    logic [31:0] value, status, first, ctrl;
+    longint rise_at, done_at;
+    lens = '{n, n + 1, n + 2};
+    width = 2 + (n + mode) % 3;
+    k = 1 + (n + mode) % n;
+    ch = (kind == `RDN_DMA_KIND_RX) ? 4 : (kind == `RDN_DMA_KIND_TX) ? 6 : 10;
+    ep = (kind == `RDN_DMA_KIND_RX) ? 4 : (kind == `RDN_DMA_KIND_TX) ? 5 : 0;
+    ctrl = ctrl_word(kind, ep, 1'b0, width, kind == `RDN_DMA_KIND_M2M);
+    case (kind)
+      `RDN_DMA_KIND_RX: kind_name = "RX";
+      `RDN_DMA_KIND_TX: kind_name = "TX";
+      default: kind_name = "copy";
+    endcase
+    case (mode)
+      RESTART_HELD: mode_name = "descriptor held";
+      RESTART_READ: mode_name = "read under way";
+      RESTART_WB: mode_name = "write-back under way";
+      default: mode_name = "job in flight";
+    endcase
+    name = $sformatf("%s restart, %s, LEN %0d", kind_name, mode_name, n);
+    win_lo = -1;
+    win_hi = -1;
+
+    // first pass: descriptor 0 completes and descriptor 1 takes over
+    restart_build(kind, ep, width, lens, 0, -1);
+    if (kind == `RDN_DMA_KIND_RX) begin
+      src_width[ep] = width;
+      src_period[ep] = RESTART_PERIOD;
+      src_on[ep] = 1'b1;
+    end
+    if (kind == `RDN_DMA_KIND_TX) begin
+      snk_width[ep] = width;
+      snk_period[ep] = RESTART_PERIOD;
+      snk_resync[ep] = 1'b1;
+      snk_on[ep] = 1'b1;
+    end
+    stall_chan = -1;
+    if (mode == RESTART_READ) stall_event = STALL_FETCH;
+    else stall_event = STALL_JOB;
+    stall_left = (mode == RESTART_WB) ? 0 : lens[1] - k;
+    if (mode != RESTART_HELD) stall_chan = ch;
+    ch_write(ch, `RDN_DMA_CH_RING, RESTART_RING);
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl);
+
+    // catch the channel on descriptor 1 and clear ENABLE
+    if (mode == RESTART_HELD) begin
+      caught = 1'b0;
+      for (int waited = 0; waited < 40000 && !caught; waited++) begin
+        @(posedge clk);
+        caught = dut.cur_valid_reg[ch] && dut.next_valid_reg[ch] &&
+                 dut.cur_addr_reg[ch] == 14'((RESTART_RING + 16) >> 4) &&
+                 (lens[1] - int'(dut.cur_left_reg[ch])) >= k;
+      end
+      if (!caught) begin errors++; $error("%s: descriptor 1 never held with %0d frames", name, k); end
+      restart_stall(kind, ep, 1'b1);
+    end else begin
+      restart_stall_wait(name, mode == RESTART_READ ? "fetch of descriptor 2" : "job on descriptor 1");
+    end
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl & ~32'h1);
+    if (mode == RESTART_HELD) begin
+      restart_stall(kind, ep, 1'b0);
+      repeat (rnd(2, 4) * RESTART_PERIOD) @(posedge clk);
+    end
+    if (mode == RESTART_WB) begin
+      stall_event = STALL_WB;
+      stall_chan = ch;
+      restart_stall(kind, ep, 1'b0);
+      restart_stall_wait(name, "write-back of descriptor 1 with ENABLE clear");
+    end
+
+    // software rebuilds the ring, all but a descriptor being written back,
+    // and sets ENABLE
+    restart_build(kind, ep, width, lens, 1, mode == RESTART_WB ? 1 : -1);
+    case (mode)
+      RESTART_HELD: caught = dut.cur_valid_reg[ch] && dut.next_valid_reg[ch] && !dut.busy_reg[ch];
+      RESTART_READ:
+      caught = dut.u_desc.de_busy && dut.u_desc.de_chan_reg == 4'(ch) && dut.u_desc.de_state_reg <= 3'd3;
+      RESTART_WB:
+      caught = dut.need_wb_reg[ch] || (dut.u_desc.de_busy && dut.u_desc.de_chan_reg == 4'(ch) &&
+                                        dut.u_desc.de_state_reg >= 3'd4);
+      default: caught = dut.busy_reg[ch];
+    endcase
+    if (!caught) begin errors++; $error("%s: channel left its state before the rise", name); end
+    rise_at = cycles;
+    engine_state = int'(dut.u_desc.de_state_reg);
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl);
+    restart_stall(kind, ep, 1'b0);
+
+    // A job issued before the rise ends in its old buffer, and the watch
+    // starts behind it. A TX job may read the rebuilt buffer, so the frame
+    // order at the sink is checked afresh from there.
+    for (int waited = 0; waited < 20000 && dut.busy_reg[ch]; waited++) @(posedge clk);
+    win_count.delete();
+    win_words = 0;
+    win_lo = RESTART_BUF;
+    win_hi = RESTART_BUF + 3 * 32'h100;
+    sink_mark = snk_frames[ep].size();
+    snk_last_id[ep] = -1;
+    frames_mark = int'(dut.frames_reg[ch]);
+    subst_mark = int'(dut.subst_total_reg[ch]);
+
+    // descriptor 0 completes first, and descriptor 1 has not been written
+    // back since the rise unless it was completing then
+    wait_own_clear(ch, RESTART_RING, done_at);
+    status = dmem_word32(RESTART_RING + 12);
+    if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_SLIP] || status[`RDN_DMA_DSTAT_AXI_ERR] ||
+        status[`RDN_DMA_DSTAT_DATA_ERR])
+      begin errors++; $error("%s: descriptor 0 status 0x%08h", name, status); end
+    if (mode == RESTART_WB) begin
+      status = dmem_word32(RESTART_RING + 28);
+      if ((dmem_word32(RESTART_RING + 20) & 32'h8000_0000) || !status[`RDN_DMA_DSTAT_DONE])
+        begin errors++; $error("%s: descriptor 1, completed with ENABLE clear, reads word 1 0x%08h and status 0x%08h",
+                               name, dmem_word32(RESTART_RING + 20), status); end
+      repeat (6 * RESTART_PERIOD) @(posedge clk);
+    end else begin
+      if (dmem_writes_since(RESTART_RING + 16, 16, rise_at) != 0)
+        begin errors++; $error("%s: descriptor 1 written back before it was fetched again", name); end
+      wait_own_clear(ch, RESTART_RING + 16, done_at);
+      status = dmem_word32(RESTART_RING + 28);
+      if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_SLIP])
+        begin errors++; $error("%s: descriptor 1 status 0x%08h", name, status); end
+    end
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl & ~32'h1);
+    for (int waited = 0; waited < 20000 && dut.busy_reg[ch]; waited++) @(posedge clk);
+    repeat (50) @(posedge clk);
+
+    // RX and copy: descriptors 0 and 1 whole, a prefix of 2, nothing else
+    moved = 0;
+    if (kind != `RDN_DMA_KIND_TX) begin
+      for (int d = 0; d < 3; d++) begin
+        filled[d] = restart_written(d, width, lens[d], name);
+        moved += filled[d];
+        for (int i = filled[d] * width; i < 64; i++)
+          if (dmem_word32(restart_buf(d) + i * 4) !== restart_marker(d, i) && !(mode == RESTART_WB && d == 1))
+            begin errors++; $error("%s: buffer %0d word %0d, past its frames, overwritten", name, d, i); end
+      end
+      if (filled[0] != lens[0] || filled[1] != (mode == RESTART_WB ? 0 : lens[1]) ||
+          (mode == RESTART_WB && filled[2] != 0))
+        begin errors++; $error("%s: %0d, %0d and %0d frames written into the three buffers after the rise", name,
+                               filled[0], filled[1], filled[2]); end
+      first = dmem_word32(restart_buf(0));
+      rx_id = int'(first[28:16]);
+      for (int d = 0; d < 3; d++)
+        for (int i = 0; i < filled[d] * width; i++) begin
+          automatic logic [31:0] got = dmem_word32(restart_buf(d) + i * 4);
+          automatic logic [31:0] expected = (kind == `RDN_DMA_KIND_RX) ? sample_word(ep, rx_id, i % width) :
+                                                                          copy_word(1, d, i);
+          if (got !== expected)
+            begin errors++; $error("%s: buffer %0d word %0d 0x%08h, expected 0x%08h", name, d, i, got, expected); end
+          if (i % width == width - 1) rx_id++;
+        end
+      // the descriptor written back with ENABLE clear holds its own frames
+      if (mode == RESTART_WB) begin
+        first = dmem_word32(restart_buf(1));
+        for (int i = 0; i < lens[1] * width; i++) begin
+          automatic logic [31:0] got = dmem_word32(restart_buf(1) + i * 4);
+          automatic logic [31:0] expected = (kind == `RDN_DMA_KIND_RX) ?
+              sample_word(ep, int'(first[28:16]) + i / width, i % width) : copy_word(0, 1, i);
+          if (got !== expected)
+            begin errors++; $error("%s: descriptor 1 written back with ENABLE clear, word %0d 0x%08h, expected 0x%08h",
+                                   name, i, got, expected); end
+        end
+      end
+    end else begin
+      // TX: the sink sees descriptor 0, then descriptor 1 and a prefix of 2
+      automatic int d = 0;
+      automatic int f = 0;
+      if (win_words != 0) begin errors++; $error("%s: %0d DMEM writes into TX buffers", name, win_words); end
+      for (int i = sink_mark; i < snk_frames[ep].size() && d <= 2; i++) begin
+        automatic logic [31:0] head = snk_frames[ep][i][0];
+        if (head == 0) begin
+          if (mode != RESTART_WB || d != 1) begin errors++; $error("%s: silent frame after %0d frames of descriptor %0d", name, f, d); end
+        end else if ((mode == RESTART_WB && d > 0) || int'(head[28:16]) != restart_tx_base[d] + f) begin
+          errors++;
+          $error("%s: sink frame %0d after %0d frames of descriptor %0d", name, int'(head[28:16]), f, d);
+          d = 3;
+        end else begin
+          moved++;
+          f++;
+          if (f == lens[d]) begin
+            d++;
+            f = 0;
+          end
+        end
+      end
+      if (d < (mode == RESTART_WB ? 1 : 2)) begin errors++; $error("%s: sink stopped in descriptor %0d", name, d); end
+    end
+
+    // CH_FRAMES counts every frame moved, CH_SUBST only dropped ones
+    ch_read(ch, `RDN_DMA_CH_FRAMES, value);
+    if (int'(value) - frames_mark != moved)
+      begin errors++; $error("%s: CH_FRAMES grew by %0d for %0d frames moved", name, int'(value) - frames_mark, moved); end
+    ch_read(ch, `RDN_DMA_CH_SUBST, value);
+    if (mode != RESTART_WB && int'(value) != subst_mark)
+      begin errors++; $error("%s: CH_SUBST grew by %0d with every descriptor owned", name, int'(value) - subst_mark); end
+    win_lo = -1;
+    win_hi = -1;
+    if (kind == `RDN_DMA_KIND_RX) src_on[ep] = 1'b0;
+    if (kind == `RDN_DMA_KIND_TX) snk_on[ep] = 1'b0;
+    channel_reset(ch);
+    for (int d = 0; d < 3; d++) desc_w1.delete(RESTART_RING + 16 * d);
+    $display("%0t %s: %0d frames moved into the rebuilt ring, descriptor engine in state %0d at the rise", $time,
+             name, moved, engine_state);
+  endtask
+
+  task automatic restart_stall(int kind, int ep, bit on);
+    dmem_ready_pct = on ? 0 : 80;
+    if (kind == `RDN_DMA_KIND_TX) snk_stall[ep] = on;
+  endtask
+
+  // ENABLE set while a channel reset is still in progress: once the reset
+  // completes, the channel fetches at CH_RING
+  task automatic enable_in_reset(int ch);
+    logic [31:0] value;
+    longint done_at;
+    for (int i = 0; i < 16; i++) axi_put32(RESTART_SRC + i * 4, copy_word(2, 0, i));
+    for (int i = 0; i < 16; i++) dmem_put32(restart_buf(0) + i * 4, restart_marker(0, i));
+    put_desc(RESTART_RING, RESTART_SRC, 4, 4, 1'b1, 1'b1, restart_buf(0), 1'b0);
+    ch_write(ch, `RDN_DMA_CH_RING, RESTART_RING);
+    dmem_ready_pct = 0;
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 4, 1'b1));
+    ch_write(ch, `RDN_DMA_CH_CTRL, 32'h2);
+    ch_read(ch, `RDN_DMA_CH_CTRL, value);
+    if (!value[`RDN_DMA_CTRL_RESET]) begin errors++; $error("channel %0d reset ended with its descriptor read held", ch); end
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl_word(`RDN_DMA_KIND_M2M, 0, 1'b0, 4, 1'b1));
+    dmem_ready_pct = 80;
+    wait_own_clear(ch, RESTART_RING, done_at);
+    for (int i = 0; i < 16; i++)
+      if (dmem_word32(restart_buf(0) + i * 4) !== copy_word(2, 0, i))
+        begin errors++; $error("ENABLE set during a channel reset: destination word %0d 0x%08h", i,
+                               dmem_word32(restart_buf(0) + i * 4)); end
+    channel_reset(ch);
+    $display("%0t ENABLE set during a channel reset: copied once the reset ended", $time);
   endtask
 
   // ===========================================================================
@@ -1911,6 +2306,15 @@ module tb_dma;
         ring_one_copy(10, 32'h5020, lengths[k] == 2 ? 32'hC000 : 32'h5400, lengths[k] == 2 ? 32'h5600 : 32'hC000,
                       lengths[k], 4, lengths[k] == 2);
     end
+
+    // ------------------------------------------------------------------------
+    // ENABLE cleared and set again while the channel holds a descriptor
+    // ------------------------------------------------------------------------
+    for (int n = 3; n <= 5; n++)
+      foreach (restart_kinds[k]) restart_case(restart_kinds[k], RESTART_HELD, n);
+    for (int mode = RESTART_READ; mode <= RESTART_JOB; mode++)
+      foreach (restart_kinds[k]) restart_case(restart_kinds[k], mode, 3 + (mode + k) % 3);
+    enable_in_reset(10);
 
     if (found_data != err_events[`RDN_DMA_SYND_DATA] || found_axi != err_events[`RDN_DMA_SYND_AXI])
       begin errors++; $error("data errors found %0d, logged %0d; AXI errors found %0d, logged %0d", found_data,

@@ -117,6 +117,7 @@ module rdn_dma #(
   reg [CH-1:0] desc_err_reg;
   reg [CH-1:0] desc_axi_reg;
   reg [CH-1:0] desc_slip_reg;
+  reg          de_stale_reg;
 
   // ===========================================================================
   // Channel fields for the scheduler and the register checks
@@ -356,7 +357,6 @@ module rdn_dma #(
       .pick_fetch_addr(fetch_addr_reg[de_pick]),
       .pick_wb_addr   (wb_addr_reg[de_pick]),
       .pick_wb_status (wb_status_reg[de_pick]),
-      .chan_fetch_addr(fetch_addr_reg[de_chan]),
       .chan_wb_addr   (wb_addr_reg[de_chan]),
       .chan_wb_w1     (wb_w1_reg[de_chan]),
       .chan_ring      (ring_reg[de_chan]),
@@ -448,8 +448,8 @@ module rdn_dma #(
   // ===========================================================================
   // Channel state updates
   // ===========================================================================
+  wire    restart = ctrl_write && enable_rise && !reset_request;
   integer c;
-
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -472,6 +472,7 @@ module rdn_dma #(
       desc_err_reg     <= {CH{1'b0}};
       desc_axi_reg     <= {CH{1'b0}};
       desc_slip_reg    <= {CH{1'b0}};
+      de_stale_reg     <= 1'b0;
       irq              <= {CH{1'b0}};
       for (c = 0; c < CH; c = c + 1) begin
         ctrl_reg[c]        <= {`RDN_DMA_CTRL_W{1'b0}};
@@ -495,10 +496,6 @@ module rdn_dma #(
         if (reset_request) begin
           resetting_reg[reg_chan] <= 1'b1;
           ctrl_reg[reg_chan]      <= {`RDN_DMA_CTRL_W{1'b0}};
-        end else if (enable_rise) begin
-          fetch_addr_reg[reg_chan] <= ring_reg[reg_chan];
-          cur_addr_reg[reg_chan]   <= ring_reg[reg_chan];
-          need_fetch_reg[reg_chan] <= 1'b1;
         end
       end
       if (ring_write) ring_reg[reg_chan] <= ring_value;
@@ -631,7 +628,7 @@ module rdn_dma #(
         if (need_wb_reg[de_pick]) need_wb_reg[de_pick] <= 1'b0;
         else need_fetch_reg[de_pick] <= 1'b0;
       end
-      if (de_fetch_done && !de_kill && fetch_own) begin
+      if (de_fetch_done && !de_kill && !de_stale_reg && fetch_own) begin
         if (!cur_valid_reg[de_chan]) begin
           cur_valid_reg[de_chan]  <= 1'b1;
           cur_addr_reg[de_chan]   <= de_fetch_addr;
@@ -659,7 +656,7 @@ module rdn_dma #(
           resetting_reg[c]   <= 1'b0;
           cur_valid_reg[c]   <= 1'b0;
           next_valid_reg[c]  <= 1'b0;
-          need_fetch_reg[c]  <= 1'b0;
+          need_fetch_reg[c]  <= ctrl_reg[c][`RDN_DMA_CTRL_ENABLE];
           need_wb_reg[c]     <= 1'b0;
           stopped_reg[c]     <= 1'b0;
           desc_err_reg[c]    <= 1'b0;
@@ -671,6 +668,26 @@ module rdn_dma #(
           sticky_reg[c]      <= 4'd0;
           cur_left_reg[c]    <= 16'd0;
         end
+      end
+
+      // ----------------------------------------------------------------------
+      // ENABLE rise: start again at CH_RING
+      // ----------------------------------------------------------------------
+      // The held and prefetched descriptors are given up without a
+      // write-back, and a fetch of the channel already under way is marked
+      // stale so that its words are dropped when they arrive. A write-back
+      // that is pending or under way still goes to its own address, ahead
+      // of the new fetch. These updates come last because they override
+      // the completion and the fetch result of the same cycle.
+      if (de_start) de_stale_reg <= 1'b0;
+      if (restart) begin
+        cur_valid_reg[reg_chan]  <= 1'b0;
+        next_valid_reg[reg_chan] <= 1'b0;
+        cur_addr_reg[reg_chan]   <= ring_reg[reg_chan];
+        fetch_addr_reg[reg_chan] <= ring_reg[reg_chan];
+        need_fetch_reg[reg_chan] <= !stopped_reg[reg_chan];
+        if (de_busy ? (de_chan == reg_chan) : (de_start && de_pick == reg_chan))
+          de_stale_reg <= 1'b1;
       end
     end
   end

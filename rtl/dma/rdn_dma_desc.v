@@ -21,7 +21,6 @@ module rdn_dma_desc (
     input wire [17:4] pick_fetch_addr,
     input wire [17:4] pick_wb_addr,
     input wire [31:0] pick_wb_status,
-    input wire [17:4] chan_fetch_addr,
     input wire [17:4] chan_wb_addr,
     input wire [31:0] chan_wb_w1,
     input wire [17:4] chan_ring,
@@ -96,7 +95,7 @@ module rdn_dma_desc (
 
   assign de_start      = (de_state_reg == DE_IDLE) && de_pick_valid && de_want[de_pick];
   assign de_busy       = (de_state_reg != DE_IDLE);
-  assign de_fetch_addr = chan_fetch_addr;
+  assign de_fetch_addr = de_req_addr[14:1];
   assign de_kill       = resetting[de_chan_reg];
 
   // ===========================================================================
@@ -140,7 +139,7 @@ module rdn_dma_desc (
         DE_READ0: begin
           if (de_req_ready) begin
             de_state_reg <= DE_READ1;
-            de_req_addr  <= {de_fetch_addr, 1'b1};
+            de_req_addr  <= {de_req_addr[14:1], 1'b1};
           end
         end
         DE_READ1: begin

@@ -1041,3 +1041,7 @@ previous completion on the channel, and SLIP is set when it is not zero. A
 descriptor with IRQ set raises the channel interrupt on completion. A
 descriptor with LEN 0 completes at once with no frame moved. After an AXI
 error the current descriptor is written back with AXI_ERR and without DONE.
+When ``CH_CTRL.ENABLE`` is set again, a descriptor that the channel holds
+and has not completed is given up without a write-back and keeps OWN set,
+and the channel starts at ``CH_RING`` (Audio DMA, section Channel
+operation).

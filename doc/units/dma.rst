@@ -184,6 +184,22 @@ current one is the current one itself. The channel reads it again after its
 write-back has cleared ``OWN`` and uses it again only once software has set
 ``OWN`` again.
 
+Clearing ``ENABLE`` stops new jobs of the channel, which keeps its
+descriptors. A job already issued ends in the buffer of its descriptor, and
+a descriptor that completes with it is written back as usual. Setting
+``ENABLE`` again gives up the
+descriptor that the channel holds and a prefetched one without a
+write-back, so a descriptor that has not completed keeps ``OWN`` set and its
+status word unchanged. A descriptor read of the channel that is under way
+is discarded when its words arrive, and a write-back that is pending or
+under way is completed at its own descriptor before the fetch at
+``CH_RING`` starts. A job issued before ``ENABLE`` was set ends in its old
+buffer, and the next job waits for it. The descriptor at ``CH_RING`` then
+becomes current and fills from its first frame. A channel stopped by an
+AXI error fetches nothing until it is reset. ``ENABLE`` set while
+``CH_CTRL.RESET`` still reads 1 starts the fetch once the reset has
+completed.
+
 When an RX or TX channel has no owned descriptor, each frame of its endpoint
 is handled whole: an RX frame is taken and dropped (overrun) and a TX frame
 of zeros with ``CH_CTRL.WIDTH`` + 1 samples is sent (underrun). Each such
@@ -432,6 +448,20 @@ channel must then resume in frame order. A copy channel must copy its
 descriptor once, with one interrupt, and then show ``STARVED``, and a
 source refilled as soon as ``OWN`` reads clear must reach the destination
 only after ``OWN`` and ``ENABLE`` are set again.
+It clears and sets ``ENABLE`` of RX, TX and copy channels on a ring of three
+descriptors with ``LEN`` n, n + 1 and n + 2 (``IRQ`` on the second,
+``WRAP`` on the third), with the second descriptor held and its successor
+prefetched (n from 3 to 5), with the prefetch read under way, with the
+write-back of the second descriptor under way and with a job of the second
+descriptor in flight, after software has rebuilt the ring and written
+markers into the buffers. Every write-back must carry the word 1 of its own
+address, the descriptor at ``CH_RING`` and the ones after it must fill with
+consecutive frames, nothing may be written past them, the given-up
+descriptor must not be written back, ``CH_FRAMES`` must count exactly the
+frames moved, and ``CH_SUBST`` must not grow while every descriptor is
+owned. A copy channel whose
+``ENABLE`` is set while its reset is in progress must copy its descriptor
+once the reset has completed.
 Over the whole run every data error found by the mover and every AXI error of a channel
 not in reset must be logged. The test
 passes in Verilator and in the four-state simulator, from reset and from a
@@ -443,7 +473,9 @@ register bus, every sink endpoint, the DMEM port and the AXI AR, AW and W
 channels for valid held and payload stable (on a sink unless it is
 closed), an offer to a closed sink withdrawn in the next cycle, beat-aligned
 bursts inside 4 KiB, and the job handshake. They check that a prefetched
-descriptor takes over only from a descriptor at another address, that a
+descriptor takes over only from a descriptor at another address, that
+the two reads of a descriptor fetch address one descriptor, that every
+write-back goes to the address its descriptor was fetched from, that a
 data error or a corrected frame never finds its queue full and that every
 AXI error, and every data error that meets none, is logged in the next cycle. In the mover they check that the registered
 source ``ready`` matches the entry being filled in every cycle, that at most

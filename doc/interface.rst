@@ -875,8 +875,9 @@ Offset  Name       Access  Reset  Fields
 0x08    CH_DESC    RO      0x0    17:4 data memory address of the current
                                   descriptor
 0x0C    CH_STATUS  W1C     0x0    0 ACTIVE (RO), 1 STARVED (RO), 2 RESETTING
-                                  (RO), 8 AXI_ERR (RO, cleared by channel
-                                  reset), 9 DATA_ERR, 10 SLIP, 11 DONE
+                                  (RO), 3 BUSY (RO), 8 AXI_ERR (RO, cleared
+                                  by channel reset), 9 DATA_ERR, 10 SLIP,
+                                  11 DONE
 0x10    CH_SUBST   WC      0x0    15:0 frames substituted or dropped
 0x14    CH_FRAMES  WC      0x0    15:0 frames moved
 ======  =========  ======  =====  ===============================================
@@ -1044,4 +1045,8 @@ error the current descriptor is written back with AXI_ERR and without DONE.
 When ``CH_CTRL.ENABLE`` is set again, a descriptor that the channel holds
 and has not completed is given up without a write-back and keeps OWN set,
 and the channel starts at ``CH_RING`` (Audio DMA, section Channel
-operation).
+operation). ``CH_STATUS.BUSY`` reads 1 while the channel has a job, a
+descriptor read or a write-back pending or under way. Once it reads 0 with
+ENABLE clear, no write of the channel reaches memory until ENABLE is set
+again. Software that clears ENABLE waits until BUSY reads 0 before it
+rewrites the channel's descriptors or buffers, and then sets ENABLE.

@@ -200,6 +200,17 @@ AXI error fetches nothing until it is reset. ``ENABLE`` set while
 ``CH_CTRL.RESET`` still reads 1 starts the fetch once the reset has
 completed.
 
+``CH_STATUS.BUSY`` reads 1 while the channel has a job issued and not
+retired, a descriptor read pending or under way, a completed descriptor not
+yet written back, a write-back pending or under way, or a DMEM write still
+held in the port register, and while a channel reset is in progress.
+Software that has cleared ``ENABLE`` rewrites the ring only once BUSY reads
+0 (Redondo-DSP Interface, section DMA descriptors). A job that writes to
+system memory ends only with its write response, so no number of cycles
+bounds the wait. An enabled channel polls its ring after every frame, so
+BUSY is of use only while ``ENABLE`` is clear. BUSY follows the channel
+state one cycle late.
+
 When an RX or TX channel has no owned descriptor, each frame of its endpoint
 is handled whole: an RX frame is taken and dropped (overrun) and a TX frame
 of zeros with ``CH_CTRL.WIDTH`` + 1 samples is sent (underrun). Each such
@@ -380,8 +391,8 @@ Offset  Name       Access  Fields
                            while ENABLE is 0
 0x08    CH_DESC    RO      17:4 current descriptor address
 0x0C    CH_STATUS  RW1C    0 ACTIVE, 1 STARVED, 2 RESETTING (RO),
-                           8 AXI_ERR (RO, cleared by reset), 9 DATA_ERR,
-                           10 SLIP, 11 DONE
+                           3 BUSY (RO), 8 AXI_ERR (RO, cleared by reset),
+                           9 DATA_ERR, 10 SLIP, 11 DONE
 0x10    CH_SUBST   RW      frames substituted or dropped; a write clears
 0x14    CH_FRAMES  RW      frames moved; a write clears
 ======  =========  ======  ===============================================
@@ -448,18 +459,27 @@ channel must then resume in frame order. A copy channel must copy its
 descriptor once, with one interrupt, and then show ``STARVED``, and a
 source refilled as soon as ``OWN`` reads clear must reach the destination
 only after ``OWN`` and ``ENABLE`` are set again.
-It clears and sets ``ENABLE`` of RX, TX and copy channels on a ring of three
+It clears ``ENABLE`` of RX, TX and copy channels on a ring of three
 descriptors with ``LEN`` n, n + 1 and n + 2 (``IRQ`` on the second,
 ``WRAP`` on the third), with the second descriptor held and its successor
 prefetched (n from 3 to 5), with the prefetch read under way, with the
-write-back of the second descriptor under way and with a job of the second
-descriptor in flight, after software has rebuilt the ring and written
-markers into the buffers. Every write-back must carry the word 1 of its own
-address, the descriptor at ``CH_RING`` and the ones after it must fill with
-consecutive frames, nothing may be written past them, the given-up
-descriptor must not be written back, ``CH_FRAMES`` must count exactly the
-frames moved, and ``CH_SUBST`` must not grow while every descriptor is
-owned. A copy channel whose
+write-back of the second descriptor under way, with a job of the second
+descriptor in flight, with the ``OWN`` word of that write-back held in the
+DMEM port and, for RX and copy channels, with the last frame write of a job
+held in the DMEM port after the job has retired. In the three cases with an operation under way it sets
+``ENABLE`` again at once on the old ring and clears it after three frames.
+Nothing may then be written into the buffers but the frame of a job in
+flight, in its old buffer, and a descriptor that completed with ``ENABLE``
+clear must hold its own frames. With a write held in the port, ``BUSY``
+must read 1 until the port takes it. In every case software waits
+until ``BUSY`` reads 0, checks that no write reaches the ring or its
+buffers from then until ``ENABLE`` is set, rebuilds the ring with markers
+in the buffers and sets ``ENABLE``. Every write-back must carry the word 1
+of its own address, the descriptor at ``CH_RING`` and the ones after it
+must fill with consecutive frames, nothing may be written past them, the
+given-up descriptor must not be written back, ``CH_FRAMES`` must count
+exactly the frames moved, and ``CH_SUBST`` must not grow while every
+descriptor is owned. A copy channel whose
 ``ENABLE`` is set while its reset is in progress must copy its descriptor
 once the reset has completed.
 Over the whole run every data error found by the mover and every AXI error of a channel
@@ -475,7 +495,9 @@ closed), an offer to a closed sink withdrawn in the next cycle, beat-aligned
 bursts inside 4 KiB, and the job handshake. They check that a prefetched
 descriptor takes over only from a descriptor at another address, that
 the two reads of a descriptor fetch address one descriptor, that every
-write-back goes to the address its descriptor was fetched from, that a
+write-back goes to the address its descriptor was fetched from, that
+``BUSY`` of a channel with ``ENABLE`` clear, once 0, stays 0 until
+``ENABLE`` is set or the channel is reset, that a
 data error or a corrected frame never finds its queue full and that every
 AXI error, and every data error that meets none, is logged in the next cycle. In the mover they check that the registered
 source ``ready`` matches the entry being filled in every cycle, that at most

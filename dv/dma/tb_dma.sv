@@ -210,14 +210,15 @@ module tb_dma;
   // ===========================================================================
   // An armed stall closes the port from the cycle after its event: a fetch
   // of the third descriptor of the restart ring starts, a write-back
-  // starts, or a job is issued on the second descriptor with at most
-  // stall_left frames left. A fetch stall waits until the port register
-  // holds no write, so that the write-back of the first descriptor is not
-  // held back behind it into the rebuilt ring.
+  // starts, the port takes the OWN word of a write-back or the last DMEM
+  // write of a job, or a job is issued on the second descriptor with at most
+  // stall_left frames left.
   localparam int RESTART_RING = 32'h5040;
   localparam int STALL_FETCH = 1;
   localparam int STALL_WB = 2;
   localparam int STALL_JOB = 3;
+  localparam int STALL_PORT = 4;
+  localparam int STALL_FRAME = 5;
   int stall_chan = -1;
   int stall_event = 0;
   int stall_left = 0;
@@ -230,6 +231,10 @@ module tb_dma;
       return dut.u_desc.de_start && dut.u_desc.de_pick == 4'(stall_chan) && !dut.need_wb_reg[stall_chan] &&
              dut.fetch_addr_reg[stall_chan] == 14'((RESTART_RING + 32) >> 4);
       STALL_WB: return dut.u_desc.de_start && dut.u_desc.de_pick == 4'(stall_chan) && dut.need_wb_reg[stall_chan];
+      STALL_PORT:
+      return dut.u_desc.de_state_reg == 3'd5 && dut.de_req_ready && dut.u_desc.de_chan_reg == 4'(stall_chan);
+      STALL_FRAME:
+      return dut.u_mover.drain_dmem_done && dut.u_mover.chan_reg[dut.u_mover.drain_entry] == 4'(stall_chan);
       default:
       return dut.job_valid_reg && dut.job_chan_reg == 4'(stall_chan) &&
              dut.cur_addr_reg[stall_chan] == 14'((RESTART_RING + 16) >> 4) &&
@@ -257,7 +262,7 @@ module tb_dma;
   always @(posedge clk) begin
     automatic bit ready = (rnd(1, 100) <= dmem_ready_pct);
     if (stall_due()) stall_seen = 1'b1;
-    if (stall_seen && !(stall_event == STALL_FETCH && dut.u_port.out_valid_reg && dut.u_port.out_write_reg)) begin
+    if (stall_seen) begin
       dmem_ready_pct = 0;
       stall_chan = -1;
       stall_seen = 1'b0;
@@ -1083,14 +1088,18 @@ module tb_dma;
   // ===========================================================================
   // ENABLE cleared and set again while the channel holds a descriptor
   // ===========================================================================
-  // Software rebuilds a ring of three at RESTART_RING while ENABLE is clear
-  // and sets ENABLE again, with the channel caught in one of the states
-  // below. Buffers are in DMEM (copy destinations too, with the copy
-  // sources in system memory), and every DMEM write to them is counted.
+  // ENABLE is cleared with the channel caught on a ring of three at
+  // RESTART_RING in one of the states below. For a read, write-back or job
+  // under way, ENABLE is set and cleared again on the old ring first. Once
+  // BUSY reads 0, software rebuilds the ring and sets ENABLE. Buffers are in
+  // DMEM (copy destinations too, with the copy sources in system memory),
+  // and every DMEM write to them is counted.
   localparam int RESTART_HELD = 0;  // descriptor and its prefetched successor held
   localparam int RESTART_READ = 1;  // prefetch read under way at the rise
   localparam int RESTART_WB = 2;  // write-back pending or under way at the rise
   localparam int RESTART_JOB = 3;  // job of the held descriptor in flight at the rise
+  localparam int RESTART_PORT = 4;  // write-back held in the DMEM port with ENABLE clear
+  localparam int RESTART_FRAME = 5;  // last frame write of a retired job held in the DMEM port
   localparam int RESTART_BUF = 32'h5800;
   localparam int RESTART_SRC = 32'hE000;
   localparam int RESTART_PERIOD = 150;
@@ -1103,6 +1112,7 @@ module tb_dma;
   int win_hi = -1;
   int win_count[int];
   int win_words = 0;
+  bit quiet_on = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && dma_req_valid && dma_req_ready && dma_req_write) begin
@@ -1112,6 +1122,9 @@ module tb_dma;
         if (dma_req_mask[half*4+:4] != 4'h0) begin
           if (ba % 16 == 4 && desc_w1.exists(ba - 4) && data !== (desc_w1[ba-4] & 32'h7FFF_FFFF))
             begin errors++; $error("descriptor 0x%05h written back with word 1 0x%08h, its own is 0x%08h", ba - 4, data, desc_w1[ba-4]); end
+          if (quiet_on && ((ba >= RESTART_RING && ba < RESTART_RING + 48) ||
+                           (ba >= RESTART_BUF && ba < RESTART_BUF + 3 * 32'h100)))
+            begin errors++; $error("DMEM write to 0x%05h after BUSY read 0 with ENABLE clear", ba); end
           if (ba >= win_lo && ba < win_hi) begin
             if (win_count.exists(ba)) win_count[ba]++;
             else win_count[ba] = 1;
@@ -1134,31 +1147,29 @@ module tb_dma;
     return {8'hC5, 4'(epoch), 4'(d), 16'(i)};
   endfunction
 
-  // buffers and descriptors of the ring, all but descriptor skip
-  task automatic restart_build(int kind, int ep, int width, int lens[3], int epoch, int skip);
+  // buffers and descriptors of the ring
+  task automatic restart_build(int kind, int ep, int width, int lens[3], int epoch);
     for (int d = 0; d < 3; d++) begin
       automatic logic [31:0] w1 = '0;
-      if (d != skip) begin
-        for (int i = 0; i < 64; i++) dmem_put32(restart_buf(d) + i * 4, restart_marker(d, i));
-        if (kind == `RDN_DMA_KIND_TX) begin
-          restart_tx_base[d] = tx_refill_id[ep];
-          tx_fill(ep, restart_buf(d), lens[d], width, 1'b0, tx_refill_id[ep]);
-          tx_refill_id[ep] += lens[d];
-        end
-        if (kind == `RDN_DMA_KIND_M2M) begin
-          for (int i = 0; i < 64; i++) axi_put32(RESTART_SRC + 32'h100 * d + i * 4, copy_word(epoch, d, i));
-          put_desc(RESTART_RING + 16 * d, RESTART_SRC + 32'h100 * d, lens[d], width, d == 2, 1'b1,
-                   restart_buf(d), d == 1);
-        end else begin
-          put_desc(RESTART_RING + 16 * d, restart_buf(d), lens[d], width, d == 2, 1'b1, 0, d == 1);
-        end
-        w1[`RDN_DMA_DESC_LEN]   = 16'(lens[d]);
-        w1[`RDN_DMA_DESC_WIDTH] = 4'(width - 1);
-        w1[`RDN_DMA_DESC_WRAP]  = (d == 2);
-        w1[`RDN_DMA_DESC_IRQ]   = (d == 1);
-        w1[`RDN_DMA_DESC_OWN]   = 1'b1;
-        desc_w1[RESTART_RING+16*d] = w1;
+      for (int i = 0; i < 64; i++) dmem_put32(restart_buf(d) + i * 4, restart_marker(d, i));
+      if (kind == `RDN_DMA_KIND_TX) begin
+        restart_tx_base[d] = tx_refill_id[ep];
+        tx_fill(ep, restart_buf(d), lens[d], width, 1'b0, tx_refill_id[ep]);
+        tx_refill_id[ep] += lens[d];
       end
+      if (kind == `RDN_DMA_KIND_M2M) begin
+        for (int i = 0; i < 64; i++) axi_put32(RESTART_SRC + 32'h100 * d + i * 4, copy_word(epoch, d, i));
+        put_desc(RESTART_RING + 16 * d, RESTART_SRC + 32'h100 * d, lens[d], width, d == 2, 1'b1,
+                 restart_buf(d), d == 1);
+      end else begin
+        put_desc(RESTART_RING + 16 * d, restart_buf(d), lens[d], width, d == 2, 1'b1, 0, d == 1);
+      end
+      w1[`RDN_DMA_DESC_LEN]   = 16'(lens[d]);
+      w1[`RDN_DMA_DESC_WIDTH] = 4'(width - 1);
+      w1[`RDN_DMA_DESC_WRAP]  = (d == 2);
+      w1[`RDN_DMA_DESC_IRQ]   = (d == 1);
+      w1[`RDN_DMA_DESC_OWN]   = 1'b1;
+      desc_w1[RESTART_RING+16*d] = w1;
     end
   endtask
 
@@ -1195,12 +1206,45 @@ module tb_dma;
     return words / width;
   endfunction
 
+  // BUSY is read until it clears, and from then on until ENABLE is set
+  // again no DMEM write may reach the ring or its buffers
+  task automatic wait_busy_clear(int ch, string name);
+    logic [31:0] value;
+    int reads = 0;
+    do begin
+      ch_read(ch, `RDN_DMA_CH_STATUS, value);
+      reads++;
+    end while (value[`RDN_DMA_ST_BUSY] && reads < 20000);
+    if (value[`RDN_DMA_ST_BUSY]) begin errors++; $error("%s: BUSY never read 0 with ENABLE clear", name); end
+    quiet_on = 1'b1;
+  endtask
+
+  // a descriptor 1 that completed with ENABLE clear, with its own frames
+  task automatic restart_check_completed(int kind, int ep, int width, int len, string name);
+    logic [31:0] status, first;
+    status = dmem_word32(RESTART_RING + 28);
+    if ((dmem_word32(RESTART_RING + 20) & 32'h8000_0000) || !status[`RDN_DMA_DSTAT_DONE])
+      begin errors++; $error("%s: descriptor 1, completed with ENABLE clear, reads word 1 0x%08h and status 0x%08h",
+                             name, dmem_word32(RESTART_RING + 20), status); end
+    if (kind == `RDN_DMA_KIND_TX) return;
+    first = dmem_word32(restart_buf(1));
+    for (int i = 0; i < len * width; i++) begin
+      automatic logic [31:0] got = dmem_word32(restart_buf(1) + i * 4);
+      automatic logic [31:0] expected = (kind == `RDN_DMA_KIND_RX) ?
+          sample_word(ep, int'(first[28:16]) + i / width, i % width) : copy_word(0, 1, i);
+      if (got !== expected)
+        begin errors++; $error("%s: descriptor 1 written back with ENABLE clear, word %0d 0x%08h, expected 0x%08h",
+                               name, i, got, expected); end
+    end
+  endtask
+
   task automatic restart_case(int kind, int mode, int n);
     int ch, ep, width, k, rx_id, sink_mark, frames_mark, subst_mark, moved, engine_state;
+    int subst_first = -1;
     int lens[3];
     int filled[3];
     string name, kind_name, mode_name;
-    bit caught;
+    bit caught, job_at_rise;
     logic [31:0] value, status, first, ctrl;
     longint rise_at, done_at;
     lens = '{n, n + 1, n + 2};
@@ -1218,14 +1262,16 @@ module tb_dma;
       RESTART_HELD: mode_name = "descriptor held";
       RESTART_READ: mode_name = "read under way";
       RESTART_WB: mode_name = "write-back under way";
-      default: mode_name = "job in flight";
+      RESTART_JOB: mode_name = "job in flight";
+      RESTART_PORT: mode_name = "write-back held in the DMEM port";
+      default: mode_name = "frame write held in the DMEM port";
     endcase
     name = $sformatf("%s restart, %s, LEN %0d", kind_name, mode_name, n);
     win_lo = -1;
     win_hi = -1;
 
     // first pass: descriptor 0 completes and descriptor 1 takes over
-    restart_build(kind, ep, width, lens, 0, -1);
+    restart_build(kind, ep, width, lens, 0);
     if (kind == `RDN_DMA_KIND_RX) begin
       src_width[ep] = width;
       src_period[ep] = RESTART_PERIOD;
@@ -1240,7 +1286,7 @@ module tb_dma;
     stall_chan = -1;
     if (mode == RESTART_READ) stall_event = STALL_FETCH;
     else stall_event = STALL_JOB;
-    stall_left = (mode == RESTART_WB) ? 0 : lens[1] - k;
+    stall_left = (mode == RESTART_WB || mode == RESTART_PORT) ? 0 : lens[1] - k;
     if (mode != RESTART_HELD) stall_chan = ch;
     ch_write(ch, `RDN_DMA_CH_RING, RESTART_RING);
     ch_write(ch, `RDN_DMA_CH_CTRL, ctrl);
@@ -1260,39 +1306,89 @@ module tb_dma;
       restart_stall_wait(name, mode == RESTART_READ ? "fetch of descriptor 2" : "job on descriptor 1");
     end
     ch_write(ch, `RDN_DMA_CH_CTRL, ctrl & ~32'h1);
-    if (mode == RESTART_HELD) begin
-      restart_stall(kind, ep, 1'b0);
-      repeat (rnd(2, 4) * RESTART_PERIOD) @(posedge clk);
-    end
-    if (mode == RESTART_WB) begin
-      stall_event = STALL_WB;
+    if (mode == RESTART_HELD) restart_stall(kind, ep, 1'b0);
+    if (mode == RESTART_WB || mode == RESTART_PORT) begin
+      stall_event = (mode == RESTART_WB) ? STALL_WB : STALL_PORT;
       stall_chan = ch;
       restart_stall(kind, ep, 1'b0);
       restart_stall_wait(name, "write-back of descriptor 1 with ENABLE clear");
     end
 
-    // software rebuilds the ring, all but a descriptor being written back,
-    // and sets ENABLE
-    restart_build(kind, ep, width, lens, 1, mode == RESTART_WB ? 1 : -1);
-    case (mode)
-      RESTART_HELD: caught = dut.cur_valid_reg[ch] && dut.next_valid_reg[ch] && !dut.busy_reg[ch];
-      RESTART_READ:
-      caught = dut.u_desc.de_busy && dut.u_desc.de_chan_reg == 4'(ch) && dut.u_desc.de_state_reg <= 3'd3;
-      RESTART_WB:
-      caught = dut.need_wb_reg[ch] || (dut.u_desc.de_busy && dut.u_desc.de_chan_reg == 4'(ch) &&
-                                        dut.u_desc.de_state_reg >= 3'd4);
-      default: caught = dut.busy_reg[ch];
-    endcase
-    if (!caught) begin errors++; $error("%s: channel left its state before the rise", name); end
-    rise_at = cycles;
-    engine_state = int'(dut.u_desc.de_state_reg);
-    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl);
-    restart_stall(kind, ep, 1'b0);
+    if (mode == RESTART_FRAME) begin
+      stall_event = STALL_FRAME;
+      stall_chan = ch;
+      restart_stall(kind, ep, 1'b0);
+      restart_stall_wait(name, "last DMEM write of the job on descriptor 1");
+    end
 
-    // A job issued before the rise ends in its old buffer, and the watch
-    // starts behind it. A TX job may read the rebuilt buffer, so the frame
-    // order at the sink is checked afresh from there.
-    for (int waited = 0; waited < 20000 && dut.busy_reg[ch]; waited++) @(posedge clk);
+    // A write of the channel held in the port keeps BUSY set. For the OWN
+    // word of descriptor 1 the channel also waits to fetch, but the frame
+    // write stays after its job has retired, with the successor prefetched
+    // and nothing else of the channel pending.
+    if (mode == RESTART_PORT || mode == RESTART_FRAME) begin
+      for (int i = 0; i < 8; i++) begin
+        repeat (rnd(1, 20)) @(posedge clk);
+        ch_read(ch, `RDN_DMA_CH_STATUS, value);
+        if (!value[`RDN_DMA_ST_BUSY])
+          begin errors++; $error("%s: BUSY reads 0 with a write of the channel held in the DMEM port", name); end
+      end
+      if (mode == RESTART_PORT && !(dmem_word32(RESTART_RING + 20) & 32'h8000_0000))
+        begin errors++; $error("%s: OWN of descriptor 1 cleared while the port was closed", name); end
+      if (mode == RESTART_FRAME && (dut.busy_reg[ch] || !dut.next_valid_reg[ch] || dut.need_fetch_reg[ch] ||
+                                    dut.need_wb_reg[ch] || dut.u_desc.de_busy))
+        begin errors++; $error("%s: more than the held write is pending on the channel", name); end
+      restart_stall(kind, ep, 1'b0);
+    end
+
+    // ENABLE set in the caught state on the old ring, then cleared again.
+    // Nothing may be written into the buffers but the frame of a job of
+    // descriptor 1 in flight at the rise, which ends in its old buffer.
+    if (mode == RESTART_READ || mode == RESTART_WB || mode == RESTART_JOB) begin
+      case (mode)
+        RESTART_READ:
+        caught = dut.u_desc.de_busy && dut.u_desc.de_chan_reg == 4'(ch) && dut.u_desc.de_state_reg <= 3'd3;
+        RESTART_WB:
+        caught = dut.need_wb_reg[ch] || (dut.u_desc.de_busy && dut.u_desc.de_chan_reg == 4'(ch) &&
+                                          dut.u_desc.de_state_reg >= 3'd4);
+        default: caught = dut.busy_reg[ch];
+      endcase
+      if (!caught) begin errors++; $error("%s: channel left its state before the rise", name); end
+      engine_state = int'(dut.u_desc.de_state_reg);
+      subst_first = int'(dut.subst_total_reg[ch]);
+      job_at_rise = dut.busy_reg[ch] || (dut.job_valid_reg && dut.job_chan_reg == 4'(ch));
+      win_count.delete();
+      win_words = 0;
+      win_lo = RESTART_BUF;
+      win_hi = RESTART_BUF + 3 * 32'h100;
+      ch_write(ch, `RDN_DMA_CH_CTRL, ctrl);
+      restart_stall(kind, ep, 1'b0);
+      repeat (3 * RESTART_PERIOD) @(posedge clk);
+      ch_write(ch, `RDN_DMA_CH_CTRL, ctrl & ~32'h1);
+      wait_busy_clear(ch, name);
+      if (kind == `RDN_DMA_KIND_TX || !job_at_rise) begin
+        if (win_words != 0)
+          begin errors++; $error("%s: %0d buffer words written after the rise on the old ring", name, win_words); end
+      end else begin
+        if (win_words > width)
+          begin errors++; $error("%s: %0d buffer words written after the rise on the old ring", name, win_words); end
+        foreach (win_count[a])
+          if (a < restart_buf(1) || a >= restart_buf(2))
+            begin errors++; $error("%s: word 0x%05h written after the rise on the old ring", name, a); end
+      end
+      win_lo = -1;
+      win_hi = -1;
+    end else begin
+      engine_state = int'(dut.u_desc.de_state_reg);
+      wait_busy_clear(ch, name);
+    end
+    if (mode == RESTART_WB || mode == RESTART_PORT) restart_check_completed(kind, ep, width, lens[1], name);
+
+    // software rebuilds the ring once BUSY reads 0 and sets ENABLE
+    repeat (rnd(1, 2) * RESTART_PERIOD) @(posedge clk);
+    restart_build(kind, ep, width, lens, 1);
+    if (mode == RESTART_HELD && !(dut.cur_valid_reg[ch] && dut.next_valid_reg[ch]))
+      begin errors++; $error("%s: descriptors no longer held at the rise", name); end
+    rise_at = cycles;
     win_count.delete();
     win_words = 0;
     win_lo = RESTART_BUF;
@@ -1301,30 +1397,27 @@ module tb_dma;
     snk_last_id[ep] = -1;
     frames_mark = int'(dut.frames_reg[ch]);
     subst_mark = int'(dut.subst_total_reg[ch]);
+    quiet_on = 1'b0;
+    ch_write(ch, `RDN_DMA_CH_CTRL, ctrl);
 
-    // descriptor 0 completes first, and descriptor 1 has not been written
-    // back since the rise unless it was completing then
+    // Descriptors 0 and 1 complete in turn, and descriptor 1 is not
+    // written back before it was fetched again. Descriptor 0 counts the
+    // frames dropped on the old ring since the last completion.
     wait_own_clear(ch, RESTART_RING, done_at);
     status = dmem_word32(RESTART_RING + 12);
-    if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_SLIP] || status[`RDN_DMA_DSTAT_AXI_ERR] ||
+    if (subst_first < 0) subst_first = subst_mark;
+    if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_SLIP] != (subst_mark != subst_first) ||
+        int'(status[`RDN_DMA_DSTAT_SUBST]) != subst_mark - subst_first || status[`RDN_DMA_DSTAT_AXI_ERR] ||
         status[`RDN_DMA_DSTAT_DATA_ERR])
       begin errors++; $error("%s: descriptor 0 status 0x%08h", name, status); end
-    if (mode == RESTART_WB) begin
-      status = dmem_word32(RESTART_RING + 28);
-      if ((dmem_word32(RESTART_RING + 20) & 32'h8000_0000) || !status[`RDN_DMA_DSTAT_DONE])
-        begin errors++; $error("%s: descriptor 1, completed with ENABLE clear, reads word 1 0x%08h and status 0x%08h",
-                               name, dmem_word32(RESTART_RING + 20), status); end
-      repeat (6 * RESTART_PERIOD) @(posedge clk);
-    end else begin
-      if (dmem_writes_since(RESTART_RING + 16, 16, rise_at) != 0)
-        begin errors++; $error("%s: descriptor 1 written back before it was fetched again", name); end
-      wait_own_clear(ch, RESTART_RING + 16, done_at);
-      status = dmem_word32(RESTART_RING + 28);
-      if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_SLIP])
-        begin errors++; $error("%s: descriptor 1 status 0x%08h", name, status); end
-    end
+    if (dmem_writes_since(RESTART_RING + 16, 16, rise_at) != 0)
+      begin errors++; $error("%s: descriptor 1 written back before it was fetched again", name); end
+    wait_own_clear(ch, RESTART_RING + 16, done_at);
+    status = dmem_word32(RESTART_RING + 28);
+    if (!status[`RDN_DMA_DSTAT_DONE] || status[`RDN_DMA_DSTAT_SLIP])
+      begin errors++; $error("%s: descriptor 1 status 0x%08h", name, status); end
     ch_write(ch, `RDN_DMA_CH_CTRL, ctrl & ~32'h1);
-    for (int waited = 0; waited < 20000 && dut.busy_reg[ch]; waited++) @(posedge clk);
+    wait_busy_clear(ch, name);
     repeat (50) @(posedge clk);
 
     // RX and copy: descriptors 0 and 1 whole, a prefix of 2, nothing else
@@ -1334,11 +1427,10 @@ module tb_dma;
         filled[d] = restart_written(d, width, lens[d], name);
         moved += filled[d];
         for (int i = filled[d] * width; i < 64; i++)
-          if (dmem_word32(restart_buf(d) + i * 4) !== restart_marker(d, i) && !(mode == RESTART_WB && d == 1))
+          if (dmem_word32(restart_buf(d) + i * 4) !== restart_marker(d, i))
             begin errors++; $error("%s: buffer %0d word %0d, past its frames, overwritten", name, d, i); end
       end
-      if (filled[0] != lens[0] || filled[1] != (mode == RESTART_WB ? 0 : lens[1]) ||
-          (mode == RESTART_WB && filled[2] != 0))
+      if (filled[0] != lens[0] || filled[1] != lens[1])
         begin errors++; $error("%s: %0d, %0d and %0d frames written into the three buffers after the rise", name,
                                filled[0], filled[1], filled[2]); end
       first = dmem_word32(restart_buf(0));
@@ -1352,18 +1444,6 @@ module tb_dma;
             begin errors++; $error("%s: buffer %0d word %0d 0x%08h, expected 0x%08h", name, d, i, got, expected); end
           if (i % width == width - 1) rx_id++;
         end
-      // the descriptor written back with ENABLE clear holds its own frames
-      if (mode == RESTART_WB) begin
-        first = dmem_word32(restart_buf(1));
-        for (int i = 0; i < lens[1] * width; i++) begin
-          automatic logic [31:0] got = dmem_word32(restart_buf(1) + i * 4);
-          automatic logic [31:0] expected = (kind == `RDN_DMA_KIND_RX) ?
-              sample_word(ep, int'(first[28:16]) + i / width, i % width) : copy_word(0, 1, i);
-          if (got !== expected)
-            begin errors++; $error("%s: descriptor 1 written back with ENABLE clear, word %0d 0x%08h, expected 0x%08h",
-                                   name, i, got, expected); end
-        end
-      end
     end else begin
       // TX: the sink sees descriptor 0, then descriptor 1 and a prefix of 2
       automatic int d = 0;
@@ -1372,8 +1452,9 @@ module tb_dma;
       for (int i = sink_mark; i < snk_frames[ep].size() && d <= 2; i++) begin
         automatic logic [31:0] head = snk_frames[ep][i][0];
         if (head == 0) begin
-          if (mode != RESTART_WB || d != 1) begin errors++; $error("%s: silent frame after %0d frames of descriptor %0d", name, f, d); end
-        end else if ((mode == RESTART_WB && d > 0) || int'(head[28:16]) != restart_tx_base[d] + f) begin
+          errors++;
+          $error("%s: silent frame after %0d frames of descriptor %0d", name, f, d);
+        end else if (int'(head[28:16]) != restart_tx_base[d] + f) begin
           errors++;
           $error("%s: sink frame %0d after %0d frames of descriptor %0d", name, int'(head[28:16]), f, d);
           d = 3;
@@ -1386,7 +1467,7 @@ module tb_dma;
           end
         end
       end
-      if (d < (mode == RESTART_WB ? 1 : 2)) begin errors++; $error("%s: sink stopped in descriptor %0d", name, d); end
+      if (d < 2) begin errors++; $error("%s: sink stopped in descriptor %0d", name, d); end
     end
 
     // CH_FRAMES counts every frame moved, CH_SUBST only dropped ones
@@ -1394,15 +1475,16 @@ module tb_dma;
     if (int'(value) - frames_mark != moved)
       begin errors++; $error("%s: CH_FRAMES grew by %0d for %0d frames moved", name, int'(value) - frames_mark, moved); end
     ch_read(ch, `RDN_DMA_CH_SUBST, value);
-    if (mode != RESTART_WB && int'(value) != subst_mark)
+    if (int'(value) != subst_mark)
       begin errors++; $error("%s: CH_SUBST grew by %0d with every descriptor owned", name, int'(value) - subst_mark); end
+    quiet_on = 1'b0;
     win_lo = -1;
     win_hi = -1;
     if (kind == `RDN_DMA_KIND_RX) src_on[ep] = 1'b0;
     if (kind == `RDN_DMA_KIND_TX) snk_on[ep] = 1'b0;
     channel_reset(ch);
     for (int d = 0; d < 3; d++) desc_w1.delete(RESTART_RING + 16 * d);
-    $display("%0t %s: %0d frames moved into the rebuilt ring, descriptor engine in state %0d at the rise", $time,
+    $display("%0t %s: %0d frames moved into the rebuilt ring, descriptor engine in state %0d when caught", $time,
              name, moved, engine_state);
   endtask
 
@@ -2312,8 +2394,10 @@ module tb_dma;
     // ------------------------------------------------------------------------
     for (int n = 3; n <= 5; n++)
       foreach (restart_kinds[k]) restart_case(restart_kinds[k], RESTART_HELD, n);
-    for (int mode = RESTART_READ; mode <= RESTART_JOB; mode++)
+    for (int mode = RESTART_READ; mode <= RESTART_PORT; mode++)
       foreach (restart_kinds[k]) restart_case(restart_kinds[k], mode, 3 + (mode + k) % 3);
+    restart_case(`RDN_DMA_KIND_RX, RESTART_FRAME, 4);
+    restart_case(`RDN_DMA_KIND_M2M, RESTART_FRAME, 5);
     enable_in_reset(10);
 
     if (found_data != err_events[`RDN_DMA_SYND_DATA] || found_axi != err_events[`RDN_DMA_SYND_AXI])

@@ -118,6 +118,8 @@ module rdn_dma #(
   reg [CH-1:0] desc_axi_reg;
   reg [CH-1:0] desc_slip_reg;
   reg          de_stale_reg;
+  reg [CH-1:0] port_write_reg;
+  reg [CH-1:0] status_busy_reg;
 
   // ===========================================================================
   // Channel fields for the scheduler and the register checks
@@ -177,6 +179,7 @@ module rdn_dma #(
       .reg_stopped    (stopped_reg[reg_chan]),
       .reg_resetting  (resetting_reg[reg_chan]),
       .reg_cur_valid  (cur_valid_reg[reg_chan]),
+      .reg_busy       (status_busy_reg[reg_chan]),
       .reg_subst_total(subst_total_reg[reg_chan]),
       .reg_frames     (frames_reg[reg_chan]),
       .hit            (hit),
@@ -689,6 +692,40 @@ module rdn_dma #(
         if (de_busy ? (de_chan == reg_chan) : (de_start && de_pick == reg_chan))
           de_stale_reg <= 1'b1;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Channel activity for CH_STATUS.BUSY
+  // ===========================================================================
+  // A DMEM write waits in the port register after the engine that issued it
+  // has moved on. Each descriptor write and each job that retires while a
+  // write waits there marks its channel until the port hands the write on.
+  wire [CH-1:0] de_write_chan = (de_req_valid && de_req_ready && de_req_write) ?
+      (16'd1 << de_chan) : 16'd0;
+  wire [CH-1:0] ret_write_chan = (ret_valid && dma_req_valid && dma_req_write && !dma_req_ready) ?
+      (16'd1 << ret_chan) : 16'd0;
+  reg [CH-1:0] status_busy_next;
+  integer busy_index;
+
+  always @(*) begin
+    for (busy_index = 0; busy_index < CH; busy_index = busy_index + 1) begin
+      status_busy_next[busy_index] = busy_reg[busy_index] || need_fetch_reg[busy_index] ||
+          need_wb_reg[busy_index] || resetting_reg[busy_index] ||
+          port_write_reg[busy_index] ||
+          (cur_valid_reg[busy_index] && (!chan_left[busy_index] || stopped_reg[busy_index])) ||
+          (de_busy && de_chan == busy_index[3:0]) ||
+          (issue && sched_pick == busy_index[3:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_write_reg  <= {CH{1'b0}};
+      status_busy_reg <= {CH{1'b0}};
+    end else begin
+      port_write_reg  <= (dma_req_ready ? {CH{1'b0}} : port_write_reg) | de_write_chan | ret_write_chan;
+      status_busy_reg <= status_busy_next;
     end
   end
 

@@ -37,6 +37,7 @@ module rdn_dma_csr #(
     input  wire                       reg_stopped,
     input  wire                       reg_resetting,
     input  wire                       reg_cur_valid,
+    input  wire                       reg_busy,
     input  wire [               15:0] reg_subst_total,
     input  wire [               15:0] reg_frames,
 
@@ -145,7 +146,8 @@ module rdn_dma_csr #(
         reg_sticky[2],
         reg_sticky[1],
         reg_stopped,
-        5'd0,
+        4'd0,
+        reg_busy,
         reg_resetting,
         !reg_cur_valid && reg_ctrl[`RDN_DMA_CTRL_ENABLE],
         reg_cur_valid

@@ -45,6 +45,7 @@
 `define RDN_DMA_ST_ACTIVE      0
 `define RDN_DMA_ST_STARVED     1
 `define RDN_DMA_ST_RESETTING   2
+`define RDN_DMA_ST_BUSY        3
 `define RDN_DMA_ST_AXI_ERR     8
 `define RDN_DMA_ST_DATA_ERR    9
 `define RDN_DMA_ST_SLIP        10

@@ -443,6 +443,8 @@
 #define RDN_DMA_ST_STARVED_MASK             0x00000002u
 #define RDN_DMA_ST_RESETTING_POS            2
 #define RDN_DMA_ST_RESETTING_MASK           0x00000004u
+#define RDN_DMA_ST_BUSY_POS                 3
+#define RDN_DMA_ST_BUSY_MASK                0x00000008u
 #define RDN_DMA_ST_AXI_ERR_POS              8
 #define RDN_DMA_ST_AXI_ERR_MASK             0x00000100u
 #define RDN_DMA_ST_DATA_ERR_POS             9

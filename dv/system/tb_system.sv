@@ -37,6 +37,11 @@ module tb_system;
     `include "tb_system_cut.svh"
   end
 
+  if (1) begin : g_enable
+    bit on = test_is("tb_system_enable");
+    `include "tb_system_enable.svh"
+  end
+
   if (1) begin : g_errmeet
     bit on = test_is("tb_system_errmeet");
     `include "tb_system_errmeet.svh"
@@ -65,6 +70,11 @@ module tb_system;
   if (1) begin : g_regs
     bit on = test_is("tb_system_regs");
     `include "tb_system_regs.svh"
+  end
+
+  if (1) begin : g_period
+    bit on = test_is("tb_system_period");
+    `include "tb_system_period.svh"
   end
 
   if (1) begin : g_ring
@@ -99,7 +109,7 @@ module tb_system;
 
   initial begin
     #1;
-    if (!(g_bclk.on || g_cut.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_regs.on || g_reset.on || g_ring.on || g_rst.on || g_rstalone.on || g_secded.on || g_soft.on)) begin
+    if (!(g_bclk.on || g_cut.on || g_enable.on || g_errmeet.on || g_faults.on || g_group.on || g_hang.on || g_parity.on || g_period.on || g_regs.on || g_reset.on || g_ring.on || g_rst.on || g_rstalone.on || g_secded.on || g_soft.on)) begin
       fail($sformatf("no test named '%s', expected +test=tb_system_<name>", test_name));
       $finish;
     end

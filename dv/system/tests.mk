@@ -35,6 +35,10 @@ SYSTEM_TESTS  += regs
 # master port in both directions
 SYSTEM_TESTS  += ring rstalone
 
+# ENABLE of RX, TX and copy channels cleared and set while a descriptor is
+# held; PERIOD of a master port after each port reset
+SYSTEM_TESTS  += enable period
+
 # slave ports whose bit clock starts after reset, from several power-up
 # states; Verilator runs these from a random start too
 BCLK_SEEDS    ?= 1 2 3 4

@@ -2192,6 +2192,80 @@ In ``make sim`` and ``make sim4`` of ``system/tb_system_rstalone`` (seed 1)
 on this design it passed, with all 32 frames looped back after the last reset
 and no silent frame before them.
 
+ENABLE toggles and PERIOD after a port reset
+--------------------------------------------
+
+Two more tests of ``tb_system`` are listed below. Both run in Verilator and
+in the four-state simulator from reset.
+
+=========================  =====================================================
+Test                       Checks
+=========================  =====================================================
+``tb_system_enable``       RX channel 8 on port 2, TX channel 9 on port 3 (both
+                           masters with one to four 32-bit slots and the other
+                           direction off) and copy channel 10 from the data
+                           memory to system memory, six trials each, each on a
+                           ring of three descriptors with ``LEN`` n, n + 1 and
+                           n + 2 (n from 3 to 5), ``WIDTH`` equal to the slots
+                           less one, ``IRQ`` on the second and ``WRAP`` on the
+                           third; ``ENABLE`` is cleared 0 to 40 cycles, or about
+                           one frame, after the first access of the last frame
+                           of descriptor 0 or of frame 1 to n of descriptor 1;
+                           in three trials software waits two to four frames,
+                           writes new words into all three buffers, writes the
+                           three descriptors again and sets ``ENABLE``, in three
+                           it sets ``ENABLE`` 0 to 12 cycles after the fall and
+                           arms descriptor 0 again once it reads ``OWN`` clear;
+                           every word 1 written by the DMA is the descriptor's
+                           own with ``OWN`` clear and follows its word 3, no
+                           descriptor or buffer is touched while software holds
+                           it, after the rise the frames go to descriptor 0
+                           first and then 1 and 2, each whole and in order, and
+                           each descriptor completes with all of its frames,
+                           ``DONE`` and no error; the RX buffers hold
+                           consecutive port frames after the last frame moved
+                           before the fall, SDOUT carries the frames of the TX
+                           buffers and system memory the copied words, in both
+                           cases the ring once through from descriptor 0 with
+                           the last words written, behind at most the frames
+                           moved before the fall
+``tb_system_period``       port 3 as a master with one to four slots of 16, 24
+                           or 32 bits and ``DIV`` 0 or 1, each format released
+                           from a port reset and then reset again while it
+                           runs; ``PERIOD`` read every 5 to 40 cycles for
+                           three frames after each release must read 0 until
+                           the second frame event at the converter's input
+                           after the release and then the distance of the last
+                           two events, with three cycles of slack either way
+                           around each event, and a nonzero value must lie
+                           within one cycle of the frame length computed from
+                           the slots, the slot width and ``DIV``
+=========================  =====================================================
+
+The Audio DMA document does not say what becomes of the descriptor that a
+channel holds when ``ENABLE`` is cleared. ``tb_system_enable`` therefore
+takes a write-back of that descriptor, or none, between the fall and the
+first frame after the rise, as long as it lands at its own address with its
+own word 1. The Redondo-DSP Interface Specification gives no bound on the
+cycles a frame event takes to reach the core side, so ``tb_system_period``
+times the events at the converter's input and allows one cycle either side
+of the exact frame length for the synchronizer.
+
+Both tests are listed in ``dv/known_failures.txt``. Verilator stops a run
+at its first error, so the Verilator figures below come from runs with
+``+verilator+error+limit+10000``. In ``make sim`` and ``make sim4`` of
+``system/tb_system_enable`` (seed 1) on this design every trial failed,
+except one short-form copy trial in Verilator. Descriptor 0 completed with
+the word 1 of descriptor 1 (``0x40020006`` where its own is ``0x00020005``,
+for n = 5 and three slots), the RX channel moved a frame of descriptor 1
+first after the rise, and in the short form the DMA wrote the status of
+descriptor 0 after software had taken it back. The runs took 31 s for
+397,630 cycles in Verilator and 12 s for 393,548 cycles in the four-state
+simulator. In both simulators ``system/tb_system_period`` (seed 1) read a
+count from the release after the first frame event of every reset (59 in
+Verilator, 2,842 in the four-state simulator) where 0 was due. The runs
+took 3 s for 41,380 and 42,711 cycles.
+
 Sample-rate converter
 =====================
 

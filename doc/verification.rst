@@ -2242,11 +2242,12 @@ Test                       Checks
                            the slots, the slot width and ``DIV``
 =========================  =====================================================
 
-The Audio DMA document does not say what becomes of the descriptor that a
-channel holds when ``ENABLE`` is cleared. ``tb_system_enable`` therefore
-takes a write-back of that descriptor, or none, between the fall and the
-first frame after the rise, as long as it lands at its own address with its
-own word 1. The Redondo-DSP Interface Specification gives no bound on the
+A write-back between the fall of ``ENABLE`` and the first frame after the
+rise is taken in ``tb_system_enable`` only from the descriptor whose last
+frame was issued before the fall, once, at its own address and with its own
+word 1. The descriptor that the channel held must keep ``OWN`` and a zero
+status, which the long form reads back before software writes the ring
+again. The Redondo-DSP Interface Specification gives no bound on the
 cycles a frame event takes to reach the core side, so ``tb_system_period``
 times the events at the converter's input and allows one cycle either side
 of the exact frame length for the synchronizer.
@@ -2254,13 +2255,14 @@ of the exact frame length for the synchronizer.
 Both tests are listed in ``dv/known_failures.txt``. Verilator stops a run
 at its first error, so the Verilator figures below come from runs with
 ``+verilator+error+limit+10000``. In ``make sim`` and ``make sim4`` of
-``system/tb_system_enable`` (seed 1) on this design every trial failed,
-except one short-form copy trial in Verilator. Descriptor 0 completed with
-the word 1 of descriptor 1 (``0x40020006`` where its own is ``0x00020005``,
-for n = 5 and three slots), the RX channel moved a frame of descriptor 1
-first after the rise, and in the short form the DMA wrote the status of
-descriptor 0 after software had taken it back. The runs took 31 s for
-397,630 cycles in Verilator and 12 s for 393,548 cycles in the four-state
+``system/tb_system_enable`` (seed 1) on this design all 18 trials failed in
+Verilator and 17 in the four-state simulator, where one short-form copy
+trial passed. Descriptor 0 completed with the word 1 of descriptor 1
+(``0x40020006`` where its own is ``0x00020005``, for n = 5 and three
+slots), the RX channel moved a frame of descriptor 1 first after the rise,
+and in the short form the DMA wrote the status of descriptor 0 after
+software had taken it back. The runs took 24 s for 361,100 cycles in
+Verilator and 16 s for 394,398 cycles in the four-state
 simulator. In both simulators ``system/tb_system_period`` (seed 1) read a
 count from the release after the first frame event of every reset (59 in
 Verilator, 2,842 in the four-state simulator) where 0 was due. The runs

@@ -87,6 +87,8 @@
   int          last_started[KINDS];
   int          held_first[KINDS];
   int          held_second[KINDS];
+  int          last_started_fall[KINDS];
+  int unsigned reads_per_buf[KINDS][3];
   int unsigned faults_seen[KINDS];
 
   function automatic void fault(input int kind, input string text);
@@ -103,22 +105,43 @@
   // ===========================================================================
   // Fate of the descriptor held when ENABLE falls
   // ===========================================================================
-  // A write-back between the fall of ENABLE and the first frame after the
-  // rise belongs to the descriptor whose frame was last started at the
-  // fall, when that frame was its last, or to the descriptor that was then
-  // current. The Audio DMA document does not yet say whether the held
-  // descriptor is written back, so both outcomes are taken, at its own
-  // address and with its own word 1, which the caller has compared.
+  // Clearing ENABLE keeps the descriptors, and setting it again gives up
+  // the held one without a write-back (Audio DMA, Channel operation). A
+  // write-back between the fall and the first frame after the rise is
+  // therefore taken only from the descriptor whose last frame was issued
+  // before the fall, once, at its own address with its own word 1, which
+  // the caller has compared. The held descriptor keeps OWN and its status,
+  // which the long form reads back before software writes the ring again.
   function automatic void held_fate(input int kind, input int index, input logic [31:0] word1,
                                     input logic [31:0] status);
     held_writebacks[kind]++;
-    if (index != held_first[kind] && index != held_second[kind]) begin
+    if (last_started_fall[kind] >= 0 || index != held_first[kind] || held_writebacks[kind] > 1) begin
       fault(kind, $sformatf("descriptor %0d written back (%08h, status %08h) between the fall and the first frame \
 after the rise; the channel held descriptor %0d", index, word1, status, held_second[kind]));
     end
     $display("tb_system_enable: %s trial %0d: descriptor %0d written back %0d cycles after the fall, word 1 %08h, \
 status %08h", en_name(kind), trial_no[kind], index, cycle - t_fall[kind], word1, status);
   endfunction
+
+  // the last frame of a descriptor, issued before the fall, reached the
+  // memory after it
+  function automatic void note_final(input int kind, input int index);
+    last_started_fall[kind] = -1 - index;
+    held_first[kind]        = index;
+    held_second[kind]       = (index + 1) % 3;
+  endfunction
+
+  task automatic check_held(input int kind, input string what);
+    logic [31:0] word1;
+    logic [31:0] status;
+    int          index;
+    index = held_second[kind];
+    dmem_read(en_desc(kind, index) + 4, word1);
+    dmem_read(en_desc(kind, index) + 12, status);
+    check(word1 === sw_word1[kind][index] && status === 32'h0,
+          $sformatf("%s: held descriptor %0d reads word 1 %08h and status %08h after the fall, armed as %08h with \
+status 0", what, index, word1, status, sw_word1[kind][index]));
+  endtask
 
   // ===========================================================================
   // DMA port monitor
@@ -188,6 +211,7 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
     end else if (fall_done[kind] && first > t_fall[kind]) begin
       // a job issued before the fall may touch the memory after it
       straddling[kind]++;
+      if (frame == len[kind][index] - 1) note_final(kind, index);
       if (straddling[kind] > 1) begin
         fault(kind, $sformatf("frame %0d of descriptor %0d moved while ENABLE was low", frame, index));
       end
@@ -246,7 +270,9 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
     if (!write) begin
       if (reads_seen[kind] % samples[kind] == 0) frame_starts[kind].push_back(cycle);
       reads_seen[kind]++;
-      last_started[kind] = -1 - index;
+      reads_per_buf[kind][index]++;
+      last_started[kind] = reads_per_buf[kind][index] > (len[kind][index] - 1) * samples[kind] ? -1 - index : index;
+      if (fall_done[kind] && !rise_done[kind] && last_started[kind] < 0) note_final(kind, index);
       if (rise_done[kind] && cycle > t_rise[kind]) post_frames[kind]++;
       return;
     end
@@ -491,6 +517,7 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
   // software then arms descriptor 0 again once the channel has given it
   // back.
   int unsigned fall_offsets[KINDS][$];
+  int          apb_latency;
 
   task automatic run_trial(input int kind, input int trial, input int slots, input int n, input int held,
                            input int delay, input bit short_form, input int rise_gap);
@@ -519,6 +546,7 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
     if (kind != KIND_COPY) setup_port(kind == KIND_RX ? EN_RX_PORT : EN_TX_PORT, slots, kind == KIND_RX);
     for (int i = 0; i < 3; i++) begin
       len[kind][i]           = n + i;
+      reads_per_buf[kind][i] = 0;
       post_per_desc[kind][i] = 0;
       for (int f = 0; f < MAX_FRAMES; f++) touched[kind][i][f] = 0;
     end
@@ -549,27 +577,42 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
 
     // fall of ENABLE: the trigger is the first access of the last frame of
     // descriptor 0 (held 0) or of frame held of descriptor 1
+    // A copy channel moves a frame every few tens of cycles, so it holds
+    // the bus from its start to the fall.
     trigger = n + held - 1;
     start   = cycle;
+    if (kind == KIND_COPY) apb_reserve();
     while (frame_starts[kind].size() < trigger + 1 && cycle < start + 40 * frame_cycles(4)) @(posedge clk);
     if (frame_starts[kind].size() < trigger + 1) begin
       fault(kind, $sformatf("only %0d frames moved before the fall", frame_starts[kind].size()));
+      if (kind == KIND_COPY) apb_busy = 0;
       trial_on[kind] = 0;
       return;
     end
-    while (cycle < frame_starts[kind][trigger] + delay) @(posedge clk);
-    apb_write(dma_reg(channel, `RDN_DMA_CH_CTRL), ctrl_word(kind, 0));
+    if (kind == KIND_COPY) begin
+      apb_write_at(dma_reg(channel, `RDN_DMA_CH_CTRL), ctrl_word(kind, 0), frame_starts[kind][trigger] + delay +
+                   apb_latency, apb_latency);
+    end else begin
+      while (cycle < frame_starts[kind][trigger] + delay) @(posedge clk);
+      apb_write(dma_reg(channel, `RDN_DMA_CH_CTRL), ctrl_word(kind, 0));
+    end
     t_fall[kind]      = last_ready_cycle;
     held_first[kind]  = last_started[kind] < 0 ? -1 - last_started[kind] : last_started[kind];
     held_second[kind] = last_started[kind] < 0 ? (-last_started[kind]) % 3 : last_started[kind];
+    last_started_fall[kind] = last_started[kind];
     fall_done[kind]   = 1;
     fall_offsets[kind].push_back(int'(t_fall[kind] - frame_starts[kind][trigger]));
+    if (frame_starts[kind].size() > 2 * n + 1) begin
+      fault(kind, $sformatf("ENABLE fell only after %0d frames had started, descriptor 1 was already done",
+                            frame_starts[kind].size()));
+    end
 
     if (!short_form) begin
       apb_read(dma_reg(channel, `RDN_DMA_CH_DESC), desc_at_fall);
       $display("tb_system_enable: %s: ENABLE low %0d cycles after the trigger, CH_DESC %08h, %0d frames started",
                what, t_fall[kind] - frame_starts[kind][trigger], desc_at_fall, frame_starts[kind].size());
       wait_frames(kind, $urandom_range(2, 4));
+      check_held(kind, what);
 
       // software takes the whole ring back and writes it again
       for (int i = 0; i < 3; i++) sw_owns[kind][i] = 0;
@@ -796,7 +839,6 @@ by the port)", what, i, f, frame, 16'(expected), dropped));
   endtask
 
   initial if (on) begin
-    int latency;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     fork
@@ -810,8 +852,8 @@ by the port)", what, i, f, frame, 16'(expected), dropped));
     reset_and_init();
     u_memory.latency_min = 20;
     u_memory.latency_max = 60;
-    apb_write_latency(dma_reg(SPARE_CH, `RDN_DMA_CH_CTRL), 32'h0, latency);
-    $display("tb_system_enable: DMA window write acknowledged %0d cycles after its start", latency);
+    apb_write_latency(dma_reg(SPARE_CH, `RDN_DMA_CH_CTRL), 32'h0, apb_latency);
+    $display("tb_system_enable: DMA window write acknowledged %0d cycles after its start", apb_latency);
 
     fork
       run_kind(KIND_RX);

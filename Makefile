@@ -185,8 +185,10 @@ synth:
 # The static timer reads the netlist of make synth, in which the layout units
 # are kept as modules, and the times at their ports become one constraint
 # file per unit in syn/pnr/budgets, which is committed.
+# BUDGET_UNITS limits the files written to the units named, all by default.
 STA          ?= sta
 BUDGET_DIR    = $(BUILD)/budgets
+BUDGET_UNITS ?=
 
 budgets:
 	@test -s $(BUILD)/synth/rdn_dsp_top.v || { echo "budgets: run make synth first"; exit 1; }
@@ -201,7 +203,7 @@ budgets:
 	@test -s $(BUDGET_DIR)/borders.tsv || { echo "budgets: the timer wrote no border times"; tail -5 $(BUDGET_DIR)/sta.log; exit 1; }
 	$(PYTHON) scripts/pnr_budgets.py --borders $(BUDGET_DIR)/borders.tsv --sdc syn/rdn_dsp_top.sdc \
 	  --cuts $(BUDGET_DIR)/cuts $(foreach box,$(MACROS),--blackbox $(box)) \
-	  --units syn/pnr/units.txt --out syn/pnr/budgets
+	  --units syn/pnr/units.txt --out syn/pnr/budgets $(BUDGET_UNITS)
 
 # ------------------------------------------------------------------------------
 # layout of one unit at both corners, and its routed netlist against the RTL

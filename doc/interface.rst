@@ -120,7 +120,8 @@ The effect of each reset, applied alone, is listed below.
    * - port reset
      - The core side of the port, both of its FIFOs and its data-path
        registers (``STATUS``, the counters, ``PERIOD`` and ``RX_FRAMES``) are
-       held in reset at once and return to zero. The clock mux is forced
+       held in reset at once and return to zero. ``PERIOD`` reads 0 until the
+       second frame event after the port leaves reset. The clock mux is forced
        onto the ``mclk`` divider, so the reset completes with BCLK stopped.
        The configuration registers are kept. The RX endpoint is not valid,
        the TX endpoint not ready and SDOUT not driven until
@@ -805,7 +806,8 @@ Offset  Name        Access  Reset     Fields
                                       corrected or muted, RX and TX,
                                       saturating
 0x054   PERIOD      RO      0x0       23:0 core cycles between the last two
-                                      frame events
+                                      frame events, 0 until the second after
+                                      a port reset
 0x058   RX_FRAMES   WC      0x0       31:0 frames delivered on the RX endpoint,
                                       wrapping
 ======  ==========  ======  ========  ==============================================

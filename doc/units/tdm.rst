@@ -229,7 +229,9 @@ Every FSYNC leading edge (generated in master mode, detected in slave mode)
 sends a pulse to the core side. It leaves the port as ``tdm_frame_event``
 with ``tdm_frame_time``, the value of a free-running 32-bit counter of core
 cycles, for the converter. ``PERIOD`` holds the number of core cycles
-between the last two frame events.
+between the last two frame events. It reads 0 after a port reset until the
+second frame event that follows it, because the count up to the first one
+starts at the release.
 
 The core side counts core cycles since the last frame event and since the
 last BCLK activity. A frame gap of ``TIMEOUT`` cycles reports ``SYNC_LOST``
@@ -443,10 +445,14 @@ stopped, configures it as master and reads ``STATUS`` in the first cycle
 after the reset ends. It reads the data-path registers of a running port,
 writes all ones to every other register while the port is held in reset,
 and checks that every reserved bit reads 0 and every defined bit reads back
-as written. Finally it asserts ``rst_n`` alone twelve times, each time for 8
+as written. Then it asserts ``rst_n`` alone twelve times, each time for 8
 to 60 core cycles at a random point of traffic on a master port with two
 16-bit slots, with the TX FIFO kept full and RX frames arriving, and checks
-the frames of the run that follows each reset. At seed 1 the test passes in
+the frames of the run that follows each reset. Last it configures a master
+port with one to four slots, releases it from port reset twice, reads
+``PERIOD`` every 5 to 40 core cycles until the third frame event after each
+release, and checks that it reads 0 before the second event and then the
+distance of the last two frame stamps. At seed 1 the test passes in
 Verilator and in the four-state simulator from reset, and in the four-state
 simulator from a random initial state (``make sim4 RANDINIT=1``). From a
 random initial state in Verilator (``make sim RANDINIT=1``, seed 1) the

@@ -875,6 +875,27 @@ module tb_tdm_port;
     end
   end
 
+  // Frame events on the port since its run flag rose, with the stamps of
+  // the last two. An event in the first cycle of the run left the serial
+  // side before the data path was released, so it is not counted.
+  int run_events = 0;
+  int run_cycles = 0;
+  logic [31:0] run_stamp[2];
+
+  always @(posedge clk) begin
+    if (dut.u_core.running_reg !== 1'b1) begin
+      run_events <= 0;
+      run_cycles <= 0;
+    end else begin
+      run_cycles <= run_cycles + 1;
+      if (frame_event && run_cycles > 0) begin
+        run_events   <= run_events + 1;
+        run_stamp[0] <= run_stamp[1];
+        run_stamp[1] <= frame_time;
+      end
+    end
+  end
+
   // ===========================================================================
   // Port control sequences
   // ===========================================================================
@@ -1183,6 +1204,40 @@ module tb_tdm_port;
       rst_n = 1'b1;
       reg_read(`RDN_TDM_CTRL, value);
       if (value[`RDN_TDM_CTRL_RESET] !== 1'b1) begin errors++; $error("port not in reset after rst_n"); end
+    end
+  endtask
+
+  // PERIOD read every 5 to 40 core cycles until the given frame event after
+  // the release. It reads 0 until the second event, and then the distance of
+  // the last two stamps. A read that an event overtook is not judged.
+  task automatic check_period(int frames);
+    logic [31:0] value;
+    int events_before;
+    int judged = 0;
+    int events_seen = 0;
+    while (run_events < frames) begin
+      repeat (rnd(5, 40)) @(posedge clk);
+      events_before = run_events;
+      reg_read(`RDN_TDM_PERIOD, value);
+      if (run_events != events_before) continue;
+      judged++;
+      if (events_before < 2 && value !== 32'd0)
+        begin errors++; $error("PERIOD 0x%08h after %0d frame events of the run, expected 0", value, events_before); end
+      if (events_before >= 2 && value !== run_stamp[1] - run_stamp[0])
+        begin errors++; $error("PERIOD %0d after %0d frame events of the run, stamps %0d apart", value, events_before,
+                               run_stamp[1] - run_stamp[0]); end
+      if (events_before < 2) events_seen++;
+    end
+    if (judged < 3 * frames || events_seen == 0)
+      begin errors++; $error("PERIOD judged %0d times, %0d of them before the second event", judged, events_seen); end
+  endtask
+
+  // a master port released from port reset twice, each time read for three frames
+  task automatic run_period();
+    random_frame(1'b1, 1'b0, rnd(1, 4), 16 + 8 * rnd(0, 2));
+    for (int i = 0; i < 2; i++) begin
+      start_port();
+      check_period(3);
     end
   endtask
 
@@ -1598,6 +1653,9 @@ module tb_tdm_port;
 
     $display("%0t phase: rst_n alone during master traffic", $time);
     run_core_reset(12);
+
+    $display("%0t phase: PERIOD after a port reset", $time);
+    run_period();
 
     if (errors == 0) $display("TEST PASSED");
     $finish;

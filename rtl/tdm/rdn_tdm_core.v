@@ -482,6 +482,7 @@ module rdn_tdm_core #(
   reg  [23:0] idle_reg;
   reg  [23:0] clk_idle_reg;
   reg  [23:0] period_reg;
+  reg         period_on_reg;
   reg         alive_prev_reg;
   reg         sync_lost_reg;
   reg         clk_lost_reg;
@@ -495,6 +496,7 @@ module rdn_tdm_core #(
       idle_reg        <= 24'd0;
       clk_idle_reg    <= 24'd0;
       period_reg      <= 24'd0;
+      period_on_reg   <= 1'b0;
       alive_prev_reg  <= 1'b0;
       sync_lost_reg   <= 1'b0;
       clk_lost_reg    <= 1'b0;
@@ -505,9 +507,12 @@ module rdn_tdm_core #(
       sync_lost_event <= 1'b0;
       clk_lost_event  <= 1'b0;
 
+      // idle_reg counts from the release until the first frame event, which
+      // therefore only arms the period
       if (ev_frame) begin
         idle_reg      <= 24'd0;
-        period_reg    <= idle_reg + 24'd1;
+        period_on_reg <= 1'b1;
+        if (period_on_reg) period_reg <= idle_reg + 24'd1;
         sync_lost_reg <= 1'b0;
       end else if (idle_reg != 24'hFF_FFFF) begin
         idle_reg <= idle_reg + 24'd1;

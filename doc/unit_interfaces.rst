@@ -390,6 +390,7 @@ Module                 Ports
 ``rdn_pulse_sync``     src_clk, src_rst_n, src_pulse, dst_clk, dst_rst_n,
                        dst_pulse
 ``rdn_reset_sync``     clk, rst_in_n (asynchronous), rst_out_n
-``rdn_clk_mux``        clk0, clk1, rst0_n, rst1_n, sel, force_clk0, clk_out
+``rdn_clk_mux``        clk0, clk1, rst0_n, rst1_n, sel, clear, force_clk0,
+                       clk_out
 ``rdn_clk_gate``       clk, en, test_en, gclk
 =====================  =======================================================

@@ -10,7 +10,7 @@ Common Cells
 Units reach storage, error codes, clock-domain crossings and clock cells
 only through the modules in ``rtl/common``. Their ports are fixed in the
 Common cells section of the Redondo-DSP Unit Interfaces. Every module runs
-from synchronous resets, except the clock-mux branch described in section
+from synchronous resets, except the clock-mux clears described in section
 Clock mux.
 
 RAM wrappers
@@ -141,8 +141,15 @@ stopped. It clears the ``clk1`` branch asynchronously, so a high phase of
 later without waiting for ``clk1``. This is safe only while the logic on
 ``clk_out`` is held in reset, as a port reset does. When ``force_clk0`` is
 released, ``clk1`` is taken again only through the normal handshake once it
-runs. Note that after power-up the ``clk1`` branch stays unknown until
-``clk1`` has run for two cycles in reset or ``force_clk0`` has been asserted.
+runs.
+
+``clear`` closes both branches asynchronously, so it works with both
+clocks stopped, and cuts short a high phase in progress like
+``force_clk0``. After it each branch again waits to see the other closed.
+``force_clk0`` and ``clear`` reach the ``clk1`` branch through one OR gate,
+so ``force_clk0`` must be low while ``clear`` is to act on its rising edge in
+simulation. Note that after power-up both branches stay unknown until
+``clear`` has risen, or until their clocks have run for two cycles in reset.
 
 Clock gate
 ==========
@@ -178,8 +185,11 @@ Testbench         Checks
 
 The checker ``dv/common/rdn_common_sva.sv`` is bound to every clock mux and
 pulse synchronizer. It checks that the two mux branches are never open
-together, that ``force_clk0`` closes the ``clk1`` branch at once, and that
-every synchronized pulse lasts one cycle. All three testbenches pass in
+together, from the first rising edge of ``clear`` on or, before it and with
+``clear`` low, while both synchronized resets are high, that ``force_clk0``
+closes the ``clk1`` branch at once, that ``clear`` holds both closed, and
+that every synchronized pulse lasts one cycle. ``tb_cdc`` keeps ``clear``
+low. All three testbenches pass in
 Verilator, in the four-state simulator and in the four-state simulator from
 a random initial state, at seeds 1 to 5. Coverage was not measured, and no
 timing run was made of the wrappers with macros.

@@ -47,15 +47,44 @@ its inverse (input 1) by ``BCLK_FALL``, so no core register drives the clock
 net. The port reset force (section Port reset) drives its ``force_clk0`` as
 well. A port reset therefore clears its input 1 branch without a bit clock
 and selects input 0, which opens once ``tdm_bclk_i`` runs, so a codec may
-start ``tdm_bclk_i`` after the chip reset. While ``tdm_bclk_i`` runs,
-``mclk_rst_n`` also resets both of its branches through a synchronizer on
-each polarity. The mux takes the edge that ``BCLK_FALL`` selects when the
-port leaves reset, which needs about seven edges of ``tdm_bclk_i``. The port mux reaches the slave clock only
-through this mux, and it needs at least two edges of the new polarity before
-it opens its slave branch, so the serial side never leaves reset on the old
+start ``tdm_bclk_i`` after the chip reset. The mux takes the edge that
+``BCLK_FALL`` selects when the port leaves reset, which needs about seven
+edges of ``tdm_bclk_i``. The port mux reaches the slave clock only through
+this mux, and it needs at least two edges of the new polarity before it
+opens its slave branch, so the serial side never leaves reset on the old
 edge. The serial side reads the configuration registers without
 synchronization, which is safe because they are written only while it is
 held in reset.
+
+Both muxes also take a clear from a register on ``clk``, which closes every
+branch of both muxes without a clock. Each branch then waits to see the
+other one closed before it opens, as after a reset. The clear acts in the
+cases listed below.
+
+=================  ==========================================================
+Reset              Clear
+=================  ==========================================================
+``rst_n``          from the first or second core cycle of ``rst_n`` to its
+                   release, whatever the muxes and ``mclk_rst_n`` did before
+``mclk_rst_n``     from 255 core cycles after ``mclk_rst_n`` falls to about
+                   four core cycles after it rises
+=================  ==========================================================
+
+Under ``rst_n`` the clear drops for one core cycle in four. A simulator takes
+an asynchronous clear on its rising edge only, so the drops make a clear
+that powered up high act in simulation as it does in silicon. A branch needs
+several edges of its own clock to open, so a drop opens none. A clear cuts
+the high phase of a bit clock that passes the mux, so the serial side must
+be reset after it. This holds for ``rst_n``, which resets the serial side
+(section Port reset). ``mclk_rst_n`` keeps the serial state, so its clear
+waits 255 core cycles. By then the divider clock has stopped low, and a
+slave bit clock of 4.3 MHz or more has closed its own branches through the
+synchronizers of ``mclk_rst_n`` on each polarity of ``tdm_bclk_i`` and on
+the slave clock, which take up to three of its periods. When
+``mclk_rst_n`` is released, the branch that ``CFG.MASTER`` selects opens
+again through the handshake, which takes a few edges of its clock. A master
+port therefore goes on with its frame a few bit clocks after BCLK restarts
+on the pin.
 
 Frame format
 ------------
@@ -245,10 +274,10 @@ Port reset
 clock mux onto the divider clock without the handshake of the old clock,
 which is safe because the serial side is being reset, and asserts the serial
 reset through two reset synchronizers. The force follows ``CTRL.RESET`` one
-core cycle later and is held low while ``rst_n`` is asserted. It clears the
-slave branch of the mux on its rising edge, so a branch that powered up
-enabled is cleared after every ``rst_n``, even with the slave clock stopped.
-The reset is a four-phase handshake.
+core cycle later and is held low while ``rst_n`` is asserted, because the
+slave branches take the force and the clear as one asynchronous clear, whose
+rising edges under ``rst_n`` must be kept (section Design). The reset is a
+four-phase handshake.
 
 1. The core sets the request (``CTRL.RESET`` = 1) and holds all
    data-path state in reset at once, so its side of both FIFOs stops
@@ -478,6 +507,26 @@ are computed from the random start state. The checkers of
 ``dv/tdm/rdn_tdm_sva.sv`` are not bound, because from a random start they
 can fire before the serial side has been reset. At seed 1 the test passes
 in ``make sim4`` and in ``make sim RANDINIT=1``.
+
+``dv/tdm/tb_tdm_powerup`` starts eight ports from a random state, in both
+simulators and at each seed of its list in ``dv/tdm/tests.mk``, also in the
+runs of ``make test`` that otherwise start from reset. The codecs of ports 0
+to 3 run ``tdm_bclk_i`` at 24.576 MHz from power-up, each at a random phase,
+and ports 4 to 7 keep it idle, low or high. ``rst_n`` and ``mclk_rst_n`` are
+held together for 40 core cycles, and the seed then either releases both or
+releases ``mclk_rst_n`` and holds ``rst_n`` for another 60 to 300 core
+cycles. Each port is configured with two 32-bit slots and leaves reset,
+ports 0 to 3 as slaves and ports 4 to 7 as masters whose SDOUT returns on
+SDIN and whose TX source offers a frame in every cycle. Eight RX frames of
+each port are checked against the codec data or the TX frames sent, with
+their parity, last flag and order, and ``STATUS`` must then show ``LOCKED``
+and no event. ``rst_n`` alone is then asserted for 8 to 60 core cycles at a
+random point of this traffic, with the TX FIFOs of the master ports full,
+and every port is configured and checked again. In every core cycle of
+``rst_n`` from the sixth on, every branch of both clock muxes of every port
+must be closed. The clock-mux checker and the checkers of
+``dv/tdm/rdn_tdm_sva.sv`` are bound, and assertions are switched on at the
+second core clock edge, because the mux clear is a register of ``clk``.
 
 Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
 or commit when full or release when empty, that each counter steps by one

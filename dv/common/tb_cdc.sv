@@ -158,6 +158,7 @@ module tb_cdc;
       .rst0_n    (rst_a_n),
       .rst1_n    (rst_b_n),
       .sel       (mux_sel),
+      .clear     (1'b0),
       .force_clk0(mux_force),
       .clk_out   (clk_out)
   );

@@ -178,6 +178,52 @@ module rdn_tdm_port #(
   assign tdm_frame_event = core_frame_event && port_running;
 
   // ===========================================================================
+  // Clock mux clear
+  // ===========================================================================
+  // A running slave bit clock closes its branches through its own
+  // synchronizers within three of its periods after mclk_rst_n falls. The
+  // clear of a held mclk_rst_n therefore waits 255 core cycles, so that it
+  // cuts no high phase of a bit clock of 4.3 MHz or more, and it meets the
+  // divider clock already stopped low.
+  localparam [7:0] MCLK_HOLD_CYCLES = 8'd255;
+
+  wire       mclk_rst_core_n;
+  reg  [7:0] mclk_hold_reg;
+  reg  [1:0] clear_phase_reg;
+  reg        mux_clear_reg;
+
+  rdn_reset_sync u_mclk_rst_sync (
+      .clk      (clk),
+      .rst_in_n (mclk_rst_n),
+      .rst_out_n(mclk_rst_core_n)
+  );
+
+  always @(posedge clk) begin
+    if (mclk_rst_core_n) begin
+      mclk_hold_reg <= 8'd0;
+    end else if (!rst_n || (mclk_hold_reg == MCLK_HOLD_CYCLES)) begin
+      mclk_hold_reg <= MCLK_HOLD_CYCLES;
+    end else begin
+      mclk_hold_reg <= mclk_hold_reg + 8'd1;
+    end
+  end
+
+  // Under rst_n the clear drops for one core cycle in four. Simulation takes
+  // an asynchronous clear on its rising edge only, so a clear that powered up
+  // high would leave the mux as it powered up, while silicon holds it closed.
+  // A branch needs several edges of its own clock to open, so one core cycle
+  // without the clear opens none.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_phase_reg <= clear_phase_reg + 2'd1;
+      mux_clear_reg   <= (clear_phase_reg != 2'd0);
+    end else begin
+      clear_phase_reg <= 2'd0;
+      mux_clear_reg   <= (mclk_hold_reg == MCLK_HOLD_CYCLES);
+    end
+  end
+
+  // ===========================================================================
   // Bit clock selection
   // ===========================================================================
   wire bclk_master;
@@ -233,6 +279,7 @@ module rdn_tdm_port #(
       .rst0_n    (rise_rst_n),
       .rst1_n    (fall_rst_n),
       .sel       (cfg_bclk_fall),
+      .clear     (mux_clear_reg),
       .force_clk0(mux_force_reg),
       .clk_out   (bclk_slave)
   );
@@ -244,12 +291,10 @@ module rdn_tdm_port #(
   );
 
   // A port reset clears the input 1 branches of both muxes without a bit
-  // clock and selects input 0. The reset therefore completes with the slave
-  // bit clock stopped, and the edge mux leaves its power-up state even when
-  // tdm_bclk_i starts only after the chip reset. The force clears a branch
-  // on its rising edge only, so it is held low through rst_n and rises after
-  // it. A branch that powers up enabled is then cleared even when the
-  // request powered up set and the slave clock is stopped high.
+  // clock and selects input 0, so the reset completes with the slave bit
+  // clock stopped. The force is held low through rst_n, because the input 1
+  // branches take the clear and the force as one asynchronous clear, which
+  // must keep the rising edges of the clear.
   always @(posedge clk) begin
     if (!rst_n) mux_force_reg <= 1'b0;
     else mux_force_reg <= port_reset_req;
@@ -261,6 +306,7 @@ module rdn_tdm_port #(
       .rst0_n    (master_rst_n),
       .rst1_n    (slave_rst_n),
       .sel       (!cfg_master),
+      .clear     (mux_clear_reg),
       .force_clk0(mux_force_reg),
       .clk_out   (sclk)
   );

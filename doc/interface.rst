@@ -94,16 +94,16 @@ The effect of each reset, applied alone, is listed below.
        with ``rst_n``, and ``rst_n`` must not be released before the
        interconnect has dropped every response of the old transactions.
    * - ``mclk_rst_n``
-     - The ``mclk`` divider of every port stops and both branches of every
-       port's clock muxes close, so the serial side of every port, master
-       or slave, gets no bit clock. A running slave bit clock closes its
-       branches within three of its periods, and every branch is closed
-       without a clock once ``mclk_rst_n`` has been held for 255 ``clk``
-       cycles. The serial state, the core side and every register are kept.
-       When ``mclk_rst_n`` is released, a master port goes on with its frame
-       a few bit clocks after BCLK restarts, once its mux branch has opened
-       again, and a slave port that has missed bits finds its FSYNC at an
-       unexpected bit and resynchronizes. A hold of ``TIMEOUT`` core
+     - The ``mclk`` divider of every port stops low, so the master branch of
+       every port's clock mux passes no clock. A running ``tdm_bclk_i``
+       closes the slave branches of both clock muxes of its port within
+       three of its periods, and the edge mux closes without a clock once
+       ``mclk_rst_n`` has been held for 255 ``clk`` cycles. The serial
+       side of every port, master or slave, therefore gets no bit clock. The
+       serial state, the core side and every register are kept. When the
+       clock returns, a master port goes on with its frame, and a slave port
+       that has missed bits finds its FSYNC at an unexpected bit and
+       resynchronizes. A hold of ``TIMEOUT`` core
        cycles or more reports ``SYNC_LOST`` and then ``CLK_LOST``. A port
        reset can't complete while ``mclk_rst_n`` is held, because it runs on
        the divider clock.

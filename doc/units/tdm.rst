@@ -57,34 +57,36 @@ synchronization, which is safe because they are written only while it is
 held in reset.
 
 Both muxes also take a clear from a register on ``clk``, which closes every
-branch of both muxes without a clock. Each branch then waits to see the
-other one closed before it opens, as after a reset. The clear acts in the
-cases listed below.
+branch of its mux without a clock. Each branch then waits to see the other
+one closed before it opens, as after a reset. The clears act in the cases
+listed below.
 
 =================  ==========================================================
 Reset              Clear
 =================  ==========================================================
-``rst_n``          from the first or second core cycle of ``rst_n`` to its
-                   release, whatever the muxes and ``mclk_rst_n`` did before
-``mclk_rst_n``     from 255 core cycles after ``mclk_rst_n`` falls to about
-                   four core cycles after it rises
+``rst_n``          both muxes, from the first or second core cycle of
+                   ``rst_n`` to its release, whatever the muxes and
+                   ``mclk_rst_n`` did before
+``mclk_rst_n``     the edge mux, from 255 core cycles after ``mclk_rst_n``
+                   falls to about four core cycles after it rises
 =================  ==========================================================
 
-Under ``rst_n`` the clear drops for one core cycle in four. A simulator takes
+Under ``rst_n`` the clears drop for one core cycle in four. A simulator takes
 an asynchronous clear on its rising edge only, so the drops make a clear
 that powered up high act in simulation as it does in silicon. A branch needs
 several edges of its own clock to open, so a drop opens none. A clear cuts
 the high phase of a bit clock that passes the mux, so the serial side must
 be reset after it. This holds for ``rst_n``, which resets the serial side
-(section Port reset). ``mclk_rst_n`` keeps the serial state, so its clear
-waits 255 core cycles. By then the divider clock has stopped low, and a
-slave bit clock of 4.3 MHz or more has closed its own branches through the
-synchronizers of ``mclk_rst_n`` on each polarity of ``tdm_bclk_i`` and on
-the slave clock, which take up to three of its periods. When
-``mclk_rst_n`` is released, the branch that ``CFG.MASTER`` selects opens
-again through the handshake, which takes a few edges of its clock. A master
-port therefore goes on with its frame a few bit clocks after BCLK restarts
-on the pin.
+(section Port reset). ``mclk_rst_n`` keeps the serial state. The divider
+stops low under it, so the master branch of the port mux passes no clock
+and stays open, and a master port goes on with its frame when the divider
+restarts. A running slave bit clock closes the branches of both muxes
+through the synchronizers of ``mclk_rst_n`` on each polarity of
+``tdm_bclk_i`` and on the slave clock, which take up to three of its
+periods. The clear of the edge mux therefore waits 255 core cycles, and it
+cuts no high phase of a slave bit clock of 4.3 MHz or more. It closes the
+edge mux also when ``tdm_bclk_i`` is idle, so the slave clock stays stopped
+until ``mclk_rst_n`` is released.
 
 Frame format
 ------------

@@ -178,19 +178,21 @@ module rdn_tdm_port #(
   assign tdm_frame_event = core_frame_event && port_running;
 
   // ===========================================================================
-  // Clock mux clear
+  // Clock mux clears
   // ===========================================================================
-  // A running slave bit clock closes its branches through its own
-  // synchronizers within three of its periods after mclk_rst_n falls. The
-  // clear of a held mclk_rst_n therefore waits 255 core cycles, so that it
-  // cuts no high phase of a bit clock of 4.3 MHz or more, and it meets the
-  // divider clock already stopped low.
+  // Under mclk_rst_n the divider stops low, so the master branch passes no
+  // clock and stays open, and a master port goes on with its frame when the
+  // divider restarts. The edge mux closes instead. A running slave bit clock
+  // closes its branches through its own synchronizers within three of its
+  // periods, so the clear of a held mclk_rst_n waits 255 core cycles and
+  // cuts no high phase of a bit clock of 4.3 MHz or more.
   localparam [7:0] MCLK_HOLD_CYCLES = 8'd255;
 
   wire       mclk_rst_core_n;
   reg  [7:0] mclk_hold_reg;
   reg  [1:0] clear_phase_reg;
-  reg        mux_clear_reg;
+  reg        reset_clear_reg;
+  reg        edge_clear_reg;
 
   rdn_reset_sync u_mclk_rst_sync (
       .clk      (clk),
@@ -208,7 +210,7 @@ module rdn_tdm_port #(
     end
   end
 
-  // Under rst_n the clear drops for one core cycle in four. Simulation takes
+  // Under rst_n both clears drop for one core cycle in four. Simulation takes
   // an asynchronous clear on its rising edge only, so a clear that powered up
   // high would leave the mux as it powered up, while silicon holds it closed.
   // A branch needs several edges of its own clock to open, so one core cycle
@@ -216,10 +218,12 @@ module rdn_tdm_port #(
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_phase_reg <= clear_phase_reg + 2'd1;
-      mux_clear_reg   <= (clear_phase_reg != 2'd0);
+      reset_clear_reg <= (clear_phase_reg != 2'd0);
+      edge_clear_reg  <= (clear_phase_reg != 2'd0);
     end else begin
       clear_phase_reg <= 2'd0;
-      mux_clear_reg   <= (mclk_hold_reg == MCLK_HOLD_CYCLES);
+      reset_clear_reg <= 1'b0;
+      edge_clear_reg  <= (mclk_hold_reg == MCLK_HOLD_CYCLES);
     end
   end
 
@@ -279,7 +283,7 @@ module rdn_tdm_port #(
       .rst0_n    (rise_rst_n),
       .rst1_n    (fall_rst_n),
       .sel       (cfg_bclk_fall),
-      .clear     (mux_clear_reg),
+      .clear     (edge_clear_reg),
       .force_clk0(mux_force_reg),
       .clk_out   (bclk_slave)
   );
@@ -306,7 +310,7 @@ module rdn_tdm_port #(
       .rst0_n    (master_rst_n),
       .rst1_n    (slave_rst_n),
       .sel       (!cfg_master),
-      .clear     (mux_clear_reg),
+      .clear     (reset_clear_reg),
       .force_clk0(mux_force_reg),
       .clk_out   (sclk)
   );

@@ -88,8 +88,9 @@ The effect of each reset, applied alone, is listed below.
        completes. The data memory is then cleared to zero by the
        initialization walk that starts at the release (section
        `Initialization`_). Every TDM port enters port reset, with both
-       branches of its clock muxes closed, and every DMA channel is
-       disabled. AXI transactions that were outstanding are
+       branches of its clock muxes closed and its serial side held in reset
+       without a bit clock, and every DMA channel is disabled. AXI
+       transactions that were outstanding are
        forgotten, so the interconnect and its slaves must be reset together
        with ``rst_n``, and ``rst_n`` must not be released before the
        interconnect has dropped every response of the old transactions.

@@ -293,20 +293,34 @@ four-phase handshake.
 4. The core sees the acknowledge low and releases its side, which clears
    ``CTRL.IN_RESET``.
 
-Both FIFO sides stay flushed until step 4. ``rst_n`` sets the request and
-holds the core side as in step 1, but does not flush it, because the serial
-side runs on until the request reaches it. The acknowledge crosses on a
-synchronizer that ``rst_n`` leaves running, so the core flushes its side of
-both FIFOs once the serial side is in reset, also while ``rst_n`` is still
-held, and a flush under way is kept through ``rst_n``. A reset of ``rst_n``
-alone or of ``mclk_rst_n`` alone therefore never clears one side of a FIFO
-while the other runs. After ``rst_n`` the run flag and ``CTRL.SERIAL_RESET``
-ignore the acknowledge for 1,023 core cycles, while the divider clock runs
-the serial reset synchronizers out of their random state. ``mclk`` must run
-and ``mclk_rst_n`` must be released no later than 800 core cycles after
-``rst_n``, because the acknowledge comes up to 17 ``mclk`` cycles (about 125
-core cycles) after that release. In slave mode the port can leave reset only
-with ``tdm_bclk_i`` running, because the mux must switch to it.
+Both FIFO sides stay flushed until step 4. ``rst_n`` sets the request,
+holds the core side as in step 1 and flushes its side of both FIFOs from
+its second core cycle on. It also closes every branch of both clock muxes
+(section Design), so the serial side stops within two core cycles, and it
+asserts the serial reset without a clock through a clear of the two reset
+synchronizers, so the serial side is in reset at its first bit clock edge
+after ``rst_n``. The serial side therefore never runs while the core side is
+flushed by ``rst_n``, and it never sees a FIFO counter jump. ``mclk_rst_n``
+alone stops the bit clock and resets neither side. The state of the FIFOs
+under each reset is listed below.
+
+=====================  =======================================================
+Reset                  FIFO state
+=====================  =======================================================
+power-up and ``rst_n`` core side flushed from the second core cycle of
+                       ``rst_n`` until the port runs, serial side reset from
+                       its first bit clock edge after ``rst_n`` until the
+                       port leaves port reset
+``mclk_rst_n``         both sides kept, the serial side without a bit clock
+port reset             core side flushed from the acknowledge until step 4,
+                       serial side reset from the request until step 3
+=====================  =======================================================
+
+After ``rst_n`` the run flag and ``CTRL.SERIAL_RESET`` ignore the
+acknowledge for 1,023 core cycles. ``mclk`` must run and ``mclk_rst_n`` must
+be released no later than 800 core cycles after ``rst_n`` (Redondo-DSP
+Interface, section Clock domains). In slave mode the port can leave reset
+only with ``tdm_bclk_i`` running, because the mux must switch to it.
 
 While ``CTRL.IN_RESET`` is set the data-path registers (``STATUS``, the
 counters, ``PERIOD`` and ``RX_FRAMES``) answer with ``rb_err``, the RX
@@ -526,7 +540,8 @@ and no event. ``rst_n`` alone is then asserted for 8 to 60 core cycles at a
 random point of this traffic, with the TX FIFOs of the master ports full,
 and every port is configured and checked again. In every core cycle of
 ``rst_n`` from the sixth on, every branch of both clock muxes of every port
-must be closed. The clock-mux checker and the checkers of
+must be closed, and from the fourth on the core side of both frame FIFOs
+must hold its reset state. The clock-mux checker and the checkers of
 ``dv/tdm/rdn_tdm_sva.sv`` are bound, and assertions are switched on at the
 second core clock edge, because the mux clear is a register of ``clk``.
 

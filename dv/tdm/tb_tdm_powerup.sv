@@ -316,10 +316,11 @@ module tb_tdm_powerup;
     end
 
     // ===========================================================================
-    // Reset state of the muxes
+    // Reset state of the muxes and of the FIFO core side
     // ===========================================================================
     // From the sixth core cycle of rst_n on, every branch of both clock muxes
-    // is closed until the release of rst_n.
+    // is closed, and from the fourth the core side of both frame FIFOs holds
+    // its reset state, until the release of rst_n.
     int rst_cycles = 0;
 
     always @(posedge clk) begin
@@ -335,6 +336,15 @@ module tb_tdm_powerup;
             $error("port %0d: clock mux enables %b%b, edge mux enables %b%b in rst_n", p,
                    dut.g_port[p].u_port.u_clk_mux.enable0_reg, dut.g_port[p].u_port.u_clk_mux.enable1_reg,
                    dut.g_port[p].u_port.u_edge_mux.enable0_reg, dut.g_port[p].u_port.u_edge_mux.enable1_reg);
+          end
+        end
+        if (rst_cycles >= 4) begin
+          if ({dut.g_port[p].u_port.u_rx_fifo.rd_bin_reg, dut.g_port[p].u_port.u_rx_fifo.rd_gray_reg,
+               dut.g_port[p].u_port.u_tx_fifo.wr_bin_reg, dut.g_port[p].u_port.u_tx_fifo.wr_gray_reg} !== 12'd0) begin
+            errors++;
+            $error("port %0d: FIFO core side RX %0d/%0d, TX %0d/%0d in rst_n", p,
+                   dut.g_port[p].u_port.u_rx_fifo.rd_bin_reg, dut.g_port[p].u_port.u_rx_fifo.rd_gray_reg,
+                   dut.g_port[p].u_port.u_tx_fifo.wr_bin_reg, dut.g_port[p].u_port.u_tx_fifo.wr_gray_reg);
           end
         end
       end

@@ -117,8 +117,8 @@ module rdn_tdm_core #(
   wire        serial_out_seen_n;
   wire        serial_reset_seen = !serial_out_seen_n;
 
-  // rst_n leaves the acknowledge synchronizer running, so that the flush
-  // below can follow the serial side while rst_n is held.
+  // rst_n leaves the acknowledge synchronizer running, so that SERIAL_RESET
+  // reads the serial reset that rst_n asserts.
   rdn_reset_sync u_ack_sync (
       .clk      (clk),
       .rst_in_n (!serial_in_reset),
@@ -131,9 +131,9 @@ module rdn_tdm_core #(
   wire       ack_seen = serial_reset_seen && started;
   wire       running_next = !ctrl_reset_reg && !serial_reset_seen && started;
 
-  // After rst_n the serial side holds random state until the divider clock
-  // has run through its reset synchronizers, so the run flag and
-  // SERIAL_RESET ignore its acknowledge for a fixed number of core cycles.
+  // After rst_n the serial side holds its power-up state until the divider
+  // clock reaches it, so the run flag and SERIAL_RESET ignore its
+  // acknowledge for a fixed number of core cycles.
   always @(posedge clk) begin
     if (!rst_n) begin
       startup_reg <= 10'd0;
@@ -144,12 +144,12 @@ module rdn_tdm_core #(
 
   // The core side of both FIFOs is flushed from the acknowledge until the port
   // runs again, so neither side ever sees the other's counter jump. rst_n
-  // keeps the flush as it is and adds the acknowledge, because the serial
-  // side runs on until the request reaches it through the handshake.
+  // flushes it at once, because rst_n also stops the bit clock and holds the
+  // serial side in reset until its first edge after rst_n.
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg <= 1'b0;
-      flush_reg   <= flush_reg || serial_reset_seen;
+      flush_reg   <= 1'b1;
     end else begin
       running_reg <= running_next;
       flush_reg   <= serial_reset_seen || (flush_reg && !running_next);

@@ -322,18 +322,24 @@ module rdn_tdm_port #(
   // Serial side reset
   // ===========================================================================
   // Two synchronizers in series hold the serial side for a few more edges
-  // while the clock mux leaves the forced clock.
+  // while the clock mux leaves the forced clock. rst_n asserts the serial
+  // reset through the clear of the port mux while the bit clock is stopped,
+  // so the serial side is in reset at its first edge after rst_n, whatever
+  // its synchronizers powered up as, and never sees the core side of a FIFO
+  // flushed.
   wire srst_pre_n;
   wire srst_n;
 
-  rdn_reset_sync u_serial_rst0 (
+  rdn_tdm_reset_sync u_serial_rst0 (
       .clk      (sclk),
+      .clear    (reset_clear_reg),
       .rst_in_n (!port_reset_req),
       .rst_out_n(srst_pre_n)
   );
 
-  rdn_reset_sync u_serial_rst1 (
+  rdn_tdm_reset_sync u_serial_rst1 (
       .clk      (sclk),
+      .clear    (reset_clear_reg),
       .rst_in_n (srst_pre_n),
       .rst_out_n(srst_n)
   );

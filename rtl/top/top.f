@@ -53,6 +53,7 @@ rtl/dmem/rdn_dmem_arb.v
 rtl/dmem/rdn_dmem.v
 rtl/tdm/rdn_tdm_bclk_div.v
 rtl/tdm/rdn_tdm_serial.v
+rtl/tdm/rdn_tdm_reset_sync.v
 rtl/tdm/rdn_tdm_core.v
 rtl/tdm/rdn_tdm_port.v
 rtl/dma/rdn_dma_buf.v

@@ -87,18 +87,24 @@ The effect of each reset, applied alone, is listed below.
        memory has not accepted are lost, and a write that it has accepted
        completes. The data memory is then cleared to zero by the
        initialization walk that starts at the release (section
-       `Initialization`_). Every TDM port enters port reset and every
-       DMA channel is disabled. AXI transactions that were outstanding are
+       `Initialization`_). Every TDM port enters port reset, with both
+       branches of its clock muxes closed and its serial side held in reset
+       without a bit clock, and every DMA channel is disabled. AXI
+       transactions that were outstanding are
        forgotten, so the interconnect and its slaves must be reset together
        with ``rst_n``, and ``rst_n`` must not be released before the
        interconnect has dropped every response of the old transactions.
    * - ``mclk_rst_n``
-     - The ``mclk`` divider of every port stops and both branches of every
-       port's clock mux close, so the serial side of every port, master or
-       slave, gets no bit clock. The serial state, the core side and every
-       register are kept. When the clock returns, a master port goes on with
-       its frame, and a slave port that has missed bits finds its FSYNC at
-       an unexpected bit and resynchronizes. A hold of ``TIMEOUT`` core
+     - The ``mclk`` divider of every port stops low, so the master branch of
+       every port's clock mux passes no clock. A running ``tdm_bclk_i``
+       closes the slave branches of both clock muxes of its port within
+       three of its periods, and the edge mux closes without a clock once
+       ``mclk_rst_n`` has been held for 255 ``clk`` cycles. The serial
+       side of every port, master or slave, therefore gets no bit clock. The
+       serial state, the core side and every register are kept. When the
+       clock returns, a master port goes on with its frame, and a slave port
+       that has missed bits finds its FSYNC at an unexpected bit and
+       resynchronizes. A hold of ``TIMEOUT`` core
        cycles or more reports ``SYNC_LOST`` and then ``CLK_LOST``. A port
        reset can't complete while ``mclk_rst_n`` is held, because it runs on
        the divider clock.
@@ -120,7 +126,8 @@ The effect of each reset, applied alone, is listed below.
    * - port reset
      - The core side of the port, both of its FIFOs and its data-path
        registers (``STATUS``, the counters, ``PERIOD`` and ``RX_FRAMES``) are
-       held in reset at once and return to zero. The clock mux is forced
+       held in reset at once and return to zero. ``PERIOD`` reads 0 until the
+       second frame event after the port leaves reset. The clock mux is forced
        onto the ``mclk`` divider, so the reset completes with BCLK stopped.
        The configuration registers are kept. The RX endpoint is not valid,
        the TX endpoint not ready and SDOUT not driven until
@@ -805,7 +812,8 @@ Offset  Name        Access  Reset     Fields
                                       corrected or muted, RX and TX,
                                       saturating
 0x054   PERIOD      RO      0x0       23:0 core cycles between the last two
-                                      frame events
+                                      frame events, 0 until the second after
+                                      a port reset
 0x058   RX_FRAMES   WC      0x0       31:0 frames delivered on the RX endpoint,
                                       wrapping
 ======  ==========  ======  ========  ==============================================

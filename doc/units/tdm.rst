@@ -47,15 +47,46 @@ its inverse (input 1) by ``BCLK_FALL``, so no core register drives the clock
 net. The port reset force (section Port reset) drives its ``force_clk0`` as
 well. A port reset therefore clears its input 1 branch without a bit clock
 and selects input 0, which opens once ``tdm_bclk_i`` runs, so a codec may
-start ``tdm_bclk_i`` after the chip reset. While ``tdm_bclk_i`` runs,
-``mclk_rst_n`` also resets both of its branches through a synchronizer on
-each polarity. The mux takes the edge that ``BCLK_FALL`` selects when the
-port leaves reset, which needs about seven edges of ``tdm_bclk_i``. The port mux reaches the slave clock only
-through this mux, and it needs at least two edges of the new polarity before
-it opens its slave branch, so the serial side never leaves reset on the old
+start ``tdm_bclk_i`` after the chip reset. The mux takes the edge that
+``BCLK_FALL`` selects when the port leaves reset, which needs about seven
+edges of ``tdm_bclk_i``. The port mux reaches the slave clock only through
+this mux, and it needs at least two edges of the new polarity before it
+opens its slave branch, so the serial side never leaves reset on the old
 edge. The serial side reads the configuration registers without
 synchronization, which is safe because they are written only while it is
 held in reset.
+
+Both muxes also take a clear from a register on ``clk``, which closes every
+branch of its mux without a clock. Each branch then waits to see the other
+one closed before it opens, as after a reset. The clears act in the cases
+listed below.
+
+=================  ==========================================================
+Reset              Clear
+=================  ==========================================================
+``rst_n``          both muxes, from the first or second core cycle of
+                   ``rst_n`` to its release, whatever the muxes and
+                   ``mclk_rst_n`` did before
+``mclk_rst_n``     the edge mux, from 255 core cycles after ``mclk_rst_n``
+                   falls to about four core cycles after it rises
+=================  ==========================================================
+
+Under ``rst_n`` the clears drop for one core cycle in four. A simulator takes
+an asynchronous clear on its rising edge only, so the drops make a clear
+that powered up high act in simulation as it does in silicon. A branch needs
+several edges of its own clock to open, so a drop opens none. A clear cuts
+the high phase of a bit clock that passes the mux, so the serial side must
+be reset after it. This holds for ``rst_n``, which resets the serial side
+(section Port reset). ``mclk_rst_n`` keeps the serial state. The divider
+stops low under it, so the master branch of the port mux passes no clock
+and stays open, and a master port goes on with its frame when the divider
+restarts. A running slave bit clock closes the branches of both muxes
+through the synchronizers of ``mclk_rst_n`` on each polarity of
+``tdm_bclk_i`` and on the slave clock, which take up to three of its
+periods. The clear of the edge mux therefore waits 255 core cycles, and it
+cuts no high phase of a slave bit clock of 4.3 MHz or more. It closes the
+edge mux also when ``tdm_bclk_i`` is idle, so the slave clock stays stopped
+until ``mclk_rst_n`` is released.
 
 Frame format
 ------------
@@ -229,7 +260,9 @@ Every FSYNC leading edge (generated in master mode, detected in slave mode)
 sends a pulse to the core side. It leaves the port as ``tdm_frame_event``
 with ``tdm_frame_time``, the value of a free-running 32-bit counter of core
 cycles, for the converter. ``PERIOD`` holds the number of core cycles
-between the last two frame events.
+between the last two frame events. It reads 0 after a port reset until the
+second frame event that follows it, because the count up to the first one
+starts at the release.
 
 The core side counts core cycles since the last frame event and since the
 last BCLK activity. A frame gap of ``TIMEOUT`` cycles reports ``SYNC_LOST``
@@ -243,10 +276,10 @@ Port reset
 clock mux onto the divider clock without the handshake of the old clock,
 which is safe because the serial side is being reset, and asserts the serial
 reset through two reset synchronizers. The force follows ``CTRL.RESET`` one
-core cycle later and is held low while ``rst_n`` is asserted. It clears the
-slave branch of the mux on its rising edge, so a branch that powered up
-enabled is cleared after every ``rst_n``, even with the slave clock stopped.
-The reset is a four-phase handshake.
+core cycle later and is held low while ``rst_n`` is asserted, because the
+slave branches take the force and the clear as one asynchronous clear, whose
+rising edges under ``rst_n`` must be kept (section Design). The reset is a
+four-phase handshake.
 
 1. The core sets the request (``CTRL.RESET`` = 1) and holds all
    data-path state in reset at once, so its side of both FIFOs stops
@@ -260,20 +293,34 @@ The reset is a four-phase handshake.
 4. The core sees the acknowledge low and releases its side, which clears
    ``CTRL.IN_RESET``.
 
-Both FIFO sides stay flushed until step 4. ``rst_n`` sets the request and
-holds the core side as in step 1, but does not flush it, because the serial
-side runs on until the request reaches it. The acknowledge crosses on a
-synchronizer that ``rst_n`` leaves running, so the core flushes its side of
-both FIFOs once the serial side is in reset, also while ``rst_n`` is still
-held, and a flush under way is kept through ``rst_n``. A reset of ``rst_n``
-alone or of ``mclk_rst_n`` alone therefore never clears one side of a FIFO
-while the other runs. After ``rst_n`` the run flag and ``CTRL.SERIAL_RESET``
-ignore the acknowledge for 1,023 core cycles, while the divider clock runs
-the serial reset synchronizers out of their random state. ``mclk`` must run
-and ``mclk_rst_n`` must be released no later than 800 core cycles after
-``rst_n``, because the acknowledge comes up to 17 ``mclk`` cycles (about 125
-core cycles) after that release. In slave mode the port can leave reset only
-with ``tdm_bclk_i`` running, because the mux must switch to it.
+Both FIFO sides stay flushed until step 4. ``rst_n`` sets the request,
+holds the core side as in step 1 and flushes its side of both FIFOs from
+its second core cycle on. It also closes every branch of both clock muxes
+(section Design), so the serial side stops within two core cycles, and it
+asserts the serial reset without a clock through a clear of the two reset
+synchronizers, so the serial side is in reset at its first bit clock edge
+after ``rst_n``. The serial side therefore never runs while the core side is
+flushed by ``rst_n``, and it never sees a FIFO counter jump. ``mclk_rst_n``
+alone stops the bit clock and resets neither side. The state of the FIFOs
+under each reset is listed below.
+
+=====================  =======================================================
+Reset                  FIFO state
+=====================  =======================================================
+power-up and ``rst_n`` core side flushed from the second core cycle of
+                       ``rst_n`` until the port runs, serial side reset from
+                       its first bit clock edge after ``rst_n`` until the
+                       port leaves port reset
+``mclk_rst_n``         both sides kept, the serial side without a bit clock
+port reset             core side flushed from the acknowledge until step 4,
+                       serial side reset from the request until step 3
+=====================  =======================================================
+
+After ``rst_n`` the run flag and ``CTRL.SERIAL_RESET`` ignore the
+acknowledge for 1,023 core cycles. ``mclk`` must run and ``mclk_rst_n`` must
+be released no later than 800 core cycles after ``rst_n`` (Redondo-DSP
+Interface, section Clock domains). In slave mode the port can leave reset
+only with ``tdm_bclk_i`` running, because the mux must switch to it.
 
 While ``CTRL.IN_RESET`` is set the data-path registers (``STATUS``, the
 counters, ``PERIOD`` and ``RX_FRAMES``) answer with ``rb_err``, the RX
@@ -443,10 +490,14 @@ stopped, configures it as master and reads ``STATUS`` in the first cycle
 after the reset ends. It reads the data-path registers of a running port,
 writes all ones to every other register while the port is held in reset,
 and checks that every reserved bit reads 0 and every defined bit reads back
-as written. Finally it asserts ``rst_n`` alone twelve times, each time for 8
+as written. Then it asserts ``rst_n`` alone twelve times, each time for 8
 to 60 core cycles at a random point of traffic on a master port with two
 16-bit slots, with the TX FIFO kept full and RX frames arriving, and checks
-the frames of the run that follows each reset. At seed 1 the test passes in
+the frames of the run that follows each reset. Last it configures a master
+port with one to four slots, releases it from port reset twice, reads
+``PERIOD`` every 5 to 40 core cycles until the third frame event after each
+release, and checks that it reads 0 before the second event and then the
+distance of the last two frame stamps. At seed 1 the test passes in
 Verilator and in the four-state simulator from reset, and in the four-state
 simulator from a random initial state (``make sim4 RANDINIT=1``). From a
 random initial state in Verilator (``make sim RANDINIT=1``, seed 1) the
@@ -472,6 +523,27 @@ are computed from the random start state. The checkers of
 ``dv/tdm/rdn_tdm_sva.sv`` are not bound, because from a random start they
 can fire before the serial side has been reset. At seed 1 the test passes
 in ``make sim4`` and in ``make sim RANDINIT=1``.
+
+``dv/tdm/tb_tdm_powerup`` starts eight ports from a random state, in both
+simulators and at each seed of its list in ``dv/tdm/tests.mk``, also in the
+runs of ``make test`` that otherwise start from reset. The codecs of ports 0
+to 3 run ``tdm_bclk_i`` at 24.576 MHz from power-up, each at a random phase,
+and ports 4 to 7 keep it idle, low or high. ``rst_n`` and ``mclk_rst_n`` are
+held together for 40 core cycles, and the seed then either releases both or
+releases ``mclk_rst_n`` and holds ``rst_n`` for another 60 to 300 core
+cycles. Each port is configured with two 32-bit slots and leaves reset,
+ports 0 to 3 as slaves and ports 4 to 7 as masters whose SDOUT returns on
+SDIN and whose TX source offers a frame in every cycle. Eight RX frames of
+each port are checked against the codec data or the TX frames sent, with
+their parity, last flag and order, and ``STATUS`` must then show ``LOCKED``
+and no event. ``rst_n`` alone is then asserted for 8 to 60 core cycles at a
+random point of this traffic, with the TX FIFOs of the master ports full,
+and every port is configured and checked again. In every core cycle of
+``rst_n`` from the sixth on, every branch of both clock muxes of every port
+must be closed, and from the fourth on the core side of both frame FIFOs
+must hold its reset state. The clock-mux checker and the checkers of
+``dv/tdm/rdn_tdm_sva.sv`` are bound, and assertions are switched on at the
+second core clock edge, because the mux clear is a register of ``clk``.
 
 Bound checkers (``dv/tdm/rdn_tdm_sva.sv``) check that the FIFOs never write
 or commit when full or release when empty, that each counter steps by one

@@ -53,3 +53,32 @@ BENCHES       += $(foreach name,$(SYSTEM_TESTS),system/tb_system_$(name)=system/
 ifneq ($(filter $(addprefix system/tb_system_,$(filter-out bclk_%,$(SYSTEM_TESTS))),$(TB)),)
 override PLUSARGS += +test=$(notdir $(TB))
 endif
+
+# TDM ports after power-up from random states, with the reset order, the
+# port roles and formats drawn from the seed; a test per seed, each from a
+# random start in Verilator too
+POWER_SEEDS   ?= 1 2 3 4 5 6 7 8 21 33 41 52
+TESTS         += $(addprefix system/tb_power_,$(POWER_SEEDS))
+BENCHES       += $(foreach s,$(POWER_SEEDS),system/tb_power_$(s)=system/tb_power)
+
+ifneq ($(filter $(addprefix system/tb_power_,$(POWER_SEEDS)),$(TB)),)
+override SEED     := $(patsubst system/tb_power_%,%,$(TB))
+sim-run: override RANDINIT := 1
+endif
+
+# a longer seed list, run by hand after make sim-build TB=system/tb_power:
+# make power-loop BUILD=... POWER_LOOP="..." [POWER_SIM=sim4 RANDINIT=1]
+# prints one line per failing seed and a count
+POWER_LOOP    ?= $(shell seq 1 200)
+POWER_SIM     ?= sim-run
+
+.PHONY: power-loop
+power-loop:
+	@passed=0; failed=0; for s in $(strip $(POWER_LOOP)); do \
+	  if $(MAKE) --no-print-directory $(POWER_SIM) TB=system/tb_power_$$s POWER_SEEDS=$$s \
+	       RUNDIR=$(BUILD)/power/$$s SIM4_DIR=$(BUILD)/power4/$$s > /dev/null 2>&1; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "seed $$s failed"; \
+	  fi; \
+	done; echo "power-loop: $$passed passed, $$failed failed"

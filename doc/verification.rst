@@ -1688,7 +1688,9 @@ The host side of the testbench acts as software over APB. The audio path is
 checked frame by frame against a model written from the TDM Serial Ports
 and Audio DMA specifications, while bits of the storage arrays are flipped,
 frames are disturbed on the serial side and each reset is applied alone in
-the middle of traffic.
+the middle of traffic. The power-up tests ``tb_power_<seed>`` run on a
+testbench of their own, ``dv/system/tb_power``, because they bind checkers
+that ``tb_system`` leaves out.
 
 Each test and the subsection that describes it are listed below.
 
@@ -1709,6 +1711,7 @@ Test                                          Subsection
 ``tb_system_ring``                            Rings of one descriptor, late bit clocks and rst_n alone
 ``tb_system_bclk_1`` to ``tb_system_bclk_4``  Rings of one descriptor, late bit clocks and rst_n alone
 ``tb_system_rstalone``                        Rings of one descriptor, late bit clocks and rst_n alone
+``tb_power_<seed>``                           Power-up and reset orders
 ============================================  ========================================================
 
 Audio path
@@ -2191,6 +2194,82 @@ terms as the bound checkers.
 In ``make sim`` and ``make sim4`` of ``system/tb_system_rstalone`` (seed 1)
 on this design it passed, with all 32 frames looped back after the last reset
 and no silent frame before them.
+
+Power-up and reset orders
+-------------------------
+
+``dv/system/tb_power`` starts ``rdn_dsp_top`` from a random state, releases
+``rst_n`` and ``mclk_rst_n`` in an order drawn from the seed, and then runs
+audio through all four ports. It binds two checkers only: the clock-mux
+checker of the common cells, on the port mux and the edge mux of every
+port, and the frame FIFO checker, on both FIFOs of every port. Each seed is
+a test of its own, ``tb_power_<seed>``, which runs in Verilator from a
+random start (``RANDINIT=1``) and in the four-state simulator from reset and
+from a random start. ``dv/system/tests.mk`` lists twelve seeds for
+``make test``, and ``make power-loop`` runs a longer list by hand.
+
+Both resets are asserted at time zero and held for 40 ``clk`` cycles. The
+orders, by the seed modulo 4, are listed below. Every release falls at a
+random point of the ``clk`` period.
+
+==========  ==============================================================
+Seed mod 4  Order
+==========  ==============================================================
+0           both released at once
+1           ``mclk_rst_n`` released, then ``rst_n`` 60 to 300 cycles later
+2           ``rst_n`` released, then ``mclk_rst_n`` 0 to 300 cycles later
+3           both released at once, then ``rst_n`` alone for 8 to 60 cycles
+            during the traffic that follows the first check, with at least
+            one master port
+==========  ==============================================================
+
+Every port loops its SDOUT back to its own SDIN. It is a master or a slave,
+with 1 to 16 slots (16-bit slots above eight slots, otherwise 16, 24 or 32
+bits), 1 to ``SLOTS`` positions on random slots with one map for both
+directions, and random ``FS_DELAY``, ``FS_LOW`` and ``BCLK_FALL``. A master
+with at most 128 bits a frame takes ``DIV`` 0 or 1. A slave takes BCLK, with
+a half period of 20 to 25 ns, and a one-bit FSYNC from a codec model. The
+codec clock of each port either runs from power-up or is idle. An idle
+clock of a slave starts 200 cycles after both releases, and a running clock
+of a master stops before the port is configured.
+
+Once the initialization walk is done, port p gets RX channel p on a ring of
+two descriptors of four frames and TX channel 4 + p on a ring of four
+descriptors that outlasts the RX ring by 20,000 cycles, so that its TX FIFO
+stays full through the checks. The ports are configured, released and run
+until every RX ring has completed. The checks of each port are listed
+below.
+
+================  ==========================================================
+Item              Check
+================  ==========================================================
+RX ring           at most two silent frames, then the TX frames in order
+                  from the first, every sample equal to the one sent in the
+                  bits that its slot carries, and no silent frame after the
+                  first TX frame
+Descriptors       every RX descriptor and the first TX descriptor with
+                  ``DONE`` and nothing else in the status word
+Counters          read at the completion of the RX ring: ``OVF_CNT``,
+                  ``SYNC_CNT`` and ``PAR_CNT`` zero, ``UNF_CNT`` at most the
+                  silent frames, ``RX_FRAMES`` from 8 to 11, ``PERIOD``
+                  within two cycles of the frame time
+``STATUS``        ``LOCKED``, no event other than ``TX_UNF``, which is set
+                  exactly when ``UNF_CNT`` is not zero
+``rst_n`` alone   ``UNF_CNT`` unchanged when ``rst_n`` falls, then the whole
+                  set-up and every check again with other frame numbers, so
+                  that no frame from before the reset can pass
+================  ==========================================================
+
+Assertions are switched on at the first release. Before it a mux branch can
+keep its power-up state for the edges that its reset synchronizer takes,
+and the checker would report the power-up state itself. The frame FIFO
+checker is bound through a wrapper that ANDs each of its resets with the
+value that reset had at the previous edge of its clock. The checker reads
+its reset in the disable condition, on current values, so a simulator that
+evaluates the condition after the edge judges the values from before an
+edge at which a one-edge reset pulse (the serial reset synchronizers coming
+out of their power-up state) has just cleared them. A watchdog ends a run
+after 600,000 cycles.
 
 Sample-rate converter
 =====================

@@ -177,7 +177,7 @@ Testbench         Checks
 ================  ========================================================
 
 The checker ``dv/common/rdn_common_sva.sv`` is bound to every clock mux and
-pulse synchronizer. It checks that the two mux branches are never open
+pulse synchronizer by ``dv/common/rdn_common_bind.sv``. It checks that the two mux branches are never open
 together, that ``force_clk0`` closes the ``clk1`` branch at once, and that
 every synchronized pulse lasts one cycle. All three testbenches pass in
 Verilator, in the four-state simulator and in the four-state simulator from

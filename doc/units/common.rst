@@ -184,12 +184,12 @@ Testbench         Checks
 ================  ========================================================
 
 The checker ``dv/common/rdn_common_sva.sv`` is bound to every clock mux and
-pulse synchronizer. It checks that the two mux branches are never open
-together, from the first rising edge of ``clear`` on or, before it and with
-``clear`` low, while both synchronized resets are high, that ``force_clk0``
-closes the ``clk1`` branch at once, that ``clear`` holds both closed, and
-that every synchronized pulse lasts one cycle. ``tb_cdc`` keeps ``clear``
-low. All three testbenches pass in
+pulse synchronizer by ``dv/common/rdn_common_bind.sv``. It checks that the
+two mux branches are never open together, from the first rising edge of
+``clear`` on or, before it and with ``clear`` low, while both synchronized
+resets are high, that ``force_clk0`` closes the ``clk1`` branch at once,
+that ``clear`` holds both closed, and that every synchronized pulse lasts
+one cycle. ``tb_cdc`` keeps ``clear`` low. All three testbenches pass in
 Verilator, in the four-state simulator and in the four-state simulator from
 a random initial state, at seeds 1 to 5. Coverage was not measured, and no
 timing run was made of the wrappers with macros.

@@ -812,6 +812,7 @@ bind rdn_clk_mux rdn_clk_mux_sva u_sva (
     .clk1       (clk1),
     .rst0_n     (rst0_n),
     .rst1_n     (rst1_n),
+    .clear      (clear),
     .force_clk0 (force_clk0),
     .enable0_reg(enable0_reg),
     .enable1_reg(enable1_reg)

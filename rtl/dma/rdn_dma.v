@@ -117,6 +117,9 @@ module rdn_dma #(
   reg [CH-1:0] desc_err_reg;
   reg [CH-1:0] desc_axi_reg;
   reg [CH-1:0] desc_slip_reg;
+  reg          de_stale_reg;
+  reg [CH-1:0] port_write_reg;
+  reg [CH-1:0] status_busy_reg;
 
   // ===========================================================================
   // Channel fields for the scheduler and the register checks
@@ -176,6 +179,7 @@ module rdn_dma #(
       .reg_stopped    (stopped_reg[reg_chan]),
       .reg_resetting  (resetting_reg[reg_chan]),
       .reg_cur_valid  (cur_valid_reg[reg_chan]),
+      .reg_busy       (status_busy_reg[reg_chan]),
       .reg_subst_total(subst_total_reg[reg_chan]),
       .reg_frames     (frames_reg[reg_chan]),
       .hit            (hit),
@@ -356,7 +360,6 @@ module rdn_dma #(
       .pick_fetch_addr(fetch_addr_reg[de_pick]),
       .pick_wb_addr   (wb_addr_reg[de_pick]),
       .pick_wb_status (wb_status_reg[de_pick]),
-      .chan_fetch_addr(fetch_addr_reg[de_chan]),
       .chan_wb_addr   (wb_addr_reg[de_chan]),
       .chan_wb_w1     (wb_w1_reg[de_chan]),
       .chan_ring      (ring_reg[de_chan]),
@@ -448,8 +451,8 @@ module rdn_dma #(
   // ===========================================================================
   // Channel state updates
   // ===========================================================================
+  wire    restart = ctrl_write && enable_rise && !reset_request;
   integer c;
-
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -472,6 +475,7 @@ module rdn_dma #(
       desc_err_reg     <= {CH{1'b0}};
       desc_axi_reg     <= {CH{1'b0}};
       desc_slip_reg    <= {CH{1'b0}};
+      de_stale_reg     <= 1'b0;
       irq              <= {CH{1'b0}};
       for (c = 0; c < CH; c = c + 1) begin
         ctrl_reg[c]        <= {`RDN_DMA_CTRL_W{1'b0}};
@@ -495,10 +499,6 @@ module rdn_dma #(
         if (reset_request) begin
           resetting_reg[reg_chan] <= 1'b1;
           ctrl_reg[reg_chan]      <= {`RDN_DMA_CTRL_W{1'b0}};
-        end else if (enable_rise) begin
-          fetch_addr_reg[reg_chan] <= ring_reg[reg_chan];
-          cur_addr_reg[reg_chan]   <= ring_reg[reg_chan];
-          need_fetch_reg[reg_chan] <= 1'b1;
         end
       end
       if (ring_write) ring_reg[reg_chan] <= ring_value;
@@ -631,7 +631,7 @@ module rdn_dma #(
         if (need_wb_reg[de_pick]) need_wb_reg[de_pick] <= 1'b0;
         else need_fetch_reg[de_pick] <= 1'b0;
       end
-      if (de_fetch_done && !de_kill && fetch_own) begin
+      if (de_fetch_done && !de_kill && !de_stale_reg && fetch_own) begin
         if (!cur_valid_reg[de_chan]) begin
           cur_valid_reg[de_chan]  <= 1'b1;
           cur_addr_reg[de_chan]   <= de_fetch_addr;
@@ -659,7 +659,7 @@ module rdn_dma #(
           resetting_reg[c]   <= 1'b0;
           cur_valid_reg[c]   <= 1'b0;
           next_valid_reg[c]  <= 1'b0;
-          need_fetch_reg[c]  <= 1'b0;
+          need_fetch_reg[c]  <= ctrl_reg[c][`RDN_DMA_CTRL_ENABLE];
           need_wb_reg[c]     <= 1'b0;
           stopped_reg[c]     <= 1'b0;
           desc_err_reg[c]    <= 1'b0;
@@ -672,6 +672,60 @@ module rdn_dma #(
           cur_left_reg[c]    <= 16'd0;
         end
       end
+
+      // ----------------------------------------------------------------------
+      // ENABLE rise: start again at CH_RING
+      // ----------------------------------------------------------------------
+      // The held and prefetched descriptors are given up without a
+      // write-back, and a fetch of the channel already under way is marked
+      // stale so that its words are dropped when they arrive. A write-back
+      // that is pending or under way still goes to its own address, ahead
+      // of the new fetch. These updates come last because they override
+      // the completion and the fetch result of the same cycle.
+      if (de_start) de_stale_reg <= 1'b0;
+      if (restart) begin
+        cur_valid_reg[reg_chan]  <= 1'b0;
+        next_valid_reg[reg_chan] <= 1'b0;
+        cur_addr_reg[reg_chan]   <= ring_reg[reg_chan];
+        fetch_addr_reg[reg_chan] <= ring_reg[reg_chan];
+        need_fetch_reg[reg_chan] <= !stopped_reg[reg_chan];
+        if (de_busy ? (de_chan == reg_chan) : (de_start && de_pick == reg_chan))
+          de_stale_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Channel activity for CH_STATUS.BUSY
+  // ===========================================================================
+  // A DMEM write waits in the port register after the engine that issued it
+  // has moved on. Each descriptor write and each job that retires while a
+  // write waits there marks its channel until the port hands the write on.
+  wire [CH-1:0] de_write_chan = (de_req_valid && de_req_ready && de_req_write) ?
+      (16'd1 << de_chan) : 16'd0;
+  wire [CH-1:0] ret_write_chan = (ret_valid && dma_req_valid && dma_req_write && !dma_req_ready) ?
+      (16'd1 << ret_chan) : 16'd0;
+  reg [CH-1:0] status_busy_next;
+  integer busy_index;
+
+  always @(*) begin
+    for (busy_index = 0; busy_index < CH; busy_index = busy_index + 1) begin
+      status_busy_next[busy_index] = busy_reg[busy_index] || need_fetch_reg[busy_index] ||
+          need_wb_reg[busy_index] || resetting_reg[busy_index] ||
+          port_write_reg[busy_index] ||
+          (cur_valid_reg[busy_index] && (!chan_left[busy_index] || stopped_reg[busy_index])) ||
+          (de_busy && de_chan == busy_index[3:0]) ||
+          (issue && sched_pick == busy_index[3:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_write_reg  <= {CH{1'b0}};
+      status_busy_reg <= {CH{1'b0}};
+    end else begin
+      port_write_reg  <= (dma_req_ready ? {CH{1'b0}} : port_write_reg) | de_write_chan | ret_write_chan;
+      status_busy_reg <= status_busy_next;
     end
   end
 

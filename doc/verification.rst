@@ -2211,18 +2211,30 @@ Test                       Checks
                            third; ``ENABLE`` is cleared 0 to 40 cycles, or about
                            one frame, after the first access of the last frame
                            of descriptor 0 or of frame 1 to n of descriptor 1;
-                           in three trials software waits two to four frames,
-                           writes new words into all three buffers, writes the
-                           three descriptors again and sets ``ENABLE``, in three
-                           it sets ``ENABLE`` 0 to 12 cycles after the fall and
-                           arms descriptor 0 again once it reads ``OWN`` clear;
-                           every word 1 written by the DMA is the descriptor's
-                           own with ``OWN`` clear and follows its word 3, no
-                           descriptor or buffer is touched while software holds
-                           it, after the rise the frames go to descriptor 0
-                           first and then 1 and 2, each whole and in order, and
-                           each descriptor completes with all of its frames,
-                           ``DONE`` and no error; the RX buffers hold
+                           in three trials software waits two to four frames
+                           and then until ``CH_STATUS.BUSY`` reads 0, writes
+                           new words into all three buffers, writes the three
+                           descriptors again and sets ``ENABLE``, in three it
+                           sets ``ENABLE`` 0 to 12 cycles after the fall (in
+                           the first of them 0 to 8 cycles, with the fall 0 to
+                           5 cycles after the first access of the last frame
+                           of descriptor 0) and arms again every descriptor
+                           that completed before the rise when the fetch at
+                           ``CH_RING`` finds descriptor 0 not owned, a copy
+                           channel with ``ENABLE`` cleared, ``BUSY`` at 0 and
+                           ``ENABLE`` set again; every word 1 written by the
+                           DMA is the descriptor's own with ``OWN`` clear and
+                           follows its word 3, no descriptor or buffer is
+                           touched while software holds it, nothing is
+                           written to the ring or its buffers once ``BUSY``
+                           has read 0 until ``ENABLE`` is set, after the rise
+                           the frames go to descriptor 0 first and then 1 and
+                           2, each whole and in order, each descriptor
+                           completes with all of its frames, ``DONE``, no
+                           error and ``SUBST`` 0 (but descriptor 0 of an RX or
+                           TX channel that found it not owned), and
+                           ``CH_FRAMES`` counts every frame moved; the RX
+                           buffers hold
                            consecutive port frames after the last frame moved
                            before the fall, SDOUT carries the frames of the TX
                            buffers and system memory the copied words, in both
@@ -2245,28 +2257,30 @@ Test                       Checks
 A write-back between the fall of ``ENABLE`` and the first frame after the
 rise is taken in ``tb_system_enable`` only from the descriptor whose last
 frame was issued before the fall, once, at its own address and with its own
-word 1. The descriptor that the channel held must keep ``OWN`` and a zero
-status, which the long form reads back before software writes the ring
-again. The Redondo-DSP Interface Specification gives no bound on the
-cycles a frame event takes to reach the core side, so ``tb_system_period``
-times the events at the converter's input and allows one cycle either side
-of the exact frame length for the synchronizer.
+word 1. It comes only when the job of that frame has ended before the rise,
+because a descriptor that has not completed is given up. The test therefore
+takes the state of descriptor 0 from the write-backs seen on the DMA port
+before the first read of ``CH_RING`` after the rise. An owned descriptor 0
+must fill again from its first frame, behind the frame of a job issued
+before the fall, which may reach memory after the rise once. A descriptor
+that the channel held must keep ``OWN`` and a zero status, which the long
+form reads back once ``BUSY`` reads 0. The Redondo-DSP Interface
+Specification gives no bound on the cycles a frame event takes to reach the
+core side, so ``tb_system_period`` times the events at the converter's input
+and allows one cycle either side of the exact frame length for the
+synchronizer.
 
-Both tests are listed in ``dv/known_failures.txt``. Verilator stops a run
-at its first error, so the Verilator figures below come from runs with
-``+verilator+error+limit+10000``. In ``make sim`` and ``make sim4`` of
-``system/tb_system_enable`` (seed 1) on this design all 18 trials failed in
-Verilator and 17 in the four-state simulator, where one short-form copy
-trial passed. Descriptor 0 completed with the word 1 of descriptor 1
-(``0x40020006`` where its own is ``0x00020005``, for n = 5 and three
-slots), the RX channel moved a frame of descriptor 1 first after the rise,
-and in the short form the DMA wrote the status of descriptor 0 after
-software had taken it back. The runs took 24 s for 361,100 cycles in
-Verilator and 16 s for 394,398 cycles in the four-state
-simulator. In both simulators ``system/tb_system_period`` (seed 1) read a
-count from the release after the first frame event of every reset (59 in
-Verilator, 2,842 in the four-state simulator) where 0 was due. The runs
-took 3 s for 41,380 and 42,711 cycles.
+In ``make sim`` and ``make sim4`` of ``system/tb_system_enable`` (seed 1)
+on this design every trial passed. The run took 15 s for 190,534 cycles in
+Verilator and 13 s for 222,056 cycles in the four-state simulator. In each
+simulator descriptor 0 was still owned at the fetch after the rise in one
+short-form trial, a copy trial, and the channel had written it back in the
+other eight. ``system/tb_system_period`` is listed in
+``dv/known_failures.txt``. In both simulators its run (seed 1) read a count
+from the release after the first frame event of every reset (59 in
+Verilator, 2,842 in the four-state simulator) where 0 was due. Verilator stops a run at its first error, so its figures
+come from a run with ``+verilator+error+limit+10000``. The runs took 3 s
+for 41,380 and 42,711 cycles.
 
 Sample-rate converter
 =====================

@@ -89,7 +89,18 @@
   int          held_second[KINDS];
   int          last_started_fall[KINDS];
   int unsigned reads_per_buf[KINDS][3];
+  int unsigned post_reads[KINDS][3];
   int unsigned faults_seen[KINDS];
+
+  // frames before the rise follow the ring from descriptor 0
+  int          pre_index[KINDS];
+  int          pre_frame[KINDS];
+
+  // the first read of CH_RING after the rise, and whether the descriptor
+  // there was owned then; BUSY read 0 with ENABLE clear
+  bit          ring_fetched[KINDS];
+  bit          ring_owned[KINDS];
+  bit          quiet[KINDS];
 
   function automatic void fault(input int kind, input string text);
     // the first faults of a trial are printed, the rest only counted
@@ -110,8 +121,10 @@
   // write-back between the fall and the first frame after the rise is
   // therefore taken only from the descriptor whose last frame was issued
   // before the fall, once, at its own address with its own word 1, which
-  // the caller has compared. The held descriptor keeps OWN and its status,
-  // which the long form reads back before software writes the ring again.
+  // the caller has compared. Whether it comes depends on that job having
+  // retired before the rise, and the fetch at CH_RING then finds
+  // descriptor 0 owned or not. The held descriptor keeps OWN and its
+  // status, which the long form reads back once BUSY reads 0.
   function automatic void held_fate(input int kind, input int index, input logic [31:0] word1,
                                     input logic [31:0] status);
     held_writebacks[kind]++;
@@ -187,15 +200,36 @@ status 0", what, index, word1, status, sw_word1[kind][index]));
 
   function automatic void frame_complete(input int kind, input int index, input int frame);
     longint first;
+    bit     post;
     first = first_access[kind][index][frame];
     frames_done[kind]++;
-    if (kind == KIND_RX && !(rise_done[kind] && first > t_rise[kind])) begin
-      last_pre_frame = rx_written[index][frame * samples[kind]][15:0];
-      last_pre_valid = 1;
+
+    // A job issued before the fall ends in its old buffer, also after the
+    // rise, and the first job after the rise waits for it.
+    post = rise_done[kind] && first > t_rise[kind];
+    if (post && straddling[kind] == 0 && post_frames[kind] == 0 && index == pre_index[kind] &&
+        frame == pre_frame[kind] && !(index == post_index[kind] && frame == post_frame[kind])) begin
+      post = 0;
+    end
+    if (!post) begin
+      if (index != pre_index[kind] || frame != pre_frame[kind]) begin
+        fault(kind, $sformatf("before the rise the channel moved frame %0d of descriptor %0d where frame %0d of \
+descriptor %0d was due", frame, index, pre_frame[kind], pre_index[kind]));
+      end
+      pre_frame[kind] = frame + 1;
+      pre_index[kind] = index;
+      if (pre_frame[kind] >= len[kind][index]) begin
+        pre_frame[kind] = 0;
+        pre_index[kind] = (index + 1) % 3;
+      end
+      if (kind == KIND_RX) begin
+        last_pre_frame = rx_written[index][frame * samples[kind]][15:0];
+        last_pre_valid = 1;
+      end
     end
 
     // after the rise: descriptor 0 first, then 1 and 2, each frame in turn
-    if (rise_done[kind] && first > t_rise[kind]) begin
+    if (post) begin
       if (index != post_index[kind] || frame != post_frame[kind]) begin
         fault(kind, $sformatf("after the rise the channel moved frame %0d of descriptor %0d where frame %0d of \
 descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
@@ -251,6 +285,11 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
         fault(kind, $sformatf("descriptor %0d completed after %0d of its %0d frames since the rise", index,
                               post_per_desc[kind][index], len[kind][index]));
       end
+    end else if (rise_done[kind]) begin
+      if (post_reads[kind][index] < len[kind][index] * samples[kind]) begin
+        fault(kind, $sformatf("descriptor %0d completed after %0d of its %0d sample reads since the rise", index,
+                              post_reads[kind][index], len[kind][index] * samples[kind]));
+      end
     end
   endfunction
 
@@ -273,7 +312,10 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
       reads_per_buf[kind][index]++;
       last_started[kind] = reads_per_buf[kind][index] > (len[kind][index] - 1) * samples[kind] ? -1 - index : index;
       if (fall_done[kind] && !rise_done[kind] && last_started[kind] < 0) note_final(kind, index);
-      if (rise_done[kind] && cycle > t_rise[kind]) post_frames[kind]++;
+      if (rise_done[kind] && cycle > t_rise[kind]) begin
+        post_frames[kind]++;
+        post_reads[kind][index]++;
+      end
       return;
     end
     frame    = word / samples[kind];
@@ -298,6 +340,15 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
 
   function automatic void port_access(input logic [31:0] addr, input bit write, input logic [31:0] value);
     for (int kind = 0; kind < KINDS; kind++) begin
+      if (write && quiet[kind] && ((addr >= en_desc(kind, 0) && addr < en_desc(kind, 3)) ||
+                                   (addr >= en_buf(kind, 0) && addr < en_buf(kind, 2) + 4 * BUF_WORDS))) begin
+        fault(kind, $sformatf("DMA wrote %08h = %08h after BUSY read 0 with ENABLE clear", addr, value));
+      end
+      if (!write && trial_on[kind] && rise_done[kind] && !ring_fetched[kind] && cycle > t_rise[kind] &&
+          addr >= en_desc(kind, 0) && addr < en_desc(kind, 1)) begin
+        ring_fetched[kind] = 1;
+        ring_owned[kind]   = sw_owns[kind][0];
+      end
       if (addr >= en_desc(kind, 0) && addr < en_desc(kind, 3)) begin
         if (write) begin
           if (!trial_on[kind]) fault(kind, $sformatf("DMA wrote descriptor word %08h between trials", addr));
@@ -493,6 +544,20 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
     else wait_cycles(count * frame_cycles(samples[kind]));
   endtask
 
+  // software that cleared ENABLE waits for BUSY to read 0
+  task automatic wait_quiet(input int kind, input string what);
+    logic [31:0] value;
+    int          polls;
+    polls = 0;
+    do begin
+      apb_read(dma_reg(en_channel(kind), `RDN_DMA_CH_STATUS), value);
+      polls++;
+    end while (value[`RDN_DMA_ST_BUSY] && polls < 1000);
+    if (value[`RDN_DMA_ST_BUSY]) fault(kind, $sformatf("%s: BUSY still 1 after %0d reads with ENABLE clear", what,
+                                                      polls));
+    else quiet[kind] = 1;
+  endtask
+
   task automatic wait_owned_clear(input int kind, input int index, input int limit, output bit cleared);
     logic [31:0] value;
     int          waited;
@@ -510,12 +575,12 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
   // ===========================================================================
   // Descriptor 0 completes, then ENABLE falls `delay` cycles after the first
   // access of frame `held` of descriptor 1 (held = 0: after the last frame
-  // of descriptor 0). In the long form software waits two to four frames,
-  // writes markers into all three buffers and every descriptor again, and
-  // sets ENABLE. In the short form ENABLE rises a few cycles after the fall,
-  // so that it meets a descriptor read or write-back in flight, and
-  // software then arms descriptor 0 again once the channel has given it
-  // back.
+  // of descriptor 0). In the long form software waits two to four frames
+  // and then until BUSY reads 0, writes markers into all three buffers and
+  // every descriptor again, and sets ENABLE. In the short form ENABLE
+  // rises a few cycles after the fall, so that it meets a job, descriptor
+  // read or write-back in flight, and software arms descriptor 0 again
+  // when the fetch at CH_RING found it given back.
   int unsigned fall_offsets[KINDS][$];
   int          apb_latency;
 
@@ -547,6 +612,7 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
     for (int i = 0; i < 3; i++) begin
       len[kind][i]           = n + i;
       reads_per_buf[kind][i] = 0;
+      post_reads[kind][i]    = 0;
       post_per_desc[kind][i] = 0;
       for (int f = 0; f < MAX_FRAMES; f++) touched[kind][i][f] = 0;
     end
@@ -558,6 +624,11 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
     post_index[kind]      = 0;
     post_frame[kind]      = 0;
     straddling[kind]      = 0;
+    pre_index[kind]       = 0;
+    pre_frame[kind]       = 0;
+    ring_fetched[kind]    = 0;
+    ring_owned[kind]      = 0;
+    quiet[kind]           = 0;
     held_writebacks[kind] = 0;
     last_started[kind]    = 0;
     last_pre_valid        = kind == KIND_RX ? 0 : last_pre_valid;
@@ -612,6 +683,7 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
       $display("tb_system_enable: %s: ENABLE low %0d cycles after the trigger, CH_DESC %08h, %0d frames started",
                what, t_fall[kind] - frame_starts[kind][trigger], desc_at_fall, frame_starts[kind].size());
       wait_frames(kind, $urandom_range(2, 4));
+      wait_quiet(kind, what);
       check_held(kind, what);
 
       // software takes the whole ring back and writes it again
@@ -619,6 +691,7 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
       for (int i = 0; i < 3; i++) fill_buffer(kind, i, 1);
       for (int i = 0; i < 3; i++) arm_desc(kind, i);
       apb_write(dma_reg(channel, `RDN_DMA_CH_CTRL), ctrl_word(kind, 1));
+      quiet[kind]     = 0;
       t_rise[kind]    = last_ready_cycle;
       rise_done[kind] = 1;
     end else begin
@@ -628,18 +701,35 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
       rise_done[kind] = 1;
       $display("tb_system_enable: %s: ENABLE low %0d cycles after the trigger, high again %0d cycles later", what,
                t_fall[kind] - frame_starts[kind][trigger], t_rise[kind] - t_fall[kind]);
-      wait_frames(kind, 2);
 
-      // descriptor 0 is armed again once given back; a copy channel that
-      // found it not owned waits for the next rise of ENABLE
-      dmem_read(en_desc(kind, 0) + 4, value);
-      if (!value[`RDN_DMA_DESC_OWN]) begin
-        fill_buffer(kind, 0, 1);
-        arm_desc(kind, 0);
+      // When the fetch at CH_RING found descriptor 0 given back, every
+      // descriptor that completed before the rise is armed again, in ring
+      // order. A copy channel that found it not owned waits for the next
+      // rise of ENABLE.
+      start = cycle;
+      while (!ring_fetched[kind] && cycle < start + 4000) @(posedge clk);
+      if (!ring_fetched[kind]) begin
+        fault(kind, "no read of the descriptor at CH_RING within 4,000 cycles of the rise");
+      end else if (!ring_owned[kind]) begin
+        $display("tb_system_enable: %s: descriptor 0 not owned at the fetch after the rise, completed ones armed again",
+                 what);
         if (kind == KIND_COPY) begin
           apb_write(dma_reg(channel, `RDN_DMA_CH_CTRL), ctrl_word(kind, 0));
-          apb_write(dma_reg(channel, `RDN_DMA_CH_CTRL), ctrl_word(kind, 1));
+          wait_quiet(kind, what);
         end
+        for (int i = 0; i < 3; i++) begin
+          if (!sw_owns[kind][i]) begin
+            fill_buffer(kind, i, 1);
+            arm_desc(kind, i);
+          end
+        end
+        if (kind == KIND_COPY) begin
+          apb_write(dma_reg(channel, `RDN_DMA_CH_CTRL), ctrl_word(kind, 1));
+          quiet[kind]  = 0;
+          t_rise[kind] = last_ready_cycle;
+        end
+      end else begin
+        $display("tb_system_enable: %s: descriptor 0 owned at the fetch after the rise", what);
       end
     end
 
@@ -658,7 +748,8 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
     end else begin
       wait_cycles(200);
     end
-    check_ring(kind, what);
+    check_ring(kind, what, short_form);
+    check_moved(kind, what);
     if (kind != KIND_RX) check_stream(kind, what);
     if (kind == KIND_RX) begin
       apb_read(tdm_reg(EN_RX_PORT, `RDN_TDM_OVF_CNT), value);
@@ -673,8 +764,9 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
   // ===========================================================================
   // Checks at the end of a trial
   // ===========================================================================
-  task automatic check_ring(input int kind, input string what);
+  task automatic check_ring(input int kind, input string what, input bit short_form);
     logic [31:0] value;
+    bit          slipped;
     for (int i = 0; i < 3; i++) begin
       dmem_read(en_desc(kind, i), value);
       check(value === en_buf(kind, i), $sformatf("%s: descriptor %0d word 0 %08h", what, i, value));
@@ -685,10 +777,14 @@ descriptor %0d was due", frame, index, post_frame[kind], post_index[kind]));
       dmem_read(en_desc(kind, i) + 8, value);
       check(value === (kind == KIND_COPY ? en_dst(i) : 32'h0), $sformatf("%s: descriptor %0d word 2 %08h", what, i,
                                                                           value));
+      // only an RX or TX channel that found descriptor 0 given back
+      // substitutes frames, and they are counted in descriptor 0
+      slipped = short_form && i == 0 && kind != KIND_COPY && !ring_owned[kind];
       dmem_read(en_desc(kind, i) + 12, value);
       check(value[`RDN_DMA_DSTAT_DONE] && !value[`RDN_DMA_DSTAT_DATA_ERR] && !value[`RDN_DMA_DSTAT_AXI_ERR] &&
-            value[`RDN_DMA_DSTAT_SLIP] == (value[`RDN_DMA_DSTAT_SUBST] != 0),
-            $sformatf("%s: descriptor %0d status %08h", what, i, value));
+            value[`RDN_DMA_DSTAT_SLIP] == (value[`RDN_DMA_DSTAT_SUBST] != 0) &&
+            (slipped || value[`RDN_DMA_DSTAT_SUBST] == 0),
+            $sformatf("%s: descriptor %0d status %08h%s", what, i, value, slipped ? "" : ", SUBST 0 was due"));
       if (kind == KIND_RX) check(post_per_desc[kind][i] == len[kind][i], $sformatf("%s: descriptor %0d got %0d of its %0d frames after \
 the rise", what, i, post_per_desc[kind][i], len[kind][i]));
     end
@@ -701,6 +797,17 @@ the rise", what, i, post_per_desc[kind][i], len[kind][i]));
         end
       end
     end
+  endtask
+
+  // CH_FRAMES counts every frame moved in the trial, none after the ring
+  task automatic check_moved(input int kind, input string what);
+    logic [31:0] value;
+    int unsigned moved;
+    moved = kind == KIND_RX ? frames_done[kind] : reads_seen[kind] / samples[kind];
+    apb_read(dma_reg(en_channel(kind), `RDN_DMA_CH_FRAMES), value);
+    check(value[15:0] == 16'(moved) && reads_seen[kind] % samples[kind] == 0,
+          $sformatf("%s: CH_FRAMES %0d, %0d frames moved (%0d sample reads)", what, value[15:0], moved,
+                    reads_seen[kind]));
   endtask
 
   // The TX and copy streams end with the ring once through from
@@ -834,6 +941,13 @@ by the port)", what, i, f, frame, 16'(expected), dropped));
         else delay = frame_cycles(slots) - $urandom_range(0, 60);
       end
       rise_gap = $urandom_range(0, 12);
+      // the first short trial falls and rises just after the last frame of
+      // descriptor 0 started, so that a copy job is still in flight
+      if (trial == TRIALS / 2) begin
+        held     = 0;
+        delay    = $urandom_range(0, 5);
+        rise_gap = $urandom_range(0, 8);
+      end
       run_trial(kind, trial, slots, n, held, delay, short_form, rise_gap);
     end
   endtask

@@ -2201,7 +2201,7 @@ ENABLE toggles and PERIOD after a port reset
 Two more tests of ``tb_system`` are listed below. Both run in Verilator and
 in the four-state simulator from reset.
 
-=========================  ==============================================
+=========================  =====================================================
 Test                       Checks
 =========================  =====================================================
 ``tb_system_enable``       RX channel 8 on port 2, TX channel 9 on port 3 (both
@@ -2273,23 +2273,18 @@ core side, so ``tb_system_period`` times the events at the converter's input
 and allows one cycle either side of the exact frame length for the
 synchronizer.
 
-<<<<<<< HEAD
-Both tests are listed in ``dv/known_failures.txt``. Verilator stops a run
-at its first error, so the Verilator figures below come from runs with
-``+verilator+error+limit+10000``. In ``make sim`` and ``make sim4`` of
-``system/tb_system_enable`` (seed 1) on this design all 18 trials failed in
-Verilator and 17 in the four-state simulator, where one short-form copy
-trial passed. Descriptor 0 completed with the word 1 of descriptor 1
-(``0x40020006`` where its own is ``0x00020005``, for n = 5 and three
-slots), the RX channel moved a frame of descriptor 1 first after the rise,
-and in the short form the DMA wrote the status of descriptor 0 after
-software had taken it back. The runs took 24 s for 361,100 cycles in
-Verilator and 16 s for 394,398 cycles in the four-state
-simulator. In both simulators ``system/tb_system_period`` (seed 1) read a
-count from the release after the first frame event of every reset (59 in
-Verilator, 2,842 in the four-state simulator) where 0 was due. The runs
-took 3 s for 41,380 and 42,711 cycles.
-=======
+In ``make sim`` and ``make sim4`` of ``system/tb_system_enable`` (seed 1)
+on this design every trial passed. The run took 15 s for 190,534 cycles in
+Verilator and 13 s for 222,056 cycles in the four-state simulator. In each
+simulator descriptor 0 was still owned at the fetch after the rise in one
+short-form trial, a copy trial, and the channel had written it back in the
+other eight. ``system/tb_system_period`` is listed in
+``dv/known_failures.txt``. In both simulators its run (seed 1) read a count
+from the release after the first frame event of every reset (59 in
+Verilator, 2,842 in the four-state simulator) where 0 was due. Verilator stops a run at its first error, so its figures
+come from a run with ``+verilator+error+limit+10000``. The runs took 3 s
+for 41,380 and 42,711 cycles.
+
 Power-up and reset orders
 -------------------------
 
@@ -2365,19 +2360,6 @@ evaluates the condition after the edge judges the values from before an
 edge at which a one-edge reset pulse (the serial reset synchronizers coming
 out of their power-up state) has just cleared them. A watchdog ends a run
 after 600,000 cycles.
-=======
-In ``make sim`` and ``make sim4`` of ``system/tb_system_enable`` (seed 1)
-on this design every trial passed. The run took 15 s for 190,534 cycles in
-Verilator and 13 s for 222,056 cycles in the four-state simulator. In each
-simulator descriptor 0 was still owned at the fetch after the rise in one
-short-form trial, a copy trial, and the channel had written it back in the
-other eight. ``system/tb_system_period`` is listed in
-``dv/known_failures.txt``. In both simulators its run (seed 1) read a count
-from the release after the first frame event of every reset (59 in
-Verilator, 2,842 in the four-state simulator) where 0 was due. Verilator stops a run at its first error, so its figures
-come from a run with ``+verilator+error+limit+10000``. The runs took 3 s
-for 41,380 and 42,711 cycles.
->>>>>>> sysdma
 
 Sample-rate converter
 =====================

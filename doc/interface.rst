@@ -40,13 +40,14 @@ port p BCLK   24.576 MHz   port reset, requested from the core side and synchron
 
 ``rst_n`` and ``mclk_rst_n`` may be asserted and released asynchronously.
 The logic enters reset two clock edges after the pin falls and leaves it two
-edges after the pin rises. Every flop takes its reset synchronously, so each
-clock must run while its reset is held, and each reset must be held for at
-least four cycles of its clock. ``mclk`` must run and ``mclk_rst_n`` must be
-released no later than 800 ``clk`` cycles after ``rst_n`` is released,
-because the TDM ports ignore the acknowledge of their serial side for 1,023
-``clk`` cycles after ``rst_n`` and the acknowledge comes up to 17 ``mclk``
-cycles (about 125 ``clk`` cycles) after ``mclk_rst_n`` is released.
+edges after the pin rises. Every flop takes its reset synchronously, except
+the branch enables of the TDM clock muxes and the serial reset synchronizers
+of the TDM ports, which ``rst_n`` also clears without a bit clock. Each
+clock must therefore run while its reset is held, and each reset must be
+held for at least four cycles of its clock. ``mclk`` must run and
+``mclk_rst_n`` must be released no later than 800 ``clk`` cycles after
+``rst_n`` is released. The TDM ports read the acknowledge of their serial
+side only from 1,023 ``clk`` cycles after ``rst_n`` on.
 
 While the logic behind an interface is in reset, that interface accepts no
 transfer. During ``rst_n`` the APB slave holds PREADY low, and the AXI

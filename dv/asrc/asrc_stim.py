@@ -39,6 +39,7 @@ OP_FLIP_FIFO = 0x0E
 OP_MARK = 0x0F
 OP_AFTER_RESET = 0x10
 OP_FLIP_HB = 0x11
+OP_TAKEN = 0x12
 
 # real cycles between two event instants when time is compressed
 EVENT_GAP = 2100
@@ -124,6 +125,8 @@ class Stim:
         self.pending = 0
         self.reads = 0
         self.notes = []
+        # one line per case of a test, written to cases.txt
+        self.cases = []
         # rough core cycle count of the script, for generator timing
         self.now = 0
         # CH_COUNT bits compared with the model
@@ -302,6 +305,10 @@ class Stim:
         with open(os.path.join(folder, "notes.txt"), "w") as handle:
             for line in self.notes:
                 handle.write(line + "\n")
+        if self.cases:
+            with open(os.path.join(folder, "cases.txt"), "w") as handle:
+                for line in self.cases:
+                    handle.write(line + "\n")
 
 
 # =============================================================================
@@ -1605,6 +1612,260 @@ def scenario_hbmark(stim, length, flips=True):
         expect(states_of(stim, channel) == ["ACQ", "LOCKED"], "channel %d did not lock once" % channel)
 
 
+# -----------------------------------------------------------------------------
+# Re-enable while a job of the channel is in flight
+# -----------------------------------------------------------------------------
+REEN_PORT_A = 0
+REEN_PORT_B = 1
+REEN_PORT_96 = 2
+REEN_PORT_IN = 3
+# per group: form, input port, channels toggled (output events on port A)
+REEN_GROUPS = ((0, REEN_PORT_IN, (0, 2)), (0, REEN_PORT_IN, (5, 6)),
+               (1, REEN_PORT_96, (8, 11)), (1, REEN_PORT_96, (14, 15)))
+# cycles from an A instant to the next B instant, from the second write to
+# the first poll of RESET, from B to the drain frame that resynchronizes a
+# group after a restart, and from there to the next A
+REEN_A_TO_B = 1500
+REEN_CLEAR_WAIT = 1200
+REEN_B_TO_SYNC = 2000
+REEN_SYNC_TO_A = 300
+
+
+def reen_delays(fine, coarse_stop, coarse_step):
+    """Delays from an event to the first write: every cycle up to fine,
+    then every coarse_step cycles, taken alternately so that a short run
+    still spans the whole range."""
+    near = list(range(fine))
+    far = list(range(fine, coarse_stop, coarse_step))
+    order = []
+    for index in range(max(len(near), len(far))):
+        if index < len(near):
+            order.append(near[index])
+        if index < len(far):
+            order.append(far[index])
+    return order
+
+
+def scenario_reen(stim, length):
+    """Channels written with ENABLE = 0 then 1, or RESET = 1 then 0, while
+    an event of their own is being processed. Output events at 48 kHz come
+    in two instants per period: port 0 (A) carries the toggled channels and
+    port 1 (B), half a period later, the other two channels of each group.
+    Groups 0 and 1 convert 48.0048 kHz on port 3 in the direct form, groups
+    2 and 3 96 kHz on port 2 in the transposed form, whose inputs come in
+    both instants. At an A instant one toggled channel gets its two writes,
+    the first d cycles after the event reached the converter, with d swept
+    per state (WAIT, ACQ, LOCKED) over the processing of the instant. Its
+    group's output frame cannot complete before B, so the sample of the
+    interrupted event never reaches the DMA, and the restarted channel's
+    output must be that of a fresh channel from the acknowledge on. After
+    the B jobs the channel is disabled once more, so that the group drains
+    the frame it owes without it, and enabled again."""
+    stim.write(RAMP_CFG, 4096)
+    stim.write(LOCK_CFG, (4 << 16) | (10 << 8) | 16)
+    period = 7500
+    half = period // 2
+    in_period = period / 1.0001
+    base = 20000
+    sources = {}
+    toggled = []
+    for group, (form, in_port, channels) in enumerate(REEN_GROUPS):
+        rate = 48004.8 if form == 0 else 96000.0
+        words = mixed_feeds(stim, 2 * length + 64, rate)
+        stim.record(OP_FEED, group, 0)
+        stim.unit.feed_on[group] = False
+        for i in range(4):
+            channel = 4 * group + i
+            out_port = REEN_PORT_A if channel in channels else REEN_PORT_B
+            sources[channel] = (in_port, out_port)
+            stim.unit.feed_words[channel] = words[i]
+            stim.write(ch_reg(channel, CH_IRQ_EN), 0 if channel in channels else 0xFF00)
+            stim.channel_ctrl(channel, ctrl(True, False, in_port, out_port), hold_feed=False)
+        stim.record(OP_FEED, group, 1)
+        stim.unit.feed_on[group] = True
+        stim.unit.settle()
+        toggled.extend(channels)
+    stim.wait(200)
+
+    delays = {"WAIT": reen_delays(48, 400, 8), "ACQ": reen_delays(64, 1000, 8),
+              "LOCKED": reen_delays(48, 720, 12)}
+    used = {state: 0 for state in delays}
+    # per channel, the states it is next toggled in
+    plan_cycle = ("WAIT", "WAIT", "WAIT", "ACQ", "ACQ", "LOCKED")
+    plan = {channel: 0 for channel in toggled}
+    runs = {channel: 0 for channel in toggled}
+    count = {channel: 0 for channel in toggled}
+    first = 0
+    unit = stim.unit
+
+    def group_of(channel):
+        return channel // 4
+
+    def ready(channel, state):
+        ch = unit.channels[channel]
+        name = am.STATE_NAMES[ch.state]
+        # a channel that has moved on while others took their turns is
+        # toggled in the state it has reached
+        if name in plan_cycle and plan_cycle.index(name) > plan_cycle.index(state):
+            plan[channel] = plan_cycle.index(name)
+            state = name
+        if name != state:
+            return False
+        # an ACQ case follows one output event in ACQ, a LOCKED case two
+        # and a gain above zero
+        if state == "ACQ":
+            return runs[channel] >= 1
+        if state == "LOCKED":
+            return ch.gain > 0 and runs[channel] >= 2
+        return True
+
+    def toggle(channel, state, delay, gap, kind):
+        group = group_of(channel)
+        in_port, out_port = sources[channel]
+        offset = ch_reg(channel, CH_CTRL)
+        off = ctrl(False, False, in_port, out_port) if kind == "ENABLE" else ctrl(True, True, in_port, out_port)
+        on = ctrl(True, False, in_port, out_port)
+        others = [unit.channels[c] for c in range(4 * group, 4 * group + 4) if c != channel]
+        expect(any(ch.out_fifo.count == 0 for ch in others), "group %d frame complete at A" % group)
+        index = len(unit.drained[channel])
+        events = unit.channels[channel].events_out
+        stim.record(OP_ACTIVE, channel, 0, delay=delay)
+        stim.record(OP_WRITE, offset, off, 0, delay=0)
+        unit.write(offset, off)
+        stim.record(OP_WRITE, offset, on, 0, delay=gap)
+        unit.write(offset, on)
+        expect(unit.channels[channel].out_fifo.count == 0, "channel %d output FIFO not empty" % channel)
+        # the clearing waits for the processor, which serves the whole
+        # instant first
+        stim.wait(REEN_CLEAR_WAIT)
+        stim.end_clearing(channel)
+        stim.record(OP_ACTIVE, channel, 1)
+        stim.record(OP_FEED, group, 1)
+        unit.feed_on[group] = True
+        unit.settle()
+        stim.cases.append("case %3d  channel %2d  %-6s  %-6s  d %4d  gap %d  output event %5d  first sample %5d"
+                          % (len(stim.cases), channel, state, kind, delay, gap, events, index))
+
+    def taken(channels):
+        """The DMA has taken exactly the model's samples of each channel so
+        far, so a sample pushed late shows up at the case that caused it."""
+        for channel in channels:
+            stim.record(OP_TAKEN, channel, len(unit.drained[channel]), len(stim.cases) - 1)
+
+    def resync(channel):
+        group = group_of(channel)
+        in_port, out_port = sources[channel]
+        offset = ch_reg(channel, CH_CTRL)
+        taken(range(4 * group, 4 * group + 4))
+        stim.record(OP_FEED, group, 0)
+        unit.feed_on[group] = False
+        stim.record(OP_ACTIVE, channel, 0)
+        stim.record(OP_WRITE, offset, ctrl(False, False, in_port, out_port), 0)
+        unit.write(offset, ctrl(False, False, in_port, out_port))
+        expect(all(unit.channels[c].out_fifo.count == 0 for c in range(4 * group, 4 * group + 4)),
+               "group %d owes a frame after the resync" % group)
+        stim.wait(120)
+        stim.record(OP_WRITE, offset, ctrl(True, False, in_port, out_port), 0)
+        unit.write(offset, ctrl(True, False, in_port, out_port))
+        stim.end_clearing(channel)
+        stim.record(OP_ACTIVE, channel, 1)
+        stim.record(OP_FEED, group, 1)
+        unit.feed_on[group] = True
+        unit.settle()
+
+    cases = 0
+    for k in range(length):
+        t_a = base + k * period
+        t_b = t_a + half
+        t_in = int(round(base + half - 500 + k * in_period))
+        expect(t_a < t_in < t_b, "input event %d outside its half period" % k)
+        expect(all(unit.channels[c].out_fifo.count == 0 for c in range(16)),
+               "an output FIFO holds a sample at A %d" % k)
+        taken(range(16))
+
+        # one toggle at this A instant, channels taken in turn, a channel
+        # due in WAIT first because it leaves WAIT after a few events
+        pick = None
+        for wanted in ("WAIT", "LOCKED", "ACQ"):
+            for step in range(len(toggled)):
+                channel = toggled[(first + step) % len(toggled)]
+                if plan_cycle[plan[channel]] == wanted and ready(channel, wanted):
+                    pick = (channel, plan_cycle[plan[channel]])
+                    first = (first + step + 1) % len(toggled)
+                    break
+            if pick:
+                break
+        if pick:
+            group = group_of(pick[0])
+            stim.record(OP_FEED, group, 0)
+            unit.feed_on[group] = False
+
+        stim.record(OP_EVENT, REEN_PORT_A, t_a)
+        stim.record(OP_EVENT, REEN_PORT_96, t_a, delay=0)
+        unit.port_events({REEN_PORT_A: t_a, REEN_PORT_96: t_a})
+        for channel in toggled:
+            runs[channel] = runs[channel] + 1 if am.STATE_NAMES[unit.channels[channel].state] == \
+                plan_cycle[plan[channel]] else 0
+
+        if pick:
+            channel, state = pick
+            order = delays[state]
+            delay = order[used[state] % len(order)]
+            used[state] += 1
+            kind = ("ENABLE", "RESET")[count[channel] % 2]
+            toggle(channel, state, delay, cases % 4, kind)
+            cases += 1
+            count[channel] += 1
+            plan[channel] = (plan[channel] + 1) % len(plan_cycle)
+            runs[channel] = 0
+
+        stim.wait(REEN_A_TO_B - REEN_CLEAR_WAIT if pick else REEN_A_TO_B)
+        stim.record(OP_EVENT, REEN_PORT_B, t_b)
+        stim.record(OP_EVENT, REEN_PORT_96, t_b, delay=0)
+        stim.record(OP_EVENT, REEN_PORT_IN, t_in, delay=0)
+        unit.port_events({REEN_PORT_B: t_b, REEN_PORT_96: t_b, REEN_PORT_IN: t_in})
+        stim.wait(REEN_B_TO_SYNC)
+        if pick:
+            resync(pick[0])
+            stim.wait(REEN_SYNC_TO_A)
+        else:
+            stim.wait(REEN_SYNC_TO_A + 200)
+
+    stim.wait(SETTLE)
+    for channel in range(16):
+        if channel in toggled:
+            stim.read(ch_reg(channel, CH_CTRL))
+            stim.read(ch_reg(channel, CH_STATUS), 0x77)
+        else:
+            stim.check_channel(channel)
+    stim.end()
+
+    for channel in range(16):
+        if channel in toggled:
+            continue
+        ch = unit.channels[channel]
+        expect(states_of(stim, channel) == ["ACQ", "LOCKED"] and ch.form == REEN_GROUPS[channel // 4][0],
+               "channel %d did not lock once in its form" % channel)
+    for state, order in delays.items():
+        covered = sorted(set(order[:used[state]]))
+        expect(covered, "no case in %s" % state)
+        stim.notes.append("%s: %d cases, delays %s" % (state, used[state], reen_spans(covered)))
+    stim.notes.append("%d cases, see cases.txt" % cases)
+
+
+def reen_spans(values):
+    spans = []
+    start = previous = values[0]
+    for value in values[1:] + [None]:
+        if value is not None and value == previous + 1:
+            previous = value
+            continue
+        spans.append("%d" % start if start == previous else "%d-%d" % (start, previous))
+        if value is not None:
+            start = previous = value
+    return " ".join(spans)
+
+
 SCENARIOS = {
     "tb_asrc": (scenario_faults, 370),
     "tb_asrc_ratios": (scenario_ratios, 640),
@@ -1628,6 +1889,7 @@ SCENARIOS = {
     "tb_asrc_onset": (scenario_onset, 1000),
     "tb_asrc_hbmark": (scenario_hbmark, 700),
     "tb_asrc_relock": (scenario_relock, 1400),
+    "tb_asrc_reen": (scenario_reen, 1400),
 }
 
 

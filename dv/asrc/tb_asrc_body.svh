@@ -30,6 +30,7 @@
   localparam logic [7:0] OP_MARK = 8'h0F;
   localparam logic [7:0] OP_AFTER_RESET = 8'h10;
   localparam logic [7:0] OP_FLIP_HB = 8'h11;
+  localparam logic [7:0] OP_TAKEN = 8'h12;
 
   localparam logic [11:0] LANE_BUSY0 = 12'h020;
   localparam logic [11:0] LANE_BUSY1 = 12'h024;
@@ -514,6 +515,11 @@
           if (err) fail($sformatf("channel %0d: rb_err in the first access after reset", a));
           else if ((rdata & 32'h75) !== (c & 32'h75))
             fail($sformatf("channel %0d: status %08h after reset, model %08h", a, rdata, c));
+        end
+        OP_TAKEN: begin
+          if (out_ptr[a[3:0]] != int'(b))
+            fail($sformatf("channel %0d: %0d output samples taken, model %0d (case %0d)", a, out_ptr[a[3:0]],
+                           b, c));
         end
         default: fail($sformatf("unknown script op %02h", op));
       endcase

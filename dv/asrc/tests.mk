@@ -7,12 +7,13 @@ TESTS         += asrc/tb_asrc_switch asrc/tb_asrc_band asrc/tb_asrc_gen
 TESTS         += asrc/tb_asrc_smoke asrc/tb_asrc_form asrc/tb_asrc_edge asrc/tb_asrc_lock asrc/tb_asrc_evt
 TESTS         += asrc/tb_asrc_rules asrc/tb_asrc_edc asrc/tb_asrc_loss asrc/tb_asrc_fsync asrc/tb_asrc_offer
 TESTS         += asrc/tb_asrc_mark asrc/tb_asrc_hist asrc/tb_asrc_burst asrc/tb_asrc_onset asrc/tb_asrc_hbmark
+TESTS         += asrc/tb_asrc_reen
 
 # Tests that differ only in their script run on one build of tb_asrc.
 ASRC_SCRIPT_TB = tb_asrc_ratios tb_asrc_random tb_asrc_full tb_asrc_switch tb_asrc_band tb_asrc_gen \
                  tb_asrc_thdn tb_asrc_relock tb_asrc_edge tb_asrc_lock tb_asrc_evt \
                  tb_asrc_loss tb_asrc_fsync tb_asrc_offer tb_asrc_mark tb_asrc_hist \
-                 tb_asrc_onset tb_asrc_hbmark
+                 tb_asrc_onset tb_asrc_hbmark tb_asrc_reen
 BENCHES       += $(foreach name,$(ASRC_SCRIPT_TB),asrc/$(name)=asrc/tb_asrc)
 
 # testbenches run against the model, and the measurement ones
@@ -20,7 +21,7 @@ ASRC_MODEL_TB  = tb_asrc tb_asrc_ratios tb_asrc_random tb_asrc_full tb_asrc_swit
                  tb_asrc_band tb_asrc_gen tb_asrc_thdn tb_asrc_relock \
                  tb_asrc_edge tb_asrc_lock tb_asrc_evt tb_asrc_edc tb_asrc_loss \
                  tb_asrc_fsync tb_asrc_offer tb_asrc_mark tb_asrc_hist \
-                 tb_asrc_burst tb_asrc_onset tb_asrc_hbmark
+                 tb_asrc_burst tb_asrc_onset tb_asrc_hbmark tb_asrc_reen
 
 # tb_asrc_edc adds its single flips to the script of tb_asrc
 ASRC_SEED     ?= 1

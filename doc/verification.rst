@@ -2371,6 +2371,17 @@ Test                  What it shows
                       input frame, takes both frames accepted during the
                       clearing after its release, and its first samples
                       afterwards match the model (review case AR-6)
+``tb_asrc_reen``      channels written with ``ENABLE`` 0 then 1, or ``RESET``
+                      1 then 0, while an event of their own is processed:
+                      two channels of every group take their output events
+                      half a period before the other two, in both forms,
+                      and one of them is restarted at each such instant in
+                      WAIT, ACQ or LOCKED, the first write 0 to 1,000
+                      cycles after the event (every cycle up to 48 or 64),
+                      the second 0 to 3 idle bus cycles later; no sample of
+                      the old run reaches the DMA, the restarted channel
+                      delivers the samples of a fresh channel, and every
+                      other channel stays bit-exact
 ``tb_asrc_mark``      partial sums of a transposed group (96 to 48 kHz)
                       found uncorrectable by a spread, each logged exactly
                       once: one channel disabled and one reset after the

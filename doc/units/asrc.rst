@@ -255,7 +255,10 @@ the write is acknowledged, and the channel is active at the group endpoints
 from that cycle on (section `Sample FIFOs and group endpoints`_). It
 therefore takes every sample of an input frame that the endpoint accepts
 from that cycle, also while it clears, and its position of a frame accepted
-before that cycle is discarded. Every entry into WAIT clears the channel's
+before that cycle is discarded. No output sample of an event that reached
+the converter before the write enters the channel's output FIFO after it,
+and the clearing ends after every buffer write of such an event and of its
+job. Every entry into WAIT clears the channel's
 64 sample buffer entries and 256 half-band buffer entries to zero with zero
 check bits, sets the fill count ``fill`` and ``gain`` to zero, and forgets
 the events seen so far for period measurement. Every clearing of the
@@ -836,7 +839,8 @@ listed below.
 ======================  ==================================================
 Module                  Contents
 ======================  ==================================================
-``rdn_asrc``            top: wiring of the parts below
+``rdn_asrc``            top: wiring of the parts below, and the drop of
+                        output pushes while a channel restarts
 ``rdn_asrc_regs``       register window, channel status and counters,
                         storage error log, interrupt
 ``rdn_asrc_events``     cycle count, rate generators, source stage and the
@@ -918,6 +922,18 @@ before the channel's next event, after the job of the event that entered
 WAIT has ended. A register-initiated clearing (enable, or leaving channel
 reset) also resets the counts, the gain and the state and keeps
 ``CH_CTRL.RESET`` reading 1 until it ends.
+
+The clearing task waits for the channel's job in flight, and the
+processor finishes the event it holds before it starts another task, so
+every buffer write of an event picked before the write lands ahead of the
+clearing. The sample of such an event can still be pushed after the write,
+by a lane or as the processor's zero in WAIT. The top therefore keeps a
+flag per channel, registered from the channel being active with no
+register-initiated clearing requested or running, and drops every output
+push of a channel whose flag is clear. The FIFO drops the pushes of an
+inactive channel itself, and no event of the new run is processed before
+the clearing ends, so only samples of the old run are dropped, although
+the flag follows a cycle late.
 
 Event processor pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1148,6 +1164,12 @@ With the register, the testbenches ``tb_asrc``, ``tb_asrc_hist``,
 and ``tb_asrc_smoke`` of ``dv/asrc`` pass with seed 1 in both simulators
 (``make sim`` and ``make sim4``). The other converter testbenches and
 ``make test`` were not run on this change.
+
+With the drop of output pushes while a channel restarts (section `Event
+flow`_), ``make synth`` gives ``u_asrc`` a worst slack of +160.5 ps at the
+slow corner, on a path inside the MAC pipeline of lane 1, and the whole
+design +92.1 ps, in the core's divider. The write inputs of the output
+FIFO entries, which the drop feeds, have a slack of +850.7 ps.
 
 Measured figures
 ~~~~~~~~~~~~~~~~

@@ -189,6 +189,29 @@ module rdn_asrc #(
   wire [ 1:0] lane_push;
   wire [ 7:0] lane_push_channel;
   wire [47:0] lane_push_data;
+  reg  [15:0] ch_open_reg;
+  wire        proc_push_open;
+  wire        lane0_push_open;
+  wire        lane1_push_open;
+
+  // An event or job that began before a channel was disabled or reset can
+  // still push its sample after the channel is enabled again. Pushes are
+  // dropped until the clearing that the enabling write starts has ended,
+  // because the clearing waits for that job and the new run pushes nothing
+  // before it. The flag is registered and so changes a cycle late, which is
+  // harmless: the FIFO drops pushes to an inactive channel itself, and no
+  // push of the new run comes within a cycle of the end of the clearing.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ch_open_reg <= 16'd0;
+    end else begin
+      ch_open_reg <= ch_active & ~ch_clear_req & ~ch_clearing;
+    end
+  end
+
+  assign proc_push_open  = proc_push && ch_open_reg[proc_push_channel];
+  assign lane0_push_open = lane_push[0] && ch_open_reg[lane_push_channel[3:0]];
+  assign lane1_push_open = lane_push[1] && ch_open_reg[lane_push_channel[7:4]];
 
   rdn_asrc_fifo #(
       .CHANNELS(CHANNELS),
@@ -214,13 +237,13 @@ module rdn_asrc #(
       .in_pop            (in_pop),
       .in_head           (in_head),
       .in_entry          (in_entry),
-      .proc_push         (proc_push),
+      .proc_push         (proc_push_open),
       .proc_push_channel (proc_push_channel),
       .proc_push_data    (proc_push_data),
-      .lane0_push        (lane_push[0]),
+      .lane0_push        (lane0_push_open),
       .lane0_push_channel(lane_push_channel[3:0]),
       .lane0_push_data   (lane_push_data[23:0]),
-      .lane1_push        (lane_push[1]),
+      .lane1_push        (lane1_push_open),
       .lane1_push_channel(lane_push_channel[7:4]),
       .lane1_push_data   (lane_push_data[47:24]),
       .out_ovf           (out_ovf),

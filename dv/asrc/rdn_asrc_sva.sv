@@ -89,6 +89,83 @@ bind rdn_asrc rdn_asrc_sva u_sva (
 );
 
 // =============================================================================
+// Restart: no sample of an earlier run enters a channel's output FIFO
+// =============================================================================
+// A run of a channel ends when the channel leaves the active set. An event
+// belongs to the run in which the processor picked it, one cycle before its
+// queue pop, and a job to the run of the event that issued it.
+module rdn_asrc_run_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [15:0] ch_active,
+    input logic [15:0] head_pop,
+    input logic [ 1:0] lane_start,
+    input logic        proc_push,
+    input logic [ 3:0] proc_push_channel,
+    input logic [ 1:0] lane_push,
+    input logic [ 7:0] lane_push_channel,
+    input logic [15:0] out_pushed
+);
+
+  default clocking @(posedge clk); endclocking
+  default disable iff (rst_n !== 1'b1);
+
+  logic [15:0] active_q;
+  logic [ 3:0] run_reg    [16];
+  logic [ 3:0] run_q      [16];
+  logic [ 3:0] event_run;
+  logic [ 3:0] lane_run   [ 2];
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      active_q  <= 16'd0;
+      event_run <= 4'd0;
+      lane_run  <= '{2{4'd0}};
+      run_reg   <= '{16{4'd0}};
+      run_q     <= '{16{4'd0}};
+    end else begin
+      active_q <= ch_active;
+      for (int ch = 0; ch < 16; ch++) begin
+        run_q[ch] <= run_reg[ch];
+        if (active_q[ch] && !ch_active[ch]) begin
+          run_reg[ch] <= run_reg[ch] + 4'd1;
+        end
+        if (head_pop[ch]) begin
+          event_run <= run_q[ch];
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_start[lane]) begin
+          lane_run[lane] <= event_run;
+        end
+      end
+    end
+  end
+
+  wire proc_stale = proc_push && (event_run != run_reg[proc_push_channel]);
+  wire lane0_stale = lane_push[0] && (lane_run[0] != run_reg[lane_push_channel[3:0]]);
+  wire lane1_stale = lane_push[1] && (lane_run[1] != run_reg[lane_push_channel[7:4]]);
+
+  a_proc_push_run : assert property (proc_stale |=> !out_pushed[$past(proc_push_channel)]);
+  a_lane0_push_run : assert property (lane0_stale |=> !out_pushed[$past(lane_push_channel[3:0])]);
+  a_lane1_push_run : assert property (lane1_stale |=> !out_pushed[$past(lane_push_channel[7:4])]);
+
+endmodule
+
+bind rdn_asrc rdn_asrc_run_sva u_run_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ch_active        (ch_active),
+    .head_pop         (head_pop),
+    .lane_start       (lane_start),
+    .proc_push        (proc_push),
+    .proc_push_channel(proc_push_channel),
+    .lane_push        (lane_push),
+    .lane_push_channel(lane_push_channel),
+    .out_pushed       (out_pushed)
+);
+
+// =============================================================================
 // Event processor: jobs, channel ownership and buffer writes
 // =============================================================================
 module rdn_asrc_proc_sva (

@@ -129,6 +129,27 @@ for {set p 0} {$p < $ports} {incr p} {
 }
 
 # =============================================================================
+# Clock mux clears
+# =============================================================================
+# The clears of the clock muxes and of the serial reset synchronizers drive
+# only asynchronous set and clear pins. They assert without a clock. The
+# clear of the port mux and the synchronizers falls after rst_n, while every
+# branch that it clears is closed, so no clock edge meets the release. The
+# clear of the edge mux falls after mclk_rst_n, where each flop that it
+# clears either takes its cleared value again at the next edge or is the
+# first stage of a synchronizer, so no time is owed there either.
+set clear_registers {
+  reset_clear_reg*
+  edge_clear_reg*
+}
+for {set p 0} {$p < $ports} {incr p} {
+  set port_path "g_tdm\[$p\].u_tdm/"
+  foreach register $clear_registers {
+    set_false_path -from [get_cells "$port_path$register"]
+  }
+}
+
+# =============================================================================
 # Synchronizer inputs
 # =============================================================================
 # Every path into the first flop of a synchronizer is cut. That flop samples

@@ -111,6 +111,15 @@ if {$tdm_port} {
     set_false_path -from $config_cells -to $serial_clocks
   }
 
+  # clears of the clock muxes and serial reset synchronizers, which drive
+  # only asynchronous pins, cut for the reasons given in the subsystem's
+  # constraints
+  foreach register {reset_clear_reg* edge_clear_reg*} {
+    set clear_cells [get_cells -quiet $register]
+    if {![llength $clear_cells]} { error "no clear register matches $register" }
+    set_false_path -from $clear_cells
+  }
+
   # Paths into the first flop of each synchronizer are cut, for the reasons
   # given in the subsystem's constraints. Synthesis names the flops of the
   # kept muxes below the mux port and the flat layout netlist beside it, so

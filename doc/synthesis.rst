@@ -208,27 +208,29 @@ Released design
 
 The totals of the design with the L1 tags in RAM, the L2 split into its
 lookup and read stages, the split DMA, mover, issue and data memory files,
-the converter's half-band stage and the bounded frame FIFO crossing are
-listed below. They were measured by ``make synth`` at commit 4db7993 with
-eight synthesis threads, at the slow corner. The committed port budgets of
-the layout units were made from the netlist of commit b22a0eb, whose unit
-ports are those of this design. The sections after this one describe the
-run at commit 660f043, before those changes.
+the converter's half-band stage, the bounded frame FIFO crossing and the
+mends of the DMA channel restart, the TDM clock mux and FIFO resets and the
+converter channel restart are listed below. They were measured by
+``make synth`` at commit ca5efaf with eight synthesis threads, at the slow
+corner. The committed port budgets of ``top``, ``dma_desc`` and
+``dma_csr``, whose ports changed with these mends, were made from this
+netlist, and those of the other layout units from the netlist of commit
+b22a0eb, whose unit ports are those of this design. The sections after
+this one describe the run at commit 660f043, before those changes.
 
 =================================  ==============================================
 Figure                             Value
 =================================  ==============================================
-cells                              441,128
-registers                          80,020
-area, all cells and macros         243,894 µm²
-worst slack, ``clk``               +35.7 ps
+cells                              440,301
+registers                          80,130
+area, all cells and macros         243,955 µm²
+worst slack, ``clk``               +174.8 ps
 total negative slack, ``clk``      0 ps
-layout estimate, ``clk``           met with 142 ps to spare
-worst crossing from ``clk``        +545.2 ps
-worst crossing into ``clk``        +932.1 ps
-processor time                     143 s
-peak memory                        1,913 MB
-wall time                          97 s
+layout estimate, ``clk``           met with 198 ps to spare
+worst crossing from ``clk``        +744.9 ps
+worst crossing into ``clk``        +1,031.6 ps
+processor time                     119 s
+peak memory                        1,794 MB
 =================================  ==============================================
 
 The netlist holds 107 macros: 48 of ``fakeram7_2048x39``, 2 of
@@ -237,17 +239,16 @@ The netlist holds 107 macros: 48 of ``fakeram7_2048x39``, 2 of
 
 The worst path runs from the MAC operand register of issue
 (``u_issue/u_bundle.ex1_mul_op``) into the partial products of
-``g_mac[1].u_mac_alu``, at a depth of 49 cells. The worst slack of each
-unit in the same run is +35.7 ps for the core and the MAC slots, +104.8 ps
-for issue, +140.9 ps for the divider, +144.2 ps for the converter,
-+155.4 ps for the LSU, +196.7 ps for fetch, +206.0 ps for the L2,
-+269.7 ps for the DMA, +316.4 ps for the data memory, +343.8 ps for the
-TDM ports, +393.8 ps for control, +555.1 ps for the AXI master and
-+709.7 ps for the register files. The core's margin is inside the 50 to
-250 ps by which runs have moved single paths: the same path met the clock
-by +131.2 ps at commit 7a00c05, before the mends of the issue stage, the
-DMA and the TDM ports and the crossing constraints, none of which touches
-the logic of that path. The worst crossings are the TX frame FIFO storage
+``g_mac[1].u_mac_alu``, at a depth of 47 cells. The worst slack of each
+unit in the same run is +174.8 ps for the core and the MAC slots,
++183.0 ps for issue, +192.9 ps for the L2, +227.7 ps for the divider,
++235.6 ps for fetch, +246.2 ps for the converter, +337.5 ps for control,
++370.5 ps for the TDM ports, +380.3 ps for the LSU, +383.2 ps for the data
+memory, +392.8 ps for the AXI master, +459.3 ps for the DMA and +923.1 ps
+for the register files. The same path met the clock by +35.7 ps at commit
+4db7993 and by +131.2 ps at commit 7a00c05, and none of the changes
+between those runs touches its logic, so its margin moves by more than
+100 ps from run to run. The worst crossings are the TX frame FIFO storage
 of port 2 into ``u_serial.tx_word_reg`` and the RX parity judgement of
 port 0 (``u_core.m_rx_par``), both bounded to one core period.
 
@@ -259,25 +260,25 @@ the four-state simulator, with the kit's cell models, the RAM macros'
 models of ``rtl/common/macros`` and no timing. The testbenches are
 described in the Redondo-DSP Top-Level Verification, section Gate-level
 checks. The results of ``make gate-fir`` and ``make gate-reset`` at commit
-4db7993, with seed 1 and two simulator threads, are listed below. The
+ca5efaf, with seed 1 and two simulator threads, are listed below. The
 times are wall-clock times of compile and run together, as the targets
 print them.
 
 ====================  ======  ========  ==============================================
 Target                Result  Time      Figures
 ====================  ======  ========  ==============================================
-``make gate-fir``     pass    18 s      6,913 bundles in the ISS, data memory
+``make gate-fir``     pass    40 s      6,913 bundles in the ISS, data memory
                                         initialized at cycle 4,102, program ended
                                         within 8,032 cycles of the start, all 148
                                         words (64 of them nonzero) equal to the
                                         ISS, 13,328 cycles in all
-``make gate-reset``   pass    2 s       22 of 22 outputs known in every cycle after
+``make gate-reset``   pass    3 s       22 of 22 outputs known in every cycle after
                                         the release, every TDM output enable low at
                                         the end
 ====================  ======  ========  ==============================================
 
-These figures equal those of the runs on the netlists of commits 7a00c05
-and 475516b. Both tests run on the synthesized netlist without
+These figures equal those of the runs on the netlists of commits 4db7993,
+7a00c05 and 475516b. Both tests run on the synthesized netlist without
 timing, not on a routed one.
 
 Totals

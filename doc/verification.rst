@@ -721,11 +721,11 @@ Coverage results
 The figures below come from ``make coverage`` in a run of the full test
 command on a clean clone of the design as released, with ``JOBS`` left at
 the eight cores of the machine. Every test passed in all three runs but
-``system/tb_system_regs``, a known failure listed in
-``dv/known_failures.txt``, whose Verilator run writes no coverage data.
-The figures therefore cover every Verilator run of ``make test`` but that
-one. The fourteen exclusions of ``dv/coverage_exclusions.txt``, each
-with its reason, cover functions that run at elaboration only.
+``system/tb_system_regs``, which failed on ``PERIOD`` in that release, and
+whose Verilator run therefore wrote no coverage data. The figures cover
+every Verilator run of ``make test`` of that release but that one. The
+fourteen exclusions of ``dv/coverage_exclusions.txt``, each with its
+reason, cover functions that run at elaboration only.
 
 The line and branch coverage is listed below per unit, as measured by
 ``make coverage``.
@@ -770,7 +770,7 @@ the command also suits a machine of two cores:
   ``make test`` left and builds nothing.
 * Tests that would build the same design share one testbench and its
   build, and each stays a test of its own, with its own runs in both
-  simulators, its log, its verdict and its coverage data. The 17 system
+  simulators, its log, its verdict and its coverage data. The 19 system
   tests are scopes of ``tb_system``, which runs the one named by
   ``+test=`` (for example ``+test=tb_system_hang``) and fails on any other
   name. The four tests ``tb_system_bclk_1`` to ``tb_system_bclk_4`` run
@@ -916,11 +916,11 @@ it through the splits of the issue logic, the L2 and the converter lane.
 =====  =====================================================================
 Row    History
 =====  =====================================================================
-m11    Drawn on the reset of ``flush_reg`` in ``rdn_tdm_core``, which set the
-       flag to one. That line now keeps the flag through ``rst_n`` and adds
-       the acknowledge, and the row changes it with the runner's own
-       operator (``||`` to ``&&``). It is proved equivalent again, under the
-       reset handshake of software.
+m11    Drawn on the reset of ``flush_reg`` in ``rdn_tdm_core`` and later
+       changed with that line, to the runner's own operator on
+       ``flush_reg || serial_reset_seen``. That text is gone, because
+       ``rst_n`` now sets the flag, so the row left the table as line gone,
+       together with its proof files.
 m15    Drawn on the reset of ``loop_small_reg`` in the fetch aligner, from a
        file that was not yet committed (its commit 30 minutes later holds the
        text one line earlier). It was a known survivor when the aligner was
@@ -955,28 +955,36 @@ m46    line with the same text.
 
 m7 and m28 were also drawn from an uncommitted L2 file, one line below the
 text in the commit of the draw, and each text occurs once in its file
-today. m11, m14 and m47 were waived on a written reason before their
+today. m14 and m47 were waived on a written reason before their
 proofs, and m20's reason named a proof run outside the repository before
 ``m20.sby`` was added, so no row is waived today.
 
 Results
 -------
 
-On the design as released, ``make mutants`` in the run of ``.ci/run`` of
-section `Time of the checks`_ passed all 46 rows in 3.7 minutes. Every
-test named in the table passed on its unmutated copy. The verdicts are
-listed below.
+The table holds 45 rows. A row with a proof file is proved when its test
+does not kill it, and every other row must be killed, because no row has a
+waiver that counts and ``dv/mutants/known_survivors.txt`` lists none. The
+verdicts that the table asks for are listed below. ``make mutants`` gives
+the verdict of every row and prints these counts.
 
 =========  ====  =============================================================
 Verdict    Rows  Faults
 =========  ====  =============================================================
 killed     37    every row not named below
-proved     9     m11, m14, m20, m34, m35, m36, m37, m46, m47
+proved     8     m14, m20, m34, m35, m36, m37, m46, m47
 waived     0
 known      0
 =========  ====  =============================================================
 
-The proofs of m11, m14, m34, m46 and m47 are described in the Redondo-DSP
+The last run of ``make mutants`` on the whole table was made on the design
+as released, in the run of ``.ci/run`` of section `Time of the checks`_,
+while m11 was still in the table. It passed all 46 rows in 3.7 minutes,
+with m11 proved and every other row as listed above, and every test named
+in the table passed on its unmutated copy. The command has not been run on
+the table of 45 rows.
+
+The proofs of m14, m34, m46 and m47 are described in the Redondo-DSP
 Formal Proofs, section Faults proved equivalent. m20 is proved by PDR on a
 miter of the control block, and m35 and m37 by the equivalence passes of
 the proof tool on wrapped lanes, each as the head of its proof file says.
@@ -1664,15 +1672,13 @@ four-state, random start                1 to 5, 7, 8,       4 to 6 s
 Verilator, random start                 1 to 5, 7 to 10     2.5 s
 ======================================  ==================  ===========
 
-From a random start, a master port whose bit clock input is held low can
-stay in reset, so the program waits for it until the watchdog ends the run.
-This happens at four-state seeds 6, 9, 14 and 15 and at Verilator seed 6.
-Port 1 or 2 then reads ``CTRL`` = 6 (request cleared, acknowledge never
-dropped) while its BCLK output runs. With every bit clock input driven by
-the codec the same seeds pass. The TDM Serial Ports specification (section
-Port reset) requires a running ``tdm_bclk_i`` only for a slave port to
-leave reset, so the design is at fault. The default runs of ``make test``
-(seed 1) pass.
+The runs of the table were made on an earlier design and were not
+repeated on this one, except the random-start seeds that the table does not
+list. They pass on this design with the bit clock inputs of the master
+ports held low: seeds 6, 9, 14 and 15 in ``make sim4 RANDINIT=1`` and
+seed 6 in ``make sim RANDINIT=1``, each in about 208,000 cycles. The TDM
+Serial Ports specification (section Port reset) requires a running
+``tdm_bclk_i`` only for a slave port to leave reset.
 
 The expected samples come from the ISS running the same program, so the
 test does not check the filter arithmetic against a model of its own. The
@@ -1682,7 +1688,7 @@ System tests under faults and resets
 ====================================
 
 The system tests run the top level with no program on the core, except
-for the soft reset test. All 17 are tests of one testbench,
+for the soft reset test. All 19 are tests of one testbench,
 ``dv/system/tb_system``, whose environment is described in this section.
 The host side of the testbench acts as software over APB. The audio path is
 checked frame by frame against a model written from the TDM Serial Ports
@@ -1711,6 +1717,8 @@ Test                                          Subsection
 ``tb_system_ring``                            Rings of one descriptor, late bit clocks and rst_n alone
 ``tb_system_bclk_1`` to ``tb_system_bclk_4``  Rings of one descriptor, late bit clocks and rst_n alone
 ``tb_system_rstalone``                        Rings of one descriptor, late bit clocks and rst_n alone
+``tb_system_enable``                          ENABLE toggles and PERIOD after a port reset
+``tb_system_period``                          ENABLE toggles and PERIOD after a port reset
 ``tb_power_<seed>``                           Power-up and reset orders
 ============================================  ========================================================
 
@@ -2125,11 +2133,9 @@ in their reset value and not as ones: bits 31:26 of ``IRQ_ENABLE``,
 ``WDT_LOAD``, whose width the map does not give, and bits 5:0 of the cache
 ``START`` and ``END``. ``CYCLES`` of the converter and ``LOCKED`` of each
 TDM ``STATUS`` change on their own and are not compared, nor is ``PERIOD``
-after the write. The test is listed in ``dv/known_failures.txt``. In
-``make sim`` and ``make sim4`` of ``system/tb_system_regs`` (seed 1) it made
-377 reset and 377 write checks in 13,110 cycles and failed on ``PERIOD`` of
-every TDM port, which read 0x1E or 0x1D where the map gives 0 until the
-second frame event.
+after the write. In ``make sim`` and ``make sim4`` of
+``system/tb_system_regs`` (seed 1) it passed with 377 reset and 377 write
+checks in 13,110 cycles.
 
 Rings of one descriptor, late bit clocks and rst_n alone
 --------------------------------------------------------
@@ -2189,7 +2195,9 @@ Test                       Checks
 
 The clock-mux and TDM checkers are not bound into ``tb_system``. These
 tests watch the edge mux and frame FIFO invariants themselves, on the same
-terms as the bound checkers.
+terms as the bound checkers. At the top level the clock-mux checker and the
+frame FIFO checker are bound in ``tb_power`` (section `Power-up and reset
+orders`_).
 
 In ``make sim`` and ``make sim4`` of ``system/tb_system_rstalone`` (seed 1)
 on this design it passed, with all 32 frames looped back after the last reset
@@ -2273,17 +2281,22 @@ core side, so ``tb_system_period`` times the events at the converter's input
 and allows one cycle either side of the exact frame length for the
 synchronizer.
 
-In ``make sim`` and ``make sim4`` of ``system/tb_system_enable`` (seed 1)
-on this design every trial passed. The run took 15 s for 190,534 cycles in
-Verilator and 13 s for 222,056 cycles in the four-state simulator. In each
-simulator descriptor 0 was still owned at the fetch after the rise in one
-short-form trial, a copy trial, and the channel had written it back in the
-other eight. ``system/tb_system_period`` is listed in
-``dv/known_failures.txt``. In both simulators its run (seed 1) read a count
-from the release after the first frame event of every reset (59 in
-Verilator, 2,842 in the four-state simulator) where 0 was due. Verilator stops a run at its first error, so its figures
-come from a run with ``+verilator+error+limit+10000``. The runs took 3 s
-for 41,380 and 42,711 cycles.
+Both tests pass at seed 1 in ``make sim`` and ``make sim4``. Their runs
+are listed below, each with the wall-clock time of the run, which for the
+four-state simulator includes its compile.
+
+===========================  ==========  =======  ======  ====
+Test                         Simulator   Cycles   Checks  Time
+===========================  ==========  =======  ======  ====
+``system/tb_system_enable``  Verilator   190,534  794     14 s
+``system/tb_system_enable``  four-state  222,056  830     7 s
+``system/tb_system_period``  Verilator   41,380   1,929   3 s
+``system/tb_system_period``  four-state  42,711   2,013   3 s
+===========================  ==========  =======  ======  ====
+
+In both simulators ``tb_system_enable`` found descriptor 0 still owned at
+the fetch after the rise in one short-form trial, a copy trial, and written
+back in the other eight.
 
 Power-up and reset orders
 -------------------------
@@ -2360,6 +2373,14 @@ evaluates the condition after the edge judges the values from before an
 edge at which a one-edge reset pulse (the serial reset synchronizers coming
 out of their power-up state) has just cleared them. A watchdog ends a run
 after 600,000 cycles.
+
+The TDM unit has tests of its own for the same events, described in the
+TDM Serial Ports document, section Verification. ``tdm/tb_tdm_powerup``
+starts eight ports from a random state at each seed of its list in
+``dv/tdm/tests.mk``, in both simulators, through both power-up orders of
+the resets and one ``rst_n`` alone in traffic, with the clock-mux checker
+and the TDM checkers bound. The last phase of ``tdm/tb_tdm_port`` reads
+``PERIOD`` of a master port after two releases from port reset.
 
 Sample-rate converter
 =====================
@@ -2798,9 +2819,7 @@ Audio path
 The ports of the test are listed below. The codec bit clock runs at
 24.576 MHz with 500 ps of jitter on each half period and is asynchronous to
 ``clk`` and ``mclk``. It also drives the bit clock inputs of the master
-ports, which their serial sides do not use, because from a random start a
-master port whose bit clock input is held low can stay in port reset, as
-the results of the end-to-end audio test show.
+ports, which their serial sides do not use.
 
 ====  =====================================  ==========  ======================
 Port  Mode and format                        Frame rate  Use

@@ -657,22 +657,15 @@ Faults proved equivalent
 A one-line fault of ``make mutants`` that its test does not catch, and that
 has a proof file ``dv/mutants/m<id>.sby``, is decided by that proof.
 ``scripts/mutants.py`` runs the proof in the copy that holds the fault, with
-the unchanged file under ``gold/``. Each proof is a miter of the two
-versions with their inputs shared, proved by k-induction. The DMA and
-converter proofs start with a reset cycle and leave every input free. The
-TDM proof starts from one arbitrary state of both versions that meets its
-invariants, and constrains the register bus and the serial clock as its
-section states. The invariants are assertions of the miter, so the proof
-checks them as well. m14, m34, m46 and m47 reset a register to ones
-instead of zero, and m11 changes how ``rst_n`` keeps a flag of the TDM
-core. Each survived the four-state run of its test (``dma/tb_dma`` for
-m14, ``tdm/tb_tdm_port`` for m11 and ``asrc/tb_asrc`` for the others).
+the unchanged file under ``gold/``. Each proof listed below is a miter of the
+two versions with their inputs shared, which starts with a reset cycle, leaves
+every input free and is proved by k-induction. m14, m34, m46 and m47 reset
+a register to ones instead of zero. Each survived the four-state run of its
+test (``dma/tb_dma`` for m14 and ``asrc/tb_asrc`` for the others).
 
 =====  ==============================  ===========  ================  =====  =====  ==========
 Fault  Register                        Proof        Engine            Depth  Time   Result
 =====  ==============================  ===========  ================  =====  =====  ==========
-m11    ``flush_reg`` of                ``m11.sby``  smtbmc bitwuzla   2      198 s  pass
-       ``rdn_tdm_core``
 m14    ``aw_done_reg`` of              ``m14.sby``  smtbmc yices      1      36 s   pass
        ``rdn_dma_mover``
 m34    ``job_last_emit`` of            ``m34.sby``  smtbmc yices      2      6 s    pass
@@ -685,10 +678,10 @@ m47    ``out_period_reg`` of           ``m47.sby``  smtbmc yices      2      103
 
 The m47 proof was run by hand as ``scripts/mutants.py`` runs it, in a copy
 of the design with the fault applied and the unchanged loop under
-``gold/``. The m11, m14, m34 and m46 proofs were run by
+``gold/``. The m14, m34 and m46 proofs were run by
 ``scripts/mutants.py run --ids`` with their numbers, on a machine shared
 with other jobs, which reported each fault proved after its test had
-passed on the unmutated copy. All five are unbounded k-induction proofs,
+passed on the unmutated copy. All four are unbounded k-induction proofs,
 and each time is the wall-clock time that sby reports.
 
 Drain address flag (m14)
@@ -801,101 +794,6 @@ first check step. A bounded run of that copy from reset to depth 30, with
 the miter's two invariants on the sequencer and the form choice left out,
 fails at step 10, where the form choice hands the divider a different
 output period.
-
-TDM core flush flag (m11)
--------------------------
-
-``flush_reg`` of ``rdn_tdm_core`` drives ``fifo_rst_n``, the reset of the
-core side of both FIFOs, and nothing else. While ``rst_n`` is asserted the
-unchanged core keeps the flag and sets it when the acknowledge is seen. The
-faulty core keeps it only while the acknowledge is seen and never sets it,
-so its flag can be clear where the unchanged one is set. It is set again at
-the first core edge after ``rst_n`` that sees the acknowledge. Under the
-reset procedure software clears the port reset request only after that
-acknowledge, and the port runs only after the request is cleared. Two
-cases lead to a difference.
-
-* A flush is under way and the acknowledge is low under ``rst_n``. Both
-  versions clear the core side of both FIFOs at that edge, and the faulty
-  one then leaves it with its counters at zero. The data path is held, so
-  no core-side counter moves. Only the core-side synchronizers follow the
-  serial counters, and they are read by the core side alone.
-* The acknowledge rises under ``rst_n`` while the flag is clear. The
-  unchanged version clears its core-side counters and the faulty one keeps
-  them. The serial side is then in reset and stays there, because
-  ``rst_n`` holds the request and every stage of the request path already
-  reads reset.
-
-The miter (``m11_miter.sv``) holds each version of the core with an RX and
-a TX FIFO and the two serial reset synchronizers, wired as in
-``rdn_tdm_port``, so the acknowledge is the serial reset of the FIFOs. A
-library map and a configuration in ``m11.sby`` give one copy the unchanged
-core. The core clock and the serial clock are free inputs and the proof
-runs with ``multiclock on``, so every order of edges of the two clocks is
-covered. The FIFO signals of the serial engine and every other input are
-free and shared. The rest of the port is the same in both versions and
-reads only the outputs that the miter compares, so the result holds for
-the port.
-
-The proof assumes the environment below. The first two rules follow the
-reset procedure of the Redondo-DSP Interface Specification, section TDM
-port windows. The third is the premise of the startup count in TDM Serial
-Ports, section Port reset.
-
-==================  ============================================================
-Input               Rule
-==================  ============================================================
-register bus        a write clears ``CTRL.RESET`` only while
-                    ``CTRL.SERIAL_RESET`` reads 1
-register bus        a write sets ``CTRL.RESET`` only while ``CTRL.IN_RESET``
-                    reads 0, or while ``CTRL.RESET`` is already set
-serial clock        once the startup count has ended with the request held
-                    since ``rst_n``, every synchronizer stage between the
-                    request and the acknowledge reads reset
-==================  ============================================================
-
-Both versions start in one arbitrary state, FIFO storage included, in
-which the flags match and the request path holds at most one change, as
-listed below. ``rst_n`` is free, so a reset may come in any core cycle,
-the first included. The miter asserts the following in every proof step:
-
-* every output of the two copies matches, and every register and storage
-  word, except ``flush_reg`` and the core side of both FIFOs
-* the faulty flag is set only where the unchanged one is set
-* the core side of both FIFOs matches, except while the flags differ and
-  for one core cycle after, in which both flags are set
-* while the flags differ and for one core cycle after, the run flag,
-  ``rx_release``, ``tx_wr_en`` and ``tx_commit`` are low and the request
-  is set
-* where the core-side counters differ, the unchanged ones are zero, every
-  stage of the request path reads reset and the startup count is 0, or 1
-  in the cycle after the flags differed
-* with the flag clear, the request path changes at most once, from a set
-  request toward a clear acknowledge
-* with the flag set and the request clear, it changes at most once, from a
-  clear request toward a set acknowledge
-* with the flag and the request set after a clear since ``rst_n``, every
-  stage reads reset, and the run flag is low whenever the flag is set
-* each Gray counter of the core side is the Gray code of its binary one
-
-The FIFO storage is mapped to registers before the proof. The proof passes
-by k-induction at depth 2, which is unbounded. The same proof fails on a
-copy whose faulty core also ignores the acknowledge outside ``rst_n``, in
-its base case at step 1, on the assertion that core-side counters away from
-zero meet a differing flag only with the startup count at 0.
-
-Two cases are outside the proof. Both were found by reasoning and were
-not run. Software that clears ``CTRL.RESET`` before ``CTRL.SERIAL_RESET``
-reads 1 can let the serial side miss the request after ``rst_n``. The
-faulty core side is then never flushed before the port runs, and its RX
-synchronizers already hold the serial counter, so the first RX frame is
-offered up to two core cycles earlier than in the unchanged version. The
-second case is the random state after power-up, before ``rst_n`` has run
-the request through the synchronizers. A request path with more than one
-change can then let the serial side leave reset for a few edges while only
-the faulty core side holds its counters. The serial side then sees
-different counters in the two versions, and what it leaves behind was not
-examined further.
 
 Lane value registers (m46)
 --------------------------

@@ -150,13 +150,13 @@ fetch aligner               ``align``         15,828      15,462      none      
 branch target buffer        ``btb``           10,430      10,218      none                          1
 AXI master                  ``axi``           2,577       2,537       none                          1
 control unit                ``ctrl``          6,530       5,920       none                          1
-TDM port                    ``tdm``           29,273      28,837      none                          4
+TDM port                    ``tdm``           29,273      28,571      none                          4
 data memory bank            ``dmem_bank``     1,520       1,325       4 of 2048x39                  8
 data memory bank arbiter    ``dmem_arb``      62          59          none                          8
 DMA mover                   ``mover``         25,256      23,977      none                          1
 DMA channel scheduler       ``dma_sched``     902         914         none                          1
-DMA descriptor engine       ``dma_desc``      820         791         none                          1
-DMA registers               ``dma_csr``       363         320         none                          1
+DMA descriptor engine       ``dma_desc``      820         792         none                          1
+DMA registers               ``dma_csr``       363         319         none                          1
 DMA error queue             ``dma_errq``      441         426         none                          1
 DMA memory port             ``dma_port``      438         429         none                          1
 L2 tags                     ``l2_tags``       1,095       989         8 of 256x32                   1
@@ -177,7 +177,7 @@ converter sample buffer     ``asrc_buf``      313         308         8 of 128x6
 converter scheduler         ``asrc_sched``    10          9           none                          1
 own logic of the L2         ``l2``            3,599       3,717       none                          1
 own logic of the core       ``core``          1,790       2,937       none                          1
-own logic of the subsystem  ``top``           33,011      34,108      32 of 128x64                  1
+own logic of the subsystem  ``top``           33,011      34,582      32 of 128x64                  1
 ==========================  ================  ==========  ==========  ============================  =========
 
 Every unit but the three bodies is a module of the RTL, at its full size.
@@ -382,18 +382,18 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      979.5      0           16.3      0                                            2,427
 ``ctrl``        WC      786.8      0           28.1      0          0     0         pass     0.9      1,042     ec44db5
                 BC      942.2      0           23.5      0                                            1,940
-``tdm``         WC      736.0      0           50.4      0          0     0         pass     2.4      736.0     4db7993
-                BC      1,390      0           21.5      0                                            1,812
+``tdm``         WC      543.8      0           47.9      0          0     0         pass     2.1      543.8     ed3d99a
+                BC      1,389      0           21.7      0                                            1,728
 ``dmem_bank``   WC      609.4      0           90.0      0          0     0         pass     0.9      932.1     ec44db5
                 BC      1,192      0           30.3      0                                            1,759
 ``mover``       WC      617.4      0           48.7      0          0     0         pass     1.9      782.0     5998740
                 BC      1,006      0           30.2      0                                            1,813
 ``dma_sched``   WC      878.3      0           71.3      0          0     0         pass     1.2      1,583     258610c
                 BC      993.9      0           41.3      0                                            2,204
-``dma_desc``    WC      936.9      0           57.6      0          0     0         pass     0.7      1,841     ec44db5
-                BC      1,031      0           21.3      0                                            2,327
-``dma_csr``     WC      907.0      0           70.5      0          0     0         pass     0.7      2,179     ec44db5
-                BC      979.7      0           28.1      0                                            2,499
+``dma_desc``    WC      955.0      0           56.7      0          0     0         pass     0.9      1,786     980361e
+                BC      982.6      0           22.7      0                                            2,302
+``dma_csr``     WC      721.4      0           61.7      0          0     0         pass     0.9      2,164     980361e
+                BC      832.5      0           23.5      0                                            2,488
 ``dma_errq``    WC      1,499      0           31.0      0          0     0         pass     0.6      2,220     ec44db5
                 BC      1,525      0           42.4      0                                            2,506
 ``dma_port``    WC      898.4      0           33.2      0          0     0         pass     0.7      1,950     ec44db5
@@ -436,8 +436,8 @@ Unit            Corner  Setup WS   Setup TNS   Hold WS   Hold TNS   DRC   Unrout
                 BC      692.5      0           38.3      0                                            2,207
 ``core``        WC      402.0      0           40.2      0          0     0         pass     2.2      1,487     c6ba905
                 BC      402.0      0           20.6      0                                            2,161
-``top``         WC      203.1      0           40.0      0          0     0         pass     3.6      764.6     00fdddb
-                BC      764.0      0           20.5      0                                            1,823
+``top``         WC      244.1      0           35.6      0          0     0         pass     3.8      799.6     980361e
+                BC      705.6      0           20.5      0                                            1,828
 ==============  ======  =========  ==========  ========  =========  ====  ========  =======  =======  ========  ========
 
 The units ``div``, ``mac``, ``lsu``, ``issue``, ``regfile``, ``decode``,
@@ -455,11 +455,17 @@ and the RTL of the merged design. The three bodies ``l2``, ``core`` and
 the other units, at commit 5998740, which differs from the others in the
 layout documents only.
 
-``issue`` and ``top`` were laid out again on the same budgets at commit
-00fdddb, and ``tdm`` at commit 4db7993, with the mends of the issue
-stage, the DMA and the TDM port and the bounded frame FIFO crossing. The
-worst crossing between ``clk`` and the serial clocks of ``tdm`` has a
-slack of 736.0 ps at WC and 1,812 ps at BC, as ``syn/pnr/final_corners.tcl``
+``issue`` was laid out again on the same budgets at commit 00fdddb, with
+the mend of the issue stage. ``top``, ``dma_desc`` and ``dma_csr`` were
+laid out again at commit 980361e, with the mends of the DMA channel
+restart and of the converter channel restart, on budgets that
+``make budgets BUDGET_UNITS="top dma_desc dma_csr"`` took from
+``make synth`` at commit ca5efaf, because the ports of ``dma_desc`` and
+``dma_csr`` changed. ``tdm`` was laid out again at commit ed3d99a, with
+the mends of the TDM clock mux clears, the FIFO flush under ``rst_n`` and
+``PERIOD`` and the cut of the mux clears, on its earlier budget. The worst
+crossing between ``clk`` and the serial clocks of ``tdm`` has a slack of
+543.8 ps at WC and 1,728 ps at BC, as ``syn/pnr/final_corners.tcl``
 reports it. The other units' RTL and constraints are unchanged since
 their runs.
 

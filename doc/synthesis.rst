@@ -217,6 +217,8 @@ corner. The committed port budgets of ``top``, ``dma_desc`` and
 netlist, and those of the other layout units from the netlist of commit
 b22a0eb, whose unit ports are those of this design. The sections after
 this one describe the run at commit 660f043, before those changes.
+``make synth`` at commit ed3d99a, which adds only the cut of the TDM clock
+mux clears to the constraints, gave the same figures.
 
 =================================  ==============================================
 Figure                             Value

@@ -502,11 +502,11 @@ def main():
         else:
             print("Grid: both clocks from -%g to +%g ppm in steps of %g ppm, first events at %g and %g cycles"
                   % (SPAN_PPM, SPAN_PPM, GRID_PPM, STARTS[0][0], STARTS[0][1]))
-            print("Fine: both clocks near every period on a multiple of 1/q cycle (q = %s), "
-                  "and each near its own with the other at %s ppm (44.1 kHz) or %s ppm (48 kHz)"
+            print("Fine: both clocks near every period on a multiple of 1/q cycle (q = %s), and each near "
+                  "its own with the other off every fraction, 44.1 kHz at %s ppm or 48 kHz at %s ppm"
                   % (", ".join(str(q) for q in FRACTIONS),
-                     ", ".join("%+g" % p for p in backgrounds(48000)),
-                     ", ".join("%+g" % p for p in backgrounds(44100))))
+                     ", ".join("%+g" % p for p in backgrounds(44100)),
+                     ", ".join("%+g" % p for p in backgrounds(48000))))
             print("First events (44.1 kHz, 48 kHz): %s" % ", ".join("%g, %g" % s for s in STARTS), flush=True)
             stage("grid", grid_points(args))
             stage("fine", fine_points(args))

@@ -1208,34 +1208,101 @@ the model after the same check (``make asrc-measure``). The 19 kHz and
 The 1 kHz figures between 44.1 and 48 kHz over crystal offsets were
 measured by ``make asrc-sweep`` on the bit-exact model, with one channel
 per direction and ``GAIN_CFG`` and ``LOCK_CFG`` at their reset values, on
-the record above. Each clock was stepped from -100 to +100 ppm in steps
-of 1 ppm with the other clock nominal, and in steps of 0.01 ppm within
-0.002 cycle of every period that lies on a multiple of 1/2, 1/3 or 1/4
-cycle or on a whole number of cycles, 1,413 pairs of clocks in each
-direction. Fractions of 1/5 cycle and finer were stepped at 1 ppm only,
-and no pair with both clocks off nominal was swept. The worst figures and
-the offsets at which they occur are listed below, with the number of
-pairs at or above -115 dB.
+the record above. Each event is taken at the core cycle nearest to its
+exact instant, the first event of its clock plus a whole number of
+periods. The sweep steps both clocks together within 100 ppm of nominal
+in three stages:
 
-==============  =========  ====================  ====================  ==========  ======
-Conversion      Worst      44.1 kHz clock        48 kHz clock          Misses      Target
-==============  =========  ====================  ====================  ==========  ======
-44.1 to 48 kHz  -102.6 dB  +32.49 ppm,           nominal,              223 of      missed
-                           8,163.0001 cycles     7,500 cycles          1,413
-48 to 44.1 kHz  -101.8 dB  -89.98 ppm,           nominal,              189 of      missed
-                           8,163.9999 cycles     7,500 cycles          1,413
-==============  =========  ====================  ====================  ==========  ======
+#. a grid over both offsets in steps of 10 ppm, with the first events at
+   cycle 1,000 (44.1 kHz) and cycle 333 (48 kHz);
+#. fine steps around every pair of periods on multiples of 1/q cycle
+   (q from 1 to 5), and around every such period of one clock with the
+   other off every fraction (44.1 kHz at -80, +20 or +50 ppm, 48 kHz at
+   -10, +20 or +60 ppm);
+#. a search from the worst point of each of the six worst families of
+   each direction, a family being the pair of nearest fractions and the
+   sides of them on which the two periods lie. Each search steps both
+   offsets and both first events, at first by 0.00002/q cycle of period
+   and 0.1/q cycle of start, moves to its worst neighbour and halves its
+   steps when no neighbour is worse. A direction stops after two rounds
+   that each made its worst figure less than 0.3 dB worse.
 
-Every miss lies near a period on a simple fraction of a cycle. Within
-about 0.0017 cycle of a whole number of cycles (44.1 kHz at +32.3 to
-+32.7 ppm and at -90.2 to -89.8 ppm, 48 kHz within 0.22 ppm of nominal)
-the figures fall to -101.8 dB, within about 0.0005 cycle of a half
-cycle to -108.1 dB, and near a third or a quarter of a cycle to
--111.3 dB. The same ``make asrc-sweep`` ran the RTL at each worst pair,
-both directions on one testbench run of 2,400 output events, and the RTL
-matched the model sample by sample over 2,302 (44.1 to 48 kHz) and 2,122
-(48 to 44.1 kHz) output samples after the lock at the first pair, and
-2,302 and 2,121 at the second.
+The fine steps are listed below. A distance d puts a period at
+j/q + d/q cycles, so that its rounding drifts through 1/q cycle every 1/d
+events, and every distance is taken on both sides. The first events
+(44.1 kHz, 48 kHz) are taken from the list (1,000, 333), (1,000.25,
+333.6), (1,000.5, 333.25), (1,000.6, 333.75), (1,000.75, 333.5),
+(4,000.5, 333), (1,000, 2,500.5) and (5,000.6, 1,250.25) cycles, from its
+start or, where one pair is used, in turn.
+
+===============================  ==========================  ===============
+Periods near                     Distances d, cycles         First events
+===============================  ==========================  ===============
+both whole numbers               0.00003, 0.00006, 0.0001,   first 6 pairs
+                                 0.00015, 0.00022, 0.00033,
+                                 0.0006
+a whole number and a half        as above for the whole      first 2 pairs
+                                 number, 0.00006, 0.00015,
+                                 0.00033 and 0.0006 for the
+                                 half
+both halves                      0.00006, 0.00015, 0.00033,  1 pair
+                                 0.0006
+a whole number or a half, and    0.0001, 0.00025             1 pair
+1/3 to 1/5
+both 1/3 to 1/5                  0.00015                     1 pair
+a whole number or a half, the    0.00006, 0.00015, 0.00033,  1 pair
+other off every fraction         0.0006
+1/3 to 1/5, the other off every  0.0001, 0.00025             1 pair
+fraction
+===============================  ==========================  ===============
+
+The sweep ran 14,380 points, 882 on the grid, 12,904 fine and 594 in the
+search. The worst figure of each direction, where it occurs, and the
+number of points at or above -115 dB are listed below.
+
+==============  ========  ========================  ========================  ==========  ======
+Conversion      Worst     44.1 kHz clock            48 kHz clock              Misses      Target
+==============  ========  ========================  ========================  ==========  ======
+44.1 to 48 kHz  -95.4 dB  +32.4888 ppm,             +0.0133 ppm,              5,507 of    missed
+                          8,163.0001 cycles,        7,499.9999 cycles,        7,231
+                          first event at 1,000      first event at 333.05
+48 to 44.1 kHz  -95.5 dB  +32.5194 ppm,             -0.0200 ppm,              5,559 of    missed
+                          8,162.99985 cycles,       7,500.00015 cycles,       7,149
+                          first event at 1,000.35   first event at 333.6
+==============  ========  ========================  ========================  ==========  ======
+
+The worst figure of each kind of pair is given below. A period counts as
+near a multiple of 1/q cycle when it lies within 0.002/q cycle of it, and
+as off every fraction when it lies near none for q up to 5.
+
+===================================  ======  ======  ==============  ==============
+Periods near                         Points  Misses  44.1 to 48 kHz  48 to 44.1 kHz
+===================================  ======  ======  ==============  ==============
+both whole numbers                   5,300   4,965   -95.4 dB        -95.5 dB
+a whole number and a half            2,688   2,558   -98.2 dB        -98.8 dB
+a whole number and 1/3 to 1/5        1,224   957     -100.5 dB       -100.9 dB
+a whole number, the other off        216     146     -101.8 dB       -101.4 dB
+both halves                          512     463     -103.9 dB       -102.9 dB
+a half and 1/3 to 1/5                1,600   1,058   -104.4 dB       -105.5 dB
+a half, the other off                192     160     -107.4 dB       -107.8 dB
+both 1/3 to 1/5                      1,248   648     -106.7 dB       -107.3 dB
+1/3 to 1/5, the other off            760     111     -110.9 dB       -111.4 dB
+both off every fraction              640     0       -115.9 dB       -117.5 dB
+===================================  ======  ======  ==============  ==============
+
+Every miss has at least one period near a fraction. The figures are
+worst with both periods near whole numbers on opposite sides of them, so
+that the rounding of the two clocks jumps in opposite directions. At both
+worst points each clock's rounding jumps once within the record, the two
+jumps lie within 160 output samples of each other near its middle, and
+the first events decide where they fall. The search stops at a local
+worst point, so the figures above are the worst that the sweep found,
+not a bound, and fractions of 1/6 cycle and finer were stepped on the
+grid only. The same ``make asrc-sweep`` ran the RTL at the worst point of
+each direction, both directions on one testbench run of 2,400 output
+events, and the RTL matched the model sample by sample over 2,302
+(44.1 to 48 kHz) and 2,122 (48 to 44.1 kHz) output samples after the lock
+at both points.
 
 The error that remains is mostly timing error of the output positions.
 The phase detector sees each event at a whole core cycle, so every
@@ -1258,8 +1325,8 @@ sawtooth of about one cycle (2.8 ns) peak to peak. Near a fraction 1/q of
 a cycle the sawtooth is about 1/q cycle. A tracking loop narrow enough to
 reject it (``KP_TRK`` of 10 to 12 with ``KI_TRK`` of 20 to 24) is still
 settling from its gear shift on the record from output 2,048, where it
-gives -82.0 to -96.6 dB from 44.1 to 48 kHz at the pair of clocks of the
-table above. A loop that narrows in steps after the lock gives -98.0 dB
+gives -82.0 to -96.6 dB from 44.1 to 48 kHz with the 44.1 kHz clock at
++32.49 ppm (8,163.0001 cycles) and the 48 kHz clock nominal. A loop that narrows in steps after the lock gives -98.0 dB
 there. The rounding of an event instant to a whole core cycle therefore
 limits the 1 kHz figure at those offsets.
 

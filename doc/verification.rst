@@ -841,23 +841,26 @@ The runner prints the time of every build and run and of the whole
 command.
 
 A run of ``.ci/run`` on a clean clone of the release, on a machine of
-eight cores with nothing else running and ``JOBS`` left at eight, is
+eight cores with little else running and ``JOBS`` left at eight, is
 listed below. ``dv/test_times.txt`` held the times of an earlier run, so
 the runner started the longest chains first. Each part is the wall-clock
-time of its make target.
+time of its make target, read from the times that the runner and the
+proof tool print and from the start and end of the command.
 
 ===============================  ==========
 Part                             Time
 ===============================  ==========
 Installs, ``make lint elab``     1.0 min
-``make test``                    13.9 min
+``make test``                    17.9 min
 ``make coverage``                0.1 min
-``make formal``                  2.0 min
-``make mutants``                 3.7 min
-Whole command                    20.5 min
+``make formal``                  1.5 min
+``make mutants``                 3.2 min
+Whole command                    23.6 min
 ===============================  ==========
 
-In the second run the 315 tasks of ``make test`` took 1,770 s of builds,
+The 456 runs of ``make test`` all passed, with ``dv/known_failures.txt``
+empty. In the second run of the previous release the 315 tasks of
+``make test`` took 1,770 s of builds,
 each counted on two cores, and 4,402 s of runs. The largest tasks were the
 Verilator runs of ``asrc/tb_asrc_form`` (332 s in the first run),
 ``asrc/tb_asrc_switch``, ``asrc/tb_asrc_rules`` and
@@ -978,11 +981,9 @@ known      0
 =========  ====  =============================================================
 
 The last run of ``make mutants`` on the whole table was made on the design
-as released, in the run of ``.ci/run`` of section `Time of the checks`_,
-while m11 was still in the table. It passed all 46 rows in 3.7 minutes,
-with m11 proved and every other row as listed above, and every test named
-in the table passed on its unmutated copy. The command has not been run on
-the table of 45 rows.
+as released, in the run of ``.ci/run`` of section `Time of the checks`_.
+It passed all 45 rows in 3.2 minutes, with every row as listed above, and
+every test named in the table passed on its unmutated copy.
 
 The proofs of m14, m34, m46 and m47 are described in the Redondo-DSP
 Formal Proofs, section Faults proved equivalent. m20 is proved by PDR on a
